@@ -1,0 +1,3 @@
++incdir+rtl/include
+rtl/pkg/large/sn_build_pkg.sv
+rtl/pkg/sn_pkg.sv
