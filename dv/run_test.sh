@@ -4,8 +4,12 @@
 # =============================================================================
 # usage: dv/run_test.sh dv/tests/NAME.test [BUILD_ROOT]
 set -u
-manifest=$1
+[ $# -ge 1 ] && [ -f "$1" ] || { echo "usage: dv/run_test.sh dv/tests/NAME.test [BUILD_ROOT]" >&2; exit 2; }
+manifest=$(cd "$(dirname "$1")" && pwd)/$(basename "$1")
 name=$(basename "$manifest" .test)
+
+# Paths in manifests and file lists are relative to the repository root
+cd "$(dirname "$0")/.." || exit 2
 root=${2:-build/tests}
 out=$root/$name
 mkdir -p "$out"
@@ -34,20 +38,65 @@ if [ -n "$GEN" ]; then
   (export OUT=$out; eval "$GEN") >> "$log" 2>&1 || fail "generator failed"
 fi
 
+command -v verilator > /dev/null || fail "verilator not found"
+
 fargs=()
 for f in $FLISTS; do fargs+=(-f "$f"); done
 iargs=()
 for d in $INCDIRS; do iargs+=("+incdir+$d"); done
 
+# Source files named by a file list, with the headers of its include folders
+expand() {
+  local line
+  while read -r line || [ -n "$line" ]; do
+    line=${line%%//*}
+    line=${line%"${line##*[![:space:]]}"}
+    case $line in
+      "" | "#"*) ;;
+      -f\ *)     expand "${line#-f }" ;;
+      +incdir+*) find "${line#+incdir+}" -maxdepth 1 -type f ;;
+      [-+]*)     ;;
+      *)         echo "$line" ;;
+    esac
+  done < "$1"
+}
+
+# Tests with identical sources and options share one build
+key=$({
+  printf '%s\n' "$TOP" "$FLISTS" "$SRCS" "$INCDIRS" "$CSRCS" "$VFLAGS"
+  for f in $FLISTS; do expand "$f"; done | sort -u | xargs cat
+  # shellcheck disable=SC2086
+  for d in $INCDIRS; do find "$d" -maxdepth 1 -type f | sort | xargs cat; done
+  # shellcheck disable=SC2086
+  cat $SRCS $CSRCS
+} 2> /dev/null | sha1sum | cut -c1-16)
+cache=$root/.cache
+obj=$cache/$key
+mkdir -p "$cache"
+
 # shellcheck disable=SC2086
-timeout "$TIMEOUT" verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-  --x-assign unique --x-initial unique -O2 -j 2 \
-  -CFLAGS "-O1" --Mdir "$out/obj" --top-module "$TOP" -o "V$TOP" \
-  "${fargs[@]}" "${iargs[@]}" $SRCS $CSRCS $VFLAGS >> "$log" 2>&1 || fail "build failed"
+(
+  flock 9
+  if [ -x "$obj/V$TOP" ]; then
+    touch "$obj"
+    echo "build reused from $obj"
+  else
+    rm -rf "$obj"
+    timeout "$TIMEOUT" verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+      --x-assign unique --x-initial unique --timescale 1ns/1ps -O2 -j 2 \
+      -CFLAGS "-O1" --Mdir "$obj" --top-module "$TOP" -o "V$TOP" \
+      "${fargs[@]}" "${iargs[@]}" $SRCS $CSRCS $VFLAGS || { rm -rf "$obj"; exit 1; }
+  fi
+) 9> "$obj.lock" >> "$log" 2>&1 || fail "build failed"
+binary=$(cd "$obj" && pwd)/V$TOP
+
+# Builds unused for two hours are removed
+find "$cache" -mindepth 1 -maxdepth 1 -type d -mmin +120 -exec rm -rf {} + 2> /dev/null
+find "$cache" -mindepth 1 -maxdepth 1 -name '*.lock' -mmin +120 -delete 2> /dev/null
 
 # Flops that reset leaves alone start from random values
 # shellcheck disable=SC2086
-(cd "$out" && timeout "$TIMEOUT" "./obj/V$TOP" +verilator+rand+reset+2 +verilator+seed+1 \
+(cd "$out" && timeout "$TIMEOUT" "$binary" +verilator+rand+reset+2 +verilator+seed+1 \
   +out=. $ARGS) >> "$log" 2>&1
 rc=$?
 [ $rc -eq 124 ] && fail "wall-clock time-out"

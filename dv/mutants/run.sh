@@ -1,0 +1,83 @@
+#!/usr/bin/env bash
+# =============================================================================
+# run.sh : apply each mutant to a copy and run its test
+# =============================================================================
+# usage: dv/mutants/run.sh [ID]
+set -uo pipefail
+cd "$(dirname "$0")/../.."
+
+table=dv/mutants/table.csv
+work=build/mutants
+jobs=${JOBS:-$(nproc)}
+max_waivers=2
+
+# -----------------------------------------------------------------------------
+# One mutant
+# -----------------------------------------------------------------------------
+run_one() {
+  local id=$1 test=$2 copy=$work/$1 status outcome
+  rm -rf "$copy"
+  mkdir -p "$copy"
+  tar --exclude=./build --exclude=./.git -cf - . | tar -C "$copy" -xf -
+
+  if ! python3 dv/mutants/mutate.py apply "$table" "$id" "$copy" > "$copy/apply.log"; then
+    outcome="line gone"
+  else
+    (cd "$copy" && dv/run_test.sh "dv/tests/$test.test" build/tests) > /dev/null 2>&1
+    status=$(cat "$copy/build/tests/$test/status" 2>/dev/null || echo "FAIL: no status")
+    case $status in
+      PASS*)                   outcome="survived" ;;
+      KNOWN*)                  outcome="error: catching test is a known issue" ;;
+      *"build failed"*)        outcome="build error" ;;
+      *"wall-clock time-out"*) outcome="survived: wall-clock time-out" ;;
+      *"generator failed"*)    outcome="error: generator failed" ;;
+      *"no status"*)           outcome="error: runner wrote no status" ;;
+      FAIL*)                   outcome="killed" ;;
+    esac
+  fi
+  echo "$outcome" > "$work/$id.result"
+}
+
+if [ "${1:-}" = "--one" ]; then
+  run_one "$2" "$3"
+  exit 0
+fi
+
+# -----------------------------------------------------------------------------
+# Every row
+# -----------------------------------------------------------------------------
+mkdir -p "$work"
+rows=$(python3 dv/mutants/mutate.py list "$table") || exit 1
+[ -n "${1:-}" ] && rows=$(echo "$rows" | awk -v id="$1" '$1 == id')
+if [ -z "$rows" ]; then
+  echo "mutants: no rows in $table, nothing was run"
+  exit 1
+fi
+echo "$rows" | awk '{print $1, $2}' | xargs -P "$jobs" -n 2 "$0" --one
+
+killed=0
+failed=0
+waived=0
+printf '%-5s %-32s %-10s %s\n' "id" "test" "table" "outcome"
+while read -r id test recorded; do
+  outcome=$(cat "$work/$id.result" 2>/dev/null || echo "error: no result")
+  case $outcome in
+    killed) killed=$((killed + 1)) ;;
+    survived*)
+      if [ "$recorded" = "waived" ]; then
+        waived=$((waived + 1))
+      else
+        failed=$((failed + 1))
+      fi
+      ;;
+    *) failed=$((failed + 1)) ;;
+  esac
+  printf '%-5s %-32s %-10s %s\n' "$id" "$test" "$recorded" "$outcome"
+done <<< "$rows"
+
+echo "mutants: $killed killed, $waived waived survivors, $failed not killed or not run"
+if [ $waived -gt $max_waivers ]; then
+  echo "mutants: more than $max_waivers waivers"
+  exit 1
+fi
+[ $failed -eq 0 ]

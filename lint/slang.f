@@ -1,0 +1,5 @@
+# =============================================================================
+# slang.f : slang lint options and waivers
+# =============================================================================
+-Wextra
+-Werror

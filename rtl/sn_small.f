@@ -1,0 +1,3 @@
+-f rtl/pkg/small.f
+-f rtl/common/common.f
+rtl/top/sn_top.sv
