@@ -1,0 +1,156 @@
+// =============================================================================
+// sn_im_rq.sv : 2-bit requantizer with adaptive threshold
+// =============================================================================
+`include "sn_assert.svh"
+
+module sn_im_rq
+  import sn_pkg::*;
+  import sn_fe_pkg::*;
+  import sn_im_pkg::*;
+(
+    input  logic                               clk_i,
+    input  logic                               rst_ni,
+    input  sn_im_raw_t                         stream_i,
+    input  logic                               adaptive_i,
+    input  logic          [RQ_THRESHOLD_W-1:0] threshold_i,
+    input  logic          [              15:0] target_i,
+    input  logic          [ WINDOW_LOG2_W-1:0] window_log2_i,
+    output logic          [RQ_THRESHOLD_W-1:0] threshold_o,
+    output sn_im_stream_t                      stream_o
+);
+
+  localparam int unsigned COMPARE_W = FRACTION_W + 2;
+
+  // ---------------------------------------------------------------------------
+  // Sign and magnitude
+  // ---------------------------------------------------------------------------
+  logic          [RQ_THRESHOLD_W-1:0] threshold_q;
+  logic          [               2:0] magnitude_i;
+  logic          [               2:0] magnitude_q;
+  sn_q2_sample_t                      quantized;
+  sn_im_stream_t                      stream_q;
+
+  assign magnitude_i = stream_i.sample.i[2:0] ^ {3{stream_i.sample.i[3]}};
+  assign magnitude_q = stream_i.sample.q[2:0] ^ {3{stream_i.sample.q[3]}};
+
+  assign quantized.i_sign = stream_i.sample.i[3];
+  assign quantized.i_mag = magnitude_i >= threshold_q;
+  assign quantized.q_sign = stream_i.sample.q[3];
+  assign quantized.q_mag = magnitude_q >= threshold_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stream_q <= '0;
+    end else begin
+      stream_q.valid <= stream_i.valid;
+      if (stream_i.valid) begin
+        stream_q.index  <= stream_i.index;
+        stream_q.sample <= quantized;
+        stream_q.blank  <= stream_i.blank;
+      end
+    end
+  end
+
+  assign stream_o = stream_q;
+
+  // ---------------------------------------------------------------------------
+  // Magnitude count per window
+  // ---------------------------------------------------------------------------
+  logic [      COUNT_W-1:0] count_q;
+  logic [      COUNT_W-1:0] count_sum;
+  logic [      COUNT_W-1:0] total_q;
+  logic                     total_valid_q;
+  logic                     window_end;
+  logic [WINDOW_LOG2_W-1:0] total_log2_q;
+
+  assign count_sum = count_q + COUNT_W'(quantized.i_mag) + COUNT_W'(quantized.q_mag);
+  assign window_end = stream_i.valid && (window_offset(
+      stream_i.index[WINDOW_LOG2_MAX-1:0], window_log2_i
+  ) == window_last(
+      window_log2_i
+  ));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_q       <= '0;
+      total_q       <= '0;
+      total_valid_q <= 1'b0;
+      total_log2_q  <= WINDOW_LOG2_W'(WINDOW_LOG2_MIN);
+    end else begin
+      total_valid_q <= window_end;
+      if (window_end) begin
+        count_q      <= '0;
+        total_q      <= count_sum;
+        total_log2_q <= window_log2_i;
+      end else if (stream_i.valid) begin
+        count_q <= count_sum;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Threshold step
+  // ---------------------------------------------------------------------------
+  logic [     COMPARE_W-1:0] fraction;
+  logic [     COMPARE_W-1:0] target;
+  logic                      step_up;
+  logic                      step_down;
+  logic [RQ_THRESHOLD_W-1:0] pending_q;
+  logic                      pending_valid_q;
+  logic                      apply;
+
+  assign fraction = COMPARE_W'(count_fraction(total_q, total_log2_q));
+  assign target = COMPARE_W'(target_i);
+  assign step_up = fraction > target + COMPARE_W'(RQ_DEAD_BAND);
+  assign step_down = fraction + COMPARE_W'(RQ_DEAD_BAND) < target;
+
+  assign apply = stream_i.valid && pending_valid_q && (window_offset(
+      stream_i.index[WINDOW_LOG2_MAX-1:0], window_log2_i
+  ) == WINDOW_LOG2_MAX'(APPLY_OFFSET));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_q       <= RQ_THRESHOLD_RESET;
+      pending_valid_q <= 1'b0;
+    end else if (!adaptive_i) begin
+      pending_valid_q <= 1'b0;
+    end else if (total_valid_q) begin
+      pending_valid_q <= 1'b1;
+      if (threshold_q < RQ_THRESHOLD_MIN) begin
+        pending_q <= RQ_THRESHOLD_MIN;
+      end else if (step_up && threshold_q != RQ_THRESHOLD_MAX) begin
+        pending_q <= threshold_q + RQ_THRESHOLD_W'(1);
+      end else if (step_down && threshold_q > RQ_THRESHOLD_MIN) begin
+        pending_q <= threshold_q - RQ_THRESHOLD_W'(1);
+      end else begin
+        pending_q <= threshold_q;
+      end
+    end else if (apply) begin
+      pending_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      threshold_q <= RQ_THRESHOLD_RESET;
+    end else if (!adaptive_i) begin
+      threshold_q <= threshold_i;
+    end else if (apply) begin
+      threshold_q <= pending_q;
+    end
+  end
+
+  assign threshold_o = threshold_q;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+  `SN_ASSERT_KNOWN(ValidKnown, stream_i.valid)
+  `SN_ASSERT(IndexSteps, stream_q.valid && stream_i.valid |-> stream_i.index == stream_q.index + 1)
+  `SN_ASSERT(AdaptiveInRange, adaptive_i && $past(adaptive_i)
+                              && pending_valid_q |-> pending_q >= RQ_THRESHOLD_MIN)
+  `SN_ASSERT(CountBounded, count_q <= COUNT_W'(2) << window_log2_i)
+  `SN_COVER(ThresholdUp, apply && pending_q > threshold_q)
+  `SN_COVER(ThresholdDown, apply && pending_q < threshold_q)
+
+endmodule

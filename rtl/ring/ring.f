@@ -1,0 +1,2 @@
+rtl/ring/sn_ring_pack.sv
+rtl/ring/sn_ring.sv
