@@ -83,15 +83,29 @@ def mutate(text, name):
     return pattern.sub(replacement, text, count=1)
 
 
+def assertion_lines(lines):
+    """Line numbers of assertion macros, continuation lines included."""
+    result = set()
+    depth = 0
+    for number, text in enumerate(lines, 1):
+        if depth == 0 and "`SN_" not in text:
+            continue
+        result.add(number)
+        depth += text.count("(") - text.count(")")
+        depth = max(depth, 0)
+    return result
+
+
 def candidates(paths):
     for path in paths:
         lines = read_lines(path)
         resets = reset_lines(lines)
+        checks = assertion_lines(lines)
         for number, text in enumerate(lines, 1):
             in_reset = number in resets
             if not in_reset and SKIP.match(text):
                 continue
-            if "SN_" in text or not operators_for(text, in_reset):
+            if number in checks or not operators_for(text, in_reset):
                 continue
             control = in_reset or re.search(r"\bif\b|\?", text) or CONTROL_NAME.search(
                 text.split("=")[0])
