@@ -226,13 +226,12 @@ after c, by the rule of the measurement epochs, computed in cycle c + 2 from the
 up to cycle c + 1. Edges with c >= 1 are reported, so a level present at reset release is not
 reported as an edge.
 
-Each reported edge produces a ``sn_time_mark_t`` on ``mark_o[p]`` for one cycle, in cycle c + 5,
-for each partition p whose ``mark_enable_i[p]`` is set in that cycle, together with the
-``time_mark`` event of that partition. ``rising`` is 1 for a rising edge, ``tick`` is c, and
+Each reported edge produces a ``sn_time_mark_t`` on ``stamp_o`` for one cycle, in cycle c + 5,
+and the ``time_mark`` event of each partition p whose ``mark_enable_i[p]`` is set in that cycle. ``rising`` is 1 for a rising edge, ``tick`` is c, and
 ``seq`` counts every reported edge modulo ``2**16`` from 0 after reset, whether or not it was
 recorded. Both edges are reported, and edges as close as one clock apart each produce a mark.
-Every reported edge is also presented on ``stamp_o`` in the same cycle, whatever the enables, and
-the time-mark registers hold the last one.
+The time-mark registers hold the last stamp, and the DMA engine writes a time-mark record for every
+partition that enables it.
 
 Resets
 ------
@@ -376,8 +375,7 @@ Port                  Dir  Type or width                Description
 ``time_mark_i``       in   1                            Time-mark input, asynchronous
 ``epoch_o``           out  ``sn_meas_epoch_t``          Current measurement epoch, to the lanes
 ``pps_o``             out  1                            PPS output
-``stamp_o``           out  ``sn_time_mark_t``           Every reported edge, to the registers
-``mark_o``            out  2 x ``sn_time_mark_t``       Time marks per partition, to the DMA
+``stamp_o``           out  ``sn_time_mark_t``           Every reported edge, to registers and DMA
 ``events_o``          out  2 x ``sn_events_t``          Events per partition (``time_mark``)
 ====================  ===  ===========================  ========================================
 

@@ -19,7 +19,6 @@ module sn_meas
     output sn_meas_epoch_t                             epoch_o,
     output logic                                       pps_o,
     output sn_time_mark_t                              stamp_o,
-    output sn_time_mark_t  [          1:0]             mark_o,
     output sn_events_t     [          1:0]             events_o
 );
 
@@ -74,9 +73,7 @@ module sn_meas
   always_comb begin
     events_o = '0;
     for (int p = 0; p < 2; p++) begin
-      mark_o[p]             = mark;
-      mark_o[p].valid       = mark.valid && mark_enable_i[p];
-      events_o[p].time_mark = mark_o[p].valid;
+      events_o[p].time_mark = mark.valid && mark_enable_i[p];
     end
   end
 

@@ -30,7 +30,7 @@ module tb_sn_meas;
   logic                                       time_mark;
   sn_meas_epoch_t                             epoch;
   logic                                       pps;
-  sn_time_mark_t  [          1:0]             mark;
+  sn_time_mark_t                              stamp;
   sn_events_t     [          1:0]             events;
 
   sn_meas u_dut (
@@ -45,7 +45,7 @@ module tb_sn_meas;
       .time_mark_i   (time_mark),
       .epoch_o       (epoch),
       .pps_o         (pps),
-      .mark_o        (mark),
+      .stamp_o       (stamp),
       .events_o      (events)
   );
 
@@ -240,24 +240,23 @@ module tb_sn_meas;
       end
     end
     due = mark_pipe.size() > 0 && mark_pipe[0].due == model_tick;
+    check(stamp.valid == due, "stamp valid");
+    if (due && stamp.valid) begin
+      bit same;
+      same = stamp.rising == mark_pipe[0].rising &&
+             stamp.tick == TICK_W'(mark_pipe[0].tick) &&
+             stamp.seq == 16'(mark_pipe[0].seq);
+      for (int b = 0; b < NUM_BANDS; b++) begin
+        same &= stamp.sample[b] == SIDX_W'(mark_pipe[0].sample[b]);
+      end
+      check(same, $sformatf("mark %0d at tick %0d", mark_pipe[0].seq, mark_pipe[0].tick));
+      marks_seen++;
+    end
     for (int p = 0; p < 2; p++) begin
-      bit valid_expected;
-      valid_expected = due && mark_enable[p];
-      check(mark[p].valid == valid_expected && events[p].time_mark == valid_expected, $sformatf(
-            "partition %0d mark valid", p));
+      check(events[p].time_mark == (due && mark_enable[p]), $sformatf(
+            "partition %0d time-mark event", p));
       check(events[p].cadence_error == 1'b0 && events[p].ring_overrun == 1'b0,
             "undriven events zero");
-      if (valid_expected && mark[p].valid) begin
-        bit same;
-        same = mark[p].rising == mark_pipe[0].rising &&
-               mark[p].tick == TICK_W'(mark_pipe[0].tick) &&
-               mark[p].seq == 16'(mark_pipe[0].seq);
-        for (int b = 0; b < NUM_BANDS; b++) begin
-          same &= mark[p].sample[b] == SIDX_W'(mark_pipe[0].sample[b]);
-        end
-        check(same, $sformatf("mark %0d at tick %0d", mark_pipe[0].seq, mark_pipe[0].tick));
-        marks_seen++;
-      end
     end
     if (due) void'(mark_pipe.pop_front());
   endtask
@@ -341,7 +340,7 @@ module tb_sn_meas;
         void'(reset_at.pop_front());
         rst_n = 1'b0;
         #1;
-        check(!pps && !epoch.valid && !mark[0].valid && !mark[1].valid, "reset values");
+        check(!pps && !epoch.valid && !stamp.valid, "reset values");
         cfg.meas_enable = 1'b0;
         cfg.pps_enable  = 1'b0;
         repeat ($urandom_range(

@@ -46,7 +46,7 @@ module tb_sn_sample_chain;
   logic                                           time_mark;
   sn_meas_epoch_t                                 epoch;
   logic                                           pps;
-  sn_time_mark_t   [          1:0]                mark;
+  sn_time_mark_t                                  stamp;
   sn_events_t      [          1:0]                meas_events;
 
   sn_fe u_fe (
@@ -105,7 +105,7 @@ module tb_sn_sample_chain;
       .time_mark_i   (time_mark),
       .epoch_o       (epoch),
       .pps_o         (pps),
-      .mark_o        (mark),
+      .stamp_o       (stamp),
       .events_o      (meas_events)
   );
 
