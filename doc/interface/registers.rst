@@ -1,0 +1,389 @@
+Registers
+=========
+
+The host reaches the block through three AXI4-Lite subordinate ports: the partition A page, the
+partition B page and the lock page. The two partition pages have the same map. Each page serves
+its own partition, so an access is checked against what that partition owns. The lock page
+decides ownership and holds the settings that neither partition may change on its own. Every port
+has its own decoder and response path, so a stalled host on one port never blocks another.
+
+Offsets in this section are byte offsets within a page. The C header ``sw/include/sn_regs.h`` and
+the SystemVerilog package ``sn_reg_pkg`` give the same offsets and field positions.
+
+Transfers
+---------
+
+A port takes a write when ``awvalid`` and ``wvalid`` are both high, and raises ``awready`` and
+``wready`` together for that one clock. It takes a read when ``arvalid`` is high and raises
+``arready`` for one clock. A port handles one transfer at a time and takes the next one in the
+clock after the response handshake of the previous one. When an idle port sees a write and a read
+in the same clock, it takes the kind it did not take last, starting with the write after core
+reset.
+
+A transfer that is taken in clock t is performed in clock t + 1, and its response is valid from
+clock t + 2 until the host accepts it. A read returns the register values as they stood before any
+update made in clock t + 1. A channel block access is the exception: its response waits for the
+channel state store (section `Channel block`_).
+
+Only aligned 32-bit accesses are defined. A write whose ``wstrb`` is not ``4'hF`` returns SLVERR
+and changes nothing. ``awprot``, ``arprot`` and address bits 1:0 are ignored.
+
+Response codes
+~~~~~~~~~~~~~~
+
+The response of a partition page access follows the rules below, in the order given.
+
+#. An access to an offset that no register occupies, to a band at or above the number of bands,
+   or to a channel at or above the number of channels returns SLVERR.
+#. A write with partial strobes returns SLVERR.
+#. A write to a register whose resource the partition does not own returns SLVERR. Reads of
+   shared registers are always allowed.
+#. A channel block access to a channel that is not assigned to the partition returns SLVERR, for
+   reads and writes alike, and is not forwarded.
+#. A write to a read-only register is ignored and returns OKAY.
+#. A forwarded channel block access returns the response of the channel state store.
+
+Every SLVERR that the page decoder returns (rules 1 to 4) changes nothing, increments the page's
+``ACCESS_ERRORS`` counter and sets the ``access_error`` bit of the partition's ``IRQ_STATUS``. An
+error returned by the channel state store is passed through and is not counted here.
+
+Core reset
+~~~~~~~~~~
+
+No port takes a transfer while the synchronized core reset is asserted or in the first clock after
+it is released. A transfer presented in that clock is taken in the clock after. Every register
+returns to the reset value given in its table.
+
+Partition page
+--------------
+
+The partition page is divided into the regions listed in the following table.
+
+=================  =================  ==============================================
+Offset             Region             Contents
+=================  =================  ==============================================
+0x00000 - 0x000FF  Identity           Identification, build, tick counter, ownership
+0x00100 - 0x001FF  Control            Interrupts, soft reset, access error count
+0x00200 - 0x002FF  Time               Measurement epoch, PPS and time mark
+0x00300 - 0x003FF  DMA                Dump ring of the partition
+0x00400 - 0x004FF  Ring peek          Snapshot read of one ring word
+0x01000 - 0x013FF  Bands              One 0x100-byte block per band
+0x20000 - 0x3FFFF  Channels           One 0x400-byte block per channel
+=================  =================  ==============================================
+
+Access types are RO (read only), RW (read and write), W1C (write 1 to clear), WO (write only,
+reads as 0), RW/O, which is read and write for the owner of the resource and read only for the
+other partition, and WO/O, which is write only for the owner and reads as 0 on both pages.
+
+Split counters
+~~~~~~~~~~~~~~
+
+Values wider than 32 bits are read in two words. A read of the low word of a read-only pair (the
+``_LO`` registers marked as latching in the tables) captures the high word of the same pair in a
+latch of the page. A read of any latching ``_HI`` register returns that latch, so software reads
+the low word first and the high word next. Each page has its own latch, so reads on one page never
+disturb the other. Writable pairs have no latch, and each half is written and read directly.
+
+Identity
+~~~~~~~~
+
+The identity registers are listed in the following table.
+
+=======  ===============  ======  ============  ==============================================
+Offset   Register         Access  Reset         Fields
+=======  ===============  ======  ============  ==============================================
+0x000    ``ID``           RO      0x534E4753    Block identifier, ASCII "SNGS"
+0x004    ``VERSION``      RO      0x00010000    31:16 major, 15:0 minor
+0x008    ``BUILD``        RO      build         7:0 channels, 11:8 lanes, 15:12 bands,
+                                                16 small build
+0x00C    ``PARTITION``    RO      0 or 1        0 partition A page, 1 partition B page
+0x010    ``TICK_LO``      RO      latching      Tick counter bits 31:0
+0x014    ``TICK_HI``      RO      latching      Tick counter bits 63:32
+0x020    ``OWNERSHIP``    RO      0             0 lock page locked, 1 PPS owned, 2 measurement
+                                                owned, 11:8 band b owned at bit 8 + b
+=======  ===============  ======  ============  ==============================================
+
+``BUILD`` reads 0x00004480 in the large build and 0x00012130 in the small build. ``OWNERSHIP``
+shows the lock page's settings as they apply to the page's own partition.
+
+Control
+~~~~~~~
+
+The control registers are listed in the following table.
+
+=======  ===================  ======  ======  ==================================================
+Offset   Register             Access  Reset   Fields
+=======  ===================  ======  ======  ==================================================
+0x100    ``IRQ_STATUS``       W1C     0       11:0 event bits (table below)
+0x104    ``IRQ_ENABLE``       RW      0       11:0 enable per event bit
+0x108    ``IRQ_PENDING``      RO      0       11:0 ``IRQ_STATUS`` AND ``IRQ_ENABLE``
+0x110    ``SOFT_RESET``       RW      0       0 start (WO), 1 done (RO)
+0x114    ``ACCESS_ERRORS``    RO      0       31:0 SLVERR count, saturating
+=======  ===================  ======  ======  ==================================================
+
+The interrupt output of a partition is high while any bit of ``IRQ_PENDING`` is set. It is
+registered, so it follows ``IRQ_PENDING`` by one clock. Each status bit is set by a one-clock event
+from the unit named in the following table.
+
+===  ===================  ==============================================================
+Bit  Event                Source
+===  ===================  ==============================================================
+11   ``access_error``     SLVERR returned by the page decoder
+10   ``cadence_error``    Rising edge of a band's cadence error, sent to the band's owner
+9    ``time_mark``        Time mark captured while ``TM_CTRL.enable`` is set
+8    ``ring_overrun``     Channel stopped by a sample ring overrun
+7    ``deadline_miss``    Lane job finished after its deadline
+6    ``command_late``     Channel command refused as late
+5    ``stale_drop``       Write-back, dump or record dropped for a stale generation
+4    ``dma_ring_full``    DMA record dropped
+3    ``dma_error``        AXI error response on the partition's ring
+2    ``soft_reset_done``  Soft reset of the partition ended
+1    ``acq_done``         Acquisition job finished
+0    ``snapshot_done``    Snapshot capture finished
+===  ===================  ==============================================================
+
+The bit order is the field order of ``sn_events_t``. Bits 11, 10, 9 and 2 are raised inside the
+register unit, and the other events arrive from the units on the ``events_i`` port.
+
+Time
+~~~~
+
+The measurement and PPS settings are shared. The measurement settings can be written only from the
+page of the partition that the lock page names in ``MEAS_OWNER``, and the PPS settings only from
+the page of the ``PPS_OWNER``. Both pages can read all of them. ``TM_CTRL`` belongs to each page.
+The time registers are listed in the following table.
+
+=============  =====================  ======  ========  ===============================================
+Offset         Register               Access  Reset     Fields
+=============  =====================  ======  ========  ===============================================
+0x200          ``MEAS_CTRL``          RW/O    0         0 ``meas_enable``
+0x204          ``MEAS_INTERVAL``      RW/O    0         31:0 ``meas_interval``, in ticks
+0x208          ``MEAS_TICK_LO``       RW/O    0         ``meas_tick`` bits 31:0
+0x20C          ``MEAS_TICK_HI``       RW/O    0         ``meas_tick`` bits 63:32
+0x210          ``PPS_CTRL``           RW/O    0         0 ``pps_enable``
+0x214          ``PPS_PERIOD``         RW/O    0         31:0 ``pps_period``, in ticks
+0x218          ``PPS_WIDTH``          RW/O    0         31:0 ``pps_width``, in ticks
+0x21C          ``PPS_TICK_LO``        RW/O    0         ``pps_tick`` bits 31:0
+0x220          ``PPS_TICK_HI``        RW/O    0         ``pps_tick`` bits 63:32
+0x240          ``TM_CTRL``            RW      0         0 enable time-mark interrupt and records
+0x244          ``TM_STATUS``          RO      0         15:0 sequence, 16 rising edge, 31 captured
+0x248          ``TM_TICK_LO``         RO      latching  Tick of the last time mark, bits 31:0
+0x24C          ``TM_TICK_HI``         RO      latching  Bits 63:32
+0x250 + 8 b    ``TM_SAMPLE_LO(b)``    RO      latching  Sample index of band b, bits 31:0
+0x254 + 8 b    ``TM_SAMPLE_HI(b)``    RO      latching  15:0 sample index of band b, bits 47:32
+=============  =====================  ======  ========  ===============================================
+
+The time-mark registers hold the last stamp that the measurement unit captured, with bit 31 of
+``TM_STATUS`` set once any stamp has been captured since core reset. A page with ``TM_CTRL`` set
+gets the ``time_mark`` interrupt event and a time-mark record in its dump ring for every stamp.
+Because a 64-bit setting is written in two halves, software clears the enable bit of a setting
+before changing its tick.
+
+DMA
+~~~
+
+Each page has its own dump ring registers, listed in the following table. The ring is a circular
+array of 128-byte records in host memory, described in the DMA section.
+
+=======  =================  ======  ======  ======================================================
+Offset   Register           Access  Reset   Fields
+=======  =================  ======  ======  ======================================================
+0x300    ``DUMP_BASE_LO``   RW      0       31:7 ring base address bits 31:7, 6:0 read as 0
+0x304    ``DUMP_BASE_HI``   RW      0       7:0 ring base address bits 39:32
+0x308    ``DUMP_SIZE``      RW      0       19:0 ring size in records
+0x30C    ``DUMP_CTRL``      RW      0       0 enable
+0x310    ``DUMP_WIDX``      RO      0       19:0 hardware write index
+0x314    ``DUMP_RIDX``      RW      0       19:0 software read index
+0x318    ``DUMP_DROPS``     RO      0       31:0 records dropped, saturating
+0x31C    ``DUMP_STATUS``    RO      0       0 active, 1 halted, 2 window error, 3 busy
+=======  =================  ======  ======  ======================================================
+
+Ring peek
+~~~~~~~~~
+
+A page reads one word of a band's sample ring through the ring's snapshot port. Software writes the
+word index, then writes ``PEEK_CTRL`` with the band, which starts the read. ``PEEK_STATUS.busy`` is
+set until the word arrives, and the word and its flags then stay in the page until the next peek.
+Both partitions may peek at every band. The peek registers are listed in the following table.
+
+============  ===================  ======  ======  ==================================================
+Offset        Register             Access  Reset   Fields
+============  ===================  ======  ======  ==================================================
+0x400         ``PEEK_WORD_LO``     RW      0       Ring word index bits 31:0
+0x404         ``PEEK_WORD_HI``     RW      0       8:0 ring word index bits 40:32
+0x408         ``PEEK_CTRL``        RW      0       1:0 band, a write starts the read
+0x40C         ``PEEK_STATUS``      RO      0       0 busy, 1 valid, 2 overrun, 3 error
+0x410         ``PEEK_BLANK``       RO      0       31:0 blank flags of the word
+0x440 + 4 k   ``PEEK_DATA(k)``     RO      0       Ring word bits 32k + 31 : 32k, k = 0 to 15
+============  ===================  ======  ======  ==================================================
+
+A write to ``PEEK_CTRL`` with a band at or above the number of bands falls under rule 1. A write
+to ``PEEK_CTRL`` while the page's peek is busy is treated as a write to an unowned resource (rule
+3). Both return SLVERR and start nothing.
+
+Band blocks
+~~~~~~~~~~~
+
+Band b has a block at 0x01000 + 0x100 b. Its settings can be written only from the page of the
+partition that the lock page names as the band's control owner, and both pages can read all of
+it. The band registers are listed in the following table.
+
+============  ======================  ======  ========  ==================================================
+Offset        Register                Access  Reset     Fields
+============  ======================  ======  ========  ==================================================
+0x00          ``FE_CTRL``             RW/O    0         4:0 ``hist_window_log2``, 8 ``agc_enable``,
+                                                        15:12 ``agc_shift``, 23:16 ``agc_gain_manual``
+0x04          ``FE_AGC_TARGET``       RW/O    0         15:0 ``agc_target``
+0x08          ``FE_CMD``              WO/O    0         0 ``hist_restart``, 1 ``cadence_clear``
+0x0C          ``IM_CTRL``             RW/O    0         2:0 ``rq_threshold``, 4 ``rq_adaptive``,
+                                                        12:8 ``rq_window_log2``
+0x10          ``IM_TARGET``           RW/O    0         15:0 ``rq_target``
+0x20          ``FE_STATUS``           RO      0         0 started, 1 cadence error, 6:4 requantizer
+                                                        threshold in use, 15:8 gain, 31:16
+                                                        histogram sequence
+0x24          ``SAMPLE_INDEX_LO``     RO      latching  Band sample index bits 31:0
+0x28          ``SAMPLE_INDEX_HI``     RO      latching  15:0 bits 47:32
+0x2C          ``RING_WIDX_LO``        RO      latching  Ring write index (samples) bits 31:0
+0x30          ``RING_WIDX_HI``        RO      latching  15:0 bits 47:32
+0x40 + 4 k    ``HIST_I(k)``           RO      0         23:0 I histogram bin k, k = 0 to 15
+0x80 + 4 k    ``HIST_Q(k)``           RO      0         23:0 Q histogram bin k, k = 0 to 15
+============  ======================  ======  ========  ==================================================
+
+The field names are those of ``sn_fe_cfg_t``, ``sn_fe_cmd_t``, ``sn_im_cfg_t``, ``sn_fe_status_t``
+and ``sn_im_status_t``. A write of 1 to an ``FE_CMD`` bit drives that command for one clock.
+
+Channel block
+~~~~~~~~~~~~~
+
+Channel c has a block at 0x20000 + 0x400 c, which holds 256 word registers. The channel section
+specifies the words. The page checks that the lock page assigns channel c to its partition, using
+the lock settings of the clock in which the access is performed. An access that passes is
+forwarded to the channel state store as an ``sn_chan_req_t`` with ``part`` set to the page's
+partition, ``chan`` = c and ``addr`` = offset bits 9:2. The request is held until the store raises
+``ready``, and the page returns the store's ``error`` (as SLVERR) and ``rdata`` when it raises
+``valid``. The two pages share one request port. Only one request is outstanding at a time, and
+when both pages wait, they are served in turn, partition A first after core reset.
+
+Unit ports
+----------
+
+The register unit ``sn_reg`` connects to the other units through the ports listed in the
+following table. Index p is the partition (0 for A, 1 for B), and NB is the number of bands.
+
+==========================  ===  ===============================  ===================================
+Port                        Dir  Type                             Description
+==========================  ===  ===============================  ===================================
+``page_req_i[p]``           in   ``sn_axil_req_t``                Partition page requests
+``page_rsp_o[p]``           out  ``sn_axil_rsp_t``                Partition page responses
+``lock_req_i``              in   ``sn_axil_req_t``                Lock page requests
+``lock_rsp_o``              out  ``sn_axil_rsp_t``                Lock page responses
+``irq_o[p]``                out  1                                Interrupt of partition p
+``lock_cfg_o``              out  ``sn_lock_cfg_t``                Lock page settings
+``fe_cfg_o[b]``             out  ``sn_fe_cfg_t``                  Band settings, NB entries
+``fe_cmd_o[b]``             out  ``sn_fe_cmd_t``                  Band commands, one clock each
+``fe_status_i[b]``          in   ``sn_fe_status_t``               Band status
+``im_cfg_o[b]``             out  ``sn_im_cfg_t``                  Mitigation settings
+``im_status_i[b]``          in   ``sn_im_status_t``               Mitigation status
+``meas_cfg_o``              out  ``sn_meas_cfg_t``                Measurement and PPS settings
+``tick_i``                  in   64                               Tick counter
+``time_mark_i``             in   ``sn_time_mark_t``               Captured time-mark stamps
+``snap_req_o[b]``           out  ``sn_ring_rd_req_t``             Ring snapshot port requests
+``snap_rsp_i[b]``           in   ``sn_ring_rd_rsp_t``             Ring snapshot port responses
+``chan_req_o``              out  ``sn_chan_req_t``                Channel block requests
+``chan_rsp_i``              in   ``sn_chan_rsp_t``                Channel block responses
+``events_i[p]``             in   ``sn_events_t``                  Event pulses of the units
+``soft_reset_o[p]``         out  1                                Soft reset in progress
+``soft_reset_idle_i[p]``    in   1                                Every unit idle for partition p
+``dma_cfg_o[p]``            out  ``sn_dma_ring_cfg_t``            Dump ring registers
+``dma_status_i[p]``         in   ``sn_dma_ring_status_t``         Dump ring status
+``tm_enable_o[p]``          out  1                                ``TM_CTRL.enable``
+==========================  ===  ===============================  ===================================
+
+The event inputs of the units are combined by OR before ``events_i``. ``soft_reset_idle_i[p]`` is
+the AND of the idle outputs of every unit that holds state of partition p.
+
+Interrupts
+----------
+
+A status bit is set in every clock in which its event is high and cleared by a write of 1 to it.
+When a write of 1 and a new event meet on one bit in the same clock, the event wins and the bit
+stays set. Events are not counted, so several events between two reads set the bit once.
+
+Soft reset
+----------
+
+A write of 1 to ``SOFT_RESET.start`` starts the soft reset of the page's partition in the next
+clock. The write itself completes with OKAY. While the soft reset is in progress, the partition's
+page takes no transfer (``awready``, ``wready`` and ``arready`` stay low), and the lock page and the
+other partition's page keep working. A transfer that the page took before the reset started still
+gets its response.
+
+The soft reset lasts at least two clocks. It ends in the first later clock in which every unit
+reports the partition idle on ``soft_reset_idle_i``. The DMA section gives the bound on its
+length. When it ends, ``SOFT_RESET.done`` is set, the ``soft_reset_done`` event is raised and the
+page takes transfers again. ``SOFT_RESET.done`` is cleared by core reset and by the next start.
+
+The soft reset holds the registers listed below at their reset values while it is in progress:
+``IRQ_STATUS``, ``ACCESS_ERRORS``, ``TM_CTRL``, ``DUMP_BASE_LO``, ``DUMP_BASE_HI``, ``DUMP_SIZE``,
+``DUMP_CTRL`` and ``DUMP_RIDX``. Events of the partition that arrive during it are lost.
+``IRQ_ENABLE``, the peek registers, the shared band, measurement and PPS settings and the lock
+page keep their values.
+
+Lock page
+---------
+
+The lock page holds the ownership and regulator settings, which it drives to every unit as
+``sn_lock_cfg_t``. A change takes effect for access checks from the clock after the write is
+performed. Once ``LOCK_CTRL.locked`` is set, every write to the lock page returns SLVERR and
+changes nothing until core reset. The lock page registers are listed in the following table.
+
+=============  =======================  ======  ==========  ===============================================
+Offset         Register                 Access  Reset       Fields
+=============  =======================  ======  ==========  ===============================================
+0x000          ``LOCK_CTRL``            RW      0           0 locked (writing 0 has no effect)
+0x004          ``LOCK_ERRORS``          RO      0           31:0 SLVERR count, saturating
+0x010          ``BAND_OWNER``           RW      0           Bit b owner of band b (0 A, 1 B)
+0x014          ``PPS_OWNER``            RW      0           0 owner of PPS (0 A, 1 B)
+0x018          ``MEAS_OWNER``           RW      0           0 owner of the measurement epoch (0 A, 1 B)
+0x020          ``CODE_SPLIT_DATA``      RW      half        12:0 first data code word of partition B
+0x024          ``CODE_SPLIT_PILOT``     RW      half        12:0 first pilot code word of partition B
+0x028          ``ACQ_WEIGHT``           RW      0x00000101  3:0 weight of A, 11:8 weight of B
+0x030          ``WINDOW_A_BASE_LO``     RW      0           Window A base address bits 31:0
+0x034          ``WINDOW_A_BASE_HI``     RW      0           7:0 bits 39:32
+0x038          ``WINDOW_A_SIZE_LO``     RW      0           Window A size in bytes, bits 31:0
+0x03C          ``WINDOW_A_SIZE_HI``     RW      0           7:0 bits 39:32
+0x040 - 0x04C  ``WINDOW_B_*``           RW      0           Window B, same layout as window A
+0x050          ``REGULATOR_DUMP``       RW      0x10000008  31:16 rate, 15:0 burst
+0x054          ``REGULATOR_PEAK``       RW      0x10000008  31:16 rate, 15:0 burst
+0x058          ``REGULATOR_SNAPSHOT``   RW      0x10000008  31:16 rate, 15:0 burst
+0x100 + 4 l    ``LANE_OWNER(l)``        RW      3           1:0 owner of lane l (``sn_lane_owner_e``)
+0x140 + 4 l    ``LANE_SHARE(l)``        RW      0           10:0 share of A, 26:16 share of B, load units
+0x400 + 4 c    ``CHAN_ASSIGN(c)``       RW      0           0 assigned, 1 owner (0 A, 1 B)
+=============  =======================  ======  ==========  ===============================================
+
+"Half" is CODE_WORDS / 2, that is 3072 in the large build and 1536 in the small build. Code words
+below the split belong to partition A and the others to partition B. The regulator fields are
+those of ``sn_regulator_t``, whose meaning the DMA section gives. Lanes at or above the number of
+lanes and channels at or above the number of channels are unmapped. The lock page answers its
+unmapped offsets and writes after locking with SLVERR and counts them in ``LOCK_ERRORS``. It has no
+interrupt.
+
+Concurrent requests
+-------------------
+
+The outcome of requests that meet on one register or resource is fixed as follows.
+
+* No register can be written from both partition pages, because each writable register has
+  exactly one owner at a time. When the two pages perform writes to different shared registers in
+  one clock, both take effect.
+* When the lock page changes an owner in the same clock in which a partition page performs an
+  access to the affected resource, the partition access is checked against the old owner and
+  completes as that owner allowed. The new owner applies from the next clock. A channel access
+  that is already forwarded is checked again by the channel state store.
+* When a write of 1 to an ``IRQ_STATUS`` bit meets a new event of that bit, the event wins.
+* Channel block accesses and ring peeks from the two pages are served one at a time, in turn when
+  both wait.
+* An event, a time mark or a counter update in the clock in which a read is performed is not seen
+  by that read.
+* A soft reset start takes effect in the clock after its write, so a transfer that the other
+  port performs in that clock is unaffected.

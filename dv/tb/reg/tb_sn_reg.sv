@@ -1,0 +1,1070 @@
+// =============================================================================
+// tb_sn_reg.sv : register pages against the documented map
+// =============================================================================
+`timescale 1ns / 1ps
+
+module tb_sn_reg;
+
+  import sn_build_pkg::*;
+  import sn_pkg::*;
+  import sn_reg_pkg::sn_dma_ring_cfg_t;
+  import sn_reg_pkg::sn_dma_ring_status_t;
+  import sn_tb_pkg::*;
+
+  localparam int unsigned WATCHDOG_LIMIT = 400000;
+  localparam int unsigned PORT_A = 0;
+  localparam int unsigned PORT_B = 1;
+  localparam int unsigned PORT_LOCK = 2;
+  localparam int unsigned SNAP_LATENCY = 20;
+
+  // ---------------------------------------------------------------------------
+  // Clock, reset and watchdog
+  // ---------------------------------------------------------------------------
+  logic   clk = 1'b0;
+  logic   rst_n = 1'b0;
+  longint cycle = 0;
+
+  always #5 clk = ~clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_LIMIT) begin
+      $fatal(1, "watchdog: no end after %0d clocks", WATCHDOG_LIMIT);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Device under test
+  // ---------------------------------------------------------------------------
+  sn_axil_req_t        [          1:0] page_req;
+  sn_axil_rsp_t        [          1:0] page_rsp;
+  sn_axil_req_t                        lock_req;
+  sn_axil_rsp_t                        lock_rsp;
+  logic                [          1:0] irq;
+  sn_lock_cfg_t                        lock_cfg;
+  sn_fe_cfg_t          [NUM_BANDS-1:0] fe_cfg;
+  sn_fe_cmd_t          [NUM_BANDS-1:0] fe_cmd;
+  sn_fe_status_t       [NUM_BANDS-1:0] fe_status = '0;
+  sn_im_cfg_t          [NUM_BANDS-1:0] im_cfg;
+  sn_im_status_t       [NUM_BANDS-1:0] im_status = '0;
+  sn_meas_cfg_t                        meas_cfg;
+  logic                [   TICK_W-1:0] tick = 64'h0000_0001_FFFF_FF00;
+  sn_time_mark_t                       time_mark = '0;
+  sn_ring_rd_req_t     [NUM_BANDS-1:0] snap_req;
+  sn_ring_rd_rsp_t     [NUM_BANDS-1:0] snap_rsp = '0;
+  sn_chan_req_t                        chan_req;
+  sn_chan_rsp_t                        chan_rsp = '0;
+  sn_events_t          [          1:0] events = '0;
+  logic                [          1:0] soft_reset;
+  logic                [          1:0] soft_reset_idle = 2'b11;
+  sn_dma_ring_cfg_t    [          1:0] dma_cfg;
+  sn_dma_ring_status_t [          1:0] dma_status = '0;
+  logic                [          1:0] tm_enable;
+
+  sn_reg dut (
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .page_req_i       (page_req),
+      .page_rsp_o       (page_rsp),
+      .lock_req_i       (lock_req),
+      .lock_rsp_o       (lock_rsp),
+      .irq_o            (irq),
+      .lock_cfg_o       (lock_cfg),
+      .fe_cfg_o         (fe_cfg),
+      .fe_cmd_o         (fe_cmd),
+      .fe_status_i      (fe_status),
+      .im_cfg_o         (im_cfg),
+      .im_status_i      (im_status),
+      .meas_cfg_o       (meas_cfg),
+      .tick_i           (tick),
+      .time_mark_i      (time_mark),
+      .snap_req_o       (snap_req),
+      .snap_rsp_i       (snap_rsp),
+      .chan_req_o       (chan_req),
+      .chan_rsp_i       (chan_rsp),
+      .events_i         (events),
+      .soft_reset_o     (soft_reset),
+      .soft_reset_idle_i(soft_reset_idle),
+      .dma_cfg_o        (dma_cfg),
+      .dma_status_i     (dma_status),
+      .tm_enable_o      (tm_enable)
+  );
+
+  sn_reg_host #(
+      .NAME("page A")
+  ) host_a (
+      .clk_i(clk),
+      .req_o(page_req[0]),
+      .rsp_i(page_rsp[0])
+  );
+
+  sn_reg_host #(
+      .NAME("page B")
+  ) host_b (
+      .clk_i(clk),
+      .req_o(page_req[1]),
+      .rsp_i(page_rsp[1])
+  );
+
+  sn_reg_host #(
+      .NAME("lock page")
+  ) host_lock (
+      .clk_i(clk),
+      .req_o(lock_req),
+      .rsp_i(lock_rsp)
+  );
+
+  always @(posedge clk) tick <= tick + 1;
+
+  // ---------------------------------------------------------------------------
+  // Checks
+  // ---------------------------------------------------------------------------
+  int unsigned checks = 0;
+  int unsigned errors = 0;
+
+  function automatic void check(bit ok, string text);
+    checks++;
+    if (!ok) begin
+      errors++;
+      $error("%s", text);
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Transfer helpers
+  // ---------------------------------------------------------------------------
+  task automatic write(int port, logic [17:0] addr, logic [31:0] data, output logic [1:0] resp);
+    case (port)
+      PORT_A:  host_a.write(addr, data, resp);
+      PORT_B:  host_b.write(addr, data, resp);
+      default: host_lock.write(addr, data, resp);
+    endcase
+  endtask
+
+  task automatic read(int port, logic [17:0] addr, output logic [31:0] data,
+                      output logic [1:0] resp);
+    case (port)
+      PORT_A:  host_a.read(addr, data, resp);
+      PORT_B:  host_b.read(addr, data, resp);
+      default: host_lock.read(addr, data, resp);
+    endcase
+  endtask
+
+  task automatic write_expect(int port, logic [17:0] addr, logic [31:0] data, logic [1:0] want);
+    logic [1:0] resp;
+    write(port, addr, data, resp);
+    check(resp === want, $sformatf(
+          "port %0d write 0x%05x = 0x%08x: resp %0d, expected %0d", port, addr, data, resp, want));
+  endtask
+
+  task automatic read_expect(int port, logic [17:0] addr, logic [31:0] want,
+                             logic [1:0] want_resp = RESP_OKAY);
+    logic [31:0] data;
+    logic [ 1:0] resp;
+    read(port, addr, data, resp);
+    check(resp === want_resp, $sformatf(
+          "port %0d read 0x%05x: resp %0d, expected %0d", port, addr, resp, want_resp));
+    if (want_resp == RESP_OKAY) begin
+      check(data === want, $sformatf(
+            "port %0d read 0x%05x: 0x%08x, expected 0x%08x", port, addr, data, want));
+    end
+  endtask
+
+  task automatic read_value(int port, logic [17:0] addr, output logic [31:0] data);
+    logic [1:0] resp;
+    read(port, addr, data, resp);
+    check(resp === RESP_OKAY, $sformatf("port %0d read 0x%05x: resp %0d", port, addr, resp));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Channel state store model
+  // ---------------------------------------------------------------------------
+  // Accepts after a random delay, answers later; word 0xFF answers with an error.
+  logic         [31:0] chan_words        [int];
+  int unsigned         chan_requests = 0;
+  sn_chan_req_t        chan_last;
+
+  function automatic logic [31:0] chan_initial(int unsigned chan, int unsigned word);
+    return 32'hC000_0000 ^ (chan << 12) ^ (word * 32'h0001_0003);
+  endfunction
+
+  initial begin
+    forever begin
+      @(posedge clk);
+      if (rst_n && chan_req.valid) begin
+        int key;
+        repeat ($urandom_range(3)) @(posedge clk);
+        chan_last = chan_req;
+        chan_rsp.ready <= 1'b1;
+        @(posedge clk);
+        chan_rsp.ready <= 1'b0;
+        chan_requests++;
+        key = {chan_last.chan, chan_last.addr};
+        if (!chan_words.exists(key)) begin
+          chan_words[key] = chan_initial(chan_last.chan, chan_last.addr);
+        end
+        repeat ($urandom_range(4)) @(posedge clk);
+        chan_rsp.valid <= 1'b1;
+        chan_rsp.error <= (chan_last.addr == 8'hFF);
+        chan_rsp.rdata <= chan_last.write ? 32'h0 : chan_words[key];
+        if (chan_last.write && chan_last.addr != 8'hFF) begin
+          chan_words[key] = chan_last.wdata;
+        end
+        @(posedge clk);
+        chan_rsp <= '0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Ring snapshot port model
+  // ---------------------------------------------------------------------------
+  function automatic logic [RING_WORD_W-1:0] ring_data(int unsigned band,
+                                                       logic [RING_WIDX_W-1:0] word);
+    logic [RING_WORD_W-1:0] data;
+    for (int k = 0; k < RING_WORD_W / 32; k++) begin
+      data[32*k+:32] = 32'(word) * 32'h9E37_79B9 + 32'(k * 32'h0101_0101) + 32'(band << 28);
+    end
+    return data;
+  endfunction
+
+  for (genvar b = 0; b < NUM_BANDS; b++) begin : g_ring
+    initial begin
+      forever begin
+        @(posedge clk);
+        if (rst_n && snap_req[b].valid) begin
+          logic [RING_WIDX_W-1:0] word;
+          word = snap_req[b].word;
+          repeat (SNAP_LATENCY - 1) @(posedge clk);
+          snap_rsp[b].valid   <= 1'b1;
+          snap_rsp[b].word    <= word;
+          snap_rsp[b].overrun <= word[0];
+          snap_rsp[b].error   <= word[1];
+          snap_rsp[b].blank   <= RING_BLANK_W'(32'(word) ^ 32'h5A5A_0000);
+          snap_rsp[b].data    <= ring_data(b, word);
+          @(posedge clk);
+          snap_rsp[b] <= '0;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Register table, written from the register map
+  // ---------------------------------------------------------------------------
+  typedef enum int {
+    ACCESS_RO,
+    ACCESS_RW,
+    ACCESS_RW_BAND,
+    ACCESS_RW_MEAS,
+    ACCESS_RW_PPS,
+    ACCESS_WO_BAND,
+    ACCESS_W1C,
+    ACCESS_SPECIAL
+  } access_e;
+
+  typedef struct {
+    string           name;
+    bit              lock_page;
+    logic [17:0]     offset;
+    access_e access;
+    logic [31:0]     reset;
+    logic [31:0]     mask;
+  } entry_t;
+
+  entry_t table_entries[$];
+
+  function automatic void add(string name, bit lock_page, logic [17:0] offset, access_e access,
+                              logic [31:0] reset, logic [31:0] mask);
+    entry_t e;
+    e.name      = name;
+    e.lock_page = lock_page;
+    e.offset    = offset;
+    e.access    = access;
+    e.reset     = reset;
+    e.mask      = mask;
+    table_entries.push_back(e);
+  endfunction
+
+  function automatic void build_table();
+    logic [31:0] build_word;
+    build_word = (NUM_CHANNELS & 'hFF) | (NUM_LANES << 8) | (NUM_BANDS << 12)
+               | (BUILD_SMALL ? 32'h1_0000 : 0);
+
+    add("ID", 0, 'h000, ACCESS_RO, 32'h534E4753, 0);
+    add("VERSION", 0, 'h004, ACCESS_RO, 32'h00010000, 0);
+    add("BUILD", 0, 'h008, ACCESS_RO, build_word, 0);
+    add("IRQ_STATUS", 0, 'h100, ACCESS_W1C, 0, 'hFFF);
+    add("IRQ_ENABLE", 0, 'h104, ACCESS_RW, 0, 'hFFF);
+    add("IRQ_PENDING", 0, 'h108, ACCESS_RO, 0, 0);
+    add("SOFT_RESET", 0, 'h110, ACCESS_SPECIAL, 0, 0);
+    add("ACCESS_ERRORS", 0, 'h114, ACCESS_RO, 0, 0);
+    add("MEAS_CTRL", 0, 'h200, ACCESS_RW_MEAS, 0, 'h1);
+    add("MEAS_INTERVAL", 0, 'h204, ACCESS_RW_MEAS, 0, '1);
+    add("MEAS_TICK_LO", 0, 'h208, ACCESS_RW_MEAS, 0, '1);
+    add("MEAS_TICK_HI", 0, 'h20C, ACCESS_RW_MEAS, 0, '1);
+    add("PPS_CTRL", 0, 'h210, ACCESS_RW_PPS, 0, 'h1);
+    add("PPS_PERIOD", 0, 'h214, ACCESS_RW_PPS, 0, '1);
+    add("PPS_WIDTH", 0, 'h218, ACCESS_RW_PPS, 0, '1);
+    add("PPS_TICK_LO", 0, 'h21C, ACCESS_RW_PPS, 0, '1);
+    add("PPS_TICK_HI", 0, 'h220, ACCESS_RW_PPS, 0, '1);
+    add("TM_CTRL", 0, 'h240, ACCESS_RW, 0, 'h1);
+    add("TM_STATUS", 0, 'h244, ACCESS_RO, 0, 0);
+    add("TM_TICK_LO", 0, 'h248, ACCESS_RO, 0, 0);
+    add("TM_TICK_HI", 0, 'h24C, ACCESS_RO, 0, 0);
+    for (int b = 0; b < NUM_BANDS; b++) begin
+      add($sformatf("TM_SAMPLE_LO(%0d)", b), 0, 18'('h250 + 8 * b), ACCESS_RO, 0, 0);
+      add($sformatf("TM_SAMPLE_HI(%0d)", b), 0, 18'('h254 + 8 * b), ACCESS_RO, 0, 0);
+    end
+    add("DUMP_BASE_LO", 0, 'h300, ACCESS_RW, 0, 'hFFFF_FF80);
+    add("DUMP_BASE_HI", 0, 'h304, ACCESS_RW, 0, 'hFF);
+    add("DUMP_SIZE", 0, 'h308, ACCESS_RW, 0, 'hF_FFFF);
+    add("DUMP_CTRL", 0, 'h30C, ACCESS_RW, 0, 'h1);
+    add("DUMP_WIDX", 0, 'h310, ACCESS_RO, 0, 0);
+    add("DUMP_RIDX", 0, 'h314, ACCESS_RW, 0, 'hF_FFFF);
+    add("DUMP_DROPS", 0, 'h318, ACCESS_RO, 0, 0);
+    add("DUMP_STATUS", 0, 'h31C, ACCESS_RO, 0, 0);
+    add("PEEK_WORD_LO", 0, 'h400, ACCESS_RW, 0, '1);
+    add("PEEK_WORD_HI", 0, 'h404, ACCESS_RW, 0, 'h1FF);
+    add("PEEK_CTRL", 0, 'h408, ACCESS_SPECIAL, 0, 0);
+    add("PEEK_STATUS", 0, 'h40C, ACCESS_RO, 0, 0);
+    add("PEEK_BLANK", 0, 'h410, ACCESS_RO, 0, 0);
+    for (int k = 0; k < 16; k++) begin
+      add($sformatf("PEEK_DATA(%0d)", k), 0, 18'('h440 + 4 * k), ACCESS_RO, 0, 0);
+    end
+    for (int b = 0; b < NUM_BANDS; b++) begin
+      logic [17:0] base;
+      base = 18'('h1000 + 'h100 * b);
+      add($sformatf("FE_CTRL(%0d)", b), 0, base + 'h00, ACCESS_RW_BAND, 0, 'h00FF_F11F);
+      add($sformatf("FE_AGC_TARGET(%0d)", b), 0, base + 'h04, ACCESS_RW_BAND, 0, 'hFFFF);
+      add($sformatf("FE_CMD(%0d)", b), 0, base + 'h08, ACCESS_WO_BAND, 0, 0);
+      add($sformatf("IM_CTRL(%0d)", b), 0, base + 'h0C, ACCESS_RW_BAND, 0, 'h1F17);
+      add($sformatf("IM_TARGET(%0d)", b), 0, base + 'h10, ACCESS_RW_BAND, 0, 'hFFFF);
+      add($sformatf("FE_STATUS(%0d)", b), 0, base + 'h20, ACCESS_RO, 0, 0);
+      add($sformatf("SAMPLE_INDEX_LO(%0d)", b), 0, base + 'h24, ACCESS_RO, 0, 0);
+      add($sformatf("SAMPLE_INDEX_HI(%0d)", b), 0, base + 'h28, ACCESS_RO, 0, 0);
+      add($sformatf("RING_WIDX_LO(%0d)", b), 0, base + 'h2C, ACCESS_RO, 0, 0);
+      add($sformatf("RING_WIDX_HI(%0d)", b), 0, base + 'h30, ACCESS_RO, 0, 0);
+      for (int k = 0; k < 16; k++) begin
+        add($sformatf("HIST_I(%0d,%0d)", b, k), 0, base + 18'('h40 + 4 * k), ACCESS_RO, 0, 0);
+        add($sformatf("HIST_Q(%0d,%0d)", b, k), 0, base + 18'('h80 + 4 * k), ACCESS_RO, 0, 0);
+      end
+    end
+
+    add("LOCK_CTRL", 1, 'h000, ACCESS_SPECIAL, 0, 0);
+    add("LOCK_ERRORS", 1, 'h004, ACCESS_RO, 0, 0);
+    add("BAND_OWNER", 1, 'h010, ACCESS_RW, 0, (1 << NUM_BANDS) - 1);
+    add("PPS_OWNER", 1, 'h014, ACCESS_RW, 0, 'h1);
+    add("MEAS_OWNER", 1, 'h018, ACCESS_RW, 0, 'h1);
+    add("CODE_SPLIT_DATA", 1, 'h020, ACCESS_RW, CODE_WORDS / 2, 'h1FFF);
+    add("CODE_SPLIT_PILOT", 1, 'h024, ACCESS_RW, CODE_WORDS / 2, 'h1FFF);
+    add("ACQ_WEIGHT", 1, 'h028, ACCESS_RW, 'h101, 'hF0F);
+    for (int p = 0; p < 2; p++) begin
+      logic [17:0] base;
+      base = 18'('h030 + 'h10 * p);
+      add($sformatf("WINDOW_%0d_BASE_LO", p), 1, base + 'h0, ACCESS_RW, 0, '1);
+      add($sformatf("WINDOW_%0d_BASE_HI", p), 1, base + 'h4, ACCESS_RW, 0, 'hFF);
+      add($sformatf("WINDOW_%0d_SIZE_LO", p), 1, base + 'h8, ACCESS_RW, 0, '1);
+      add($sformatf("WINDOW_%0d_SIZE_HI", p), 1, base + 'hC, ACCESS_RW, 0, 'hFF);
+    end
+    add("REGULATOR_DUMP", 1, 'h050, ACCESS_RW, 'h1000_0008, '1);
+    add("REGULATOR_PEAK", 1, 'h054, ACCESS_RW, 'h1000_0008, '1);
+    add("REGULATOR_SNAPSHOT", 1, 'h058, ACCESS_RW, 'h1000_0008, '1);
+    for (int l = 0; l < NUM_LANES; l++) begin
+      add($sformatf("LANE_OWNER(%0d)", l), 1, 18'('h100 + 4 * l), ACCESS_RW, 3, 'h3);
+      add($sformatf("LANE_SHARE(%0d)", l), 1, 18'('h140 + 4 * l), ACCESS_RW, 0, 'h07FF_07FF);
+    end
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      add($sformatf("CHAN_ASSIGN(%0d)", c), 1, 18'('h400 + 4 * c), ACCESS_RW, 0, 'h3);
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Test steps
+  // ---------------------------------------------------------------------------
+  task automatic reset_values();
+    for (int i = 0; i < table_entries.size(); i++) begin
+      entry_t e;
+      e = table_entries[i];
+      if (e.lock_page) begin
+        read_expect(PORT_LOCK, e.offset, e.reset);
+      end else begin
+        read_expect(PORT_A, e.offset, e.reset);
+        read_expect(PORT_B, e.offset, e.reset);
+      end
+    end
+    read_expect(PORT_A, 'h00C, 0);
+    read_expect(PORT_B, 'h00C, 1);
+    read_expect(PORT_A, 'h020, 32'h6 | (((1 << NUM_BANDS) - 1) << 8));
+    read_expect(PORT_B, 'h020, 0);
+    $display("reset values: %0d registers read", table_entries.size());
+  endtask
+
+  task automatic access_types();
+    logic [31:0] value;
+    logic [31:0] errors_a;
+    logic [31:0] errors_b;
+    for (int i = 0; i < table_entries.size(); i++) begin
+      entry_t e;
+      e = table_entries[i];
+      value = $urandom;
+      if (e.lock_page) begin
+        if (e.access == ACCESS_RW) begin
+          write_expect(PORT_LOCK, e.offset, value, RESP_OKAY);
+          read_expect(PORT_LOCK, e.offset, value & e.mask);
+          write_expect(PORT_LOCK, e.offset, e.reset, RESP_OKAY);
+        end else if (e.access == ACCESS_RO) begin
+          write_expect(PORT_LOCK, e.offset, value, RESP_OKAY);
+          read_expect(PORT_LOCK, e.offset, e.reset);
+        end
+        continue;
+      end
+      case (e.access)
+        ACCESS_RW: begin
+          for (int p = 0; p < 2; p++) begin
+            write_expect(p, e.offset, value ^ p, RESP_OKAY);
+          end
+          for (int p = 0; p < 2; p++) begin
+            read_expect(p, e.offset, (value ^ p) & e.mask);
+            write_expect(p, e.offset, e.reset, RESP_OKAY);
+          end
+        end
+        ACCESS_RO: begin
+          write_expect(PORT_A, e.offset, value, RESP_OKAY);
+          read_expect(PORT_A, e.offset, e.reset);
+        end
+        ACCESS_RW_BAND, ACCESS_RW_MEAS, ACCESS_RW_PPS: begin
+          // Partition A owns every band, the measurement epoch and PPS at reset
+          read_value(PORT_B, 'h114, errors_b);
+          write_expect(PORT_B, e.offset, value, RESP_SLVERR);
+          read_expect(PORT_A, e.offset, e.reset);
+          read_expect(PORT_B, 'h114, errors_b + 1);
+          write_expect(PORT_A, e.offset, value, RESP_OKAY);
+          read_expect(PORT_A, e.offset, value & e.mask);
+          read_expect(PORT_B, e.offset, value & e.mask);
+          write_expect(PORT_A, e.offset, e.reset, RESP_OKAY);
+        end
+        ACCESS_WO_BAND: begin
+          read_value(PORT_B, 'h114, errors_b);
+          write_expect(PORT_B, e.offset, 0, RESP_SLVERR);
+          read_expect(PORT_B, 'h114, errors_b + 1);
+          write_expect(PORT_A, e.offset, 0, RESP_OKAY);
+          read_expect(PORT_A, e.offset, 0);
+        end
+        default: ;
+      endcase
+    end
+    read_value(PORT_A, 'h114, errors_a);
+    check(errors_a == 0, $sformatf("page A counted %0d access errors, expected 0", errors_a));
+    read_value(PORT_B, 'h100, value);
+    check(value[11], "page B access_error status bit not set");
+    write_expect(PORT_B, 'h100, '1, RESP_OKAY);
+    read_expect(PORT_B, 'h100, 0);
+    $display("access types: done");
+  endtask
+
+  // Offsets that no register occupies, and partial strobes
+  task automatic unmapped_and_strobes();
+    logic [31:0] count;
+    int unsigned refused;
+    read_value(PORT_A, 'h114, count);
+    refused = 5;
+    read_expect(PORT_A, 'h0FC, 0, RESP_SLVERR);
+    write_expect(PORT_A, 'h0FC, 1, RESP_SLVERR);
+    read_expect(PORT_A, 'h1034, 0, RESP_SLVERR);
+    read_expect(PORT_A, 18'('h1000 + 'h100 * 4), 0, RESP_SLVERR);
+    if (NUM_BANDS < 4) begin
+      read_expect(PORT_A, 18'('h1000 + 'h100 * NUM_BANDS), 0, RESP_SLVERR);
+      read_expect(PORT_A, 18'('h250 + 8 * NUM_BANDS), 0, RESP_SLVERR);
+      refused += 2;
+    end
+    if (NUM_CHANNELS < 128) begin
+      read_expect(PORT_A, 18'('h20000 + 'h400 * NUM_CHANNELS), 0, RESP_SLVERR);
+      read_expect(PORT_LOCK, 18'('h400 + 4 * NUM_CHANNELS), 0, RESP_SLVERR);
+      refused += 1;
+    end
+    if (NUM_LANES < 4) begin
+      read_expect(PORT_LOCK, 18'('h100 + 4 * NUM_LANES), 0, RESP_SLVERR);
+    end
+    host_a.strobe = 4'h3;
+    write_expect(PORT_A, 'h104, 32'hFFF, RESP_SLVERR);
+    host_a.strobe = 4'hF;
+    read_expect(PORT_A, 'h104, 0);
+    read_expect(PORT_A, 'h114, count + refused);
+    read_expect(PORT_A, 'h114 + 2, count + refused);
+    write_expect(PORT_A, 'h100, '1, RESP_OKAY);
+    $display("unmapped offsets and strobes: done");
+  endtask
+
+  // Channel blocks go to the store only for owned channels
+  task automatic channel_blocks();
+    int unsigned requests;
+    int unsigned chan;
+    logic [17:0] addr;
+    logic [31:0] count;
+    chan = NUM_CHANNELS - 3;
+    addr = 18'('h20000 + 'h400 * chan + 4 * 'h12);
+
+    write_expect(PORT_LOCK, 18'('h400 + 4 * chan), 32'h1, RESP_OKAY);
+    read_value(PORT_B, 'h114, count);
+    requests = chan_requests;
+    write_expect(PORT_B, addr, 32'h1234_5678, RESP_SLVERR);
+    read_expect(PORT_B, addr, 0, RESP_SLVERR);
+    check(chan_requests == requests, "unowned channel access reached the store");
+    read_expect(PORT_B, 'h114, count + 2);
+
+    write_expect(PORT_A, addr, 32'hCAFE_0001, RESP_OKAY);
+    check(chan_requests == requests + 1, "owned channel write not forwarded");
+    check(
+        chan_last.write && chan_last.part == PART_A && chan_last.chan == CHAN_W'(chan)
+          && chan_last.addr == 8'h12 && chan_last.wdata == 32'hCAFE_0001,
+        "forwarded write fields differ from the access");
+    read_expect(PORT_A, addr, 32'hCAFE_0001);
+    read_expect(PORT_A, 18'('h20000 + 'h400 * chan + 4 * 'h40), chan_initial(chan, 'h40));
+    write_expect(PORT_A, 18'('h20000 + 'h400 * chan + 4 * 'hFF), 0, RESP_SLVERR);
+
+    // Reassign to partition B
+    write_expect(PORT_LOCK, 18'('h400 + 4 * chan), 32'h3, RESP_OKAY);
+    read_expect(PORT_A, addr, 0, RESP_SLVERR);
+    read_expect(PORT_B, addr, 32'hCAFE_0001);
+    check(chan_last.part == PART_B, "forwarded read carries the wrong partition");
+    write_expect(PORT_LOCK, 18'('h400 + 4 * chan), 32'h0, RESP_OKAY);
+    read_expect(PORT_B, addr, 0, RESP_SLVERR);
+    write_expect(PORT_A, 'h100, '1, RESP_OKAY);
+    write_expect(PORT_B, 'h100, '1, RESP_OKAY);
+    $display("channel blocks: done");
+  endtask
+
+  // Both pages to the channel store at once are served one at a time
+  task automatic channel_both_pages();
+    int unsigned requests;
+    requests = chan_requests;
+    write_expect(PORT_LOCK, 'h400, 32'h1, RESP_OKAY);
+    write_expect(PORT_LOCK, 'h404, 32'h3, RESP_OKAY);
+    host_a.no_delay = 1'b1;
+    host_b.no_delay = 1'b1;
+    fork
+      write_expect(PORT_A, 18'('h20000 + 4 * 5), 32'hAAAA_0005, RESP_OKAY);
+      write_expect(PORT_B, 18'('h20400 + 4 * 5), 32'hBBBB_0005, RESP_OKAY);
+    join
+    host_a.no_delay = 1'b0;
+    host_b.no_delay = 1'b0;
+    check(chan_requests == requests + 2, "two simultaneous channel writes not both forwarded");
+    read_expect(PORT_A, 18'('h20000 + 4 * 5), 32'hAAAA_0005);
+    read_expect(PORT_B, 18'('h20400 + 4 * 5), 32'hBBBB_0005);
+    $display("channel writes from both pages: done");
+  endtask
+
+  // A lock change in the clock that performs a page access: the access sees the old owner
+  task automatic lock_meets_access();
+    logic [1:0] resp_a;
+    logic [1:0] resp_lock;
+    int unsigned requests;
+    write_expect(PORT_LOCK, 'h408, 32'h1, RESP_OKAY);
+    requests = chan_requests;
+    host_a.no_delay    = 1'b1;
+    host_lock.no_delay = 1'b1;
+    fork
+      host_a.write(18'('h20800 + 4 * 7), 32'h0707_0707, resp_a);
+      host_lock.write('h408, 32'h3, resp_lock);
+    join
+    host_a.no_delay    = 1'b0;
+    host_lock.no_delay = 1'b0;
+    check(host_a.taken_cycle == host_lock.taken_cycle,
+          "lock and page writes were not taken in the same clock");
+    check(resp_a == RESP_OKAY && resp_lock == RESP_OKAY, $sformatf(
+          "same-clock lock change: page resp %0d, lock resp %0d", resp_a, resp_lock));
+    check(chan_requests == requests + 1, "access under the old owner was not forwarded");
+    read_expect(PORT_A, 18'('h20800 + 4 * 7), 0, RESP_SLVERR);
+    write_expect(PORT_A, 'h100, '1, RESP_OKAY);
+    $display("lock change meets page access: done");
+  endtask
+
+  // Writes from both pages to different shared registers in one clock both land
+  task automatic shared_writes_same_clock();
+    logic [1:0] resp_a;
+    logic [1:0] resp_b;
+    if (NUM_BANDS < 2) return;
+    write_expect(PORT_LOCK, 'h010, 32'h2, RESP_OKAY);
+    host_a.no_delay = 1'b1;
+    host_b.no_delay = 1'b1;
+    fork
+      host_a.write('h1004, 32'h0000_1111, resp_a);
+      host_b.write('h1104, 32'h0000_2222, resp_b);
+    join
+    host_a.no_delay = 1'b0;
+    host_b.no_delay = 1'b0;
+    check(host_a.taken_cycle == host_b.taken_cycle, "shared writes not taken in one clock");
+    check(resp_a == RESP_OKAY && resp_b == RESP_OKAY, "shared writes in one clock refused");
+    check(fe_cfg[0].agc_target == 16'h1111 && fe_cfg[1].agc_target == 16'h2222,
+          "shared writes in one clock did not both land");
+    write_expect(PORT_B, 'h1004, 32'h0000_3333, RESP_SLVERR);
+    check(fe_cfg[0].agc_target == 16'h1111, "non-owner write changed band 0");
+    write_expect(PORT_LOCK, 'h010, 32'h0, RESP_OKAY);
+    write_expect(PORT_B, 'h100, '1, RESP_OKAY);
+    $display("shared writes in one clock: done");
+  endtask
+
+  // Setting fields reach the ports at the documented positions
+  task automatic band_fields();
+    logic [31:0] v;
+    for (int b = 0; b < NUM_BANDS; b++) begin
+      logic [17:0] base;
+      base = 18'('h1000 + 'h100 * b);
+      v = $urandom;
+      write_expect(PORT_A, base, v, RESP_OKAY);
+      check(
+          fe_cfg[b].hist_window_log2 == v[4:0] && fe_cfg[b].agc_enable == v[8]
+            && fe_cfg[b].agc_shift == v[15:12] && fe_cfg[b].agc_gain_manual == v[23:16],
+          $sformatf("FE_CTRL(%0d) fields", b));
+      v = $urandom;
+      write_expect(PORT_A, base + 'h0C, v, RESP_OKAY);
+      check(
+          im_cfg[b].rq_threshold == v[2:0] && im_cfg[b].rq_adaptive == v[4]
+            && im_cfg[b].rq_window_log2 == v[12:8],
+          $sformatf("IM_CTRL(%0d) fields", b));
+      v = $urandom;
+      write_expect(PORT_A, base + 'h10, v, RESP_OKAY);
+      check(im_cfg[b].rq_target == v[15:0], $sformatf("IM_TARGET(%0d)", b));
+
+      // Status fields
+      fe_status[b].started          = 1'b1;
+      fe_status[b].cadence_error    = 1'b0;
+      fe_status[b].gain             = 8'(8'h40 + b);
+      fe_status[b].hist_seq         = 16'(16'hBEE0 + b);
+      fe_status[b].sample_index     = 48'h1234_5678_9ABC + 48'(b);
+      im_status[b].rq_threshold     = 3'(b + 2);
+      im_status[b].ring_write_index = 48'hABCD_0000_0080 + 48'(b << 7);
+      for (int k = 0; k < HIST_BINS; k++) begin
+        fe_status[b].hist_i[k] = 24'(24'h100000 + k + (b << 8));
+        fe_status[b].hist_q[k] = 24'(24'h200000 + k + (b << 8));
+      end
+      @(posedge clk);
+      read_expect(PORT_B, base + 'h20, {16'(16'hBEE0 + b), 8'(8'h40 + b), 1'b0, 3'(b + 2), 4'b0001
+                  });
+      read_expect(PORT_B, base + 'h24, 32'h5678_9ABC + b);
+      read_expect(PORT_B, base + 'h28, 32'h0000_1234);
+      read_expect(PORT_A, base + 'h2C, 32'h0000_0080 + (b << 7));
+      read_expect(PORT_A, base + 'h30, 32'h0000_ABCD);
+      for (int k = 0; k < HIST_BINS; k += 5) begin
+        read_expect(PORT_A, base + 18'('h40 + 4 * k), 32'h100000 + k + (b << 8));
+        read_expect(PORT_B, base + 18'('h80 + 4 * k), 32'h200000 + k + (b << 8));
+      end
+      write_expect(PORT_A, base, 0, RESP_OKAY);
+      write_expect(PORT_A, base + 'h0C, 0, RESP_OKAY);
+      write_expect(PORT_A, base + 'h10, 0, RESP_OKAY);
+    end
+    $display("band fields: done");
+  endtask
+
+  // A command bit drives its command for exactly one clock
+  task automatic band_commands();
+    int unsigned restarts;
+    int unsigned clears;
+    restarts = 0;
+    clears   = 0;
+    fork
+      begin
+        write_expect(PORT_A, 'h1008, 32'h3, RESP_OKAY);
+        repeat (3) @(posedge clk);
+      end
+      begin
+        repeat (40) begin
+          @(posedge clk);
+          if (fe_cmd[0].hist_restart) restarts++;
+          if (fe_cmd[0].cadence_clear) clears++;
+        end
+      end
+    join
+    check(restarts == 1 && clears == 1, $sformatf(
+          "FE_CMD pulses: %0d restarts, %0d clears, expected one each", restarts, clears));
+  endtask
+
+  // Measurement settings follow MEAS_OWNER, PPS settings follow PPS_OWNER
+  task automatic time_owners();
+    write_expect(PORT_LOCK, 'h018, 32'h1, RESP_OKAY);
+    write_expect(PORT_A, 'h204, 32'h0001_0000, RESP_SLVERR);
+    write_expect(PORT_B, 'h204, 32'h0001_0000, RESP_OKAY);
+    write_expect(PORT_B, 'h208, 32'h89AB_CDEF, RESP_OKAY);
+    write_expect(PORT_B, 'h20C, 32'h0000_0012, RESP_OKAY);
+    write_expect(PORT_B, 'h214, 32'h1, RESP_SLVERR);
+    write_expect(PORT_A, 'h214, 32'h05DA_8A00, RESP_OKAY);
+    write_expect(PORT_A, 'h210, 32'h1, RESP_OKAY);
+    check(meas_cfg.meas_interval == 32'h0001_0000 && meas_cfg.meas_tick == 64'h12_89AB_CDEF,
+          "measurement settings at the port");
+    check(meas_cfg.pps_period == 32'h05DA_8A00 && meas_cfg.pps_enable, "PPS settings at port");
+    read_expect(PORT_A, 'h020, 32'h2 | (((1 << NUM_BANDS) - 1) << 8));
+    read_expect(PORT_B, 'h020, 32'h4);
+    write_expect(PORT_LOCK, 'h018, 32'h0, RESP_OKAY);
+    write_expect(PORT_A, 'h100, '1, RESP_OKAY);
+    write_expect(PORT_B, 'h100, '1, RESP_OKAY);
+    $display("time owners: done");
+  endtask
+
+  // The high half of a split counter comes from the low read
+  task automatic tick_latch();
+    logic [31:0] low;
+    logic [31:0] high;
+    longint unsigned earlier;
+    longint unsigned later;
+    longint unsigned value;
+    for (int i = 0; i < 6; i++) begin
+      // Half of the reads straddle a carry into the high word
+      if (i % 2 == 1) begin
+        tick = {32'(i), 32'hFFFF_FFF8};
+      end
+      earlier = tick;
+      read_value(PORT_A, 'h010, low);
+      repeat ($urandom_range(300)) @(posedge clk);
+      read_value(PORT_A, 'h014, high);
+      value = {high, low};
+      later = tick;
+      check(value >= earlier && value <= later, $sformatf(
+            "tick read 0x%016x outside 0x%016x..0x%016x", value, earlier, later));
+    end
+    $display("tick latch: done");
+  endtask
+
+  // W1C against events, the interrupt output and a clear meeting an event
+  task automatic interrupts();
+    logic [1:0] resp;
+    write_expect(PORT_A, 'h104, 32'h0000_0010, RESP_OKAY);
+    pulse_event(PORT_A, 32'h10);
+    repeat (3) @(posedge clk);
+    check(irq[0] && !irq[1], "irq A not raised by an enabled event");
+    read_expect(PORT_A, 'h108, 32'h10);
+    write_expect(PORT_A, 'h100, 32'h10, RESP_OKAY);
+    repeat (2) @(posedge clk);
+    check(!irq[0], "irq A still high after W1C");
+
+    // Clear performed in the same clock as a new event: the bit stays set
+    pulse_event(PORT_A, 32'h40);
+    fork
+      host_a.write('h100, 32'h40, resp);
+      begin
+        wait (page_rsp[0].awready);
+        @(posedge clk);
+        events[0] <= sn_events_t'(12'h040);
+        @(posedge clk);
+        events[0] <= '0;
+      end
+    join
+    read_expect(PORT_A, 'h100, 32'h40);
+    write_expect(PORT_A, 'h100, 32'h40, RESP_OKAY);
+    read_expect(PORT_A, 'h100, 32'h0);
+
+    // The same clear one clock later than the event clears it
+    fork
+      host_a.write('h100, 32'h40, resp);
+      begin
+        wait (page_rsp[0].awready);
+        events[0] <= sn_events_t'(12'h040);
+        @(posedge clk);
+        events[0] <= '0;
+      end
+    join
+    read_expect(PORT_A, 'h100, 32'h0);
+    check(irq == 2'b00, "irq high with nothing pending");
+    write_expect(PORT_A, 'h104, 0, RESP_OKAY);
+    $display("interrupts: done");
+  endtask
+
+  task automatic pulse_event(int port, logic [11:0] bits);
+    @(posedge clk);
+    events[port] <= sn_events_t'(bits);
+    @(posedge clk);
+    events[port] <= '0;
+  endtask
+
+  // Cadence errors go to the band's control owner
+  task automatic cadence_routing();
+    int unsigned band;
+    band = NUM_BANDS - 1;
+    write_expect(PORT_LOCK, 'h010, 32'(1 << band), RESP_OKAY);
+    @(posedge clk);
+    fe_status[band].cadence_error = 1'b1;
+    repeat (3) @(posedge clk);
+    read_expect(PORT_B, 'h100, 32'h400);
+    read_expect(PORT_A, 'h100, 32'h0);
+    fe_status[band].cadence_error = 1'b0;
+    write_expect(PORT_B, 'h100, '1, RESP_OKAY);
+    write_expect(PORT_LOCK, 'h010, 32'h0, RESP_OKAY);
+    $display("cadence routing: done");
+  endtask
+
+  // Time marks are captured for both pages and raise the event where enabled
+  task automatic time_marks();
+    sn_time_mark_t mark;
+    mark        = '0;
+    mark.valid  = 1'b1;
+    mark.seq    = 16'h00A5;
+    mark.rising = 1'b1;
+    mark.tick   = 64'h0000_0042_1234_5678;
+    for (int b = 0; b < NUM_BANDS; b++) begin
+      mark.sample[b] = 48'h9000_0000_0000 + 48'(b * 48'h1_0000_0001);
+    end
+    write_expect(PORT_B, 'h240, 32'h1, RESP_OKAY);
+    check(tm_enable == 2'b10, "time-mark enable at the port");
+    @(posedge clk);
+    time_mark <= mark;
+    @(posedge clk);
+    time_mark <= '0;
+    repeat (3) @(posedge clk);
+    read_expect(PORT_A, 'h244, 32'h8001_00A5);
+    read_expect(PORT_B, 'h248, 32'h1234_5678);
+    read_expect(PORT_B, 'h24C, 32'h0000_0042);
+    for (int b = 0; b < NUM_BANDS; b++) begin
+      read_expect(PORT_A, 18'('h250 + 8 * b), 32'(b));
+      read_expect(PORT_A, 18'('h254 + 8 * b), 32'h9000 + b);
+    end
+    read_expect(PORT_B, 'h100, 32'h200);
+    read_expect(PORT_A, 'h100, 32'h0);
+    write_expect(PORT_B, 'h100, '1, RESP_OKAY);
+    write_expect(PORT_B, 'h240, 32'h0, RESP_OKAY);
+    $display("time marks: done");
+  endtask
+
+  // Ring peek through the snapshot port
+  task automatic ring_peek();
+    logic [RING_WIDX_W-1:0] word;
+    logic [RING_WORD_W-1:0] data;
+    logic [           31:0] status;
+    for (int b = 0; b < NUM_BANDS; b++) begin
+      int port;
+      port = b % 2;
+      word = {9'(b + 1), 32'($urandom)};
+      data = ring_data(b, word);
+      write_expect(port, 'h400, word[31:0], RESP_OKAY);
+      write_expect(port, 'h404, 32'(word[40:32]), RESP_OKAY);
+      write_expect(port, 'h408, 32'(b), RESP_OKAY);
+      write_expect(port, 'h408, 32'(b), RESP_SLVERR);
+      do begin
+        read_value(port, 'h40C, status);
+      end while (status[0]);
+      check(status[3:1] == {word[1], word[0], 1'b1}, $sformatf(
+            "peek status 0x%08x for word 0x%011x", status, word));
+      read_expect(port, 'h410, 32'(RING_BLANK_W'(32'(word) ^ 32'h5A5A_0000)));
+      for (int k = 0; k < 16; k++) begin
+        read_expect(port, 18'('h440 + 4 * k), data[32*k+:32]);
+      end
+      read_expect(port, 'h408, 32'(b));
+      write_expect(port, 'h100, '1, RESP_OKAY);
+    end
+    if (NUM_BANDS < 4) begin
+      write_expect(PORT_A, 'h408, 32'(NUM_BANDS), RESP_SLVERR);
+    end
+    write_expect(PORT_A, 'h100, '1, RESP_OKAY);
+    $display("ring peek: done");
+  endtask
+
+  // DMA ring registers drive the DMA settings and show its status
+  task automatic dma_registers();
+    write_expect(PORT_B, 'h300, 32'h1234_5FFF, RESP_OKAY);
+    write_expect(PORT_B, 'h304, 32'h0000_00AB, RESP_OKAY);
+    write_expect(PORT_B, 'h308, 32'h0000_0400, RESP_OKAY);
+    write_expect(PORT_B, 'h314, 32'h0000_0011, RESP_OKAY);
+    write_expect(PORT_B, 'h30C, 32'h1, RESP_OKAY);
+    check(
+        dma_cfg[1].enable && dma_cfg[1].base == 40'hAB_1234_5F80 && dma_cfg[1].size == 20'h400
+          && dma_cfg[1].read_index == 20'h11 && !dma_cfg[0].enable,
+        "DMA settings at the port");
+    dma_status[1].write_index  = 20'h00123;
+    dma_status[1].drops        = 32'h0000_0777;
+    dma_status[1].active       = 1'b1;
+    dma_status[1].window_error = 1'b0;
+    dma_status[1].halted       = 1'b1;
+    dma_status[1].busy         = 1'b1;
+    @(posedge clk);
+    read_expect(PORT_B, 'h310, 32'h123);
+    read_expect(PORT_B, 'h318, 32'h777);
+    read_expect(PORT_B, 'h31C, 32'hB);
+    read_expect(PORT_A, 'h31C, 32'h0);
+    dma_status[1] = '0;
+    $display("DMA registers: done");
+  endtask
+
+  // Soft reset of one partition: its page is closed, the others keep working
+  task automatic soft_reset_gating(int port);
+    int     other;
+    longint end_cycle;
+    longint taken_cycle;
+    other = 1 - port;
+    write_expect(port, 'h104, 32'h0000_0004, RESP_OKAY);
+    write_expect(port, 'h240, 32'h1, RESP_OKAY);
+    write_expect(port, 'h300, 32'h0000_1000, RESP_OKAY);
+    write_expect(port, 'h30C, 32'h1, RESP_OKAY);
+    pulse_event(port, 12'h080);
+    soft_reset_idle[port] = 1'b0;
+    write_expect(port, 'h110, 32'h1, RESP_OKAY);
+    repeat (2) @(posedge clk);
+    check(soft_reset[port], "soft reset output not raised");
+
+    // A read offered during the reset waits for its end
+    fork
+      begin
+        read_expect(port, 'h000, 32'h534E4753);
+        taken_cycle = (port == PORT_A) ? host_a.taken_cycle : host_b.taken_cycle;
+      end
+      begin
+        repeat (50) @(posedge clk);
+        read_expect(other, 'h000, 32'h534E4753);
+        read_expect(PORT_LOCK, 'h014, 32'h0);
+        check(!dma_cfg[port].enable && dma_cfg[port].base == 0 && !tm_enable[port],
+              "partition settings not held cleared in soft reset");
+        check(soft_reset[port], "soft reset ended while a unit was busy");
+        soft_reset_idle[port] = 1'b1;
+        wait (!soft_reset[port]);
+        end_cycle = host_a.cycle;
+      end
+    join
+    check(taken_cycle > end_cycle, $sformatf(
+          "page took a transfer in its soft reset (clock %0d, reset ended %0d)",
+          taken_cycle,
+          end_cycle
+          ));
+    read_expect(port, 'h110, 32'h2);
+    read_expect(port, 'h100, 32'h4);
+    read_expect(port, 'h104, 32'h4);
+    read_expect(port, 'h300, 32'h0);
+    read_expect(port, 'h240, 32'h0);
+    read_expect(port, 'h114, 32'h0);
+    check(irq[port], "soft_reset_done interrupt not raised");
+    write_expect(port, 'h100, '1, RESP_OKAY);
+    write_expect(port, 'h104, 0, RESP_OKAY);
+    $display("soft reset of port %0d: done", port);
+  endtask
+
+  // Core reset in mid-traffic and a transfer in the first clock after it
+  task automatic core_reset();
+    bit seen_ready;
+    logic [1:0] resp;
+    write_expect(PORT_LOCK, 'h014, 32'h1, RESP_OKAY);
+    write_expect(PORT_A, 'h104, 32'hF, RESP_OKAY);
+    fork
+      begin
+        repeat (4) host_b.write('h104, 32'h3, resp);
+      end
+      begin
+        repeat (7) @(posedge clk);
+        rst_n <= 1'b0;
+      end
+    join_any
+    disable fork;
+    host_a.awvalid <= 1'b0;
+    host_a.wvalid  <= 1'b0;
+    host_a.arvalid <= 1'b0;
+    host_b.awvalid <= 1'b0;
+    host_b.wvalid  <= 1'b0;
+    host_b.arvalid <= 1'b0;
+    host_b.bready  <= 1'b0;
+    host_b.rready  <= 1'b0;
+
+    // Present transfers on every port throughout the reset
+    @(posedge clk);
+    host_a.arvalid    <= 1'b1;
+    host_a.araddr     <= 'h000;
+    host_b.awvalid    <= 1'b1;
+    host_b.wvalid     <= 1'b1;
+    host_b.awaddr     <= 'h104;
+    host_b.wdata      <= 32'h5;
+    host_lock.arvalid <= 1'b1;
+    host_lock.araddr  <= 'h014;
+    seen_ready = 1'b0;
+    repeat (10) begin
+      @(posedge clk);
+      seen_ready |= page_rsp[0].arready || page_rsp[1].awready || lock_rsp.arready;
+    end
+    check(!seen_ready, "a port took a transfer in core reset");
+    host_a.arvalid    <= 1'b0;
+    host_b.awvalid    <= 1'b0;
+    host_b.wvalid     <= 1'b0;
+    host_lock.arvalid <= 1'b0;
+    @(posedge clk);
+    rst_n <= 1'b1;
+
+    // Transfers presented in the first clock after the release
+    host_a.no_delay    = 1'b1;
+    host_b.no_delay    = 1'b1;
+    host_lock.no_delay = 1'b1;
+    fork
+      read_expect(PORT_A, 'h104, 32'h0);
+      write_expect(PORT_B, 'h104, 32'h5, RESP_OKAY);
+      read_expect(PORT_LOCK, 'h014, 32'h0);
+    join
+    read_expect(PORT_B, 'h104, 32'h5);
+    host_a.no_delay    = 1'b0;
+    host_b.no_delay    = 1'b0;
+    host_lock.no_delay = 1'b0;
+    write_expect(PORT_B, 'h104, 32'h0, RESP_OKAY);
+    $display("core reset: done");
+  endtask
+
+  // Locking freezes the lock page until core reset
+  task automatic lock_bit();
+    logic [31:0] count;
+    write_expect(PORT_LOCK, 'h404, 32'h3, RESP_OKAY);
+    write_expect(PORT_LOCK, 'h000, 32'h1, RESP_OKAY);
+    check(lock_cfg.locked, "locked not driven");
+    read_value(PORT_LOCK, 'h004, count);
+    write_expect(PORT_LOCK, 'h404, 32'h1, RESP_SLVERR);
+    write_expect(PORT_LOCK, 'h000, 32'h0, RESP_SLVERR);
+    write_expect(PORT_LOCK, 'h050, 32'h0, RESP_SLVERR);
+    read_expect(PORT_LOCK, 'h000, 32'h1);
+    read_expect(PORT_LOCK, 'h404, 32'h3);
+    read_expect(PORT_LOCK, 'h050, 32'h1000_0008);
+    read_expect(PORT_LOCK, 'h004, count + 3);
+    read_expect(PORT_A, 'h020, 32'h7 | (((1 << NUM_BANDS) - 1) << 8));
+    @(posedge clk);
+    rst_n <= 1'b0;
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (2) @(posedge clk);
+    check(!lock_cfg.locked, "core reset did not clear the lock");
+    write_expect(PORT_LOCK, 'h404, 32'h1, RESP_OKAY);
+    $display("lock bit: done");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Sequence
+  // ---------------------------------------------------------------------------
+  initial begin
+    int unsigned seed;
+    seed = seed_from_plusargs("reg_map");
+    void'($urandom(seed));
+    build_table();
+
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+
+    reset_values();
+    access_types();
+    unmapped_and_strobes();
+    channel_blocks();
+    channel_both_pages();
+    lock_meets_access();
+    shared_writes_same_clock();
+    band_fields();
+    band_commands();
+    time_owners();
+    tick_latch();
+    interrupts();
+    cadence_routing();
+    time_marks();
+    ring_peek();
+    dma_registers();
+    soft_reset_gating(PORT_A);
+    soft_reset_gating(PORT_B);
+    core_reset();
+    lock_bit();
+
+    $display("checks %0d, errors %0d", checks, errors);
+    if (errors == 0 && checks > 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED");
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,171 @@
+// =============================================================================
+// tb_sn_regs_header.sv : C register header against the offset package
+// =============================================================================
+`timescale 1ns / 1ps
+
+module tb_sn_regs_header;
+
+  import sn_pkg::*;
+  import sn_reg_pkg::*;
+
+  import "DPI-C" function int sn_regs_count();
+  import "DPI-C" function string sn_regs_name(input int index);
+  import "DPI-C" function int sn_regs_value(input int index);
+
+  int unsigned checks = 0;
+  int unsigned errors = 0;
+  int unsigned expected[string];
+  int unsigned entries;
+
+  // Interrupt bit of one sn_events_t field, found by setting only that field
+  function automatic int unsigned event_bit(string field);
+    sn_events_t events;
+    events = '0;
+    case (field)
+      "access_error":    events.access_error = 1'b1;
+      "cadence_error":   events.cadence_error = 1'b1;
+      "time_mark":       events.time_mark = 1'b1;
+      "ring_overrun":    events.ring_overrun = 1'b1;
+      "deadline_miss":   events.deadline_miss = 1'b1;
+      "command_late":    events.command_late = 1'b1;
+      "stale_drop":      events.stale_drop = 1'b1;
+      "dma_ring_full":   events.dma_ring_full = 1'b1;
+      "dma_error":       events.dma_error = 1'b1;
+      "soft_reset_done": events.soft_reset_done = 1'b1;
+      "acq_done":        events.acq_done = 1'b1;
+      default:           events.snapshot_done = 1'b1;
+    endcase
+    return 32'(events);
+  endfunction
+
+  initial begin
+    expected["ID_VALUE"]               = ID_VALUE;
+    expected["VERSION_VALUE"]          = VERSION_VALUE;
+    expected["REG_ID"]                 = REG_ID;
+    expected["REG_VERSION"]            = REG_VERSION;
+    expected["REG_BUILD"]              = REG_BUILD;
+    expected["REG_PARTITION"]          = REG_PARTITION;
+    expected["REG_TICK_LO"]            = REG_TICK_LO;
+    expected["REG_TICK_HI"]            = REG_TICK_HI;
+    expected["REG_OWNERSHIP"]          = REG_OWNERSHIP;
+    expected["REG_IRQ_STATUS"]         = REG_IRQ_STATUS;
+    expected["REG_IRQ_ENABLE"]         = REG_IRQ_ENABLE;
+    expected["REG_IRQ_PENDING"]        = REG_IRQ_PENDING;
+    expected["REG_SOFT_RESET"]         = REG_SOFT_RESET;
+    expected["REG_ACCESS_ERRORS"]      = REG_ACCESS_ERRORS;
+    expected["REG_MEAS_CTRL"]          = REG_MEAS_CTRL;
+    expected["REG_MEAS_INTERVAL"]      = REG_MEAS_INTERVAL;
+    expected["REG_MEAS_TICK_LO"]       = REG_MEAS_TICK_LO;
+    expected["REG_MEAS_TICK_HI"]       = REG_MEAS_TICK_HI;
+    expected["REG_PPS_CTRL"]           = REG_PPS_CTRL;
+    expected["REG_PPS_PERIOD"]         = REG_PPS_PERIOD;
+    expected["REG_PPS_WIDTH"]          = REG_PPS_WIDTH;
+    expected["REG_PPS_TICK_LO"]        = REG_PPS_TICK_LO;
+    expected["REG_PPS_TICK_HI"]        = REG_PPS_TICK_HI;
+    expected["REG_TM_CTRL"]            = REG_TM_CTRL;
+    expected["REG_TM_STATUS"]          = REG_TM_STATUS;
+    expected["REG_TM_TICK_LO"]         = REG_TM_TICK_LO;
+    expected["REG_TM_TICK_HI"]         = REG_TM_TICK_HI;
+    expected["REG_TM_SAMPLE_LO(0)"]    = REG_TM_SAMPLE;
+    expected["REG_TM_SAMPLE_HI(3)"]    = REG_TM_SAMPLE + 3 * TM_SAMPLE_STRIDE + 4;
+    expected["REG_DUMP_BASE_LO"]       = REG_DUMP_BASE_LO;
+    expected["REG_DUMP_BASE_HI"]       = REG_DUMP_BASE_HI;
+    expected["REG_DUMP_SIZE"]          = REG_DUMP_SIZE;
+    expected["REG_DUMP_CTRL"]          = REG_DUMP_CTRL;
+    expected["REG_DUMP_WIDX"]          = REG_DUMP_WIDX;
+    expected["REG_DUMP_RIDX"]          = REG_DUMP_RIDX;
+    expected["REG_DUMP_DROPS"]         = REG_DUMP_DROPS;
+    expected["REG_DUMP_STATUS"]        = REG_DUMP_STATUS;
+    expected["REG_PEEK_WORD_LO"]       = REG_PEEK_WORD_LO;
+    expected["REG_PEEK_WORD_HI"]       = REG_PEEK_WORD_HI;
+    expected["REG_PEEK_CTRL"]          = REG_PEEK_CTRL;
+    expected["REG_PEEK_STATUS"]        = REG_PEEK_STATUS;
+    expected["REG_PEEK_BLANK"]         = REG_PEEK_BLANK;
+    expected["REG_PEEK_DATA(0)"]       = REG_PEEK_DATA;
+    expected["REG_PEEK_DATA(15)"]      = REG_PEEK_DATA + 15 * 4;
+    expected["REG_BAND(0)"]            = REG_BAND_BASE;
+    expected["REG_BAND(3)"]            = REG_BAND_BASE + 3 * BAND_STRIDE;
+    expected["BAND_FE_CTRL"]           = BAND_FE_CTRL;
+    expected["BAND_FE_AGC_TARGET"]     = BAND_FE_AGC_TARGET;
+    expected["BAND_FE_CMD"]            = BAND_FE_CMD;
+    expected["BAND_IM_CTRL"]           = BAND_IM_CTRL;
+    expected["BAND_IM_TARGET"]         = BAND_IM_TARGET;
+    expected["BAND_FE_STATUS"]         = BAND_FE_STATUS;
+    expected["BAND_SAMPLE_INDEX_LO"]   = BAND_SAMPLE_LO;
+    expected["BAND_SAMPLE_INDEX_HI"]   = BAND_SAMPLE_HI;
+    expected["BAND_RING_WIDX_LO"]      = BAND_RING_WIDX_LO;
+    expected["BAND_RING_WIDX_HI"]      = BAND_RING_WIDX_HI;
+    expected["BAND_HIST_I(0)"]         = BAND_HIST_I;
+    expected["BAND_HIST_Q(15)"]        = BAND_HIST_Q + 15 * 4;
+    expected["REG_CHAN(0,0)"]          = REG_CHAN_BASE;
+    expected["REG_CHAN(127,255)"]      = REG_CHAN_BASE + 127 * CHAN_STRIDE + 255 * 4;
+    expected["LOCK_CTRL"]              = LOCK_CTRL;
+    expected["LOCK_ERRORS"]            = LOCK_ERRORS;
+    expected["LOCK_BAND_OWNER"]        = LOCK_BAND_OWNER;
+    expected["LOCK_PPS_OWNER"]         = LOCK_PPS_OWNER;
+    expected["LOCK_MEAS_OWNER"]        = LOCK_MEAS_OWNER;
+    expected["LOCK_CODE_SPLIT_DATA"]   = LOCK_CODE_SPLIT_D;
+    expected["LOCK_CODE_SPLIT_PILOT"]  = LOCK_CODE_SPLIT_P;
+    expected["LOCK_ACQ_WEIGHT"]        = LOCK_ACQ_WEIGHT;
+    expected["LOCK_WINDOW_BASE_LO(0)"] = LOCK_WINDOW_BASE;
+    expected["LOCK_WINDOW_BASE_HI(0)"] = LOCK_WINDOW_BASE + 4;
+    expected["LOCK_WINDOW_SIZE_LO(1)"] = LOCK_WINDOW_BASE + WINDOW_STRIDE + 8;
+    expected["LOCK_WINDOW_SIZE_HI(1)"] = LOCK_WINDOW_BASE + WINDOW_STRIDE + 12;
+    expected["LOCK_REGULATOR(0)"]      = LOCK_REGULATOR;
+    expected["LOCK_REGULATOR(2)"]      = LOCK_REGULATOR + 8;
+    expected["LOCK_LANE_OWNER(3)"]     = LOCK_LANE_OWNER + 12;
+    expected["LOCK_LANE_SHARE(3)"]     = LOCK_LANE_SHARE + 12;
+    expected["LOCK_CHAN_ASSIGN(127)"]  = LOCK_CHAN_ASSIGN + 127 * 4;
+    expected["IRQ_ACCESS_ERROR"]       = event_bit("access_error");
+    expected["IRQ_CADENCE_ERROR"]      = event_bit("cadence_error");
+    expected["IRQ_TIME_MARK"]          = event_bit("time_mark");
+    expected["IRQ_RING_OVERRUN"]       = event_bit("ring_overrun");
+    expected["IRQ_DEADLINE_MISS"]      = event_bit("deadline_miss");
+    expected["IRQ_COMMAND_LATE"]       = event_bit("command_late");
+    expected["IRQ_STALE_DROP"]         = event_bit("stale_drop");
+    expected["IRQ_DMA_RING_FULL"]      = event_bit("dma_ring_full");
+    expected["IRQ_DMA_ERROR"]          = event_bit("dma_error");
+    expected["IRQ_SOFT_RESET_DONE"]    = event_bit("soft_reset_done");
+    expected["IRQ_ACQ_DONE"]           = event_bit("acq_done");
+    expected["IRQ_SNAPSHOT_DONE"]      = event_bit("snapshot_done");
+    expected["LANE_OWNER_A"]           = LANE_OWNER_A;
+    expected["LANE_OWNER_B"]           = LANE_OWNER_B;
+    expected["LANE_OWNER_SHARED"]      = LANE_OWNER_SHARED;
+    expected["LANE_OWNER_NONE"]        = LANE_OWNER_NONE;
+    expected["RECORD_BYTES"]           = RECORD_BYTES;
+
+    // Every header entry has a package value and matches it
+    entries                            = expected.num();
+    for (int i = 0; i < sn_regs_count(); i++) begin
+      string       name;
+      int unsigned value;
+      name  = sn_regs_name(i);
+      value = sn_regs_value(i);
+      checks++;
+      if (!expected.exists(name)) begin
+        errors++;
+        $error("header entry %s has no package value", name);
+      end else if (expected[name] != value) begin
+        errors++;
+        $error("%s: header 0x%05x, package 0x%05x", name, value, expected[name]);
+      end else begin
+        expected.delete(name);
+      end
+    end
+
+    // And every package value was found in the header
+    foreach (expected[name]) begin
+      errors++;
+      $error("package value %s missing from the header", name);
+    end
+
+    $display("checks %0d, errors %0d", checks, errors);
+    if (errors == 0 && checks == entries && checks > 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $error("%0d package values, %0d header entries compared", entries, checks);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,212 @@
+// =============================================================================
+// sn_reg.sv : host register pages, interrupts and partition lock
+// =============================================================================
+`include "sn_assert.svh"
+
+module sn_reg
+  import sn_build_pkg::*;
+  import sn_pkg::*;
+  import sn_reg_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Host ports
+    input  sn_axil_req_t [NUM_PARTS-1:0] page_req_i,
+    output sn_axil_rsp_t [NUM_PARTS-1:0] page_rsp_o,
+    input  sn_axil_req_t                 lock_req_i,
+    output sn_axil_rsp_t                 lock_rsp_o,
+    output logic         [NUM_PARTS-1:0] irq_o,
+
+    // Ownership
+    output sn_lock_cfg_t lock_cfg_o,
+
+    // Sample path and time base
+    output sn_fe_cfg_t      [NUM_BANDS-1:0] fe_cfg_o,
+    output sn_fe_cmd_t      [NUM_BANDS-1:0] fe_cmd_o,
+    input  sn_fe_status_t   [NUM_BANDS-1:0] fe_status_i,
+    output sn_im_cfg_t      [NUM_BANDS-1:0] im_cfg_o,
+    input  sn_im_status_t   [NUM_BANDS-1:0] im_status_i,
+    output sn_meas_cfg_t                    meas_cfg_o,
+    input  logic            [   TICK_W-1:0] tick_i,
+    input  sn_time_mark_t                   time_mark_i,
+    output sn_ring_rd_req_t [NUM_BANDS-1:0] snap_req_o,
+    input  sn_ring_rd_rsp_t [NUM_BANDS-1:0] snap_rsp_i,
+
+    // Channel state store
+    output sn_chan_req_t chan_req_o,
+    input  sn_chan_rsp_t chan_rsp_i,
+
+    // Partition events and soft reset
+    input  sn_events_t [NUM_PARTS-1:0] events_i,
+    output logic       [NUM_PARTS-1:0] soft_reset_o,
+    input  logic       [NUM_PARTS-1:0] soft_reset_idle_i,
+
+    // Dump rings
+    output sn_dma_ring_cfg_t    [NUM_PARTS-1:0] dma_cfg_o,
+    input  sn_dma_ring_status_t [NUM_PARTS-1:0] dma_status_i,
+    output logic                [NUM_PARTS-1:0] tm_enable_o
+);
+
+  // ---------------------------------------------------------------------------
+  // Lock page
+  // ---------------------------------------------------------------------------
+  sn_reg_req_t  lock_bus_req;
+  sn_reg_rsp_t  lock_bus_rsp;
+  sn_lock_cfg_t lock_cfg;
+
+  sn_reg_port u_lock_port (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .hold_i    (1'b0),
+      .axil_req_i(lock_req_i),
+      .axil_rsp_o(lock_rsp_o),
+      .bus_req_o (lock_bus_req),
+      .bus_rsp_i (lock_bus_rsp)
+  );
+
+  sn_reg_lock u_lock (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .bus_req_i (lock_bus_req),
+      .bus_rsp_o (lock_bus_rsp),
+      .lock_cfg_o(lock_cfg)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Shared settings
+  // ---------------------------------------------------------------------------
+  sn_reg_write_t  [NUM_PARTS-1:0] shared_write;
+  sn_reg_shared_t                 shared;
+  logic                           tm_capture;
+
+  sn_reg_shared u_shared (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .write_i     (shared_write),
+      .time_mark_i (time_mark_i),
+      .shared_o    (shared),
+      .fe_cmd_o    (fe_cmd_o),
+      .tm_capture_o(tm_capture)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Cadence error routing
+  // ---------------------------------------------------------------------------
+  // The event goes to the band's control owner at the time the error rises.
+  logic [NUM_BANDS-1:0] cadence_q;
+  logic [NUM_PARTS-1:0] cadence_event;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cadence_q <= '0;
+    end else begin
+      for (int b = 0; b < NUM_BANDS; b++) begin
+        cadence_q[b] <= fe_status_i[b].cadence_error;
+      end
+    end
+  end
+
+  always_comb begin
+    cadence_event = '0;
+    for (int b = 0; b < NUM_BANDS; b++) begin
+      if (fe_status_i[b].cadence_error && !cadence_q[b]) begin
+        cadence_event[lock_cfg.band_owner[b]] = 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Partition pages
+  // ---------------------------------------------------------------------------
+  sn_reg_peek_req_t [NUM_PARTS-1:0] peek_req;
+  sn_ring_rd_rsp_t  [NUM_PARTS-1:0] peek_rsp;
+  sn_chan_req_t     [NUM_PARTS-1:0] page_chan_req;
+  sn_reg_chan_rsp_t [NUM_PARTS-1:0] page_chan_rsp;
+
+  for (genvar p = 0; p < NUM_PARTS; p++) begin : g_page
+    sn_reg_req_t bus_req;
+    sn_reg_rsp_t bus_rsp;
+    logic        hold;
+    sn_events_t  events;
+
+    always_comb begin
+      events               = events_i[p];
+      events.cadence_error = events_i[p].cadence_error || cadence_event[p];
+    end
+
+    sn_reg_port u_port (
+        .clk_i     (clk_i),
+        .rst_ni    (rst_ni),
+        .hold_i    (hold),
+        .axil_req_i(page_req_i[p]),
+        .axil_rsp_o(page_rsp_o[p]),
+        .bus_req_o (bus_req),
+        .bus_rsp_i (bus_rsp)
+    );
+
+    sn_reg_page #(
+        .PART(sn_part_e'(p))
+    ) u_page (
+        .clk_i            (clk_i),
+        .rst_ni           (rst_ni),
+        .bus_req_i        (bus_req),
+        .bus_rsp_o        (bus_rsp),
+        .hold_o           (hold),
+        .lock_cfg_i       (lock_cfg),
+        .shared_i         (shared),
+        .fe_status_i      (fe_status_i),
+        .im_status_i      (im_status_i),
+        .tick_i           (tick_i),
+        .shared_write_o   (shared_write[p]),
+        .events_i         (events),
+        .tm_capture_i     (tm_capture),
+        .irq_o            (irq_o[p]),
+        .soft_reset_o     (soft_reset_o[p]),
+        .soft_reset_idle_i(soft_reset_idle_i[p]),
+        .dma_cfg_o        (dma_cfg_o[p]),
+        .dma_status_i     (dma_status_i[p]),
+        .tm_enable_o      (tm_enable_o[p]),
+        .peek_req_o       (peek_req[p]),
+        .peek_rsp_i       (peek_rsp[p]),
+        .chan_req_o       (page_chan_req[p]),
+        .chan_rsp_i       (page_chan_rsp[p])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Shared request ports
+  // ---------------------------------------------------------------------------
+  sn_reg_chan_arb u_chan_arb (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .page_req_i(page_chan_req),
+      .page_rsp_o(page_chan_rsp),
+      .chan_req_o(chan_req_o),
+      .chan_rsp_i(chan_rsp_i)
+  );
+
+  sn_reg_peek_arb u_peek_arb (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .page_req_i(peek_req),
+      .page_rsp_o(peek_rsp),
+      .snap_req_o(snap_req_o),
+      .snap_rsp_i(snap_rsp_i)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Outputs
+  // ---------------------------------------------------------------------------
+  assign lock_cfg_o = lock_cfg;
+  assign fe_cfg_o   = shared.fe_cfg;
+  assign im_cfg_o   = shared.im_cfg;
+  assign meas_cfg_o = shared.meas_cfg;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+  `SN_ASSERT_KNOWN(IrqKnown, irq_o)
+  `SN_ASSERT_KNOWN(SoftResetKnown, soft_reset_o)
+
+endmodule

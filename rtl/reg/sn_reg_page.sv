@@ -1,0 +1,643 @@
+// =============================================================================
+// sn_reg_page.sv : partition page decoder and partition registers
+// =============================================================================
+`include "sn_assert.svh"
+
+module sn_reg_page
+  import sn_build_pkg::*;
+  import sn_pkg::*;
+  import sn_reg_pkg::*;
+#(
+    parameter sn_part_e PART = PART_A
+) (
+    input  logic                                clk_i,
+    input  logic                                rst_ni,
+    input  sn_reg_req_t                         bus_req_i,
+    output sn_reg_rsp_t                         bus_rsp_o,
+    output logic                                hold_o,
+    input  sn_lock_cfg_t                        lock_cfg_i,
+    input  sn_reg_shared_t                      shared_i,
+    input  sn_fe_status_t       [NUM_BANDS-1:0] fe_status_i,
+    input  sn_im_status_t       [NUM_BANDS-1:0] im_status_i,
+    input  logic                [   TICK_W-1:0] tick_i,
+    output sn_reg_write_t                       shared_write_o,
+    input  sn_events_t                          events_i,
+    input  logic                                tm_capture_i,
+    output logic                                irq_o,
+    output logic                                soft_reset_o,
+    input  logic                                soft_reset_idle_i,
+    output sn_dma_ring_cfg_t                    dma_cfg_o,
+    input  sn_dma_ring_status_t                 dma_status_i,
+    output logic                                tm_enable_o,
+    output sn_reg_peek_req_t                    peek_req_o,
+    input  sn_ring_rd_rsp_t                     peek_rsp_i,
+    output sn_chan_req_t                        chan_req_o,
+    input  sn_reg_chan_rsp_t                    chan_rsp_i
+);
+
+  localparam int unsigned BAND_IDX_W = (NUM_BANDS > 1) ? $clog2(NUM_BANDS) : 1;
+  localparam int unsigned CHAN_IDX_W = $clog2(NUM_CHANNELS);
+  localparam int unsigned BASE_LO_W = 32 - RECORD_SHIFT;
+  localparam int unsigned BASE_HI_W = AXI_ADDR_W - 32;
+  localparam int unsigned WORD_HI_W = RING_WIDX_W - 32;
+
+  // ---------------------------------------------------------------------------
+  // Partition registers
+  // ---------------------------------------------------------------------------
+  logic         [       IRQ_W-1:0] irq_status_d;
+  logic         [       IRQ_W-1:0] irq_status_q;
+  logic         [       IRQ_W-1:0] irq_enable_q;
+  logic                            irq_q;
+  logic                            reset_active_q;
+  logic                            reset_armed_q;
+  logic                            reset_done_q;
+  logic         [            31:0] access_errors_q;
+  logic                            tm_enable_q;
+  logic         [   BASE_LO_W-1:0] dump_base_lo_q;
+  logic         [   BASE_HI_W-1:0] dump_base_hi_q;
+  logic         [  RING_IDX_W-1:0] dump_size_q;
+  logic                            dump_enable_q;
+  logic         [  RING_IDX_W-1:0] dump_ridx_q;
+  logic         [            31:0] latch_q;
+  logic         [            31:0] peek_word_lo_q;
+  logic         [   WORD_HI_W-1:0] peek_word_hi_q;
+  logic         [      BAND_W-1:0] peek_band_q;
+  logic                            peek_busy_q;
+  logic                            peek_valid_q;
+  logic                            peek_overrun_q;
+  logic                            peek_error_q;
+  logic         [RING_BLANK_W-1:0] peek_blank_q;
+  logic         [ RING_WORD_W-1:0] peek_data_q;
+  sn_chan_req_t                    chan_req_q;
+
+  // ---------------------------------------------------------------------------
+  // Address fields
+  // ---------------------------------------------------------------------------
+  sn_reg_addr_t                    addr;
+  logic         [             7:0] band_offset;
+  logic         [      BAND_W-1:0] band_field;
+  logic         [  BAND_IDX_W-1:0] band;
+  logic                            band_exists;
+  logic                            in_band_block;
+  logic         [      CHAN_W-1:0] chan_field;
+  logic         [  CHAN_IDX_W-1:0] chan;
+  logic                            chan_exists;
+  logic                            chan_owned;
+  logic                            in_chan_block;
+  sn_reg_addr_t                    tm_offset;
+  logic         [  BAND_IDX_W-1:0] tm_band;
+  logic                            in_tm_sample;
+  logic         [             3:0] peek_index;
+  logic                            in_peek_data;
+  logic                            peek_band_exists;
+
+  assign addr             = bus_req_i.addr;
+  assign band_offset      = addr[7:0];
+  assign band_field       = addr[8+:BAND_W];
+  assign band             = addr[8+:BAND_IDX_W];
+  assign band_exists      = 32'(band_field) < NUM_BANDS;
+  assign in_band_block    = (addr[AXIL_ADDR_W-1:12] == 6'h01) && (addr[11:10] == 2'b00);
+
+  assign chan_field       = addr[10+:CHAN_W];
+  assign chan             = addr[10+:CHAN_IDX_W];
+  assign chan_exists      = 32'(chan_field) < NUM_CHANNELS;
+  assign chan_owned       = lock_cfg_i.chan_assigned[chan] && (lock_cfg_i.chan_owner[chan] == PART);
+  assign in_chan_block    = addr[AXIL_ADDR_W-1] == REG_CHAN_BASE[AXIL_ADDR_W-1];
+
+  assign tm_offset        = addr - REG_TM_SAMPLE;
+  assign tm_band          = tm_offset[3+:BAND_IDX_W];
+  assign in_tm_sample     = 32'(tm_offset) < TM_SAMPLE_STRIDE * NUM_BANDS;
+
+  assign peek_index       = addr[5:2];
+  assign in_peek_data     = (addr[AXIL_ADDR_W-1:6] == REG_PEEK_DATA[AXIL_ADDR_W-1:6]);
+
+  assign peek_band_exists = 32'(bus_req_i.wdata[BAND_W-1:0]) < NUM_BANDS;
+
+  // ---------------------------------------------------------------------------
+  // Ownership of shared settings
+  // ---------------------------------------------------------------------------
+  logic       band_owned;
+  logic       meas_owned;
+  logic       pps_owned;
+  logic [3:0] bands_owned;
+
+  assign band_owned = (lock_cfg_i.band_owner[band] == PART);
+  assign meas_owned = (lock_cfg_i.meas_owner == PART);
+  assign pps_owned  = (lock_cfg_i.pps_owner == PART);
+
+  always_comb begin
+    bands_owned = '0;
+    for (int b = 0; b < NUM_BANDS; b++) begin
+      bands_owned[b] = (lock_cfg_i.band_owner[b] == PART);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Decode
+  // ---------------------------------------------------------------------------
+  typedef enum logic [1:0] {
+    WRITE_NONE   = 2'd0,
+    WRITE_LOCAL  = 2'd1,
+    WRITE_SHARED = 2'd2
+  } sn_write_kind_e;
+
+  logic                  mapped;
+  logic                  allowed;
+  logic                  peek_refused;
+  sn_write_kind_e        write_kind;
+  logic           [31:0] rdata;
+  logic                  latch_load;
+  logic           [31:0] latch_value;
+  sn_fe_cfg_t            fe_cfg;
+  sn_im_cfg_t            im_cfg;
+  sn_fe_status_t         fe_status;
+  sn_im_status_t         im_status;
+  sn_meas_cfg_t          meas_cfg;
+  sn_time_mark_t         tm;
+
+  assign fe_cfg    = shared_i.fe_cfg[band];
+  assign im_cfg    = shared_i.im_cfg[band];
+  assign fe_status = fe_status_i[band];
+  assign im_status = im_status_i[band];
+  assign meas_cfg  = shared_i.meas_cfg;
+  assign tm        = shared_i.tm;
+
+  always_comb begin
+    mapped       = 1'b1;
+    allowed      = 1'b1;
+    peek_refused = 1'b0;
+    write_kind   = WRITE_NONE;
+    rdata        = '0;
+    latch_load   = 1'b0;
+    latch_value  = '0;
+
+    if (in_chan_block) begin
+      mapped  = chan_exists;
+      allowed = chan_owned;
+
+    end else if (in_band_block) begin
+      mapped = band_exists;
+      case (band_offset)
+        BAND_FE_CTRL: begin
+          rdata = {
+            8'h00,
+            fe_cfg.agc_gain_manual,
+            fe_cfg.agc_shift,
+            3'b000,
+            fe_cfg.agc_enable,
+            3'b000,
+            fe_cfg.hist_window_log2
+          };
+          allowed = band_owned;
+          write_kind = WRITE_SHARED;
+        end
+        BAND_FE_AGC_TARGET: begin
+          rdata      = {16'h0000, fe_cfg.agc_target};
+          allowed    = band_owned;
+          write_kind = WRITE_SHARED;
+        end
+        BAND_FE_CMD: begin
+          allowed    = band_owned;
+          write_kind = WRITE_SHARED;
+        end
+        BAND_IM_CTRL: begin
+          rdata = {
+            19'h00000, im_cfg.rq_window_log2, 3'b000, im_cfg.rq_adaptive, 1'b0, im_cfg.rq_threshold
+          };
+          allowed = band_owned;
+          write_kind = WRITE_SHARED;
+        end
+        BAND_IM_TARGET: begin
+          rdata      = {16'h0000, im_cfg.rq_target};
+          allowed    = band_owned;
+          write_kind = WRITE_SHARED;
+        end
+        BAND_FE_STATUS: begin
+          rdata = {
+            fe_status.hist_seq,
+            fe_status.gain,
+            1'b0,
+            im_status.rq_threshold,
+            2'b00,
+            fe_status.cadence_error,
+            fe_status.started
+          };
+        end
+        BAND_SAMPLE_LO: begin
+          rdata       = fe_status.sample_index[31:0];
+          latch_load  = 1'b1;
+          latch_value = 32'(fe_status.sample_index[SIDX_W-1:32]);
+        end
+        BAND_SAMPLE_HI:    rdata = latch_q;
+        BAND_RING_WIDX_LO: begin
+          rdata       = im_status.ring_write_index[31:0];
+          latch_load  = 1'b1;
+          latch_value = 32'(im_status.ring_write_index[SIDX_W-1:32]);
+        end
+        BAND_RING_WIDX_HI: rdata = latch_q;
+        default: begin
+          if (band_offset[7:6] == BAND_HIST_I[7:6]) begin
+            rdata = 32'(fe_status.hist_i[band_offset[5:2]]);
+          end else if (band_offset[7:6] == BAND_HIST_Q[7:6]) begin
+            rdata = 32'(fe_status.hist_q[band_offset[5:2]]);
+          end else begin
+            mapped = 1'b0;
+          end
+        end
+      endcase
+
+    end else if (in_tm_sample) begin
+      if (tm_offset[2]) begin
+        rdata = latch_q;
+      end else begin
+        rdata       = tm.sample[tm_band][31:0];
+        latch_load  = 1'b1;
+        latch_value = 32'(tm.sample[tm_band][SIDX_W-1:32]);
+      end
+
+    end else if (in_peek_data) begin
+      rdata = peek_data_q[32*peek_index+:32];
+
+    end else begin
+      case (addr)
+        REG_ID:        rdata = ID_VALUE;
+        REG_VERSION:   rdata = VERSION_VALUE;
+        REG_BUILD:     rdata = BUILD_VALUE;
+        REG_PARTITION: rdata = 32'(PART);
+        REG_TICK_LO: begin
+          rdata       = tick_i[31:0];
+          latch_load  = 1'b1;
+          latch_value = tick_i[63:32];
+        end
+        REG_TICK_HI:   rdata = latch_q;
+        REG_OWNERSHIP: begin
+          rdata = {20'h00000, bands_owned, 5'h00, meas_owned, pps_owned, lock_cfg_i.locked};
+        end
+
+        REG_IRQ_STATUS: begin
+          rdata      = 32'(irq_status_q);
+          write_kind = WRITE_LOCAL;
+        end
+        REG_IRQ_ENABLE: begin
+          rdata      = 32'(irq_enable_q);
+          write_kind = WRITE_LOCAL;
+        end
+        REG_IRQ_PENDING:   rdata = 32'(irq_status_q & irq_enable_q);
+        REG_SOFT_RESET: begin
+          rdata      = {30'h0, reset_done_q, 1'b0};
+          write_kind = WRITE_LOCAL;
+        end
+        REG_ACCESS_ERRORS: rdata = access_errors_q;
+
+        REG_MEAS_CTRL: begin
+          rdata      = 32'(meas_cfg.meas_enable);
+          allowed    = meas_owned;
+          write_kind = WRITE_SHARED;
+        end
+        REG_MEAS_INTERVAL: begin
+          rdata      = meas_cfg.meas_interval;
+          allowed    = meas_owned;
+          write_kind = WRITE_SHARED;
+        end
+        REG_MEAS_TICK_LO: begin
+          rdata      = meas_cfg.meas_tick[31:0];
+          allowed    = meas_owned;
+          write_kind = WRITE_SHARED;
+        end
+        REG_MEAS_TICK_HI: begin
+          rdata      = meas_cfg.meas_tick[63:32];
+          allowed    = meas_owned;
+          write_kind = WRITE_SHARED;
+        end
+        REG_PPS_CTRL: begin
+          rdata      = 32'(meas_cfg.pps_enable);
+          allowed    = pps_owned;
+          write_kind = WRITE_SHARED;
+        end
+        REG_PPS_PERIOD: begin
+          rdata      = meas_cfg.pps_period;
+          allowed    = pps_owned;
+          write_kind = WRITE_SHARED;
+        end
+        REG_PPS_WIDTH: begin
+          rdata      = meas_cfg.pps_width;
+          allowed    = pps_owned;
+          write_kind = WRITE_SHARED;
+        end
+        REG_PPS_TICK_LO: begin
+          rdata      = meas_cfg.pps_tick[31:0];
+          allowed    = pps_owned;
+          write_kind = WRITE_SHARED;
+        end
+        REG_PPS_TICK_HI: begin
+          rdata      = meas_cfg.pps_tick[63:32];
+          allowed    = pps_owned;
+          write_kind = WRITE_SHARED;
+        end
+        REG_TM_CTRL: begin
+          rdata      = 32'(tm_enable_q);
+          write_kind = WRITE_LOCAL;
+        end
+        REG_TM_STATUS:  rdata = {shared_i.tm_captured, 14'h0000, tm.rising, tm.seq};
+        REG_TM_TICK_LO: begin
+          rdata       = tm.tick[31:0];
+          latch_load  = 1'b1;
+          latch_value = tm.tick[63:32];
+        end
+        REG_TM_TICK_HI: rdata = latch_q;
+
+        REG_DUMP_BASE_LO: begin
+          rdata      = {dump_base_lo_q, RECORD_SHIFT'(0)};
+          write_kind = WRITE_LOCAL;
+        end
+        REG_DUMP_BASE_HI: begin
+          rdata      = 32'(dump_base_hi_q);
+          write_kind = WRITE_LOCAL;
+        end
+        REG_DUMP_SIZE: begin
+          rdata      = 32'(dump_size_q);
+          write_kind = WRITE_LOCAL;
+        end
+        REG_DUMP_CTRL: begin
+          rdata      = 32'(dump_enable_q);
+          write_kind = WRITE_LOCAL;
+        end
+        REG_DUMP_WIDX:  rdata = 32'(dma_status_i.write_index);
+        REG_DUMP_RIDX: begin
+          rdata      = 32'(dump_ridx_q);
+          write_kind = WRITE_LOCAL;
+        end
+        REG_DUMP_DROPS: rdata = dma_status_i.drops;
+        REG_DUMP_STATUS: begin
+          rdata = {
+            28'h0000000,
+            dma_status_i.busy,
+            dma_status_i.window_error,
+            dma_status_i.halted,
+            dma_status_i.active
+          };
+        end
+
+        REG_PEEK_WORD_LO: begin
+          rdata      = peek_word_lo_q;
+          write_kind = WRITE_LOCAL;
+        end
+        REG_PEEK_WORD_HI: begin
+          rdata      = 32'(peek_word_hi_q);
+          write_kind = WRITE_LOCAL;
+        end
+        REG_PEEK_CTRL: begin
+          rdata        = 32'(peek_band_q);
+          write_kind   = WRITE_LOCAL;
+          mapped       = !bus_req_i.write || peek_band_exists;
+          peek_refused = peek_busy_q;
+        end
+        REG_PEEK_STATUS: begin
+          rdata = {28'h0000000, peek_error_q, peek_overrun_q, peek_valid_q, peek_busy_q};
+        end
+        REG_PEEK_BLANK: rdata = peek_blank_q;
+
+        default: mapped = 1'b0;
+      endcase
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Response rules
+  // ---------------------------------------------------------------------------
+  logic error;
+  logic write_ok;
+  logic local_write;
+  logic forward;
+
+  always_comb begin
+    error = 1'b0;
+    if (!mapped) begin
+      error = 1'b1;
+    end else if (bus_req_i.write && !bus_req_i.full_strobe) begin
+      error = 1'b1;
+    end else if (bus_req_i.write && (!allowed || peek_refused)) begin
+      error = 1'b1;
+    end else if (in_chan_block && !allowed) begin
+      error = 1'b1;
+    end
+  end
+
+  assign write_ok             = bus_req_i.valid && bus_req_i.write && !error;
+  assign local_write          = write_ok && (write_kind == WRITE_LOCAL);
+  assign forward              = bus_req_i.valid && in_chan_block && !error;
+
+  assign bus_rsp_o.valid      = (bus_req_i.valid && !forward) || chan_rsp_i.valid;
+  assign bus_rsp_o.error      = chan_rsp_i.valid ? chan_rsp_i.error : error;
+  assign bus_rsp_o.rdata      = chan_rsp_i.valid ? chan_rsp_i.rdata : rdata;
+
+  assign shared_write_o.valid = write_ok && (write_kind == WRITE_SHARED);
+  assign shared_write_o.addr  = addr;
+  assign shared_write_o.wdata = bus_req_i.wdata;
+
+  // ---------------------------------------------------------------------------
+  // Local write strobes
+  // ---------------------------------------------------------------------------
+  logic write_irq_status;
+  logic write_irq_enable;
+  logic reset_start;
+  logic reset_end;
+  logic access_error;
+
+  assign write_irq_status = local_write && (addr == REG_IRQ_STATUS);
+  assign write_irq_enable = local_write && (addr == REG_IRQ_ENABLE);
+  assign reset_start      = local_write && (addr == REG_SOFT_RESET) && bus_req_i.wdata[0];
+  assign reset_end        = reset_active_q && reset_armed_q && soft_reset_idle_i;
+  assign access_error     = bus_req_i.valid && error;
+
+  // ---------------------------------------------------------------------------
+  // Interrupt status
+  // ---------------------------------------------------------------------------
+  sn_events_t events;
+
+  always_comb begin
+    events                 = events_i;
+    events.access_error    = events_i.access_error || access_error;
+    events.time_mark       = events_i.time_mark || (tm_capture_i && tm_enable_q);
+    events.soft_reset_done = events_i.soft_reset_done || reset_end;
+  end
+
+  // A clear and a new event in the same clock leave the bit set.
+  always_comb begin
+    irq_status_d = irq_status_q;
+    if (write_irq_status) begin
+      irq_status_d = irq_status_d & ~bus_req_i.wdata[IRQ_W-1:0];
+    end
+    irq_status_d = irq_status_d | events;
+    if (reset_active_q && !reset_end) begin
+      irq_status_d = '0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Control registers
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      irq_status_q    <= '0;
+      irq_enable_q    <= '0;
+      irq_q           <= 1'b0;
+      reset_active_q  <= 1'b0;
+      reset_armed_q   <= 1'b0;
+      reset_done_q    <= 1'b0;
+      access_errors_q <= '0;
+      latch_q         <= '0;
+    end else begin
+      irq_status_q <= irq_status_d;
+      irq_q        <= |(irq_status_q & irq_enable_q);
+      if (write_irq_enable) begin
+        irq_enable_q <= bus_req_i.wdata[IRQ_W-1:0];
+      end
+
+      if (reset_start) begin
+        reset_active_q <= 1'b1;
+        reset_done_q   <= 1'b0;
+      end else if (reset_end) begin
+        reset_active_q <= 1'b0;
+        reset_done_q   <= 1'b1;
+      end
+      reset_armed_q <= reset_active_q && !reset_end;
+
+      if (reset_active_q) begin
+        access_errors_q <= '0;
+      end else if (access_error && !(&access_errors_q)) begin
+        access_errors_q <= access_errors_q + 32'd1;
+      end
+
+      if (bus_req_i.valid && !bus_req_i.write && latch_load) begin
+        latch_q <= latch_value;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Time mark and dump ring registers
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tm_enable_q    <= 1'b0;
+      dump_base_lo_q <= '0;
+      dump_base_hi_q <= '0;
+      dump_size_q    <= '0;
+      dump_enable_q  <= 1'b0;
+      dump_ridx_q    <= '0;
+    end else if (reset_active_q) begin
+      tm_enable_q    <= 1'b0;
+      dump_base_lo_q <= '0;
+      dump_base_hi_q <= '0;
+      dump_size_q    <= '0;
+      dump_enable_q  <= 1'b0;
+      dump_ridx_q    <= '0;
+    end else if (local_write) begin
+      case (addr)
+        REG_TM_CTRL:      tm_enable_q <= bus_req_i.wdata[0];
+        REG_DUMP_BASE_LO: dump_base_lo_q <= bus_req_i.wdata[31:RECORD_SHIFT];
+        REG_DUMP_BASE_HI: dump_base_hi_q <= bus_req_i.wdata[BASE_HI_W-1:0];
+        REG_DUMP_SIZE:    dump_size_q <= bus_req_i.wdata[RING_IDX_W-1:0];
+        REG_DUMP_CTRL:    dump_enable_q <= bus_req_i.wdata[0];
+        REG_DUMP_RIDX:    dump_ridx_q <= bus_req_i.wdata[RING_IDX_W-1:0];
+        default:          ;
+      endcase
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Ring peek
+  // ---------------------------------------------------------------------------
+  logic peek_start;
+
+  assign peek_start = local_write && (addr == REG_PEEK_CTRL);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      peek_word_lo_q <= '0;
+      peek_word_hi_q <= '0;
+      peek_band_q    <= '0;
+      peek_busy_q    <= 1'b0;
+      peek_valid_q   <= 1'b0;
+      peek_overrun_q <= 1'b0;
+      peek_error_q   <= 1'b0;
+      peek_blank_q   <= '0;
+      peek_data_q    <= '0;
+    end else begin
+      if (local_write && (addr == REG_PEEK_WORD_LO)) begin
+        peek_word_lo_q <= bus_req_i.wdata;
+      end
+      if (local_write && (addr == REG_PEEK_WORD_HI)) begin
+        peek_word_hi_q <= bus_req_i.wdata[WORD_HI_W-1:0];
+      end
+      if (peek_start) begin
+        peek_band_q  <= bus_req_i.wdata[BAND_W-1:0];
+        peek_busy_q  <= 1'b1;
+        peek_valid_q <= 1'b0;
+      end else if (peek_rsp_i.valid) begin
+        peek_busy_q    <= 1'b0;
+        peek_valid_q   <= 1'b1;
+        peek_overrun_q <= peek_rsp_i.overrun;
+        peek_error_q   <= peek_rsp_i.error;
+        peek_blank_q   <= peek_rsp_i.blank;
+        peek_data_q    <= peek_rsp_i.data;
+      end
+    end
+  end
+
+  assign peek_req_o.valid = peek_busy_q;
+  assign peek_req_o.band  = peek_band_q;
+  assign peek_req_o.word  = {peek_word_hi_q, peek_word_lo_q};
+
+  // ---------------------------------------------------------------------------
+  // Channel block forwarding
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chan_req_q <= '0;
+    end else if (forward) begin
+      chan_req_q.valid <= 1'b1;
+      chan_req_q.write <= bus_req_i.write;
+      chan_req_q.part  <= PART;
+      chan_req_q.chan  <= chan_field;
+      chan_req_q.addr  <= addr[2+:CHAN_REG_W];
+      chan_req_q.wdata <= bus_req_i.wdata;
+    end else if (chan_rsp_i.valid) begin
+      chan_req_q.valid <= 1'b0;
+    end
+  end
+
+  assign chan_req_o = chan_req_q;
+
+  // Only the lock fields that a page checks are read here, the ring word
+  // echo is matched by the arbiter, and the time-mark valid bit is not shown.
+  logic unused_fields;
+
+  assign unused_fields        = ^{lock_cfg_i, peek_rsp_i.word, tm.valid};
+
+  // ---------------------------------------------------------------------------
+  // Outputs
+  // ---------------------------------------------------------------------------
+  assign hold_o               = reset_active_q;
+  assign soft_reset_o         = reset_active_q;
+  assign irq_o                = irq_q;
+  assign tm_enable_o          = tm_enable_q;
+
+  assign dma_cfg_o.enable     = dump_enable_q;
+  assign dma_cfg_o.base       = {dump_base_hi_q, dump_base_lo_q, RECORD_SHIFT'(0)};
+  assign dma_cfg_o.size       = dump_size_q;
+  assign dma_cfg_o.read_index = dump_ridx_q;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+  `SN_ASSERT(ChanResponseOnlyWhenPending, chan_rsp_i.valid |-> chan_req_q.valid)
+  `SN_ASSERT(NoRequestWhileForwarding, chan_req_q.valid |-> !bus_req_i.valid)
+  `SN_ASSERT(PeekResponseOnlyWhenBusy, peek_rsp_i.valid |-> peek_busy_q)
+  `SN_ASSERT(OneResponsePerRequest, !(bus_req_i.valid && !forward && chan_rsp_i.valid))
+  `SN_ASSERT(NoAccessInSoftReset, reset_armed_q |-> !bus_req_i.valid)
+  `SN_ASSERT_KNOWN(IrqKnown, irq_o)
+  `SN_COVER(ClearMeetsEvent, write_irq_status && |(events & bus_req_i.wdata[IRQ_W-1:0]))
+
+endmodule

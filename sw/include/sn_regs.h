@@ -1,0 +1,146 @@
+/* =============================================================================
+ * sn_regs.h : register offsets and fields of the host pages
+ * ============================================================================= */
+#ifndef SN_REGS_H
+#define SN_REGS_H
+
+/* -----------------------------------------------------------------------------
+ * Identity values
+ * ----------------------------------------------------------------------------- */
+#define SN_ID_VALUE                 0x534E4753u
+#define SN_VERSION_VALUE            0x00010000u
+
+/* -----------------------------------------------------------------------------
+ * Partition page: identity and control
+ * ----------------------------------------------------------------------------- */
+#define SN_REG_ID                   0x00000u
+#define SN_REG_VERSION              0x00004u
+#define SN_REG_BUILD                0x00008u
+#define SN_REG_PARTITION            0x0000Cu
+#define SN_REG_TICK_LO              0x00010u
+#define SN_REG_TICK_HI              0x00014u
+#define SN_REG_OWNERSHIP            0x00020u
+
+#define SN_REG_IRQ_STATUS           0x00100u
+#define SN_REG_IRQ_ENABLE           0x00104u
+#define SN_REG_IRQ_PENDING          0x00108u
+#define SN_REG_SOFT_RESET           0x00110u
+#define SN_REG_ACCESS_ERRORS        0x00114u
+
+/* -----------------------------------------------------------------------------
+ * Partition page: time
+ * ----------------------------------------------------------------------------- */
+#define SN_REG_MEAS_CTRL            0x00200u
+#define SN_REG_MEAS_INTERVAL        0x00204u
+#define SN_REG_MEAS_TICK_LO         0x00208u
+#define SN_REG_MEAS_TICK_HI         0x0020Cu
+#define SN_REG_PPS_CTRL             0x00210u
+#define SN_REG_PPS_PERIOD           0x00214u
+#define SN_REG_PPS_WIDTH            0x00218u
+#define SN_REG_PPS_TICK_LO          0x0021Cu
+#define SN_REG_PPS_TICK_HI          0x00220u
+#define SN_REG_TM_CTRL              0x00240u
+#define SN_REG_TM_STATUS            0x00244u
+#define SN_REG_TM_TICK_LO           0x00248u
+#define SN_REG_TM_TICK_HI           0x0024Cu
+#define SN_REG_TM_SAMPLE_LO(b)      (0x00250u + 8u * (unsigned)(b))
+#define SN_REG_TM_SAMPLE_HI(b)      (0x00254u + 8u * (unsigned)(b))
+
+/* -----------------------------------------------------------------------------
+ * Partition page: dump ring and ring peek
+ * ----------------------------------------------------------------------------- */
+#define SN_REG_DUMP_BASE_LO         0x00300u
+#define SN_REG_DUMP_BASE_HI         0x00304u
+#define SN_REG_DUMP_SIZE            0x00308u
+#define SN_REG_DUMP_CTRL            0x0030Cu
+#define SN_REG_DUMP_WIDX            0x00310u
+#define SN_REG_DUMP_RIDX            0x00314u
+#define SN_REG_DUMP_DROPS           0x00318u
+#define SN_REG_DUMP_STATUS          0x0031Cu
+
+#define SN_REG_PEEK_WORD_LO         0x00400u
+#define SN_REG_PEEK_WORD_HI         0x00404u
+#define SN_REG_PEEK_CTRL            0x00408u
+#define SN_REG_PEEK_STATUS          0x0040Cu
+#define SN_REG_PEEK_BLANK           0x00410u
+#define SN_REG_PEEK_DATA(k)         (0x00440u + 4u * (unsigned)(k))
+
+/* -----------------------------------------------------------------------------
+ * Partition page: band and channel blocks
+ * ----------------------------------------------------------------------------- */
+#define SN_REG_BAND(b)              (0x01000u + 0x100u * (unsigned)(b))
+#define SN_BAND_FE_CTRL             0x00u
+#define SN_BAND_FE_AGC_TARGET       0x04u
+#define SN_BAND_FE_CMD              0x08u
+#define SN_BAND_IM_CTRL             0x0Cu
+#define SN_BAND_IM_TARGET           0x10u
+#define SN_BAND_FE_STATUS           0x20u
+#define SN_BAND_SAMPLE_INDEX_LO     0x24u
+#define SN_BAND_SAMPLE_INDEX_HI     0x28u
+#define SN_BAND_RING_WIDX_LO        0x2Cu
+#define SN_BAND_RING_WIDX_HI        0x30u
+#define SN_BAND_HIST_I(k)           (0x40u + 4u * (unsigned)(k))
+#define SN_BAND_HIST_Q(k)           (0x80u + 4u * (unsigned)(k))
+
+#define SN_REG_CHAN(c, w)           (0x20000u + 0x400u * (unsigned)(c) + 4u * (unsigned)(w))
+
+/* -----------------------------------------------------------------------------
+ * Lock page
+ * ----------------------------------------------------------------------------- */
+#define SN_LOCK_CTRL                0x00000u
+#define SN_LOCK_ERRORS              0x00004u
+#define SN_LOCK_BAND_OWNER          0x00010u
+#define SN_LOCK_PPS_OWNER           0x00014u
+#define SN_LOCK_MEAS_OWNER          0x00018u
+#define SN_LOCK_CODE_SPLIT_DATA     0x00020u
+#define SN_LOCK_CODE_SPLIT_PILOT    0x00024u
+#define SN_LOCK_ACQ_WEIGHT          0x00028u
+#define SN_LOCK_WINDOW_BASE_LO(p)   (0x00030u + 0x10u * (unsigned)(p))
+#define SN_LOCK_WINDOW_BASE_HI(p)   (0x00034u + 0x10u * (unsigned)(p))
+#define SN_LOCK_WINDOW_SIZE_LO(p)   (0x00038u + 0x10u * (unsigned)(p))
+#define SN_LOCK_WINDOW_SIZE_HI(p)   (0x0003Cu + 0x10u * (unsigned)(p))
+#define SN_LOCK_REGULATOR(c)        (0x00050u + 4u * (unsigned)(c))
+#define SN_LOCK_LANE_OWNER(l)       (0x00100u + 4u * (unsigned)(l))
+#define SN_LOCK_LANE_SHARE(l)       (0x00140u + 4u * (unsigned)(l))
+#define SN_LOCK_CHAN_ASSIGN(c)      (0x00400u + 4u * (unsigned)(c))
+
+/* -----------------------------------------------------------------------------
+ * Fields
+ * ----------------------------------------------------------------------------- */
+#define SN_IRQ_ACCESS_ERROR         (1u << 11)
+#define SN_IRQ_CADENCE_ERROR        (1u << 10)
+#define SN_IRQ_TIME_MARK            (1u << 9)
+#define SN_IRQ_RING_OVERRUN         (1u << 8)
+#define SN_IRQ_DEADLINE_MISS        (1u << 7)
+#define SN_IRQ_COMMAND_LATE         (1u << 6)
+#define SN_IRQ_STALE_DROP           (1u << 5)
+#define SN_IRQ_DMA_RING_FULL        (1u << 4)
+#define SN_IRQ_DMA_ERROR            (1u << 3)
+#define SN_IRQ_SOFT_RESET_DONE      (1u << 2)
+#define SN_IRQ_ACQ_DONE             (1u << 1)
+#define SN_IRQ_SNAPSHOT_DONE        (1u << 0)
+
+#define SN_SOFT_RESET_START         (1u << 0)
+#define SN_SOFT_RESET_DONE          (1u << 1)
+
+#define SN_DUMP_STATUS_ACTIVE       (1u << 0)
+#define SN_DUMP_STATUS_HALTED       (1u << 1)
+#define SN_DUMP_STATUS_WINDOW_ERROR (1u << 2)
+#define SN_DUMP_STATUS_BUSY         (1u << 3)
+
+#define SN_PEEK_STATUS_BUSY         (1u << 0)
+#define SN_PEEK_STATUS_VALID        (1u << 1)
+#define SN_PEEK_STATUS_OVERRUN      (1u << 2)
+#define SN_PEEK_STATUS_ERROR        (1u << 3)
+
+#define SN_CHAN_ASSIGNED            (1u << 0)
+#define SN_CHAN_OWNER_B             (1u << 1)
+
+#define SN_LANE_OWNER_A             0u
+#define SN_LANE_OWNER_B             1u
+#define SN_LANE_OWNER_SHARED        2u
+#define SN_LANE_OWNER_NONE          3u
+
+#define SN_RECORD_BYTES             128u
+
+#endif
