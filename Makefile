@@ -3,8 +3,9 @@
 # =============================================================================
 SHELL        := /bin/bash
 .SHELLFLAGS  := -o pipefail -c
-export TMPDIR := /tmp
-export TERM   ?= xterm
+export TMPDIR   := /tmp
+export TERM     ?= xterm
+export PDK_ROOT ?= /opt/pdk
 
 BUILDS       := large small
 TOP          := sn_top

@@ -1,0 +1,133 @@
+Dump Records
+============
+
+A dump record is written for every dump that the tracking processor accepts
+and finds current. It is 128 bytes long and consists of 16 little-endian
+64-bit words. Word ``w`` is carried in bits ``64*w+63 : 64*w`` of the
+``data`` field of ``sn_record_t``, and word 0 is the first beat of the
+record's burst. Reserved bits read as zero.
+
+Record Layout
+-------------
+
+The words of a dump record are listed in the following table.
+
+====  ===========  ==========================================================
+Word  Name         Contents
+====  ===========  ==========================================================
+0     HEADER       Record type, channel, partition, flags, epoch
+1     END          End sample index and measurement sequence number
+2     COUNT        Sample count, measurement flag and code chip
+3     TAP_VE       Very-early tap
+4     TAP_E        Early tap
+5     TAP_P        Prompt tap
+6     TAP_L        Late tap
+7     TAP_VL       Very-late tap
+8     TAP_DP       Data prompt tap
+9     TAP_N        Noise tap
+10    CODE         Measurement code epoch and code fraction
+11    CARRIER      Measurement carrier cycles and carrier fraction
+12    PROMPT_PWR   Prompt power
+13    NOISE_PWR    Noise tap power
+14    PHASE        Phase discriminator and prompt magnitude
+15    DLL          Normalized early-minus-late discriminator
+====  ===========  ==========================================================
+
+Header and Dump Fields
+~~~~~~~~~~~~~~~~~~~~~~
+
+Words 0 to 2 copy the dump as the lane produced it. Their fields are listed
+in the following table.
+
+====  =======  ==============  ============================================
+Word  Bits     Field           Description
+====  =======  ==============  ============================================
+0     3:0      type            1 for a dump record
+0     14:8     chan            Channel number
+0     15       part            Owning partition, 0 for A and 1 for B
+0     23:16    gen             Generation of the channel's allocation
+0     25:24    lane            Lane that produced the dump
+0     26       mode            Loop mode latched at the epoch start, 1 closed
+0     27       saturated       An accumulator saturated in the epoch
+0     28       deadline_miss   A job of the epoch finished after its deadline
+0     29       overrun         A ring read of the epoch overran
+0     30       update_null     The update entry written for the dump is null
+0     63:32    epoch           Epoch number of the dump
+1     47:0     end_sample      Sample index that ends the epoch
+1     63:48    meas_seq        Sequence number of the captured measurement
+2     23:0     sample_count    Number of samples integrated
+2     24       meas_valid      Words 10 and 11 hold a measurement capture
+2     51:32    code_chip       Captured code chip
+====  =======  ==============  ============================================
+
+Taps
+~~~~
+
+Words 3 to 9 carry the seven correlator taps in the tap order of the dump.
+Bits 31:0 hold the in-phase accumulator and bits 63:32 the quadrature
+accumulator, each sign-extended from 24 to 32 bits.
+
+Measurement Capture
+~~~~~~~~~~~~~~~~~~~
+
+Word 10 holds the captured code epoch in bits 31:0 and the code fraction in
+bits 63:32. Word 11 holds the captured carrier cycles in bits 31:0 and the
+carrier fraction in bits 63:32. Both words copy the dump whether or not
+``meas_valid`` is set.
+
+Discriminators
+--------------
+
+Words 12 to 15 are computed by the tracking processor from the taps with the
+integer arithmetic below. ``Ip`` and ``Qp`` are the prompt tap, ``Ie`` and
+``Qe`` the early tap, ``Il`` and ``Ql`` the late tap, and ``In`` and ``Qn``
+the noise tap, all as signed 24-bit integers. Every shift to the right is
+arithmetic, so it rounds toward minus infinity.
+
+Powers
+~~~~~~
+
+Word 12 is the prompt power ``Ip*Ip + Qp*Qp`` and word 13 the noise tap
+power ``In*In + Qn*Qn``, both as exact 64-bit unsigned integers. Over a
+window of dumps the prompt power is the wideband term of the
+narrowband-wideband power ratio, and its narrowband term is formed from the
+prompt tap in word 5. The noise tap power estimates the noise floor for the
+same estimator.
+
+Vectoring CORDIC
+~~~~~~~~~~~~~~~~
+
+The phase and the magnitudes come from a 24-iteration vectoring CORDIC on
+32-bit two's complement values. For an input vector ``(X, Y)`` it computes:
+
+1. ``x = X * 16`` and ``y = Y * 16``.
+2. If ``x < 0``, then ``x = -x``, ``y = -y`` and ``z = 2^31``. Otherwise
+   ``z = 0``.
+3. For ``i`` from 0 to 23, with ``a(i) = round(atan(2^-i) * 2^32 / (2*pi))``
+   and the shifts taken of the values before the step: if ``y >= 0``, then
+   ``x = x + (y >> i)``, ``y = y - (x >> i)`` and ``z = z + a(i)``.
+   Otherwise ``x = x - (y >> i)``, ``y = y + (x >> i)`` and
+   ``z = z - a(i)``. ``z`` wraps modulo ``2^32``.
+4. The angle is ``z`` and the raw magnitude is ``x``.
+
+The table ``a(i)`` starts 536870912, 316933406, 167458907 and ends at 81 for
+``i = 23``. The magnitude is corrected for the CORDIC gain by
+``M = (x * G) >> 35``, with the 64-bit product and
+``G = round(2^31 / K) = 1304065748``, where ``K`` is the product of
+``sqrt(1 + 2^(-2i))`` for ``i`` from 0 to 23. For a zero vector the angle is
+the sum of the table, which is not a meaningful phase.
+
+Word 14 holds in bits 31:0 the angle of ``(Ip, Qp)``, which is
+``atan2(Qp, Ip)`` as a signed binary angle with one turn equal to ``2^32``,
+and in bits 63:32 the corrected prompt magnitude ``M`` of ``(Ip, Qp)``.
+
+Normalized Early Minus Late
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The corrected magnitudes ``E`` of ``(Ie, Qe)`` and ``L`` of ``(Il, Ql)`` give
+``d = E - L`` and ``s = E + L`` as 32-bit integers. Word 15 holds in bits
+31:0 the discriminator ``D`` as a signed fixed-point number with 16
+fractional bits. It is ``0`` when ``s = 0``. Otherwise, with ``|d|`` the
+magnitude of ``d``, it is ``2^31 - 1`` when ``(|d| * 2^16) >> 31`` is not less
+than ``s``, and ``floor(|d| * 2^16 / s)`` in all other cases, negated when
+``d`` and ``s`` differ in sign. Bits 63:32 are reserved.

@@ -1,0 +1,513 @@
+// =============================================================================
+// tb_sn_trk.sv : tracking processor against the record model
+// =============================================================================
+module tb_sn_trk;
+
+  import sn_pkg::*;
+  import sn_build_pkg::*;
+  import sn_tb_pkg::*;
+  import sn_trk_model_pkg::*;
+
+  localparam int unsigned WATCHDOG_LIMIT = 400000;
+  localparam int unsigned BUDGET_CLOCKS = 400;
+
+  // ---------------------------------------------------------------------------
+  // Clock, reset and device under test
+  // ---------------------------------------------------------------------------
+  logic                                       clk;
+  logic                                       rst_n;
+  sn_dump_t     [   NUM_LANES-1:0]            lane_dump;
+  logic         [   NUM_LANES-1:0]            lane_ready;
+  logic         [NUM_CHANNELS-1:0][GEN_W-1:0] gen;
+  sn_lock_cfg_t                               lock;
+  sn_update_t                                 update;
+  logic         [      CHAN_W-1:0]            update_chan;
+  logic                                       update_ready;
+  sn_record_t   [             1:0]            record;
+  logic         [             1:0]            record_ready;
+  logic         [             1:0]            stale_drop;
+  logic         [             1:0][     15:0] stale_count;
+  logic                                       busy;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  sn_trk u_dut (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .dump_i        (lane_dump),
+      .dump_ready_o  (lane_ready),
+      .gen_i         (gen),
+      .lock_i        (lock),
+      .update_o      (update),
+      .update_chan_o (update_chan),
+      .update_ready_i(update_ready),
+      .record_o      (record),
+      .record_ready_i(record_ready),
+      .stale_drop_o  (stale_drop),
+      .stale_count_o (stale_count),
+      .busy_o        (busy)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Expected results
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    record_bits_t data;
+    sn_update_t   entry;
+    sn_part_e     part;
+    int unsigned  accepted;
+  } expect_t;
+
+  expect_t     expect_records       [NUM_CHANNELS] [$];
+  sn_update_t  expect_updates       [NUM_CHANNELS] [$];
+  sn_dump_t    lane_queue           [   NUM_LANES] [$];
+  int unsigned checks;
+  int unsigned errors;
+  int unsigned cycle;
+  int unsigned expect_drops         [           2];
+  int unsigned stall_cycles;
+  int unsigned lane_gap;
+  int unsigned record_stall_percent [           2];
+  int unsigned update_stall_percent;
+  int unsigned records_seen         [           2];
+  int unsigned last_record_cycle;
+  int unsigned first_record_cycle;
+  int unsigned records_total;
+  int unsigned max_a_wait;
+  int unsigned a_records_done;
+  int unsigned b_records_since      [           $];
+  int unsigned gap_count            [   NUM_LANES];
+
+  task automatic check(bit condition, string message);
+    checks++;
+    if (!condition) begin
+      errors++;
+      $error("%s", message);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Stimulus helpers
+  // ---------------------------------------------------------------------------
+  function automatic logic [ACC_W-1:0] random_tap();
+    case ($urandom_range(
+        9
+    ))
+      0: return ACC_W'(32'h0080_0000);
+      1: return ACC_W'(32'h007f_ffff);
+      2: return '0;
+      3: return ACC_W'($urandom_range(15));
+      4: return ACC_W'(-int'($urandom_range(15)));
+      default: return ACC_W'($urandom);
+    endcase
+  endfunction
+
+  function automatic sn_dump_t make_dump(int unsigned chan, int unsigned epoch);
+    sn_dump_t dump;
+    dump               = '0;
+    dump.valid         = 1'b1;
+    dump.chan          = CHAN_W'(chan);
+    dump.gen           = gen[chan];
+    dump.part          = sn_part_e'(lock.chan_owner[chan]);
+    dump.lane          = LANE_W'(chan % NUM_LANES);
+    dump.epoch         = EPOCH_W'(epoch);
+    dump.mode          = sn_loop_mode_e'($urandom_range(1));
+    dump.saturated     = ($urandom_range(15) == 0);
+    dump.deadline_miss = ($urandom_range(15) == 0);
+    dump.overrun       = ($urandom_range(15) == 0);
+    dump.sample_count  = SCOUNT_W'($urandom);
+    dump.end_sample    = {16'($urandom), 32'($urandom)};
+    for (int t = 0; t < NUM_TAPS; t++) begin
+      dump.acc[t] = {random_tap(), random_tap()};
+    end
+    dump.meas.valid       = $urandom_range(1);
+    dump.meas.seq         = 16'($urandom);
+    dump.meas.code_epoch  = $urandom;
+    dump.meas.code_chip   = CODE_CHIP_W'($urandom);
+    dump.meas.code_frac   = $urandom;
+    dump.meas.carr_cycles = $urandom;
+    dump.meas.carr_frac   = $urandom;
+    return dump;
+  endfunction
+
+  // Queue a dump on its channel's lane and record what it must produce
+  task automatic send(int unsigned chan, int unsigned epoch, bit stale);
+    sn_dump_t dump;
+    expect_t  entry;
+    dump = make_dump(chan, epoch);
+    if (stale) begin
+      if ($urandom_range(1) == 0) begin
+        dump.gen = dump.gen + 8'd1;
+      end else begin
+        dump.part = sn_part_e'(!dump.part);
+      end
+      expect_drops[dump.part]++;
+    end else begin
+      entry.data     = sn_trk_model_pkg::record(dump);
+      entry.entry    = sn_trk_model_pkg::update(dump);
+      entry.part     = dump.part;
+      entry.accepted = 0;
+      expect_records[chan].push_back(entry);
+      expect_updates[chan].push_back(sn_trk_model_pkg::update(dump));
+    end
+    lane_queue[chan%NUM_LANES].push_back(dump);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Lane drivers
+  // ---------------------------------------------------------------------------
+  sn_dump_t lane_drive[NUM_LANES];
+
+  for (genvar l = 0; l < NUM_LANES; l++) begin : g_lane_driver
+    assign lane_dump[l] = lane_drive[l];
+
+    always @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        lane_drive[l] <= '0;
+        gap_count[l]  <= 0;
+      end else if (lane_drive[l].valid) begin
+        if (lane_ready[l]) begin
+          lane_drive[l].valid <= 1'b0;
+          gap_count[l]        <= lane_gap;
+        end else begin
+          stall_cycles++;
+        end
+      end else if (gap_count[l] != 0) begin
+        gap_count[l] <= gap_count[l] - 1;
+      end else if (lane_queue[l].size() != 0) begin
+        lane_drive[l] <= lane_queue[l].pop_front();
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Record and update monitors
+  // ---------------------------------------------------------------------------
+  sn_record_t [1:0] record_last;
+  logic       [1:0] record_waiting;
+
+  for (genvar p = 0; p < 2; p++) begin : g_record_monitor
+    always @(posedge clk) begin
+      if (rst_n) begin
+        // Held until taken
+        if (record_waiting[p]) begin
+          check(record[p].valid && record[p] == record_last[p], $sformatf(
+                "partition %0d record changed before ready", p));
+        end
+        record_waiting[p] <= record[p].valid && !record_ready[p];
+        record_last[p]    <= record[p];
+
+        if (record[p].valid && record_ready[p]) begin
+          automatic int unsigned chan = record[p].chan;
+          records_seen[p]++;
+          records_total++;
+          if (records_total == 1) first_record_cycle = cycle;
+          last_record_cycle = cycle;
+          // B records passed by each waiting A dump, against its place in A's queue
+          if (p == PART_A && b_records_since.size() != 0) begin
+            automatic int unsigned waited = b_records_since.pop_front();
+            if (waited > max_a_wait) max_a_wait = waited;
+            check(waited <= a_records_done + 2, $sformatf(
+                  "A dump %0d waited behind %0d B records", a_records_done, waited));
+            a_records_done++;
+          end else if (p == PART_B) begin
+            foreach (b_records_since[k]) b_records_since[k]++;
+          end
+          if (expect_records[chan].size() == 0) begin
+            check(0, $sformatf("unexpected record for channel %0d", chan));
+          end else begin
+            automatic expect_t entry = expect_records[chan].pop_front();
+            check(record[p].part == sn_part_e'(p) && entry.part == sn_part_e'(p), $sformatf(
+                  "channel %0d record on partition %0d", chan, p));
+            check(record[p].cls == CLASS_DUMP, "record class");
+            check(record[p].gen == entry.entry.gen, $sformatf("channel %0d record gen", chan));
+            check(record[p].data == entry.data, $sformatf(
+                  "channel %0d record\n  got    %h\n  expect %h", chan, record[p].data, entry.data
+                  ));
+          end
+        end
+      end else begin
+        record_waiting[p] <= 1'b0;
+      end
+    end
+  end
+
+  logic       update_waiting;
+  sn_update_t update_last;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      cycle++;
+      if (update_waiting) begin
+        check(update.valid && update == update_last, "update changed before ready");
+      end
+      update_waiting <= update.valid && !update_ready;
+      update_last    <= update;
+      if (update.valid && update_ready) begin
+        if (expect_updates[update_chan].size() == 0) begin
+          check(0, $sformatf("unexpected update for channel %0d", update_chan));
+        end else begin
+          check(update == expect_updates[update_chan].pop_front(), $sformatf(
+                "channel %0d update entry", update_chan));
+        end
+      end
+      record_ready[0] <= ($urandom_range(99) >= record_stall_percent[0]);
+      record_ready[1] <= ($urandom_range(99) >= record_stall_percent[1]);
+      update_ready    <= ($urandom_range(99) >= update_stall_percent);
+    end else begin
+      update_waiting <= 1'b0;
+      record_ready   <= '0;
+      update_ready   <= 1'b0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Watchdog
+  // ---------------------------------------------------------------------------
+  initial begin
+    repeat (WATCHDOG_LIMIT) @(posedge clk);
+    $fatal(1, "watchdog: scenario not finished after %0d clocks", WATCHDOG_LIMIT);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Scenario helpers
+  // ---------------------------------------------------------------------------
+  function automatic bit all_done();
+    for (int l = 0; l < NUM_LANES; l++) begin
+      if (lane_queue[l].size() != 0 || lane_drive[l].valid) return 0;
+    end
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      if (expect_records[c].size() != 0 || expect_updates[c].size() != 0) return 0;
+    end
+    return !busy && record[0].valid == 1'b0 && record[1].valid == 1'b0 && !update.valid;
+  endfunction
+
+  task automatic drain();
+    while (!all_done()) @(posedge clk);
+    repeat (20) @(posedge clk);
+  endtask
+
+  task automatic assign_channels(int unsigned b_percent);
+    lock = '0;
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      lock.chan_assigned[c] = 1'b1;
+      lock.chan_owner[c]    = ($urandom_range(99) < b_percent);
+      gen[c]                = GEN_W'($urandom);
+    end
+  endtask
+
+  task automatic reset_dut();
+    rst_n = 1'b0;
+    repeat (5) @(posedge clk);
+    #1 rst_n = 1'b1;
+  endtask
+
+  task automatic check_drops();
+    check(stale_count[PART_A] == 16'(expect_drops[PART_A]), $sformatf(
+          "partition A drops %0d, expected %0d", stale_count[PART_A], expect_drops[PART_A]));
+    check(stale_count[PART_B] == 16'(expect_drops[PART_B]), $sformatf(
+          "partition B drops %0d, expected %0d", stale_count[PART_B], expect_drops[PART_B]));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Scenarios
+  // ---------------------------------------------------------------------------
+  // Random dumps with stale ones, record and update backpressure
+  task automatic scenario_records();
+    int unsigned epoch[NUM_CHANNELS];
+    assign_channels(50);
+    reset_dut();
+    record_stall_percent = '{30, 50};
+    update_stall_percent = 20;
+    lane_gap             = 4;
+    foreach (epoch[c]) epoch[c] = $urandom_range(1000);
+    for (int n = 0; n < 600; n++) begin
+      automatic int unsigned chan = $urandom_range(NUM_CHANNELS - 1);
+      send(chan, epoch[chan], $urandom_range(9) == 0);
+      epoch[chan]++;
+    end
+    drain();
+    check_drops();
+  endtask
+
+  // A generation bump while dumps wait in the queue drops them at processing
+  task automatic scenario_stale_queue();
+    int unsigned chan_a[3];
+    int unsigned found;
+    assign_channels(0);
+    reset_dut();
+    record_stall_percent = '{100, 0};
+    update_stall_percent = 0;
+    lane_gap             = 2;
+    found                = 0;
+    for (int c = 0; c < NUM_CHANNELS && found < 3; c++) begin
+      chan_a[found++] = c;
+    end
+    send(chan_a[0], 10, 0);
+    repeat (1000) @(posedge clk);
+    send(chan_a[1], 20, 0);
+    send(chan_a[2], 30, 0);
+    send(chan_a[1], 21, 0);
+    repeat (200) @(posedge clk);
+
+    // A stale dump is dropped on arrival and leaves its mailbox entry free
+    stall_cycles = 0;
+    send(chan_a[2], 41, 1);
+    send(chan_a[2], 41, 0);
+    repeat (200) @(posedge clk);
+    check(stall_cycles == 0, $sformatf("stale dump held its entry for %0d cycles", stall_cycles));
+    for (int l = 0; l < NUM_LANES; l++) begin
+      check(lane_queue[l].size() == 0 && !lane_drive[l].valid, "dumps not yet accepted");
+    end
+
+    // Both dumps of the middle channel are queued and not yet processed
+    gen[chan_a[1]] = gen[chan_a[1]] + 8'd1;
+    expect_drops[PART_A] += expect_records[chan_a[1]].size();
+    expect_records[chan_a[1]].delete();
+    expect_updates[chan_a[1]].delete();
+    record_stall_percent = '{0, 0};
+    drain();
+    check_drops();
+  endtask
+
+  // Two aligned epochs on every channel: no lane stall, processing time
+  task automatic scenario_burst();
+    int unsigned clocks_per_dump;
+    int unsigned dumps;
+    assign_channels(50);
+    reset_dut();
+    record_stall_percent = '{0, 0};
+    update_stall_percent = 0;
+    lane_gap             = 16;
+    stall_cycles         = 0;
+    for (int epoch = 100; epoch < 102; epoch++) begin
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        send(c, epoch, 0);
+      end
+    end
+    dumps = 2 * NUM_CHANNELS;
+    drain();
+    clocks_per_dump = (last_record_cycle - first_record_cycle) / (dumps - 1);
+    $display("burst: %0d dumps, %0d lane stall cycles, %0d clocks per dump", dumps, stall_cycles,
+             clocks_per_dump);
+    check(stall_cycles == 0, $sformatf("lanes stalled for %0d cycles", stall_cycles));
+    check(records_total == dumps, $sformatf("%0d records for %0d dumps", records_total, dumps));
+    check(clocks_per_dump <= BUDGET_CLOCKS, $sformatf(
+          "%0d clocks per dump over the budget of %0d", clocks_per_dump, BUDGET_CLOCKS));
+  endtask
+
+  // Partition B floods; A is served alternately and survives a stalled B
+  task automatic scenario_alternate();
+    int unsigned a_chans[$];
+    int unsigned b_chans[$];
+    assign_channels(75);
+    reset_dut();
+    record_stall_percent = '{0, 0};
+    update_stall_percent = 0;
+    lane_gap             = 1;
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      if (lock.chan_owner[c]) b_chans.push_back(c);
+      else a_chans.push_back(c);
+    end
+
+    // Flood from B, then A dumps arrive behind it
+    foreach (b_chans[k]) send(b_chans[k], 200, 0);
+    repeat (300) @(posedge clk);
+    foreach (a_chans[k]) begin
+      send(a_chans[k], 300, 0);
+      b_records_since.push_back(0);
+    end
+    drain();
+    $display("alternate: %0d B and %0d A channels, at most %0d B records ahead of an A record",
+             b_chans.size(), a_chans.size(), max_a_wait);
+    check(a_records_done == a_chans.size(), "every A dump measured");
+
+    // B's records stalled: A's records still flow
+    record_stall_percent = '{0, 100};
+    foreach (b_chans[k]) send(b_chans[k], 201, 0);
+    foreach (a_chans[k]) send(a_chans[k], 301, 0);
+    begin
+      automatic int unsigned waited = 0;
+      while (waited < 100000) begin
+        automatic bit a_done = 1;
+        foreach (a_chans[k]) if (expect_records[a_chans[k]].size() != 0) a_done = 0;
+        if (a_done) break;
+        @(posedge clk);
+        waited++;
+      end
+      check(waited < 100000, "A records blocked by a stalled partition B");
+    end
+    record_stall_percent = '{0, 0};
+    drain();
+  endtask
+
+  // Reset in mid-traffic, then dumps from the first clock after reset
+  task automatic scenario_reset();
+    assign_channels(50);
+    reset_dut();
+    record_stall_percent = '{20, 20};
+    update_stall_percent = 10;
+    lane_gap             = 1;
+    for (int n = 0; n < 100; n++) send($urandom_range(NUM_CHANNELS - 1), 500 + n, 0);
+    repeat (3000) @(posedge clk);
+
+    // Everything in flight is lost to the reset
+    #1 rst_n = 1'b0;
+    #1;
+    check(lane_ready == '0, "lane ready during reset");
+    for (int l = 0; l < NUM_LANES; l++) lane_queue[l].delete();
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      expect_records[c].delete();
+      expect_updates[c].delete();
+    end
+    repeat (3) @(posedge clk);
+    check(lane_ready == '0 && !record[0].valid && !record[1].valid && !update.valid,
+          "outputs idle in reset");
+    expect_drops = '{0, 0};
+    for (int n = 0; n < 40; n++) send($urandom_range(NUM_CHANNELS - 1), 900 + n, 0);
+    #1 rst_n = 1'b1;
+    drain();
+    check_drops();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Main
+  // ---------------------------------------------------------------------------
+  initial begin
+    string scenario;
+    void'($urandom(seed_from_plusargs("trk_records")));
+    if (!$value$plusargs("scenario=%s", scenario)) scenario = "records";
+    checks         = 0;
+    errors         = 0;
+    cycle          = 0;
+    records_total  = 0;
+    max_a_wait     = 0;
+    a_records_done = 0;
+    expect_drops   = '{0, 0};
+    rst_n          = 1'b0;
+    gen            = '0;
+    lock           = '0;
+
+    case (scenario)
+      "records":     scenario_records();
+      "stale_queue": scenario_stale_queue();
+      "burst":       scenario_burst();
+      "alternate":   scenario_alternate();
+      "reset":       scenario_reset();
+      default:       $fatal(1, "unknown scenario %s", scenario);
+    endcase
+
+    $display("scenario %s: %0d records (A %0d, B %0d), %0d checks, %0d errors", scenario,
+             records_total, records_seen[0], records_seen[1], checks, errors);
+    if (errors == 0 && checks > 0 && records_total > 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED");
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,124 @@
+// =============================================================================
+// sn_trk.sv : tracking processor
+// =============================================================================
+`include "sn_assert.svh"
+
+module sn_trk
+  import sn_pkg::*;
+  import sn_build_pkg::*;
+  import sn_trk_pkg::*;
+(
+    input  logic                                               clk_i,
+    input  logic                                               rst_ni,
+    input  sn_dump_t     [   NUM_LANES-1:0]                    dump_i,
+    output logic         [   NUM_LANES-1:0]                    dump_ready_o,
+    input  logic         [NUM_CHANNELS-1:0][        GEN_W-1:0] gen_i,
+    input  sn_lock_cfg_t                                       lock_i,
+    output sn_update_t                                         update_o,
+    output logic         [      CHAN_W-1:0]                    update_chan_o,
+    input  logic                                               update_ready_i,
+    output sn_record_t   [             1:0]                    record_o,
+    input  logic         [             1:0]                    record_ready_i,
+    output logic         [             1:0]                    stale_drop_o,
+    output logic         [             1:0][STALE_COUNT_W-1:0] stale_count_o,
+    output logic                                               busy_o
+);
+
+  logic     [1:0]             queue_ready;
+  logic                       fetch_req;
+  sn_part_e                   fetch_part;
+  logic                       fetch_valid;
+  sn_dump_t                   fetch_dump;
+  logic     [1:0][DROP_W-1:0] intake_drop;
+  logic     [1:0]             core_drop;
+  logic                       unused_lock;
+
+  // Only channel ownership is read from the lock page
+  assign unused_lock = ^lock_i;
+
+  // ---------------------------------------------------------------------------
+  // Mailbox and queues
+  // ---------------------------------------------------------------------------
+  sn_trk_mailbox u_mailbox (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .dump_i         (dump_i),
+      .dump_ready_o   (dump_ready_o),
+      .gen_i          (gen_i),
+      .chan_assigned_i(lock_i.chan_assigned),
+      .chan_owner_i   (lock_i.chan_owner),
+      .queue_ready_o  (queue_ready),
+      .fetch_req_i    (fetch_req),
+      .fetch_part_i   (fetch_part),
+      .fetch_valid_o  (fetch_valid),
+      .fetch_dump_o   (fetch_dump),
+      .drop_o         (intake_drop)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Datapath
+  // ---------------------------------------------------------------------------
+  sn_trk_core u_core (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .queue_ready_i  (queue_ready),
+      .fetch_req_o    (fetch_req),
+      .fetch_part_o   (fetch_part),
+      .fetch_valid_i  (fetch_valid),
+      .fetch_dump_i   (fetch_dump),
+      .gen_i          (gen_i),
+      .chan_assigned_i(lock_i.chan_assigned),
+      .chan_owner_i   (lock_i.chan_owner),
+      .record_o       (record_o),
+      .record_ready_i (record_ready_i),
+      .update_o       (update_o),
+      .update_chan_o  (update_chan_o),
+      .update_ready_i (update_ready_i),
+      .drop_o         (core_drop),
+      .busy_o         (busy_o)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Stale drop counters
+  // ---------------------------------------------------------------------------
+  logic [1:0][STALE_COUNT_W-1:0] stale_count_d;
+  logic [1:0][STALE_COUNT_W-1:0] stale_count_q;
+  logic [1:0]                    stale_drop_d;
+  logic [1:0]                    stale_drop_q;
+
+  // Counters saturate at their maximum
+  always_comb begin
+    for (int p = 0; p < 2; p++) begin
+      logic [DROP_W-1:0] drops;
+      drops            = intake_drop[p] + DROP_W'(core_drop[p]);
+      stale_drop_d[p]  = |drops;
+      stale_count_d[p] = stale_count_q[p];
+      if (stale_count_q[p] > {STALE_COUNT_W{1'b1}} - STALE_COUNT_W'(drops)) begin
+        stale_count_d[p] = '1;
+      end else begin
+        stale_count_d[p] = stale_count_q[p] + STALE_COUNT_W'(drops);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stale_count_q <= '0;
+      stale_drop_q  <= '0;
+    end else begin
+      stale_count_q <= stale_count_d;
+      stale_drop_q  <= stale_drop_d;
+    end
+  end
+
+  assign stale_count_o = stale_count_q;
+  assign stale_drop_o  = stale_drop_q;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+  `SN_ASSERT_KNOWN(RecordValidKnown, {record_o[1].valid, record_o[0].valid})
+  `SN_ASSERT_KNOWN(UpdateValidKnown, update_o.valid)
+  `SN_ASSERT(UpdateHasChannel, update_o.valid |-> 32'(update_chan_o) < NUM_CHANNELS)
+
+endmodule

@@ -1,0 +1,125 @@
+// =============================================================================
+// sn_trk_cordic.sv : iterative vectoring CORDIC, angle and magnitude
+// =============================================================================
+`include "sn_assert.svh"
+
+module sn_trk_cordic
+  import sn_trk_pkg::*;
+(
+    input  logic                     clk_i,
+    input  logic                     rst_ni,
+    input  logic                     start_i,
+    input  logic signed [WORD_W-1:0] x_i,
+    input  logic signed [WORD_W-1:0] y_i,
+    output logic                     done_o,
+    output logic        [WORD_W-1:0] angle_o,
+    output logic        [WORD_W-1:0] magnitude_o
+);
+
+  localparam int unsigned ITER_W = $clog2(CORDIC_ITER);
+
+  // Inputs are scaled up before rotation and must fit this range
+  localparam int signed INPUT_LIMIT = 2 ** (WORD_W - CORDIC_PRESHIFT - 4);
+
+  logic signed [WORD_W-1:0] x_d;
+  logic signed [WORD_W-1:0] x_q;
+  logic signed [WORD_W-1:0] y_d;
+  logic signed [WORD_W-1:0] y_q;
+  logic        [WORD_W-1:0] z_d;
+  logic        [WORD_W-1:0] z_q;
+  logic        [ITER_W-1:0] iter_d;
+  logic        [ITER_W-1:0] iter_q;
+  logic                     busy_d;
+  logic                     busy_q;
+  logic                     done_d;
+  logic                     done_q;
+
+  // ---------------------------------------------------------------------------
+  // Rotation step
+  // ---------------------------------------------------------------------------
+  logic signed [WORD_W-1:0] x_scaled;
+  logic signed [WORD_W-1:0] y_scaled;
+  logic signed [WORD_W-1:0] x_shifted;
+  logic signed [WORD_W-1:0] y_shifted;
+  logic        [WORD_W-1:0] atan_step;
+
+  assign x_scaled  = x_i <<< CORDIC_PRESHIFT;
+  assign y_scaled  = y_i <<< CORDIC_PRESHIFT;
+  assign x_shifted = x_q >>> iter_q;
+  assign y_shifted = y_q >>> iter_q;
+  assign atan_step = CORDIC_ATAN[iter_q];
+
+  always_comb begin
+    x_d    = x_q;
+    y_d    = y_q;
+    z_d    = z_q;
+    iter_d = iter_q;
+    busy_d = busy_q;
+    done_d = 1'b0;
+
+    if (start_i) begin
+      // Start in the right half plane
+      busy_d = 1'b1;
+      iter_d = '0;
+      if (x_scaled < 0) begin
+        x_d = -x_scaled;
+        y_d = -y_scaled;
+        z_d = 32'h8000_0000;
+      end else begin
+        x_d = x_scaled;
+        y_d = y_scaled;
+        z_d = '0;
+      end
+    end else if (busy_q) begin
+      if (y_q >= 0) begin
+        x_d = x_q + y_shifted;
+        y_d = y_q - x_shifted;
+        z_d = z_q + atan_step;
+      end else begin
+        x_d = x_q - y_shifted;
+        y_d = y_q + x_shifted;
+        z_d = z_q - atan_step;
+      end
+      iter_d = iter_q + 1'b1;
+      if (iter_q == ITER_W'(CORDIC_ITER - 1)) begin
+        busy_d = 1'b0;
+        done_d = 1'b1;
+      end
+    end
+  end
+
+  // Datapath registers
+  always_ff @(posedge clk_i) begin
+    x_q <= x_d;
+    y_q <= y_d;
+    z_q <= z_d;
+  end
+
+  // Control
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      iter_q <= '0;
+      busy_q <= 1'b0;
+      done_q <= 1'b0;
+    end else begin
+      iter_q <= iter_d;
+      busy_q <= busy_d;
+      done_q <= done_d;
+    end
+  end
+
+  assign done_o      = done_q;
+  assign angle_o     = z_q;
+  assign magnitude_o = x_q;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+  `SN_ASSERT(StartWhenIdle, start_i |-> !busy_q)
+  `SN_ASSERT(
+      InputInRange,
+      start_i |-> (x_i < INPUT_LIMIT && x_i > -INPUT_LIMIT && y_i < INPUT_LIMIT && y_i > -INPUT_LIMIT))
+  `SN_ASSERT(DoneAfterIterations, done_q |-> $past(busy_q) && !busy_q)
+  `SN_ASSERT_KNOWN(DoneKnown, done_o)
+
+endmodule

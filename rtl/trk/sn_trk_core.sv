@@ -1,0 +1,448 @@
+// =============================================================================
+// sn_trk_core.sv : microsequenced datapath, records and update entries
+// =============================================================================
+`include "sn_assert.svh"
+
+module sn_trk_core
+  import sn_pkg::*;
+  import sn_build_pkg::*;
+  import sn_trk_pkg::*;
+(
+    input  logic                                     clk_i,
+    input  logic                                     rst_ni,
+    input  logic       [             1:0]            queue_ready_i,
+    output logic                                     fetch_req_o,
+    output sn_part_e                                 fetch_part_o,
+    input  logic                                     fetch_valid_i,
+    input  sn_dump_t                                 fetch_dump_i,
+    input  logic       [NUM_CHANNELS-1:0][GEN_W-1:0] gen_i,
+    input  logic       [NUM_CHANNELS-1:0]            chan_assigned_i,
+    input  logic       [NUM_CHANNELS-1:0]            chan_owner_i,
+    output sn_record_t [             1:0]            record_o,
+    input  logic       [             1:0]            record_ready_i,
+    output sn_update_t                               update_o,
+    output logic       [      CHAN_W-1:0]            update_chan_o,
+    input  logic                                     update_ready_i,
+    output logic       [             1:0]            drop_o,
+    output logic                                     busy_o
+);
+
+  typedef enum logic [2:0] {
+    CORE_IDLE,
+    CORE_FETCH,
+    CORE_CHECK,
+    CORE_ISSUE,
+    CORE_WAIT,
+    CORE_EMIT
+  } core_state_e;
+
+  core_state_e       state_d;
+  core_state_e       state_q;
+
+  // ---------------------------------------------------------------------------
+  // Partition service
+  // ---------------------------------------------------------------------------
+  logic        [1:0] eligible;
+  logic              pick_any;
+  sn_part_e          pick;
+  sn_part_e          turn_d;
+  sn_part_e          turn_q;
+  sn_part_e          part_d;
+  sn_part_e          part_q;
+  logic        [1:0] record_valid_q;
+  logic              update_valid_q;
+
+  // A partition whose record slot is still full waits, so its stalled DMA
+  // queue never holds up the other partition.
+  assign eligible[PART_A] = queue_ready_i[PART_A] && !record_valid_q[PART_A];
+  assign eligible[PART_B] = queue_ready_i[PART_B] && !record_valid_q[PART_B];
+  assign pick_any         = (state_q == CORE_IDLE) && !update_valid_q && (|eligible);
+  assign pick             = eligible[turn_q] ? turn_q : sn_part_e'(!turn_q);
+
+  assign fetch_req_o      = pick_any;
+  assign fetch_part_o     = pick;
+
+  always_comb begin
+    turn_d = turn_q;
+    part_d = part_q;
+    if (pick_any) begin
+      turn_d = sn_part_e'(!pick);
+      part_d = pick;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Dump register
+  // ---------------------------------------------------------------------------
+  sn_dump_t                  dump_q;
+  logic                      current;
+  logic     [CHAN_IDX_W-1:0] chan;
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == CORE_FETCH && fetch_valid_i) begin
+      dump_q <= fetch_dump_i;
+    end
+  end
+
+  assign chan = dump_q.chan[CHAN_IDX_W-1:0];
+  assign current = (gen_i[chan] == dump_q.gen)
+                 && chan_assigned_i[chan]
+                 && (chan_owner_i[chan] == dump_q.part);
+
+  // ---------------------------------------------------------------------------
+  // Microsequencer
+  // ---------------------------------------------------------------------------
+  logic          [      PC_W-1:0] pc_d;
+  logic          [      PC_W-1:0] pc_q;
+  sn_trk_uinst_t                  inst;
+  sn_trk_uop_e                    op_q;
+  logic          [TEMP_SEL_W-1:0] dst_q;
+
+  assign inst = program_rom(pc_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      op_q  <= UOP_END;
+      dst_q <= '0;
+    end else if (state_q == CORE_ISSUE) begin
+      op_q  <= inst.op;
+      dst_q <= inst.dst;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Operands
+  // ---------------------------------------------------------------------------
+  logic [TEMP_REGS-1:0][WORD_W-1:0] temp_q;
+  logic [   WORD_W-1:0]             operand_a;
+  logic [   WORD_W-1:0]             operand_b;
+
+  function automatic logic [WORD_W-1:0] source(sn_trk_src_e sel,
+                                               logic [NUM_TAPS-1:0][2*ACC_W-1:0] taps,
+                                               logic [TEMP_REGS-1:0][WORD_W-1:0] temp);
+    logic [2*ACC_W-1:0] tap;
+    logic [  ACC_W-1:0] value;
+    if (sel[4]) begin
+      return temp[sel[TEMP_SEL_W-1:0]];
+    end
+    if (sel == SRC_GAIN) begin
+      return CORDIC_GAIN_INV;
+    end
+    if (sel == SRC_ZERO) begin
+      return '0;
+    end
+    tap   = taps[sel[3:1]];
+    value = sel[0] ? tap[ACC_W-1:0] : tap[2*ACC_W-1:ACC_W];
+    return WORD_W'($signed(value));
+  endfunction
+
+  assign operand_a = source(inst.src_a, dump_q.acc, temp_q);
+  assign operand_b = source(inst.src_b, dump_q.acc, temp_q);
+
+  // ---------------------------------------------------------------------------
+  // Execution units
+  // ---------------------------------------------------------------------------
+  logic                     issue;
+  logic                     mul_start;
+  logic                     mul_done;
+  logic signed [WIDE_W-1:0] product;
+  logic                     cordic_start;
+  logic                     cordic_done;
+  logic        [WORD_W-1:0] cordic_angle;
+  logic        [WORD_W-1:0] cordic_magnitude;
+  logic                     div_start;
+  logic                     div_done;
+  logic signed [WORD_W-1:0] quotient;
+
+  assign issue        = (state_q == CORE_ISSUE);
+  assign mul_start    = issue && (inst.op == UOP_MUL || inst.op == UOP_MAC);
+  assign cordic_start = issue && (inst.op == UOP_CORDIC);
+  assign div_start    = issue && (inst.op == UOP_DIV);
+
+  sn_trk_mul u_mul (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .valid_i  (mul_start),
+      .a_i      (operand_a),
+      .b_i      (operand_b),
+      .valid_o  (mul_done),
+      .product_o(product)
+  );
+
+  sn_trk_cordic u_cordic (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .start_i    (cordic_start),
+      .x_i        (operand_a),
+      .y_i        (operand_b),
+      .done_o     (cordic_done),
+      .angle_o    (cordic_angle),
+      .magnitude_o(cordic_magnitude)
+  );
+
+  sn_trk_div u_div (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .start_i   (div_start),
+      .dividend_i(operand_a),
+      .divisor_i (operand_b),
+      .done_o    (div_done),
+      .quotient_o(quotient)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Accumulator and temporaries
+  // ---------------------------------------------------------------------------
+  logic signed [    WIDE_W-1:0]             acc_q;
+  logic        [    WORD_W-1:0]             acc_shifted;
+  logic        [ TEMP_REGS-1:0]             temp_we;
+  logic        [ TEMP_REGS-1:0][WORD_W-1:0] temp_d;
+  logic        [TEMP_SEL_W-1:0]             dst_next;
+
+  assign acc_shifted = WORD_W'(acc_q >>> inst.shift);
+  assign dst_next    = dst_q + 1'b1;
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == CORE_WAIT && mul_done) begin
+      acc_q <= (op_q == UOP_MAC) ? acc_q + product : product;
+    end
+  end
+
+  always_comb begin
+    temp_we = '0;
+    temp_d  = temp_q;
+    if (issue) begin
+      case (inst.op)
+        UOP_STORE: begin
+          temp_we[inst.dst]      = 1'b1;
+          temp_we[inst.dst+1'b1] = 1'b1;
+          temp_d[inst.dst]       = acc_q[WORD_W-1:0];
+          temp_d[inst.dst+1'b1]  = acc_q[WIDE_W-1:WORD_W];
+        end
+        UOP_SHIFT: begin
+          temp_we[inst.dst] = 1'b1;
+          temp_d[inst.dst]  = acc_shifted;
+        end
+        UOP_ADD: begin
+          temp_we[inst.dst] = 1'b1;
+          temp_d[inst.dst]  = operand_a + operand_b;
+        end
+        UOP_SUB: begin
+          temp_we[inst.dst] = 1'b1;
+          temp_d[inst.dst]  = operand_a - operand_b;
+        end
+        default: ;
+      endcase
+    end else if (state_q == CORE_WAIT && cordic_done) begin
+      temp_we[dst_q]    = 1'b1;
+      temp_we[dst_next] = 1'b1;
+      temp_d[dst_q]     = cordic_angle;
+      temp_d[dst_next]  = cordic_magnitude;
+    end else if (state_q == CORE_WAIT && div_done) begin
+      temp_we[dst_q] = 1'b1;
+      temp_d[dst_q]  = quotient;
+    end
+  end
+
+  for (genvar r = 0; r < TEMP_REGS; r++) begin : g_temp
+    always_ff @(posedge clk_i) begin
+      if (temp_we[r]) begin
+        temp_q[r] <= temp_d[r];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Sequence control
+  // ---------------------------------------------------------------------------
+  logic unit_done;
+  logic emit;
+
+  assign unit_done = mul_done || cordic_done || div_done;
+  assign emit      = (state_q == CORE_EMIT);
+
+  always_comb begin
+    state_d = state_q;
+    pc_d    = pc_q;
+    case (state_q)
+      CORE_IDLE:  if (pick_any) state_d = CORE_FETCH;
+      CORE_FETCH: if (fetch_valid_i) state_d = CORE_CHECK;
+      CORE_CHECK: begin
+        pc_d    = '0;
+        state_d = current ? CORE_ISSUE : CORE_IDLE;
+      end
+      CORE_ISSUE: begin
+        case (inst.op)
+          UOP_MUL, UOP_MAC, UOP_CORDIC, UOP_DIV: state_d = CORE_WAIT;
+          UOP_END:                               state_d = CORE_EMIT;
+          default:                               pc_d = pc_q + 1'b1;
+        endcase
+      end
+      CORE_WAIT: begin
+        if (unit_done) begin
+          pc_d    = pc_q + 1'b1;
+          state_d = CORE_ISSUE;
+        end
+      end
+      CORE_EMIT:  state_d = CORE_IDLE;
+      default:    state_d = CORE_IDLE;
+    endcase
+  end
+
+  // ---------------------------------------------------------------------------
+  // Record formation
+  // ---------------------------------------------------------------------------
+  logic [RECORD_BEATS-1:0][REC_WORD_W-1:0] words;
+
+  always_comb begin
+    words                         = '0;
+
+    words[REC_WORD_HEADER][3:0]   = REC_DUMP;
+    words[REC_WORD_HEADER][14:8]  = dump_q.chan;
+    words[REC_WORD_HEADER][15]    = dump_q.part;
+    words[REC_WORD_HEADER][23:16] = dump_q.gen;
+    words[REC_WORD_HEADER][25:24] = dump_q.lane;
+    words[REC_WORD_HEADER][26]    = dump_q.mode;
+    words[REC_WORD_HEADER][27]    = dump_q.saturated;
+    words[REC_WORD_HEADER][28]    = dump_q.deadline_miss;
+    words[REC_WORD_HEADER][29]    = dump_q.overrun;
+    words[REC_WORD_HEADER][30]    = 1'b1;
+    words[REC_WORD_HEADER][63:32] = dump_q.epoch;
+
+    words[REC_WORD_END][47:0]     = dump_q.end_sample;
+    words[REC_WORD_END][63:48]    = dump_q.meas.seq;
+
+    words[REC_WORD_COUNT][23:0]   = dump_q.sample_count;
+    words[REC_WORD_COUNT][24]     = dump_q.meas.valid;
+    words[REC_WORD_COUNT][51:32]  = dump_q.meas.code_chip;
+
+    // Taps, I and Q sign-extended to 32 bits
+    for (int t = 0; t < NUM_TAPS; t++) begin
+      words[REC_WORD_TAPS+t][31:0]  = 32'($signed(dump_q.acc[t][2*ACC_W-1:ACC_W]));
+      words[REC_WORD_TAPS+t][63:32] = 32'($signed(dump_q.acc[t][ACC_W-1:0]));
+    end
+
+    words[REC_WORD_CODE][31:0]     = dump_q.meas.code_epoch;
+    words[REC_WORD_CODE][63:32]    = dump_q.meas.code_frac;
+    words[REC_WORD_CARRIER][31:0]  = dump_q.meas.carr_cycles;
+    words[REC_WORD_CARRIER][63:32] = dump_q.meas.carr_frac;
+
+    // Discriminator inputs and outputs
+    words[REC_WORD_PROMPT]         = {temp_q[T_PROMPT_POWER+1], temp_q[T_PROMPT_POWER]};
+    words[REC_WORD_NOISE]          = {temp_q[T_NOISE_POWER+1], temp_q[T_NOISE_POWER]};
+    words[REC_WORD_PHASE]          = {temp_q[T_MAG_PROMPT], temp_q[T_PHASE]};
+    words[REC_WORD_EML][31:0]      = temp_q[T_EML];
+  end
+
+  // ---------------------------------------------------------------------------
+  // Record slots
+  // ---------------------------------------------------------------------------
+  logic [1:0][RECORD_W-1:0] record_data_q;
+  logic [1:0][CHAN_W-1:0]   record_chan_q;
+  logic [1:0][GEN_W-1:0]    record_gen_q;
+
+  for (genvar p = 0; p < 2; p++) begin : g_slot
+    always_ff @(posedge clk_i) begin
+      if (emit && part_q == sn_part_e'(p)) begin
+        record_data_q[p] <= words;
+        record_chan_q[p] <= dump_q.chan;
+        record_gen_q[p]  <= dump_q.gen;
+      end
+    end
+
+    assign record_o[p].valid = record_valid_q[p];
+    assign record_o[p].part  = sn_part_e'(p);
+    assign record_o[p].cls   = CLASS_DUMP;
+    assign record_o[p].chan  = record_chan_q[p];
+    assign record_o[p].gen   = record_gen_q[p];
+    assign record_o[p].data  = record_data_q[p];
+  end
+
+  // ---------------------------------------------------------------------------
+  // Update entry
+  // ---------------------------------------------------------------------------
+  // Every dump gets an update entry. The loop filters are not yet placed on
+  // this datapath, so the entry is null in both modes.
+  sn_update_t              update_q;
+  logic       [CHAN_W-1:0] update_chan_q;
+
+  always_ff @(posedge clk_i) begin
+    if (emit) begin
+      update_q.valid           <= 1'b1;
+      update_q.is_null         <= 1'b1;
+      update_q.epoch           <= dump_q.epoch;
+      update_q.gen             <= dump_q.gen;
+      update_q.carr_rate       <= '0;
+      update_q.code_rate       <= '0;
+      update_q.jump_sixteenths <= '0;
+      update_chan_q            <= dump_q.chan;
+    end
+  end
+
+  always_comb begin
+    update_o       = update_q;
+    update_o.valid = update_valid_q;
+  end
+
+  assign update_chan_o = update_chan_q;
+
+  // ---------------------------------------------------------------------------
+  // Control registers
+  // ---------------------------------------------------------------------------
+  logic [1:0] record_valid_d;
+  logic       update_valid_d;
+  logic [1:0] drop_d;
+  logic [1:0] drop_q;
+
+  always_comb begin
+    record_valid_d = record_valid_q & ~record_ready_i;
+    update_valid_d = update_valid_q && !update_ready_i;
+    drop_d         = '0;
+    if (emit) begin
+      record_valid_d[part_q] = 1'b1;
+      update_valid_d         = 1'b1;
+    end
+    if (state_q == CORE_CHECK && !current) begin
+      drop_d[dump_q.part] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q        <= CORE_IDLE;
+      pc_q           <= '0;
+      turn_q         <= PART_A;
+      part_q         <= PART_A;
+      record_valid_q <= '0;
+      update_valid_q <= 1'b0;
+      drop_q         <= '0;
+    end else begin
+      state_q        <= state_d;
+      pc_q           <= pc_d;
+      turn_q         <= turn_d;
+      part_q         <= part_d;
+      record_valid_q <= record_valid_d;
+      update_valid_q <= update_valid_d;
+      drop_q         <= drop_d;
+    end
+  end
+
+  assign drop_o = drop_q;
+  assign busy_o = (state_q != CORE_IDLE);
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+  for (genvar p = 0; p < 2; p++) begin : g_record_assert
+    `SN_ASSERT_HANDSHAKE(RecordHeld, record_o[p].valid, record_ready_i[p], record_o[p])
+    `SN_ASSERT(SlotFreeAtEmit, emit && part_q == sn_part_e'(p) |-> !record_valid_q[p])
+  end
+
+  `SN_ASSERT_HANDSHAKE(UpdateHeld, update_o.valid, update_ready_i, {update_o, update_chan_o})
+  `SN_ASSERT(FetchedPartitionMatches, state_q == CORE_CHECK |-> dump_q.part == part_q)
+  `SN_ASSERT(FetchedDumpValid, state_q == CORE_CHECK |-> dump_q.valid)
+  `SN_ASSERT(OneUnitAtATime, $onehot0({mul_done, cordic_done, div_done}))
+  `SN_ASSERT(UnitDoneOnlyWhenWaiting, unit_done |-> state_q == CORE_WAIT)
+  `SN_ASSERT_KNOWN(StateKnown, state_q)
+
+endmodule

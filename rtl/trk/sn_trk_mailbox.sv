@@ -1,0 +1,304 @@
+// =============================================================================
+// sn_trk_mailbox.sv : dump mailbox and per-partition arrival queues
+// =============================================================================
+`include "sn_assert.svh"
+
+module sn_trk_mailbox
+  import sn_pkg::*;
+  import sn_build_pkg::*;
+  import sn_trk_pkg::*;
+(
+    input  logic                                    clk_i,
+    input  logic                                    rst_ni,
+    input  sn_dump_t [   NUM_LANES-1:0]             dump_i,
+    output logic     [   NUM_LANES-1:0]             dump_ready_o,
+    input  logic     [NUM_CHANNELS-1:0][ GEN_W-1:0] gen_i,
+    input  logic     [NUM_CHANNELS-1:0]             chan_assigned_i,
+    input  logic     [NUM_CHANNELS-1:0]             chan_owner_i,
+    output logic     [             1:0]             queue_ready_o,
+    input  logic                                    fetch_req_i,
+    input  sn_part_e                                fetch_part_i,
+    output logic                                    fetch_valid_o,
+    output sn_dump_t                                fetch_dump_o,
+    output logic     [             1:0][DROP_W-1:0] drop_o
+);
+
+  localparam int unsigned LANE_SEL_W = (NUM_LANES > 1) ? $clog2(NUM_LANES) : 1;
+
+  typedef enum logic [1:0] {
+    FETCH_IDLE,
+    FETCH_QUEUE,
+    FETCH_MAIL
+  } fetch_state_e;
+
+  // ---------------------------------------------------------------------------
+  // Reset guard
+  // ---------------------------------------------------------------------------
+  logic active_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q <= 1'b0;
+    end else begin
+      active_q <= 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Lane intake
+  // ---------------------------------------------------------------------------
+  logic     [NUM_CHANNELS-1:0][       1:0] occupied_q;
+  logic     [NUM_CHANNELS-1:0][       1:0] occupied_d;
+  sn_dump_t [   NUM_LANES-1:0]             hold_q;
+  logic     [   NUM_LANES-1:0]             hold_valid_q;
+  logic     [   NUM_LANES-1:0]             hold_valid_d;
+  logic     [   NUM_LANES-1:0]             accept;
+  logic     [   NUM_LANES-1:0]             current;
+  logic     [   NUM_LANES-1:0]             written;
+  logic     [             1:0][DROP_W-1:0] drop_d;
+  logic     [             1:0][DROP_W-1:0] drop_q;
+
+  for (genvar l = 0; l < NUM_LANES; l++) begin : g_lane
+    logic [CHAN_IDX_W-1:0] chan;
+    logic                  parity;
+
+    assign chan = dump_i[l].chan[CHAN_IDX_W-1:0];
+    assign parity = dump_i[l].epoch[0];
+
+    assign dump_ready_o[l] = active_q && !hold_valid_q[l] && !occupied_q[chan][parity];
+    assign accept[l] = dump_i[l].valid && dump_ready_o[l];
+
+    // Generation and owner at arrival
+    assign current[l] = (gen_i[chan] == dump_i[l].gen)
+                      && chan_assigned_i[chan]
+                      && (chan_owner_i[chan] == dump_i[l].part);
+
+    always_ff @(posedge clk_i) begin
+      if (accept[l] && current[l]) begin
+        hold_q[l] <= dump_i[l];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Mailbox writer
+  // ---------------------------------------------------------------------------
+  fetch_state_e                  fetch_state_d;
+  fetch_state_e                  fetch_state_q;
+  logic                          ram_taken;
+  logic                          write_any;
+  logic         [LANE_SEL_W-1:0] write_lane;
+  logic         [LANE_SEL_W-1:0] rr_next_d;
+  logic         [LANE_SEL_W-1:0] rr_next_q;
+  sn_dump_t                      write_dump;
+
+  // Fetch reads use both RAMs, so the writer waits during those clocks
+  assign ram_taken = (fetch_state_q == FETCH_IDLE && fetch_req_i) || (fetch_state_q == FETCH_QUEUE);
+
+  // Round robin over the holding registers
+  always_comb begin
+    write_any  = 1'b0;
+    write_lane = rr_next_q;
+    for (int k = NUM_LANES - 1; k >= 0; k--) begin
+      int unsigned lane;
+      lane = int'(rr_next_q) + k;
+      if (lane >= NUM_LANES) begin
+        lane = lane - NUM_LANES;
+      end
+      if (hold_valid_q[lane]) begin
+        write_any  = 1'b1;
+        write_lane = LANE_SEL_W'(lane);
+      end
+    end
+    write_any = write_any && !ram_taken;
+  end
+
+  assign write_dump = hold_q[write_lane];
+
+  always_comb begin
+    written = '0;
+    if (write_any) begin
+      written[write_lane] = 1'b1;
+    end
+    rr_next_d = rr_next_q;
+    if (write_any) begin
+      rr_next_d = (write_lane == LANE_SEL_W'(NUM_LANES - 1)) ? '0 : write_lane + 1'b1;
+    end
+  end
+
+  always_comb begin
+    hold_valid_d = (hold_valid_q & ~written) | (accept & current);
+    drop_d       = '0;
+    for (int l = 0; l < NUM_LANES; l++) begin
+      if (accept[l] && !current[l]) begin
+        drop_d[dump_i[l].part] = drop_d[dump_i[l].part] + 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Arrival queues
+  // ---------------------------------------------------------------------------
+  logic         [                    1:0][  QUEUE_PTR_W-1:0] head_d;
+  logic         [                    1:0][  QUEUE_PTR_W-1:0] head_q;
+  logic         [                    1:0][  QUEUE_PTR_W-1:0] tail_d;
+  logic         [                    1:0][  QUEUE_PTR_W-1:0] tail_q;
+  logic         [                    1:0][QUEUE_COUNT_W-1:0] count_d;
+  logic         [                    1:0][QUEUE_COUNT_W-1:0] count_q;
+  logic                                                      queue_req;
+  logic                                                      queue_we;
+  logic         [$clog2(QUEUE_WORDS)-1:0]                    queue_addr;
+  sn_trk_slot_t                                              queue_wdata;
+  sn_trk_slot_t                                              queue_rdata;
+  logic                                                      pop;
+  sn_part_e                                                  write_part;
+
+  assign write_part = write_dump.part;
+  assign pop        = (fetch_state_q == FETCH_IDLE) && fetch_req_i;
+
+  always_comb begin
+    head_d  = head_q;
+    tail_d  = tail_q;
+    count_d = count_q;
+    if (write_any) begin
+      tail_d[write_part]  = tail_q[write_part] + 1'b1;
+      count_d[write_part] = count_q[write_part] + 1'b1;
+    end
+    if (pop) begin
+      head_d[fetch_part_i]  = head_q[fetch_part_i] + 1'b1;
+      count_d[fetch_part_i] = count_q[fetch_part_i] - 1'b1;
+    end
+  end
+
+  assign queue_req = write_any || pop;
+  assign queue_we = write_any;
+  assign queue_addr = pop ? {fetch_part_i, head_q[fetch_part_i]} : {write_part, tail_q[write_part]};
+  assign queue_wdata.chan = write_dump.chan;
+  assign queue_wdata.parity = write_dump.epoch[0];
+
+  sn_ram_sp #(
+      .WORDS(QUEUE_WORDS),
+      .WIDTH($bits(sn_trk_slot_t))
+  ) u_queue_ram (
+      .clk_i  (clk_i),
+      .req_i  (queue_req),
+      .we_i   (queue_we),
+      .addr_i (queue_addr),
+      .wdata_i(queue_wdata),
+      .wmask_i('1),
+      .rdata_o(queue_rdata)
+  );
+
+  assign queue_ready_o[PART_A] = count_q[PART_A] != '0;
+  assign queue_ready_o[PART_B] = count_q[PART_B] != '0;
+
+  // ---------------------------------------------------------------------------
+  // Mailbox RAM
+  // ---------------------------------------------------------------------------
+  logic                          mail_req;
+  logic                          mail_we;
+  logic     [MAILBOX_ADDR_W-1:0] mail_addr;
+  sn_dump_t                      mail_rdata;
+  logic                          mail_read;
+
+  assign mail_read = (fetch_state_q == FETCH_QUEUE);
+  assign mail_req = write_any || mail_read;
+  assign mail_we = write_any;
+  assign mail_addr = mail_read ? {queue_rdata.chan[CHAN_IDX_W-1:0], queue_rdata.parity}
+                               : {write_dump.chan[CHAN_IDX_W-1:0], write_dump.epoch[0]};
+
+  sn_ram_sp #(
+      .WORDS(MAILBOX_WORDS),
+      .WIDTH(DUMP_W)
+  ) u_mailbox_ram (
+      .clk_i  (clk_i),
+      .req_i  (mail_req),
+      .we_i   (mail_we),
+      .addr_i (mail_addr),
+      .wdata_i(write_dump),
+      .wmask_i('1),
+      .rdata_o(mail_rdata)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Fetch sequence
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    fetch_state_d = fetch_state_q;
+    case (fetch_state_q)
+      FETCH_IDLE:  if (fetch_req_i) fetch_state_d = FETCH_QUEUE;
+      FETCH_QUEUE: fetch_state_d = FETCH_MAIL;
+      FETCH_MAIL:  fetch_state_d = FETCH_IDLE;
+      default:     fetch_state_d = FETCH_IDLE;
+    endcase
+  end
+
+  // The entry is released as soon as it has been read
+  always_comb begin
+    occupied_d = occupied_q;
+    if (mail_read) begin
+      occupied_d[queue_rdata.chan[CHAN_IDX_W-1:0]][queue_rdata.parity] = 1'b0;
+    end
+    for (int l = 0; l < NUM_LANES; l++) begin
+      if (accept[l] && current[l]) begin
+        occupied_d[dump_i[l].chan[CHAN_IDX_W-1:0]][dump_i[l].epoch[0]] = 1'b1;
+      end
+    end
+  end
+
+  assign fetch_valid_o = (fetch_state_q == FETCH_MAIL);
+  assign fetch_dump_o  = mail_rdata;
+  assign drop_o        = drop_q;
+
+  // ---------------------------------------------------------------------------
+  // Control registers
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      occupied_q    <= '0;
+      hold_valid_q  <= '0;
+      rr_next_q     <= '0;
+      head_q        <= '0;
+      tail_q        <= '0;
+      count_q       <= '0;
+      fetch_state_q <= FETCH_IDLE;
+      drop_q        <= '0;
+    end else begin
+      occupied_q    <= occupied_d;
+      hold_valid_q  <= hold_valid_d;
+      rr_next_q     <= rr_next_d;
+      head_q        <= head_d;
+      tail_q        <= tail_d;
+      count_q       <= count_d;
+      fetch_state_q <= fetch_state_d;
+      drop_q        <= drop_d;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+  `SN_STATIC_ASSERT(QueueHoldsAllEntries, QUEUE_DEPTH >= MAILBOX_WORDS)
+
+  for (genvar l = 0; l < NUM_LANES; l++) begin : g_lane_assert
+    `SN_ASSERT_HANDSHAKE(DumpHeld, dump_i[l].valid, dump_ready_o[l], dump_i[l])
+    `SN_ASSERT(ChannelInRange, dump_i[l].valid |-> 32'(dump_i[l].chan) < NUM_CHANNELS)
+    for (genvar m = l + 1; m < NUM_LANES; m++) begin : g_pair
+      `SN_ASSERT(OneLanePerEntry,
+                 accept[l] && accept[m] |->
+                 {dump_i[l].chan, dump_i[l].epoch[0]} != {dump_i[m].chan, dump_i[m].epoch[0]})
+    end
+  end
+
+  `SN_ASSERT(FetchOnlyWhenQueued,
+             fetch_req_i && fetch_state_q == FETCH_IDLE |-> count_q[fetch_part_i] != '0)
+  `SN_ASSERT(
+      QueueNeverOverflows,
+      count_q[PART_A] <= QUEUE_COUNT_W'(QUEUE_DEPTH) && count_q[PART_B] <= QUEUE_COUNT_W'(QUEUE_DEPTH))
+  `SN_ASSERT(FetchedEntryOccupied,
+             mail_read |-> occupied_q[queue_rdata.chan[CHAN_IDX_W-1:0]][queue_rdata.parity])
+  `SN_ASSERT(FetchedEntryMatches,
+             fetch_valid_o |-> fetch_dump_o.valid && fetch_dump_o.part == $past(fetch_part_i, 2))
+  `SN_ASSERT_KNOWN(ReadyKnown, dump_ready_o)
+
+endmodule
