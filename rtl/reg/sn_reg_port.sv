@@ -110,7 +110,7 @@ module sn_reg_port
       end
       if (state_q == PORT_PERFORM && bus_rsp_i.valid) begin
         error_q <= bus_rsp_i.error;
-        rdata_q <= write_q ? '0 : bus_rsp_i.rdata;
+        rdata_q <= (write_q || bus_rsp_i.error) ? '0 : bus_rsp_i.rdata;
       end
     end
   end
