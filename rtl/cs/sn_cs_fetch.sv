@@ -1,0 +1,177 @@
+// =============================================================================
+// sn_cs_fetch.sv : memory-code word buffers for active and next contexts
+// =============================================================================
+`include "sn_assert.svh"
+
+module sn_cs_fetch
+  import sn_build_pkg::*;
+  import sn_pkg::*;
+  import sn_cs_pkg::*;
+(
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
+    input  sn_cs_gen_cfg_t                   active_cfg_i,
+    input  sn_cs_gen_cfg_t                   next_cfg_i,
+    input  logic             [CS_CHIP_W-1:0] next_chip_i,
+    input  logic                             arm_i,
+    input  logic                             start_i,
+    input  logic                             pop_i,
+    output sn_cs_fetch_req_t                 fetch_req_o,
+    input  sn_cs_fetch_rsp_t                 fetch_rsp_i,
+    output logic             [CS_WORD_W-1:0] word_current_o,
+    output logic             [CS_WORD_W-1:0] word_next_o,
+    output logic             [          2:0] words_o
+);
+
+  localparam int unsigned WORD_INDEX_W = CS_CHIP_W - CS_OFFSET_W;
+  localparam int unsigned SLOT_W       = $clog2(CS_FIFO_WORDS);
+  localparam int unsigned COUNT_W      = 3;
+
+  // ---------------------------------------------------------------------------
+  // Two buffers, one active and one for the next context
+  // ---------------------------------------------------------------------------
+  logic                                                               active_q;
+  logic           [            1:0]                                   armed_q;
+  logic           [            1:0][       SLOT_W-1:0]                head_q;
+  logic           [            1:0][      COUNT_W-1:0]                count_q;
+  logic           [            1:0][ WORD_INDEX_W-1:0]                word_index_q;
+  logic           [            1:0][CS_FIFO_WORDS-1:0][CS_WORD_W-1:0] data_q;
+  logic                                                               inflight_q;
+  logic                                                               inflight_buffer_q;
+  logic                                                               inflight_drop_q;
+
+  logic                                                               standby;
+
+  // Only the base, the length, the mode and the word part of the position
+  // concern the buffers
+  logic           [CS_OFFSET_W-1:0]                                   unused_next_offset;
+  sn_cs_gen_cfg_t                                                     unused_active_cfg;
+  sn_cs_gen_cfg_t                                                     unused_next_cfg;
+
+  assign unused_next_offset = next_chip_i[CS_OFFSET_W-1:0];
+  assign unused_active_cfg  = active_cfg_i;
+  assign unused_next_cfg    = next_cfg_i;
+
+  assign standby            = !active_q;
+
+  // ---------------------------------------------------------------------------
+  // Request, active buffer first
+  // ---------------------------------------------------------------------------
+  logic                    want_active;
+  logic                    want_standby;
+  logic                    request_buffer;
+  logic [ CODE_ADDR_W-1:0] request_base;
+  logic [   CS_CHIP_W-1:0] request_period;
+  logic [WORD_INDEX_W-1:0] last_word;
+  logic [WORD_INDEX_W-1:0] request_word;
+
+  assign want_active = armed_q[active_q] && (count_q[active_q] < COUNT_W'(CS_FIFO_WORDS)) &&
+      !inflight_q;
+  assign want_standby = armed_q[standby] && (count_q[standby] < COUNT_W'(CS_FIFO_WORDS)) &&
+      !inflight_q && !start_i;
+  assign request_buffer = want_active ? active_q : standby;
+  assign request_base = want_active ? active_cfg_i.base : next_cfg_i.base;
+  assign request_period = want_active ? active_cfg_i.period : next_cfg_i.period;
+  assign request_word = word_index_q[request_buffer];
+
+  assign last_word = request_period[CS_CHIP_W-1:CS_OFFSET_W] -
+      WORD_INDEX_W'(request_period[CS_OFFSET_W-1:0] == '0);
+
+  always_comb begin
+    fetch_req_o       = '0;
+    fetch_req_o.valid = (want_active || want_standby) && !start_i;
+    fetch_req_o.addr  = request_base + CODE_ADDR_W'(request_word);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Buffer update
+  // ---------------------------------------------------------------------------
+  logic granted;
+
+  assign granted = fetch_req_o.valid && fetch_rsp_i.grant;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q          <= 1'b0;
+      armed_q           <= '0;
+      head_q            <= '0;
+      count_q           <= '0;
+      word_index_q      <= '0;
+      inflight_q        <= 1'b0;
+      inflight_buffer_q <= 1'b0;
+      inflight_drop_q   <= 1'b0;
+    end else begin
+      // Issued request
+      inflight_q <= granted;
+      if (granted) begin
+        inflight_buffer_q <= request_buffer;
+        inflight_drop_q <= 1'b0;
+        word_index_q[request_buffer] <= (request_word == last_word) ? '0 :
+            request_word + WORD_INDEX_W'(1);
+      end
+
+      // Returned word and consumed word, each buffer counted on its own
+      for (int b = 0; b < 2; b++) begin
+        logic push;
+        logic take;
+        push = fetch_rsp_i.rvalid && inflight_q && !inflight_drop_q && (inflight_buffer_q == 1'(b));
+        take = pop_i && (active_q == 1'(b));
+        count_q[b] <= count_q[b] + COUNT_W'(push) - COUNT_W'(take);
+      end
+      if (pop_i) begin
+        head_q[active_q] <= head_q[active_q] + SLOT_W'(1);
+      end
+
+      // Next context armed
+      if (arm_i) begin
+        armed_q[standby]      <= (next_cfg_i.mode == CS_MODE_MEMORY);
+        head_q[standby]       <= '0;
+        count_q[standby]      <= '0;
+        word_index_q[standby] <= next_chip_i[CS_CHIP_W-1:CS_OFFSET_W];
+        if (inflight_q && (inflight_buffer_q == standby)) begin
+          inflight_drop_q <= 1'b1;
+        end
+      end
+
+      // Swap at start, the retiring buffer is emptied
+      if (start_i) begin
+        active_q          <= standby;
+        armed_q[active_q] <= 1'b0;
+        count_q[active_q] <= '0;
+        head_q[active_q]  <= '0;
+        if (inflight_q && (inflight_buffer_q == active_q)) begin
+          inflight_drop_q <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Word storage has no reset, count_q marks the valid entries
+  always_ff @(posedge clk_i) begin
+    if (fetch_rsp_i.rvalid && inflight_q) begin
+      data_q[inflight_buffer_q][head_q[inflight_buffer_q]+SLOT_W'(count_q[inflight_buffer_q])] <=
+          fetch_rsp_i.rdata;
+    end
+  end
+
+  assign word_current_o = data_q[active_q][head_q[active_q]];
+  assign word_next_o    = data_q[active_q][head_q[active_q]+SLOT_W'(1)];
+  assign words_o        = count_q[active_q];
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+  `SN_ASSERT(NoPopWhenEmpty, pop_i |-> (count_q[active_q] != '0))
+  logic room;
+
+  assign room = (count_q[inflight_buffer_q] < COUNT_W'(CS_FIFO_WORDS)) || inflight_drop_q;
+
+  `SN_ASSERT(NoOverflow, fetch_rsp_i.rvalid && inflight_q |-> room)
+  `SN_ASSERT(DataOnlyWhenAsked, fetch_rsp_i.rvalid |-> inflight_q)
+  `SN_ASSERT(GrantOnlyWhenAsked, fetch_rsp_i.grant |-> fetch_req_o.valid)
+  `SN_ASSERT(NoArmAndStart, !(arm_i && start_i))
+  `SN_ASSERT_KNOWN(RequestKnown, fetch_req_o.valid)
+  `SN_STATIC_ASSERT(DepthPowerOfTwo, (1 << SLOT_W) == CS_FIFO_WORDS)
+  `SN_STATIC_ASSERT(CountFits, (1 << COUNT_W) > CS_FIFO_WORDS)
+
+endmodule
