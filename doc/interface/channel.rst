@@ -1,0 +1,513 @@
+Channels and Scheduling
+=======================
+
+A channel is one tracked signal. It is allocated to one lane and one band, started at a sample
+index, and then runs as a chain of lane jobs of at most 2,048 samples each. The channel state
+store (``sn_ctx``) holds every channel's configuration, lane context, pending command, update
+entries and generation, and it serves the host's channel block. Each lane has a scheduler
+(``sn_sched``) that keeps the lane's allocated channels in a slot table and issues the next job
+by earliest deadline.
+
+In this section "cycle c" is a clock cycle, t(c) is the tick of cycle c, and W(b) is the write
+index of band b's ring (``sn_ring`` output, a multiple of 128, every sample below it held). R(b)
+is the band's clocks per sample. A value "in cycle c" is the value of a register during c, and a
+change "made in cycle c" is seen from cycle c + 1.
+
+Channel States
+--------------
+
+Each channel is in one of three states, held in flops of the store. The states are listed in the
+following table.
+
+=====  ===========  ===========================================================================
+Code   State        Meaning
+=====  ===========  ===========================================================================
+0      FREE         Not allocated. Holds no lane load and is not in any slot table.
+1      STOPPED      Allocated to a lane and band, counted in the lane load, never scheduled.
+2      RUNNING      Allocated and started. Its jobs are scheduled on its lane.
+=====  ===========  ===========================================================================
+
+A channel leaves reset FREE. The host moves it with the ALLOC, START, STOP and FREE registers. A
+write-back that reports a stop or a ring overrun moves it from RUNNING to STOPPED, a soft reset of
+its partition moves it from RUNNING to STOPPED, and an ownership change on the lock page moves it
+to FREE from any state.
+
+Generation
+~~~~~~~~~~
+
+Every channel has an 8-bit generation in flops, reset to 0 and incremented modulo 256. It is
+incremented at the end of a cycle in which any of the following happens to the channel, once
+however many of them coincide:
+
+* an ALLOC or FREE write takes effect,
+* its ``chan_assigned`` or ``chan_owner`` bit in ``sn_lock_cfg_t`` differs from the previous
+  cycle (the copy of the previous cycle is cleared by core reset, so an assignment present when
+  reset ends counts as a change),
+* ``soft_reset_i`` of the partition that owns it in that cycle rises.
+
+Every job carries the generation of its channel in the cycle of the scheduling decision, and so
+do its write-back, its dumps, the update entries written from them and their records. The store
+drops a write-back, an update entry or a loop bank write whose generation differs from the
+channel's generation in the cycle it is taken. It increments the stale counter and raises
+``stale_drop`` of the partition the dropped item belongs to, which is the job's partition for a
+write-back and the request's partition for an update entry or a loop write. ``FLAGS`` bit 3 is
+set when the dropped item belongs to the partition of the channel's current allocation. The
+tracking processor and the DMA engine compare against the ``chan_gen_o`` vector in the same way
+and drop dumps and records.
+
+Register Block
+--------------
+
+Channel c has a block of 256 word registers at byte offset 0x20000 + 0x400 c of its owner's page.
+The page forwards an access with the word index (offset bits 9:2) in ``sn_chan_req_t.addr``. The
+block is divided into the regions listed in the following table.
+
+=============  =============  ==================================================================
+Word index     Byte offset    Contents
+=============  =============  ==================================================================
+0x00 - 0x3F    0x000 - 0x0FC  Configuration words 0 to 63 (lane words 0 to 15, code words 16 to 63)
+0x40 - 0x44    0x100 - 0x110  Command staging words
+0x7F           0x1FC          Command commit
+0x80 - 0x84    0x200 - 0x210  Allocation, start, stop and free
+0x88 - 0x8D    0x220 - 0x234  Channel status
+0x90 - 0x93    0x240 - 0x24C  Lane loads
+0x98 - 0x9A    0x260 - 0x268  Partition counters
+=============  =============  ==================================================================
+
+Words not listed are unmapped. The configuration words are stored as written. Their meaning is
+given in the lane and code sections, and the store reads only the fields named in section
+`Start`_. The registers of the block are listed in the following table.
+
+=======  ==================  ======  ======================================================================
+Word     Register            Access  Fields
+=======  ==================  ======  ======================================================================
+0x00+w   ``CFG(w)``          RW      31:0 configuration word w, w = 0 to 63
+0x40     ``CMD_FLAGS``       RW      0 set_carr_rate, 1 set_code_rate, 2 set_carr_phase, 3 set_mode,
+                                     4 jump, 5 slew, 6 stop, 8 mode (0 open, 1 closed),
+                                     24:16 jump_sixteenths (two's complement)
+0x41     ``CMD_CARR_RATE``   RW      31:0 carr_rate
+0x42     ``CMD_CODE_RATE``   RW      31:0 code_rate
+0x43     ``CMD_CARR_PHASE``  RW      31:0 carr_phase
+0x44     ``CMD_SLEW``        RW      31:0 slew_samples
+0x7F     ``CMD_COMMIT``      WO      31:0 target epoch
+0x80     ``ALLOC``           WO      1:0 lane, 5:4 band
+0x81     ``START_LO``        RW      31:0 start sample bits 31:0, one register per partition
+0x82     ``START``           WO      15:0 start sample bits 47:32, 16 closed loop
+0x83     ``STOP``            WO      any value
+0x84     ``FREE``            WO      any value
+0x88     ``STATUS``          RO      1:0 state, 2 busy, 3 job, 4 dump, 5 record, 6 command pending,
+                                     7 command claimed, 8 epoch started, 10:9 entry present,
+                                     12:11 entry null, 13 closed-loop start, 17:16 lane, 21:20 band
+0x89     ``RESULT``          RO      3:0 result code, 15:8 word index of the write, 18:16 code check
+0x8A     ``GEN``             RO      7:0 generation
+0x8B     ``EPOCH``           RO      31:0 last started epoch
+0x8C     ``CMD_EPOCH``       RO      31:0 target epoch of the pending or claimed command
+0x8D     ``FLAGS``           W1C     0 command late, 1 deadline miss, 2 ring overrun, 3 stale drop
+0x90+l   ``LANE_LOAD(l)``    RO      10:0 load of the own partition on lane l, 26:16 total load of lane l
+0x98     ``STALE_COUNT``     RO      31:0 stale drops of the partition, saturating
+0x99     ``LATE_COUNT``      RO      31:0 late commits of the partition, saturating
+0x9A     ``MISS_COUNT``      RO      31:0 deadline misses of the partition, saturating
+=======  ==================  ======  ======================================================================
+
+``LANE_LOAD(l)`` exists for l below the number of lanes. ``START_LO`` and the three counters
+belong to the partition, so every channel block of the partition shows the same value. The
+counters and ``START_LO`` are cleared by core reset and by the partition's soft reset. Every other
+register is cleared by core reset. An ALLOC that takes effect clears ``FLAGS``, the staging
+words, any pending command and the configuration words, so a channel never shows an earlier
+owner's settings. The counters are held at zero while the partition's soft reset is in progress.
+A ``FLAGS`` bit that is written with 1 in the cycle of a new event stays set.
+
+The ``STATUS`` bits job, dump and record show the ``busy`` bit of the channel number, the
+tracking processor's ``trk_busy_i`` bit and the DMA engine's ``dma_busy_i`` bit. Busy is set
+while the state is not RUNNING and any of the three is set, so a stop or free has completed when
+busy reads 0. Command pending and claimed are described in section `Commands`_, and entry
+present and null in section `Update Entries`_.
+
+Responses and Result Codes
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The store takes one request at a time. It raises ``ready`` for one cycle in the first cycle in
+which a request is valid, no earlier request is open and the requesting partition is not in soft
+reset. The request is then performed in one cycle e, after the RAM reads that it needs, and the
+response is valid in cycle e + 1. A read returns the state of cycle e before any change made in
+e. The effect cycle follows ``ready`` by at most 256 cycles.
+
+Every write that is performed sets ``RESULT`` to a result code and the word index of the write,
+and answers OKAY when the code is OK and SLVERR otherwise. A refused write changes nothing except
+``RESULT`` and the events and counters named below. A read of a mapped word answers OKAY, and a
+write-only word reads as 0. A read of an unmapped word answers SLVERR and changes nothing. A request whose partition is not the
+channel's owner in cycle e answers SLVERR with code OWNER and leaves ``RESULT`` unchanged,
+because ``RESULT`` belongs to the owner. The result codes are listed in the following table.
+
+=====  ============  ===========================================================================
+Code   Name          Cause
+=====  ============  ===========================================================================
+0      OK            Write performed
+1      STATE         Operation not allowed in the channel's state
+2      BUSY          START while a job, dump or record of the channel number is in flight
+3      LANE          Lane index not below the number of lanes, or lane not owned
+4      BAND          Band index not below the number of bands
+5      LOAD          Total lane load would exceed 819 units
+6      SHARE         Own load on a shared lane would exceed the partition's share
+7      SLOTS         The lane already holds 64 channels
+8      PAST          Start sample below the band's write index
+9      INTERVAL      Dump interval shorter than 1 ms
+10     CODE          Code configuration check failed (code check status in ``RESULT`` 18:16)
+11     RATE          Code rate above the code engine's capacity
+12     LATE          Command for an epoch that has started
+13     PENDING       A command is already pending or claimed
+14     ADDRESS       Write to an unmapped or read-only word
+15     OWNER         Request from a partition that does not own the channel
+=====  ============  ===========================================================================
+
+Each operation checks its causes in the order given in its section and reports the first that
+applies.
+
+Allocation
+----------
+
+A write to ``ALLOC`` allocates the channel to a lane and a band. The checks are made in cycle e in
+this order:
+
+#. STATE unless the channel is FREE.
+#. BAND unless the band index is below the number of bands.
+#. LANE unless the lane index is below the number of lanes and ``lane_owner[l]`` is the
+   requesting partition or ``LANE_OWNER_SHARED``.
+#. LOAD if the lane's total load plus the channel's cost exceeds 819 units.
+#. SHARE if the lane is shared and the partition's load on it plus the cost exceeds its share
+   (``lane_share_a[l]`` or ``lane_share_b[l]``).
+#. SLOTS if the lane already holds 64 channels.
+
+The cost of a channel is 64 / R(b) units, so 16 units for a 24.552 Msps band and 32 units for a
+49.104 Msps band. An allocation that brings the total to exactly 819 units is accepted, and one
+that brings it to 820 is refused. Because every cost is a multiple of 16, the highest total that
+can be reached is 816 units. On a lane owned by one partition the share is not checked. An
+accepted ALLOC adds the cost to the partition's load on the lane, increments the generation,
+clears the configuration and staging words, ``FLAGS`` and any command, and leaves the channel
+STOPPED in the lowest free slot of the lane's scheduler. It is accepted while an earlier
+allocation of the channel still has work in flight, which the new generation keeps apart.
+
+A change of ``lane_owner`` or of a share on the lock page applies to later allocations only.
+Channels already allocated on the lane keep running.
+
+Start
+-----
+
+``START`` starts a STOPPED channel at sample S = {``START`` 15:0, ``START_LO``}. The checks are
+made in cycle e in this order:
+
+#. STATE unless the channel is STOPPED.
+#. BUSY if the channel number's ``busy`` bit, ``trk_busy_i`` bit or ``dma_busy_i`` bit is set.
+#. PAST if S is below W(b) in cycle e. A start at exactly W(b) is accepted.
+#. INTERVAL if the shortest epoch lasts less than 1 ms at the code rate word, as defined
+   below.
+#. CODE unless ``sn_cs_check`` of configuration words 16 to 63 returns OK for the partition and
+   the lock page's code splits.
+#. RATE unless ``sn_cs_rate_ok`` accepts the code rate word.
+
+The interval check reads the lane's words 0, 3 and 6 and the code engine's decode of words 16 to
+63 (``sn_cs_decode``). Let g be ``epoch_gen`` (word 0 bits 13:12), L the primary length of
+generator g in chips, doubled when CM/CL interleave is on and g is 0 or 1, M its secondary code
+length, and K the ``dump_periods`` field (word 6 bits 11:0, 0 acts as 1). When ``sec_align``
+(word 0 bit 16) is set, K is replaced by 1 if M is at most 1 and by M if M is smaller than K. With
+R_p the code rate (word 3, chips per sample with 32 fraction bits) and S_ms the band's samples
+per millisecond (24,552 at R = 4 and 49,104 at R = 2), the start is refused with INTERVAL when
+
+    K L 2^32 < R_p S_ms.
+
+The code rate word stands for the signal's nominal chip rate, so the host writes the nominal rate
+there and sets Doppler through commands.
+
+An accepted START sets the lane context of the channel to zero, presets the update entries of
+epochs -2 and -1 as null updates (section `Update Entries`_), clears the started epoch and moves
+the channel to RUNNING with its first job at S, which starts epoch 0. When bit 16 is set, the job
+that starts epoch 0 also sets closed loop, as section `Restore`_ describes. A pending command is
+kept, so the host's initial NCO words can be committed for epoch 0 before the start.
+
+Stop and Free
+-------------
+
+A write to ``STOP`` moves a RUNNING channel to STOPPED and discards a pending command that no
+restore has claimed. A STOPPED channel stays STOPPED and the write answers OK. A FREE channel
+answers STATE.
+
+A write to ``FREE`` answers STATE for a FREE channel. Otherwise it releases the channel's lane
+load and slot, discards a pending command, increments the generation and moves the channel to
+FREE.
+
+Neither write waits for work in flight. A job that has been issued completes, and its dumps and
+records continue through the tracking processor and the DMA engine. After a STOP they carry the
+current generation and are delivered. After a FREE they carry an old generation and are dropped
+and counted. ``STATUS.busy`` reads 1 until none of them is left.
+
+Commands
+--------
+
+A command changes NCO rates and phases, jumps the code by up to 8 chips either way, slews, changes
+the loop mode or stops the channel, at the start of a target epoch. The host writes the staging
+words and then writes the target epoch to ``CMD_COMMIT``. The checks are made in cycle e in this
+order:
+
+#. STATE if the channel is FREE.
+#. PENDING if a command is pending or claimed.
+#. LATE if an epoch has started since the channel's START and the target epoch T is not after
+   it, that is when the 32-bit difference T minus the started epoch, read as a signed number, is
+   0 or less.
+#. RATE if set_code_rate is set and ``sn_cs_rate_ok`` refuses the staged code rate.
+#. CODE unless ``sn_cs_check`` of configuration words 16 to 63 returns OK.
+
+A LATE refusal also sets ``FLAGS`` bit 0, increments the partition's late counter and raises
+``command_late``. An accepted commit makes the command pending with target T. Writes to the staging
+words are refused with PENDING while a command is pending or claimed, so the staged words are the
+committed command until it has been read.
+
+The restore of a job that starts epoch E claims the pending command when its target is E, in the
+cycle the job is taken (section `Restore`_). A claimed command reads as claimed until the restore
+has read it, and then the staging words are free again. A command whose target is after E stays
+pending.
+
+Commit and prefetch
+~~~~~~~~~~~~~~~~~~~
+
+The commit and the epoch-start restore pass one arbiter in the store, which holds the started
+epoch of every channel in flops. When a job that starts epoch E is taken in cycle e and a commit
+for the same channel is performed in the same cycle e, the job is ordered first. The started
+epoch is then E, the claim sees no command, and a commit for E is refused as LATE. A commit
+performed in an earlier cycle than the job is pending when the job is taken, so it is applied. No
+commit is both accepted and lost: it is applied at its epoch, stays pending, or is discarded by a
+STOP, a FREE, an ownership change or a soft reset.
+
+Update Entries
+--------------
+
+Each channel has two update entries, selected by epoch parity. The tracking processor writes the
+entry of epoch k (``sn_update_t`` with the channel, partition and generation) after dump k, and
+the restore of the job that starts epoch k + 2 applies it. Each entry has a present bit and a null
+bit in flops. A write that is not dropped stores the entry of parity k mod 2, sets its present bit
+and clears its null bit. START sets both present bits and both null bits, so epochs 0 and 1 start
+without waiting and apply null updates. The claim of an epoch-start job clears the present bit of
+its parity.
+
+A RUNNING channel whose next job starts epoch E is held, and not a candidate, until the present
+bit of parity E mod 2 is set. A job that does not start an epoch is never held.
+
+Restore
+-------
+
+The scheduler issues a job (``sn_job_t``) to the lane and to the store in the same cycle. The
+store then streams the restore to the lane as 8 ``BEAT_CFG`` beats (configuration words 0 to 63,
+word w in beat w / 8 at bits 32 (w mod 8) + 31 down to 32 (w mod 8)), 5 ``BEAT_LANE`` beats (lane
+context) and one ``BEAT_CMD`` beat with ``last`` set. The beat index counts from 0 within each
+kind.
+
+The ``BEAT_CMD`` data is an ``sn_ctx_cmd_beat_t`` (``sn_ctx_pkg``), LSB aligned with the update in
+the low bits. It holds the fields of ``sn_cmd_t`` and ``sn_update_t`` without their epoch fields,
+because ``{sn_cmd_t, sn_update_t}`` is 293 bits and does not fit a 256-bit beat. The command epoch
+is the job's epoch, and the update epoch is the job's epoch minus 2. The command and update
+parts are filled as follows:
+
+* A job that does not start an epoch carries an invalid command and an invalid update.
+* A job that starts epoch E carries the update entry of parity E mod 2, with ``is_null`` set when
+  its null bit is set, and the claimed command if there is one.
+* The job that starts epoch 0 after a START with bit 16 set carries a valid command with
+  set_mode and mode closed, unless the claimed command sets the mode itself. Its other fields come
+  from the claimed command, or are clear when there is none.
+
+A job is an epoch-start job only the first time it starts an epoch. A write-back whose
+``next_epoch`` equals the channel's started epoch is passed to the scheduler with
+``next_epoch_start`` cleared.
+
+Write-Back
+----------
+
+A lane sends the ``sn_wb_t`` header and then 5 ``BEAT_LANE`` beats. The store compares the
+header's generation with the channel's generation in the cycle the header is taken. When they
+differ, the beats are taken and discarded, and the write-back is counted as a stale drop.
+Otherwise the beats are written to the lane bank, and a write-back with ``stopped`` or
+``overrun`` set moves a RUNNING channel to STOPPED. An overrun also sets ``FLAGS`` bit 2 and
+raises ``ring_overrun``. When the last beat has been written or discarded, the store passes the
+header to the schedulers in the next cycle (``sched_wb_o``), with the dropped flag and the tick of
+the cycle the header was taken. The channel's ``busy`` bit is cleared at the end of that cycle.
+
+Banks and Slots
+~~~~~~~~~~~~~~~
+
+The lane bank holds 5 beats of 256 bits per channel and has fixed slots in a frame of 2 N + 1
+cycles, where N is the number of lanes. In slot 2 l lane l's restore may read, in slot 2 l + 1
+lane l's write-back may write, and the last slot and every slot its lane does not use serve the
+zeroing of a START. The configuration, command and update banks share a frame of N + 1 cycles.
+In slot l lane l's restore may read them, and the last slot and every unused slot serve the host
+and the tracking processor's update writes. A lane therefore restores one job in at most
+8 (N + 1) + 5 (2 N + 1) + 2 (N + 1) cycles and writes one back in at most 5 (2 N + 1) cycles,
+95 and 45 in the large build and 35 and 15 in the small build, against a job of 144 cycles.
+
+Scheduling
+----------
+
+Each lane's scheduler holds a slot table of 64 entries. A slot holds the channel, partition and
+band, the next job's start sample s, whether it starts an epoch and which, its deadline, and
+flags for released, busy, present entries and resuming.
+
+Release and deadline
+~~~~~~~~~~~~~~~~~~~~
+
+A slot's job is released in cycle c + 1 when W(b) in cycle c is at least s + 2,048. The
+scheduler keeps a tick base B(b) per band. In every cycle in which W(b) differs from the previous
+cycle, B(b) becomes t(c) minus R(b) W(b), both of that cycle, so B(b) + R(b) n is the tick at
+which the ring's write index passes sample n. B(b) is 0 from core reset until W(b) first
+changes. A job's deadline is
+
+    D = B(b) + R(b) (s + 4,096),
+
+the tick at which its last sample reaches the ring (its release tick) plus 2,048 R(b) ticks. D is
+computed with the value of B(b) in the cycle in which the scheduler takes the START or the
+write-back that sets s.
+
+Candidates and rank
+~~~~~~~~~~~~~~~~~~~
+
+A slot is a candidate in a cycle when it is allocated, RUNNING, released, not busy and not held.
+Candidates are ranked by the key {resuming, D, channel}, smallest first, so an earlier deadline
+wins, a tie goes to the lower channel number, and every resuming job ranks below every job that
+is not resuming. A pipelined comparator tree of 6 levels over the 64 slots takes the candidates
+of cycle c and presents the winner in cycle c + 7.
+
+In a cycle d in which the tree presents a winner, the winner's slot is still a candidate with the
+same key, the store shows the channel RUNNING, the lane's and the store's job ready inputs are
+high and no job is being issued, the scheduler decides for it. The job is issued in cycle d + 1
+for exactly one cycle, with the generation of cycle d. The slot and the channel's ``busy`` bit
+are set in d, and for an epoch-start job the slot's present bit of parity E mod 2 is cleared.
+Both ready inputs must stay high from d until the job is issued. A decision is therefore made
+while the lane runs its current job, once per job.
+
+Resume from a hold
+~~~~~~~~~~~~~~~~~~
+
+A channel that was held for its update entry can come back with released jobs whose deadlines
+have passed, and earliest-deadline-first would run all of them before the on-time jobs of the
+other channels. Such a channel is ranked as resuming. The scheduler sees an entry write in the
+cycle after the store takes it. A slot becomes resuming when it sees the entry write that ends
+its hold in a cycle in which its job is released and t is above the job's deadline. It stays
+resuming until a write-back leaves it with a next job that is not yet released (W(b) below
+s + 2,048 in the cycle the scheduler takes the write-back), which means the channel has caught up
+with the ring. START and ALLOC clear it.
+
+Deadline misses
+~~~~~~~~~~~~~~~
+
+A job misses its deadline when its write-back header is taken at a tick above D. The scheduler
+checks this when the store passes it the write-back, and the store then sets ``FLAGS`` bit 1,
+increments the partition's miss counter and raises ``deadline_miss``. A dropped write-back is not checked. The job carries D, and
+the lane sets ``deadline_miss`` in a dump that it offers at a tick above D, so a job whose dump
+leaves before D and whose header follows after D is counted without a flag in the dump.
+
+Concurrent Requests
+-------------------
+
+The outcome of requests that meet on one channel is fixed as follows.
+
+* Host and lane on one channel. A job decided in cycle d is issued even when a STOP or FREE takes
+  effect in d. A STOP or FREE in cycle e prevents decisions from e + 1 on. A write-back taken in
+  cycle e uses the generation of e, so a FREE in e leaves it accepted, and a FREE in an earlier
+  cycle makes it stale.
+* Commit and epoch-start restore in one cycle. The job is ordered first and the commit for that
+  epoch is refused as LATE (section `Commit and prefetch`_).
+* Lock page change and write-back. A change seen in cycle c increments the generation at the end
+  of c and moves the channel to FREE. A write-back header taken after c is dropped and counted, a
+  job not yet decided is never issued, and the channel comes up FREE and stopped for its new
+  owner. Releasing the lane loads and slots of changed channels takes one cycle each, and no
+  host write is performed until they are all released. Until its slot is released, a changed
+  channel can still win a lane's comparator tree and be refused at the decision, so the lane may
+  wait up to one cycle per changed channel.
+* Free with a job, a dump and a record in flight. The FREE is accepted. The write-back is
+  dropped and counted by the store, the dump and the record by the tracking processor and the DMA
+  engine. The channel can be allocated again at once, on any lane, but START answers BUSY until
+  ``busy``, ``trk_busy_i`` and ``dma_busy_i`` are all clear.
+* Update entry and START or FREE. An entry written with an older generation is dropped.
+* Soft reset. In the cycle c in which ``soft_reset_i`` of a partition rises, every channel the
+  partition owns gets a new generation and every RUNNING one becomes STOPPED, and pending commands
+  are discarded. Write-backs, dumps and records of jobs decided in or before c are then stale. No request
+  of the partition is taken while ``soft_reset_i`` is high, and ``soft_reset_idle_o`` reports the
+  store idle from the cycle after c unless a request of the partition is still open.
+* Two lanes never hold jobs of one channel, because a channel has one slot on one lane and a new
+  allocation copies the channel's ``busy`` bit into its slot.
+
+Ports
+-----
+
+The ports of ``sn_ctx`` are listed in the following table. N is the number of lanes, C the number
+of channels.
+
+========================  ===  ===============================  =================================================
+Port                      Dir  Type                             Description
+========================  ===  ===============================  =================================================
+``soft_reset_i``          in   2                                Soft reset of partition A (bit 0) and B (bit 1)
+``soft_reset_idle_o``     out  2                                Store idle for the partition's soft reset
+``lock_cfg_i``            in   ``sn_lock_cfg_t``                Lock page settings
+``tick_i``                in   64                               Tick counter
+``ring_widx_i``           in   NB x 48                          Ring write index per band
+``chan_req_i``            in   ``sn_chan_req_t``                Channel block request from the pages
+``chan_rsp_o``            out  ``sn_chan_rsp_t``                Channel block response
+``job_i``                 in   N x ``sn_job_t``                 Job issued by each lane's scheduler
+``job_ready_o``           out  N                                Restore engine of the lane can take a job
+``restore_o``             out  N x ``sn_ctx_beat_t``            Restore beats to the lane
+``restore_ready_i``       in   N                                Lane takes the restore beat
+``wb_i``                  in   N x ``sn_wb_t``                  Write-back header from the lane
+``wb_ready_o``            out  N                                Store takes the header
+``wb_beat_i``             in   N x ``sn_ctx_beat_t``            Write-back beats from the lane
+``wb_beat_ready_o``       out  N                                Store takes the beat
+``update_i``              in   ``sn_ctx_update_req_t``          Update entry from the tracking processor
+``update_ready_o``        out  1                                Store takes the update entry
+``loop_req_i``            in   ``sn_ctx_loop_req_t``            Loop bank access from the tracking processor
+``loop_ready_o``          out  1                                Store takes the loop bank access
+``loop_rsp_o``            out  ``sn_ctx_loop_rsp_t``            Loop bank read data, one cycle after the read
+``busy_i``                in   C                                Job or write-back in flight, per channel
+``trk_busy_i``            in   C                                Dump of the channel in the tracking processor
+``dma_busy_i``            in   C                                Record of the channel in a DMA queue
+``miss_i``                in   N x ``sn_sched_miss_t``          Deadline miss from each lane's scheduler
+``sched_ctl_o``           out  ``sn_sched_ctl_t``               Slot table changes to the schedulers
+``sched_update_o``        out  ``sn_sched_update_t``            Update entry written, to the schedulers
+``sched_wb_o``            out  ``sn_sched_wb_t``                Write-back done, to the schedulers
+``part_stop_o``           out  2                                Soft reset stop of the partition's slots
+``chan_gen_o``            out  C x 8                            Generation per channel
+``chan_run_o``            out  C                                Channel is RUNNING
+``chan_live_o``           out  C                                Channel is not FREE
+``events_o``              out  2 x ``sn_events_t``              Events of partition A and B
+========================  ===  ===============================  =================================================
+
+``trk_busy_i`` must be set from the cycle the tracking processor takes a dump of the channel until
+its record has been passed to the DMA engine, and ``dma_busy_i`` from then until the record's
+write response, so that every dump and record of the channel is covered by one of the two bits. The ports of ``sn_sched``, one instance
+per lane with the lane index as parameter ``LANE``, are listed in the following table.
+
+========================  ===  ===============================  =================================================
+Port                      Dir  Type                             Description
+========================  ===  ===============================  =================================================
+``tick_i``                in   64                               Tick counter
+``ring_widx_i``           in   NB x 48                          Ring write index per band
+``ctl_i``                 in   ``sn_sched_ctl_t``               Slot table changes from the store
+``update_i``              in   ``sn_sched_update_t``            Update entry written
+``wb_i``                  in   ``sn_sched_wb_t``                Write-back done
+``part_stop_i``           in   2                                Stop every slot of the partition
+``busy_i``                in   C                                ``busy`` bits of all channels
+``chan_gen_i``            in   C x 8                            Generation per channel
+``chan_run_i``            in   C                                Channel is RUNNING
+``lane_ready_i``          in   1                                Lane can take a job
+``ctx_ready_i``           in   1                                Store can take a job (``job_ready_o``)
+``job_o``                 out  ``sn_job_t``                     Job, valid for one cycle
+``claim_o``               out  ``sn_sched_claim_t``             Channel decided in this cycle, to ``sn_sched_busy``
+``miss_o``                out  ``sn_sched_miss_t``              Deadline miss
+========================  ===  ===============================  =================================================
+
+``sn_sched_busy`` holds the ``busy`` bit of every channel. It sets the bit at the end of the
+cycle of a claim from any lane and clears it at the end of the cycle in which ``sched_wb_o`` is
+valid for the channel. Its ports are listed in the following table.
+
+========================  ===  ===============================  =================================================
+Port                      Dir  Type                             Description
+========================  ===  ===============================  =================================================
+``claim_i``               in   N x ``sn_sched_claim_t``         Claims of every lane's scheduler
+``done_valid_i``          in   1                                ``sched_wb_o.valid`` of the store
+``done_chan_i``           in   7                                ``sched_wb_o.chan`` of the store
+``busy_o``                out  C                                ``busy`` bit per channel
+========================  ===  ===============================  =================================================

@@ -1,0 +1,778 @@
+// =============================================================================
+// tb_sn_chan_tests.svh : directed scenarios of the channel bench
+// =============================================================================
+
+  localparam longint unsigned MS = 98208;
+
+  // ---------------------------------------------------------------------------
+  // Admission
+  // ---------------------------------------------------------------------------
+  task automatic fill_lane(int first, int count, int l, int b, output int accepted);
+    accepted = 0;
+    for (int c = first; c < first + count; c++) begin
+      bit ok;
+      ok = m.state[c] == S_FREE;
+      alloc(c, l, b, $sformatf("fill lane %0d", l));
+      if (ok && (m.state[c] != S_FREE)) accepted++;
+    end
+  endtask
+
+  task automatic check_load(int p, int c, int l);
+    logic [31:0] v;
+    read(p, c, W_LANE_LOAD + l, v);
+    check((int'(v[10:0]) == m.load[l][p]) && (int'(v[26:16]) == m.total(l)),
+          $sformatf("lane %0d load 0x%08x, model own %0d total %0d", l, v, m.load[l][p],
+                    m.total(l)));
+  endtask
+
+  task automatic free_all();
+    for (int c = 0; c < C; c++) begin
+      if (m.state[c] != S_FREE) begin
+        write_expect(part_of(c), c, W_FREE, 0, m.free(part_of(c), c), "free");
+      end
+    end
+  endtask
+
+  task automatic test_admission();
+    int a;
+    int b_first;
+    b_first = C / 2;
+    if (N >= 4) begin
+      set_lane(0, 0, 0, 0);
+      set_lane(1, 1, 0, 0);
+      set_lane(2, 2, 400, 320);
+      set_lane(3, 3, 0, 0);
+      idle(2);
+
+      // L1 channels fill lane 0 to 816 units, the next is refused
+      fill_lane(0, 52, 0, 0, a);
+      check(a == 51, $sformatf("lane 0 took %0d L1 channels, expected 51", a));
+      check_load(0, 0, 0);
+
+      // An E5 channel would bring 800 to 832, an L2 channel brings it back to 816
+      write_expect(0, 0, W_FREE, 0, m.free(0, 0), "free one");
+      alloc(0, 0, 2, "E5 over the limit");
+      alloc(0, 0, 1, "L2 at 816");
+      check_load(0, 0, 0);
+
+      // State and ownership refusals
+      alloc(1, 0, 0, "allocated twice");
+      write_expect(0, 60, W_FREE, 0, m.free(0, 60), "free a free channel");
+      write_expect(0, 60, W_STOP, 0, m.stop(0, 60), "stop a free channel");
+      alloc(60, 1, 0, "lane of the other partition");
+      alloc(60, 3, 0, "lane of nobody");
+      free_all();
+      check_load(0, 0, 0);
+
+      // Shared lane 2: each partition up to its share, then the lane limit
+      fill_lane(0, 26, 2, 0, a);
+      check(a == 25, $sformatf("partition A took %0d channels on the shared lane", a));
+      fill_lane(b_first, 21, 2, 0, a);
+      check(a == 20, $sformatf("partition B took %0d channels on the shared lane", a));
+      set_lane(2, 2, 400, 800);
+      idle(2);
+      fill_lane(b_first + 21, 8, 2, 0, a);
+      check(a == 6, $sformatf("partition B took %0d more channels up to the limit", a));
+      check_load(0, 0, 2);
+      check_load(1, b_first, 2);
+      free_all();
+    end else begin
+      set_lane(0, 2, 160, 800);
+      idle(2);
+      fill_lane(0, C / 2, 0, 0, a);
+      check(a == 10, $sformatf("partition A took %0d channels within its share", a));
+      fill_lane(b_first, C / 2, 0, 1, a);
+      check(a == C / 2, $sformatf("partition B took %0d channels", a));
+      check_load(1, b_first, 0);
+      alloc(20, 1, 0, "lane beyond the build");
+      alloc(20, 0, 2, "band beyond the build");
+      free_all();
+      set_lane(0, 1, 0, 0);
+      idle(2);
+      alloc(20, 0, 0, "lane of the other partition");
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Earliest deadline first against a sorted reference
+  // ---------------------------------------------------------------------------
+  task automatic test_edf();
+    int              chans[$];
+    longint unsigned starts[C];
+    longint unsigned dl[C];
+    int              expected[$];
+    int              count;
+    int              first;
+    longint unsigned latest;
+    longint unsigned lo;
+    longint unsigned hi;
+    count = (N >= 4) ? 32 : 24;
+    set_lane(0, 2, 819, 819);
+    credits[0] = 0;
+    idle(2);
+    for (int i = 0; i < count; i++) begin
+      int c;
+      int b;
+      c = (i % 2 == 0) ? i / 2 : C / 2 + i / 2;
+      b = (i * 7 + 3) % NB;
+      chans.push_back(c);
+      alloc(c, 0, b);
+      configure(c, b, 5 * samples_per_ms(b));
+    end
+    foreach (chans[i]) begin
+      int      c;
+      result_e r;
+      c = chans[i];
+      // Start samples chosen for deadlines about 20,000 ticks ahead on every band
+      starts[c] = (tick + 20000 + $urandom_range(600) - phase(m.band[c])) / rate_div(m.band[c]) -
+          4096;
+      start(c, starts[c], 1'b0, r);
+      check(r == R_OK, $sformatf("start of channel %0d refused", c));
+      dl[c] = job_deadline(m.band[c], starts[c]);
+    end
+
+    // Every job released, and the deadlines within one job of each other
+    latest = 0;
+    lo     = '1;
+    hi     = 0;
+    foreach (chans[i]) begin
+      int c;
+      longint unsigned t;
+      c = chans[i];
+      t = phase(m.band[c]) + 128 * rate_div(m.band[c]) * ((starts[c] + 2048 + 127) / 128 + 1);
+      if (t > latest) latest = t;
+      if (dl[c] < lo) lo = dl[c];
+      if (dl[c] > hi) hi = dl[c];
+    end
+    check(hi - lo < 4096, $sformatf("deadline spread %0d too wide for the order check", hi - lo));
+    wait_until(latest + 32);
+
+    // Reference order: deadline, then channel
+    expected = chans;
+    expected.sort() with (dl[item] * 256 + longint'(item));
+    first = issue_order.size();
+    credits[0] = -1;
+    while (issue_order.size() < first + count) @(posedge clk);
+    for (int i = 0; i < count; i++) begin
+      check(issue_order[first+i] == expected[i],
+            $sformatf("issue %0d went to channel %0d (deadline %0d), reference channel %0d (%0d)",
+                      i, issue_order[first+i], dl[issue_order[first+i]], expected[i],
+                      dl[expected[i]]));
+    end
+    idle(2000);
+    free_all();
+    idle(4000);
+    test_late_rank();
+  endtask
+
+  // A late job that was never held keeps its deadline rank when an entry arrives for it
+  task automatic test_late_rank();
+    int              x;
+    int              y;
+    int              n;
+    result_e         r;
+    x = 1;
+    y = C / 2 + 1;
+    trk_latency = 30000;
+    alloc(x, 0, 0);
+    configure(x, 0);
+    alloc(y, 0, 0);
+    configure(y, 0);
+    start_soon(x, 1'b0, 256);
+
+    // Hold the lane once epoch 1 of x has begun, and let its next job go late
+    while (!take_tick.exists(key(x, 1)) || (take_tick[key(x, 1)] < start_tick[x])) @(posedge clk);
+    credits[0] = 0;
+    while (!update_tick.exists(key(x, 0)) || (update_tick[key(x, 0)] < start_tick[x]))
+      @(posedge clk);
+    check(update_tick[key(x, 0)] >
+          job_deadline(0, start_sample[x] + longint'(interval_of[x]) + JOB_MAX_SAMPLES),
+          "the waiting job of channel x was not yet late when its entry arrived");
+
+    // A later channel with a later deadline becomes a candidate too
+    start(y, widx_at(0, tick) + 256, 1'b0, r);
+    check(r == R_OK, "start of the later channel refused");
+    while (widx_at(0, tick) < start_sample[y] + 2048 + 128) @(posedge clk);
+    idle(32);
+    n = issue_order.size();
+    credits[0] = -1;
+    while (issue_order.size() < n + 2) @(posedge clk);
+    check(issue_order[n] == x, $sformatf("after the hold channel %0d ran first, expected %0d",
+                                         issue_order[n], x));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Start with null entries, and the hold until the entry of epoch e - 2
+  // ---------------------------------------------------------------------------
+  task automatic run_closed(int count, longint unsigned span, longint unsigned latency);
+    int chans[$];
+    trk_latency = latency;
+    set_lane(0, 2, 819, 819);
+    idle(2);
+    for (int i = 0; i < count; i++) begin
+      int c;
+      c = (i % 2 == 0) ? i / 2 : C / 2 + i / 2;
+      chans.push_back(c);
+      alloc(c, 0, 0);
+      configure(c, 0);
+    end
+    foreach (chans[i]) start_soon(chans[i], 1'b1);
+    wait_until(tick + span);
+  endtask
+
+  task automatic test_start_null();
+    run_closed(4, 2 * MS + MS / 2, 2 * MS);
+    for (int i = 0; i < 4; i++) begin
+      int c;
+      longint unsigned first_update;
+      c = (i % 2 == 0) ? i / 2 : C / 2 + i / 2;
+      first_update = update_tick.exists(key(c, 0)) ? update_tick[key(c, 0)] : '1;
+      check(take_tick.exists(key(c, 1)) && (take_tick[key(c, 1)] < first_update),
+            $sformatf("channel %0d epoch 1 did not start ahead of any update entry", c));
+      check(take_tick.exists(key(c, 0)), $sformatf("channel %0d epoch 0 never started", c));
+      check(!take_tick.exists(key(c, 2)),
+            $sformatf("channel %0d epoch 2 started without the entry of epoch 0", c));
+    end
+  endtask
+
+  task automatic test_hold();
+    run_closed(6, 6 * MS, 3 * MS / 2);
+    for (int i = 0; i < 6; i++) begin
+      int c;
+      c = (i % 2 == 0) ? i / 2 : C / 2 + i / 2;
+      check(take_tick.exists(key(c, 4)), $sformatf("channel %0d did not reach epoch 4", c));
+      for (int e = 2; e <= 4; e++) begin
+        check(take_tick.exists(key(c, e)) && update_tick.exists(key(c, e - 2)) &&
+              (take_tick[key(c, e)] > update_tick[key(c, e - 2)] + 2),
+              $sformatf("channel %0d epoch %0d ran ahead of its entry", c, e));
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Resume from a hold: 25 A and 25 B L1 channels on one shared lane
+  // ---------------------------------------------------------------------------
+  task automatic test_resume();
+    int              chans[$];
+    int              stale;
+    int              late;
+    int              misses;
+    longint unsigned hold_start;
+    longint unsigned end_tick;
+    int              b_late_tail;
+    trk_latency = MS / 3;
+    dma_latency = 2000;
+    watchdog    = 64'd2_600_000;
+    set_lane(0, 2, 400, 400);
+    idle(2);
+    for (int i = 0; i < 50; i++) begin
+      int c;
+      c = (i < 25) ? i : C / 2 + (i - 25);
+      chans.push_back(c);
+      alloc(c, 0, 0);
+      configure(c, 0);
+    end
+    foreach (chans[i]) start_soon(chans[i], 1'b1, 256 + 40 * i);
+    miss_watch_from = tick + MS / 2;
+
+    // Partition B's tracking stops for 2 ms
+    wait_until(tick + 2 * MS + MS / 2);
+    hold_start        = tick;
+    trk_hold_until[1] = hold_start + 2 * MS;
+    end_tick          = hold_start + 2 * MS + 5 * MS;
+    wait_until(end_tick);
+    $display("partition B: %0d deadline misses seen, the last at tick %0d", misses_seen[1],
+             last_miss_tick[1]);
+
+    check(misses_seen[0] == 0, $sformatf("partition A missed %0d deadlines", misses_seen[0]));
+    check(expected_miss[0] == 0, $sformatf("partition A model counted %0d misses",
+                                           expected_miss[0]));
+    check(misses_seen[1] > 0, "partition B never fell behind, so the hold did not bite");
+    counters(0, 0, stale, late, misses);
+    check(misses == 0, $sformatf("MISS_COUNT of partition A reads %0d", misses));
+    counters(1, C / 2, stale, late, misses);
+    check(misses == expected_miss[1], $sformatf("MISS_COUNT of partition B %0d, model %0d",
+                                                misses, expected_miss[1]));
+
+    // B has caught up: its last jobs are released and issued on time
+    b_late_tail = misses_seen[1];
+    wait_until(tick + MS);
+    check(misses_seen[1] == b_late_tail,
+          $sformatf("partition B still misses after catching up (%0d more)",
+                    misses_seen[1] - b_late_tail));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Commits on every cycle around an epoch-start restore
+  // ---------------------------------------------------------------------------
+  task automatic test_commit_race();
+    int              c;
+    int              b;
+    int              late_expected;
+    int              stale;
+    int              late;
+    int              misses;
+    int              offsets[int];
+    longint unsigned delay;
+    c     = 3;
+    b     = (NB > 2) ? 2 : 1;
+    delay = 20;
+    late_expected = 0;
+    set_lane(0, 0, 0, 0);
+    idle(2);
+    alloc(c, 0, b);
+    configure(c, b);
+    for (int trial = 0; trial < 34; trial++) begin
+      int              aim;
+      bit              error;
+      logic [31:0]     rdata;
+      longint unsigned take;
+      longint unsigned effect;
+      int              offset;
+      bit              applied;
+      result_e         r;
+      aim = trial % 17 - 8;
+
+      if (m.state[c] == S_RUNNING) begin
+        write_expect(0, c, W_STOP, 0, m.stop(0, c), "stop between trials");
+        wait_drained(c, 20000);
+      end
+      write_expect(0, c, W_CMD_FLAGS, 32'h1, R_OK, "stage flags");
+      write_expect(0, c, W_CMD_CARR, 32'hC000_0000 | 32'(trial), R_OK, "stage rate");
+      credits[0] = 0;
+      idle(2);
+      start_soon(c, 1'b0, 128);
+      while (widx_at(b, tick) < start_sample[c] + 2048 + 128) @(posedge clk);
+      idle(16);
+
+      // Open the lane so that the take lands about aim cycles after the effect
+      fork
+        access(0, c, W_COMMIT, 1'b1, 0, error, rdata);
+        begin
+          longint unsigned accepted;
+          accepted = last_accept;
+          while (last_accept == accepted) @(posedge clk);
+          while (tick + 2 < last_accept + delay + longint'(aim)) @(negedge clk);
+          @(negedge clk);
+          credits[0] = -1;
+        end
+      join
+      effect = last_effect;
+      if (effect > last_accept) delay = effect - last_accept;
+      while (!take_tick.exists(key(c, 0)) || (take_tick[key(c, 0)] < start_tick[c]))
+        @(posedge clk);
+      take = take_tick[key(c, 0)];
+      while (last_cmd_tick[c] != take) @(posedge clk);
+      offset  = int'(take) - int'(effect);
+      offsets[offset] = 1;
+      applied = last_cmd[c].cmd.valid && (last_cmd[c].cmd.carr_rate == (32'hC000_0000 | 32'(trial)));
+      r = (effect < take) ? R_OK : R_LATE;
+      check(error == (r != R_OK), $sformatf("commit with take %0d cycles after effect: error %0d",
+                                            offset, error));
+      check(applied == (r == R_OK),
+            $sformatf("commit with take %0d cycles after effect: applied %0d", offset, applied));
+      read(0, c, W_RESULT, rdata);
+      check(rdata[3:0] == 4'(r), $sformatf("commit RESULT 0x%08x at offset %0d", rdata, offset));
+      if (r == R_LATE) begin
+        late_expected++;
+        read(0, c, W_FLAGS, rdata);
+        check(rdata[0], "late flag not set");
+        write_expect(0, c, W_FLAGS, 32'h1, R_OK, "clear late flag");
+      end
+      read(0, c, W_STATUS, rdata);
+      check(!rdata[6] && !rdata[7], "a command stayed pending or claimed after its epoch");
+    end
+    counters(0, c, stale, late, misses);
+    check(late == late_expected, $sformatf("LATE_COUNT %0d, expected %0d", late, late_expected));
+    for (int o = -2; o <= 2; o++) begin
+      check(offsets.exists(o), $sformatf("no commit landed %0d cycles from the take", o));
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Start checks: past, interval, code region and rate
+  // ---------------------------------------------------------------------------
+  task automatic align_to_step(int b);
+    longint unsigned w;
+    w = widx_at(b, tick);
+    while (widx_at(b, tick) == w) @(posedge clk);
+  endtask
+
+  task automatic start_expect(int c, longint unsigned s, result_e expected, string what);
+    result_e r;
+    start(c, s, 1'b0, r);
+    check(r == expected, $sformatf("%s: model says %s, expected %s", what, r.name(),
+                                   expected.name()));
+  endtask
+
+  task automatic test_start_checks();
+    int          c;
+    int          e5;
+    logic [31:0] v;
+    c  = 2;
+    e5 = 4;
+    set_lane(0, 0, 0, 0);
+    @(negedge clk);
+    lock.code_split_data  = CODE_ADDR_W'(CODE_WORDS / 2);
+    lock.code_split_pilot = CODE_ADDR_W'(CODE_WORDS / 2);
+    idle(2);
+    alloc(c, 0, 0);
+    configure(c, 0);
+
+    // A start one sample in the past, then exactly at the write index
+    align_to_step(0);
+    start_expect(c, widx_at(0, tick) - 1, R_PAST, "start one sample before the write index");
+    align_to_step(0);
+    start_expect(c, widx_at(0, tick), R_OK, "start at the write index");
+    write_expect(0, c, W_STOP, 0, m.stop(0, c), "stop");
+    wait_drained(c, 20000);
+
+    // Dump interval one sample under and exactly 1 ms
+    configure(c, 0, samples_per_ms(0) - 1);
+    start_expect(c, widx_at(0, tick) + 512, R_INTERVAL, "interval one sample short");
+    configure(c, 0, samples_per_ms(0));
+    start_expect(c, widx_at(0, tick) + 512, R_OK, "interval of 1 ms");
+    write_expect(0, c, W_STOP, 0, m.stop(0, c), "stop");
+    wait_drained(c, 20000);
+    if (NB > 2) begin
+      alloc(e5, 0, 2);
+      configure(e5, 2, samples_per_ms(2) - 1);
+      start_expect(e5, widx_at(2, tick) + 512, R_INTERVAL, "E5 interval one sample short");
+      configure(e5, 2, samples_per_ms(2));
+      start_expect(e5, widx_at(2, tick) + 512, R_OK, "E5 interval of 1 ms");
+      write_expect(0, e5, W_STOP, 0, m.stop(0, e5), "stop");
+    end
+
+    // A memory code in partition B's region
+    write_expect(0, c, W_CFG + 16, 32'h2, R_OK, "generator 0 memory mode");
+    write_expect(0, c, W_CFG + 17, 32'd1024, R_OK, "generator 0 period");
+    length_of[c] = 1024;
+    write_expect(0, c, W_CFG + 18, 32'(CODE_WORDS / 2 + 8), R_OK, "generator 0 base");
+    begin
+      bit error;
+      access(0, c, W_START_LO, 1'b1, 32'(widx_at(0, tick) + 512), error, v);
+      access(0, c, W_START, 1'b1, 0, error, v);
+      check(error, "start with a foreign code region accepted");
+      read(0, c, W_RESULT, v);
+      check((v[3:0] == 4'(R_CODE)) && (v[18:16] == 3'd5),
+            $sformatf("code region refusal RESULT 0x%08x", v));
+    end
+    write_expect(0, c, W_CFG + 18, 32'd8, R_OK, "generator 0 base in own region");
+
+    // Code rate above 0.5 chip per sample with a long enough interval, then both faults
+    write_expect(0, c, W_CFG + LW_CODE_RATE, 32'h8000_0001, R_OK, "fast code rate");
+    write_expect(0, c, W_CFG + LW_DUMP, 32'd4095, R_OK, "long interval");
+    begin
+      bit error;
+      access(0, c, W_START_LO, 1'b1, 32'(widx_at(0, tick) + 512), error, v);
+      access(0, c, W_START, 1'b1, 0, error, v);
+      read(0, c, W_RESULT, v);
+      check(error && (v[3:0] == 4'(R_RATE)), $sformatf("rate refusal RESULT 0x%08x", v));
+      write_expect(0, c, W_CFG + LW_DUMP, 32'd1, R_OK, "short interval too");
+      access(0, c, W_START_LO, 1'b1, 32'(widx_at(0, tick) + 512), error, v);
+      access(0, c, W_START, 1'b1, 0, error, v);
+      read(0, c, W_RESULT, v);
+      check(error && (v[3:0] == 4'(R_INTERVAL)), $sformatf("interval before rate: 0x%08x", v));
+    end
+
+    // Commit with a staged code rate over the capacity
+    write_expect(0, c, W_CMD_FLAGS, 32'h2, R_OK, "stage code rate");
+    write_expect(0, c, W_CMD_CODE, 32'h9000_0000, R_OK, "stage fast code rate");
+    write_expect(0, c, W_COMMIT, 32'd5, R_RATE, "commit of a fast code rate");
+    write_expect(0, c, W_CMD_CODE, 32'h8000_0001, R_OK, "stage code rate just above the limit");
+    write_expect(0, c, W_COMMIT, 32'd5, R_RATE, "commit just above the rate limit");
+    write_expect(0, c, W_CMD_CODE, 32'h8000_0000, R_OK, "stage code rate at the limit");
+    write_expect(0, c, W_COMMIT, 32'd5, R_OK, "commit at the rate limit");
+    write_expect(0, c, W_CMD_CODE, 32'h2000_0000, R_PENDING, "staging while pending");
+    write_expect(0, c, W_COMMIT, 32'd6, R_PENDING, "second commit while pending");
+    write_expect(0, c, 'h50, 0, R_ADDRESS, "unmapped word");
+    write_expect(0, c, W_STATUS, 0, R_ADDRESS, "read-only word");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Free and reallocate on another lane with a job, a dump and a record in flight
+  // ---------------------------------------------------------------------------
+  task automatic test_free_realloc();
+    int          c;
+    int          stale;
+    int          late;
+    int          misses;
+    int          old_gen;
+    logic [31:0] s;
+    result_e     r;
+    c = 5;
+    trk_latency = 5000;
+    dma_latency = 3 * MS / 2;
+    set_lane(0, 0, 0, 0);
+    set_lane(N > 1 ? 1 : 0, 0, 0, 0);
+    idle(2);
+    alloc(c, 0, 0);
+    configure(c, 0);
+    start_soon(c, 1'b0);
+
+    // Record of dump 0 in the DMA queue, dump 1 held in tracking
+    while (!update_tick.exists(key(c, 0))) @(posedge clk);
+    trk_hold_until[0] = '1;
+    while (trk_count[c] == 0) @(posedge clk);
+
+    // A job taken and held in the lane
+    freeze[0] = 1'b1;
+    begin
+      int n;
+      n = issue_order.size();
+      while ((issue_order.size() == n) || (inflight_lane[c] == 0)) @(posedge clk);
+    end
+    idle(200);
+    status(c, s);
+    check(s[3] && s[4] && s[5], $sformatf("job, dump and record not all in flight: 0x%08x", s));
+    old_gen = int'(m.gen[c]);
+    write_expect(0, c, W_FREE, 0, m.free(0, c), "free with work in flight");
+    status(c, s);
+    check((s[1:0] == 2'(S_FREE)) && s[2], $sformatf("freed channel STATUS 0x%08x", s));
+
+    // Allocated again on another lane at once, but not started until drained
+    alloc(c, N > 1 ? 1 : 0, 0, "reallocate");
+    configure(c, 0);
+    start(c, widx_at(0, tick) + 256, 1'b0, r);
+    check(r == R_BUSY, $sformatf("start with work in flight: model %s", r.name()));
+    read(0, c, W_GEN, s);
+    check(int'(s[7:0]) == (old_gen + 2) % 256, $sformatf("generation %0d after free and alloc", s));
+
+    freeze[0] = 1'b0;
+    idle(2000);
+    trk_hold_until[0] = 0;
+    wait_drained(c, 4 * MS);
+    start_soon(c, 1'b0);
+    begin
+      int n;
+      n = issue_order.size();
+      while (issue_order.size() < n + 3) @(posedge clk);
+      for (int i = n; i < n + 3; i++) begin
+        if (issue_order[i] == c) begin
+          check(issue_lane[i] == (N > 1 ? 1 : 0), "new run issued on the old lane");
+        end
+      end
+    end
+    idle(3000);
+    counters(0, c, stale, late, misses);
+    check(stale == expected_stale[0], $sformatf("STALE_COUNT %0d, model %0d", stale,
+                                                expected_stale[0]));
+    check(expected_stale[0] >= 2, "the old write-back and update were not both dropped");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Lock page reassignment between the decision and the write-back
+  // ---------------------------------------------------------------------------
+  task automatic test_lock_reassign();
+    int          c;
+    int          stale;
+    int          late;
+    int          misses;
+    bit          error;
+    logic [31:0] s;
+    c = 10;
+    set_lane(0, 2, 819, 819);
+    idle(2);
+    alloc(c, 0, 0);
+    alloc(11, 0, 0);
+    configure(c, 0);
+    start_soon(c, 1'b0);
+    idle(20000);
+    freeze[0] = 1'b1;
+    begin
+      int n;
+      n = issue_order.size();
+      while ((issue_order.size() == n) || (issue_order[$] != c)) @(posedge clk);
+    end
+    idle(50);
+
+    // Channel c moves to partition B
+    @(negedge clk);
+    lock.chan_owner[c] = 1'b1;
+    m.reassign(c, 1'b1, 1'b1);
+    idle(4);
+    read(1, c, W_STATUS, s);
+    check(s[1:0] == 2'(S_FREE), $sformatf("reassigned channel STATUS 0x%08x", s));
+    read(1, c, W_GEN, s);
+    check(int'(s[7:0]) == int'(m.gen[c]), $sformatf("generation %0d, model %0d", s, m.gen[c]));
+    access(0, c, W_STATUS, 1'b0, 0, error, s);
+    check(error, "old owner still reads the channel");
+    access(0, c, W_STOP, 1'b1, 0, error, s);
+    check(error, "old owner still writes the channel");
+    check_load(0, 11, 0);
+
+    freeze[0] = 1'b0;
+    idle(3000);
+    counters(0, 11, stale, late, misses);
+    check((stale == expected_stale[0]) && (stale == 1),
+          $sformatf("STALE_COUNT of A %0d, model %0d", stale, expected_stale[0]));
+    alloc(c, 0, 0, "new owner allocates");
+    configure(c, 0);
+    wait_drained(c, 100000);
+    start_soon(c, 1'b0);
+    idle(20000);
+    check(jobs_run[c] > 0, "channel never ran for its new owner");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Soft reset of partition A with jobs in flight
+  // ---------------------------------------------------------------------------
+  task automatic test_soft_reset();
+    int          a_chans[$];
+    int          b_chans[$];
+    int          b_gen[C];
+    int          b_jobs;
+    int          stale;
+    int          late;
+    int          misses;
+    logic [31:0] s;
+    longint unsigned reset_end;
+    set_lane(0, 2, 819, 819);
+    idle(2);
+    for (int i = 0; i < 3; i++) begin
+      a_chans.push_back(i);
+      b_chans.push_back(C / 2 + i);
+    end
+    foreach (a_chans[i]) begin
+      alloc(a_chans[i], 0, 0);
+      configure(a_chans[i], 0);
+      start_soon(a_chans[i], 1'b0);
+    end
+    foreach (b_chans[i]) begin
+      alloc(b_chans[i], 0, 0);
+      configure(b_chans[i], 0);
+      start_soon(b_chans[i], 1'b0);
+      b_gen[b_chans[i]] = int'(m.gen[b_chans[i]]);
+    end
+    idle(30000);
+
+    // Reset with an A job in flight
+    freeze[0] = 1'b1;
+    begin
+      int n;
+      n = issue_order.size();
+      while ((issue_order.size() == n) || (part_of(issue_order[$]) != 0)) @(posedge clk);
+    end
+    b_jobs = 0;
+    foreach (b_chans[i]) b_jobs += jobs_run[b_chans[i]];
+    @(negedge clk);
+    soft_reset[0] = 1'b1;
+    m.soft_reset(0);
+    expected_stale[0] = 0;
+    @(negedge clk);
+    check(soft_reset_idle[0], "store not idle in the cycle after the soft reset began");
+    freeze[0] = 1'b0;
+    fork
+      begin
+        idle(60);
+        @(negedge clk);
+        soft_reset[0] = 1'b0;
+        reset_end     = tick;
+      end
+      begin
+        bit error;
+        access(0, a_chans[0], W_GEN, 1'b0, 0, error, s);
+        check(last_accept >= reset_end, "request taken during the soft reset");
+      end
+    join
+    foreach (a_chans[i]) begin
+      int c;
+      c = a_chans[i];
+      read(0, c, W_GEN, s);
+      check(int'(s[7:0]) == int'(m.gen[c]), $sformatf("A channel %0d generation %0d, model %0d",
+                                                      c, s[7:0], m.gen[c]));
+      status(c, s);
+      check(s[1:0] == 2'(S_STOPPED), $sformatf("A channel %0d STATUS 0x%08x", c, s));
+    end
+    foreach (b_chans[i]) begin
+      int c;
+      c = b_chans[i];
+      read(1, c, W_GEN, s);
+      check(int'(s[7:0]) == b_gen[c], $sformatf("B channel %0d generation changed", c));
+      status(c, s);
+      check(s[1:0] == 2'(S_RUNNING), $sformatf("B channel %0d STATUS 0x%08x", c, s));
+    end
+    idle(20000);
+    begin
+      int after;
+      after = 0;
+      foreach (b_chans[i]) after += jobs_run[b_chans[i]];
+      check(after > b_jobs + 6, "partition B stopped running during A's soft reset");
+    end
+    counters(0, a_chans[0], stale, late, misses);
+    check(stale == expected_stale[0], $sformatf("A STALE_COUNT %0d, model %0d", stale,
+                                                expected_stale[0]));
+    counters(1, b_chans[0], stale, late, misses);
+    check((stale == 0) && (misses == 0), "partition B counted drops or misses");
+    wait_drained(a_chans[0], 200000);
+    start_soon(a_chans[0], 1'b0);
+    idle(20000);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Channels freed and moved between lanes while their jobs are in flight
+  // ---------------------------------------------------------------------------
+  task automatic test_busy_churn();
+    int chans[$];
+    int moves;
+    int stale;
+    int late;
+    int misses;
+    trk_latency  = 3000;
+    dma_latency  = 1000;
+    backpressure = 30;
+    for (int l = 0; l < N; l++) set_lane(l, 2, 819, 819);
+    idle(2);
+    for (int i = 0; i < 12; i++) begin
+      int c;
+      c = (i % 2 == 0) ? i / 2 : C / 2 + i / 2;
+      chans.push_back(c);
+      alloc(c, i % N, i % NB);
+      configure(c, i % NB);
+      start_soon(c, 1'b0);
+    end
+    moves = 0;
+    for (int k = 0; k < 40; k++) begin
+      int c;
+      int l;
+      c = chans[$urandom_range(chans.size() - 1)];
+      l = (m.lane[c] + 1 + $urandom_range(N - 1)) % N;
+      idle($urandom_range(3000));
+      write_expect(part_of(c), c, W_FREE, 0, m.free(part_of(c), c), "free under load");
+      alloc(c, l, m.band[c], "move to another lane");
+      configure(c, m.band[c]);
+      wait_drained(c, 200000);
+      start_soon(c, 1'b0);
+      moves++;
+    end
+    idle(20000);
+    foreach (chans[i]) begin
+      check(jobs_run[chans[i]] > 0, $sformatf("channel %0d never ran", chans[i]));
+    end
+    for (int p = 0; p < 2; p++) begin
+      counters(p, (p == 0) ? 0 : C / 2, stale, late, misses);
+      check(stale == expected_stale[p], $sformatf("partition %0d STALE_COUNT %0d, model %0d", p,
+                                                  stale, expected_stale[p]));
+    end
+    check(moves == 40, "not every move was made");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Dispatch
+  // ---------------------------------------------------------------------------
+  task automatic run_test(string name);
+    case (name)
+      "admission":    test_admission();
+      "edf":          test_edf();
+      "start_null":   test_start_null();
+      "hold":         test_hold();
+      "resume":       test_resume();
+      "commit_race":  test_commit_race();
+      "start_checks": test_start_checks();
+      "free_realloc": test_free_realloc();
+      "lock_reassign": test_lock_reassign();
+      "soft_reset":   test_soft_reset();
+      "busy_churn":   test_busy_churn();
+      default: $fatal(1, "unknown test %s", name);
+    endcase
+  endtask

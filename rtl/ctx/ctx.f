@@ -1,0 +1,7 @@
+rtl/ctx/sn_ctx_pkg.sv
+rtl/ctx/sn_ctx_chan.sv
+rtl/ctx/sn_ctx_admit.sv
+rtl/ctx/sn_ctx_host.sv
+rtl/ctx/sn_ctx_restore.sv
+rtl/ctx/sn_ctx_wb.sv
+rtl/ctx/sn_ctx.sv

@@ -1,0 +1,556 @@
+// =============================================================================
+// sn_ctx.sv : channel state store
+// =============================================================================
+`include "sn_assert.svh"
+
+module sn_ctx
+  import sn_build_pkg::*;
+  import sn_pkg::*;
+  import sn_sched_pkg::*;
+  import sn_ctx_pkg::*;
+(
+    input  logic                                              clk_i,
+    input  logic                                              rst_ni,
+    input  logic               [             1:0]             soft_reset_i,
+    output logic               [             1:0]             soft_reset_idle_o,
+    input  sn_lock_cfg_t                                      lock_cfg_i,
+    input  logic               [      TICK_W-1:0]             tick_i,
+    input  logic               [   NUM_BANDS-1:0][SIDX_W-1:0] ring_widx_i,
+    input  sn_chan_req_t                                      chan_req_i,
+    output sn_chan_rsp_t                                      chan_rsp_o,
+    input  sn_job_t            [   NUM_LANES-1:0]             job_i,
+    output logic               [   NUM_LANES-1:0]             job_ready_o,
+    output sn_ctx_beat_t       [   NUM_LANES-1:0]             restore_o,
+    input  logic               [   NUM_LANES-1:0]             restore_ready_i,
+    input  sn_wb_t             [   NUM_LANES-1:0]             wb_i,
+    output logic               [   NUM_LANES-1:0]             wb_ready_o,
+    input  sn_ctx_beat_t       [   NUM_LANES-1:0]             wb_beat_i,
+    output logic               [   NUM_LANES-1:0]             wb_beat_ready_o,
+    // Entries are applied by parity, so the epoch above bit 0 is not stored.
+    // verilator lint_off UNUSEDSIGNAL
+    input  sn_ctx_update_req_t                                update_i,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic                                              update_ready_o,
+    input  sn_ctx_loop_req_t                                  loop_req_i,
+    output logic                                              loop_ready_o,
+    output sn_ctx_loop_rsp_t                                  loop_rsp_o,
+    input  logic               [NUM_CHANNELS-1:0]             busy_i,
+    input  logic               [NUM_CHANNELS-1:0]             trk_busy_i,
+    input  logic               [NUM_CHANNELS-1:0]             dma_busy_i,
+    input  sn_sched_miss_t     [   NUM_LANES-1:0]             miss_i,
+    output sn_sched_ctl_t                                     sched_ctl_o,
+    output sn_sched_update_t                                  sched_update_o,
+    output sn_sched_wb_t                                      sched_wb_o,
+    output logic               [             1:0]             part_stop_o,
+    output logic               [NUM_CHANNELS-1:0][ GEN_W-1:0] chan_gen_o,
+    output logic               [NUM_CHANNELS-1:0]             chan_run_o,
+    output logic               [NUM_CHANNELS-1:0]             chan_live_o,
+    output sn_events_t         [             1:0]             events_o
+);
+
+  localparam int unsigned N = NUM_LANES;
+  localparam int unsigned C = NUM_CHANNELS;
+
+  // ---------------------------------------------------------------------------
+  // Slot frames
+  // ---------------------------------------------------------------------------
+  logic [ CFG_FRAME_W-1:0] cfg_slot_q;
+  logic [LANE_FRAME_W-1:0] lane_slot_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cfg_slot_q  <= '0;
+      lane_slot_q <= '0;
+    end else begin
+      cfg_slot_q  <= (32'(cfg_slot_q) == CFG_FRAME - 1) ? '0 : cfg_slot_q + 1'b1;
+      lane_slot_q <= (32'(lane_slot_q) == LANE_FRAME - 1) ? '0 : lane_slot_q + 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Channel registers
+  // ---------------------------------------------------------------------------
+  sn_ctx_op_t                                     op;
+  logic                [ CHAN_W-1:0]              query_chan;
+  logic                [EPOCH_W-1:0]              query_epoch;
+  logic                                           query_late;
+  sn_ctx_take_t        [      N-1:0]              take;
+  sn_ctx_chan_event_t  [      N-1:0]              cmd_read;
+  sn_ctx_chan_event_t  [      N-1:0]              wb_stale;
+  sn_ctx_wb_done_t                                wb_done;
+  logic                                           wb_epoch_start;
+  sn_ctx_update_take_t                            update_take;
+  logic                                           loop_stale;
+  sn_ctx_chan_event_t                             release_ack;
+  logic                [      C-1:0]              release_pending;
+  logic                                           owner_change;
+  logic                [        1:0]              soft_rise;
+  sn_chan_state_e      [      C-1:0]              state;
+  logic                [      C-1:0][  GEN_W-1:0] gen;
+  logic                [      C-1:0][ LANE_W-1:0] lane;
+  logic                [      C-1:0][ BAND_W-1:0] band;
+  logic                [      C-1:0][ SLOT_W-1:0] slot;
+  logic                [      C-1:0]              part;
+  logic                [      C-1:0]              started;
+  logic                [      C-1:0][EPOCH_W-1:0] started_epoch;
+  sn_cmd_state_e       [      C-1:0]              cmd_state;
+  logic                [      C-1:0][EPOCH_W-1:0] cmd_epoch;
+  logic                [      C-1:0][        1:0] present;
+  logic                [      C-1:0][        1:0] null_entry;
+  logic                [      C-1:0]              closed;
+  logic                [      C-1:0][FLAGS_W-1:0] flags;
+  logic                [        1:0][       31:0] stale_count;
+  logic                [        1:0][       31:0] late_count;
+  logic                [        1:0][       31:0] miss_count;
+
+  sn_ctx_chan u_chan (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .lock_cfg_i       (lock_cfg_i),
+      .soft_reset_i     (soft_reset_i),
+      .op_i             (op),
+      .query_chan_i     (query_chan),
+      .query_epoch_i    (query_epoch),
+      .query_late_o     (query_late),
+      .take_i           (job_i),
+      .take_o           (take),
+      .cmd_read_i       (cmd_read),
+      .wb_stale_i       (wb_stale),
+      .wb_done_i        (wb_done),
+      .wb_epoch_start_o (wb_epoch_start),
+      .update_i         (update_take),
+      .loop_stale_i     (loop_stale),
+      .loop_part_i      (loop_req_i.part),
+      .miss_i           (miss_i),
+      .release_ack_i    (release_ack),
+      .release_pending_o(release_pending),
+      .owner_change_o   (owner_change),
+      .part_stop_o      (soft_rise),
+      .state_o          (state),
+      .gen_o            (gen),
+      .lane_o           (lane),
+      .band_o           (band),
+      .slot_o           (slot),
+      .part_o           (part),
+      .started_o        (started),
+      .started_epoch_o  (started_epoch),
+      .cmd_state_o      (cmd_state),
+      .cmd_epoch_o      (cmd_epoch),
+      .present_o        (present),
+      .null_o           (null_entry),
+      .closed_o         (closed),
+      .flags_o          (flags),
+      .stale_count_o    (stale_count),
+      .late_count_o     (late_count),
+      .miss_count_o     (miss_count),
+      .events_o         (events_o)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Host requests
+  // ---------------------------------------------------------------------------
+  logic                   host_bank_req;
+  logic                   host_bank_gnt;
+  logic                   host_cfg_req;
+  logic                   host_cfg_we;
+  logic [ CFG_ADDR_W-1:0] host_cfg_addr;
+  logic [ CTX_BEAT_W-1:0] host_cfg_wdata;
+  logic [ CTX_BEAT_W-1:0] host_cfg_wmask;
+  logic                   host_cmd_req;
+  logic                   host_cmd_we;
+  logic [      CMD_W-1:0] host_cmd_wdata;
+  logic [      CMD_W-1:0] host_cmd_wmask;
+  logic                   host_lane_req;
+  logic [LANE_ADDR_W-1:0] host_lane_addr;
+  logic                   host_lane_gnt;
+  logic [ CTX_BEAT_W-1:0] cfg_rdata;
+  logic [      CMD_W-1:0] cmd_rdata;
+  logic [ CTX_BEAT_W-1:0] lane_rdata;
+  logic [   UPDATE_W-1:0] update_rdata;
+
+  sn_ctx_host u_host (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .lock_cfg_i       (lock_cfg_i),
+      .soft_reset_i     (soft_reset_i),
+      .soft_reset_idle_o(soft_reset_idle_o),
+      .ring_widx_i      (ring_widx_i),
+      .chan_req_i       (chan_req_i),
+      .chan_rsp_o       (chan_rsp_o),
+      .state_i          (state),
+      .gen_i            (gen),
+      .lane_i           (lane),
+      .band_i           (band),
+      .slot_i           (slot),
+      .part_i           (part),
+      .started_i        (started),
+      .started_epoch_i  (started_epoch),
+      .cmd_state_i      (cmd_state),
+      .cmd_epoch_i      (cmd_epoch),
+      .present_i        (present),
+      .null_i           (null_entry),
+      .closed_i         (closed),
+      .flags_i          (flags),
+      .release_pending_i(release_pending),
+      .owner_change_i   (owner_change),
+      .soft_rise_i      (soft_rise),
+      .stale_count_i    (stale_count),
+      .late_count_i     (late_count),
+      .miss_count_i     (miss_count),
+      .busy_i           (busy_i),
+      .trk_busy_i       (trk_busy_i),
+      .dma_busy_i       (dma_busy_i),
+      .op_o             (op),
+      .query_chan_o     (query_chan),
+      .query_epoch_o    (query_epoch),
+      .query_late_i     (query_late),
+      .release_ack_o    (release_ack),
+      .sched_ctl_o      (sched_ctl_o),
+      .bank_req_o       (host_bank_req),
+      .bank_gnt_i       (host_bank_gnt),
+      .cfg_req_o        (host_cfg_req),
+      .cfg_we_o         (host_cfg_we),
+      .cfg_addr_o       (host_cfg_addr),
+      .cfg_wdata_o      (host_cfg_wdata),
+      .cfg_wmask_o      (host_cfg_wmask),
+      .cfg_rdata_i      (cfg_rdata),
+      .cmd_req_o        (host_cmd_req),
+      .cmd_we_o         (host_cmd_we),
+      .cmd_wdata_o      (host_cmd_wdata),
+      .cmd_wmask_o      (host_cmd_wmask),
+      .cmd_rdata_i      (cmd_rdata),
+      .lane_req_o       (host_lane_req),
+      .lane_addr_o      (host_lane_addr),
+      .lane_gnt_i       (host_lane_gnt)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Restore and write-back engines
+  // ---------------------------------------------------------------------------
+  logic         [N-1:0]                    rs_cfg_req;
+  logic         [N-1:0][   CFG_ADDR_W-1:0] rs_cfg_addr;
+  logic         [N-1:0]                    rs_lane_req;
+  logic         [N-1:0][  LANE_ADDR_W-1:0] rs_lane_addr;
+  logic         [N-1:0]                    rs_cmd_req;
+  logic         [N-1:0][   CMD_ADDR_W-1:0] rs_cmd_addr;
+  logic         [N-1:0]                    rs_update_req;
+  logic         [N-1:0][UPDATE_ADDR_W-1:0] rs_update_addr;
+  logic         [N-1:0]                    wb_lane_req;
+  logic         [N-1:0][  LANE_ADDR_W-1:0] wb_lane_addr;
+  logic         [N-1:0][   CTX_BEAT_W-1:0] wb_lane_wdata;
+  sn_sched_wb_t [N-1:0]                    wb_lane_done;
+
+  for (genvar l = 0; l < N; l++) begin : g_lane
+    sn_ctx_restore u_restore (
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .job_valid_i    (job_i[l].valid),
+        .job_chan_i     (job_i[l].chan[CHAN_IDX_W-1:0]),
+        .job_gen_i      (job_i[l].gen),
+        .job_start_i    (job_i[l].epoch_start),
+        .job_parity_i   (job_i[l].epoch[0]),
+        .take_i         (take[l]),
+        .job_ready_o    (job_ready_o[l]),
+        .cfg_slot_i     (32'(cfg_slot_q) == l),
+        .lane_slot_i    (32'(lane_slot_q) == 2 * l),
+        .cfg_req_o      (rs_cfg_req[l]),
+        .cfg_addr_o     (rs_cfg_addr[l]),
+        .cfg_rdata_i    (cfg_rdata),
+        .lane_req_o     (rs_lane_req[l]),
+        .lane_addr_o    (rs_lane_addr[l]),
+        .lane_rdata_i   (lane_rdata),
+        .cmd_req_o      (rs_cmd_req[l]),
+        .cmd_addr_o     (rs_cmd_addr[l]),
+        .cmd_rdata_i    (cmd_rdata),
+        .update_req_o   (rs_update_req[l]),
+        .update_addr_o  (rs_update_addr[l]),
+        .update_rdata_i (update_rdata),
+        .cmd_read_o     (cmd_read[l]),
+        .restore_o      (restore_o[l]),
+        .restore_ready_i(restore_ready_i[l])
+    );
+
+    sn_ctx_wb #(
+        .LANE(l)
+    ) u_wb (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .tick_i      (tick_i),
+        .gen_i       (gen),
+        .wb_i        (wb_i[l]),
+        .wb_ready_o  (wb_ready_o[l]),
+        .beat_i      (wb_beat_i[l]),
+        .beat_ready_o(wb_beat_ready_o[l]),
+        .lane_slot_i (32'(lane_slot_q) == 2 * l + 1),
+        .lane_req_o  (wb_lane_req[l]),
+        .lane_addr_o (wb_lane_addr[l]),
+        .lane_wdata_o(wb_lane_wdata[l]),
+        .stale_o     (wb_stale[l]),
+        .done_o      (wb_lane_done[l])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Configuration, command and update banks
+  // ---------------------------------------------------------------------------
+  logic                     lane_cfg_use;
+  logic                     cfg_req;
+  logic                     cfg_we;
+  logic [   CFG_ADDR_W-1:0] cfg_addr;
+  logic                     cmd_req;
+  logic                     cmd_we;
+  logic [   CMD_ADDR_W-1:0] cmd_addr;
+  logic                     update_req;
+  logic                     update_we;
+  logic [UPDATE_ADDR_W-1:0] update_addr;
+  logic                     update_take_valid;
+  logic                     update_stale;
+
+  // A lane's requests are raised only in its own slot, so at most one is set
+  always_comb begin
+    lane_cfg_use = 1'b0;
+    cfg_addr     = host_cfg_addr;
+    cmd_addr     = host_cfg_addr[CFG_ADDR_W-1:3];
+    update_addr  = {update_i.chan[CHAN_IDX_W-1:0], update_i.update.epoch[0]};
+    update_req   = 1'b0;
+    for (int l = 0; l < N; l++) begin
+      if (rs_cfg_req[l] || rs_cmd_req[l] || rs_update_req[l]) begin
+        lane_cfg_use = 1'b1;
+      end
+      if (rs_cfg_req[l]) begin
+        cfg_addr = rs_cfg_addr[l];
+      end
+      if (rs_cmd_req[l]) begin
+        cmd_addr = rs_cmd_addr[l];
+      end
+      if (rs_update_req[l]) begin
+        update_addr = rs_update_addr[l];
+        update_req  = 1'b1;
+      end
+    end
+  end
+
+  assign host_bank_gnt     = host_bank_req && !lane_cfg_use;
+  assign cfg_req           = (|rs_cfg_req) || host_cfg_req;
+  assign cfg_we            = !(|rs_cfg_req) && host_cfg_we;
+  assign cmd_req           = (|rs_cmd_req) || host_cmd_req;
+  assign cmd_we            = !(|rs_cmd_req) && host_cmd_we;
+  assign update_ready_o    = !(|rs_update_req);
+  assign update_take_valid = update_i.valid && update_ready_o;
+  assign update_stale      = update_i.update.gen != gen[update_i.chan[CHAN_IDX_W-1:0]];
+  assign update_we         = update_take_valid && !update_stale;
+
+  sn_ram_sp #(
+      .WORDS(CFG_BANK_WORDS),
+      .WIDTH(CTX_BEAT_W)
+  ) u_cfg_bank (
+      .clk_i  (clk_i),
+      .req_i  (cfg_req),
+      .we_i   (cfg_we),
+      .addr_i (cfg_addr),
+      .wdata_i(host_cfg_wdata),
+      .wmask_i(host_cfg_wmask),
+      .rdata_o(cfg_rdata)
+  );
+
+  sn_ram_sp #(
+      .WORDS(NUM_CHANNELS),
+      .WIDTH(CMD_W)
+  ) u_cmd_bank (
+      .clk_i  (clk_i),
+      .req_i  (cmd_req),
+      .we_i   (cmd_we),
+      .addr_i (cmd_addr),
+      .wdata_i(host_cmd_wdata),
+      .wmask_i(host_cmd_wmask),
+      .rdata_o(cmd_rdata)
+  );
+
+  sn_ctx_update_t update_entry;
+
+  always_comb begin
+    update_entry                 = '0;
+    update_entry.valid           = update_i.update.valid;
+    update_entry.is_null         = update_i.update.is_null;
+    update_entry.gen             = update_i.update.gen;
+    update_entry.carr_rate       = update_i.update.carr_rate;
+    update_entry.code_rate       = update_i.update.code_rate;
+    update_entry.jump_sixteenths = update_i.update.jump_sixteenths;
+  end
+
+  sn_ram_sp #(
+      .WORDS(2 * NUM_CHANNELS),
+      .WIDTH(UPDATE_W)
+  ) u_update_bank (
+      .clk_i  (clk_i),
+      .req_i  (update_req || update_we),
+      .we_i   (!update_req),
+      .addr_i (update_addr),
+      .wdata_i(update_entry),
+      .wmask_i('1),
+      .rdata_o(update_rdata)
+  );
+
+  always_comb begin
+    update_take        = '0;
+    update_take.valid  = update_take_valid;
+    update_take.chan   = update_i.chan;
+    update_take.part   = update_i.part;
+    update_take.parity = update_i.update.epoch[0];
+    update_take.stale  = update_stale;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Lane bank
+  // ---------------------------------------------------------------------------
+  logic                   lane_use;
+  logic                   lane_req;
+  logic                   lane_we;
+  logic [LANE_ADDR_W-1:0] lane_addr;
+  logic [ CTX_BEAT_W-1:0] lane_wdata;
+
+  always_comb begin
+    lane_use   = 1'b0;
+    lane_we    = 1'b0;
+    lane_addr  = host_lane_addr;
+    lane_wdata = '0;
+    for (int l = 0; l < N; l++) begin
+      if (rs_lane_req[l]) begin
+        lane_use  = 1'b1;
+        lane_addr = rs_lane_addr[l];
+      end
+      if (wb_lane_req[l]) begin
+        lane_use   = 1'b1;
+        lane_we    = 1'b1;
+        lane_addr  = wb_lane_addr[l];
+        lane_wdata = wb_lane_wdata[l];
+      end
+    end
+    if (!lane_use && host_lane_req) begin
+      lane_we = 1'b1;
+    end
+  end
+
+  assign host_lane_gnt = host_lane_req && !lane_use;
+  assign lane_req      = lane_use || host_lane_req;
+
+  sn_ram_sp #(
+      .WORDS(LANE_BANK_WORDS),
+      .WIDTH(CTX_BEAT_W)
+  ) u_lane_bank (
+      .clk_i  (clk_i),
+      .req_i  (lane_req),
+      .we_i   (lane_we),
+      .addr_i (lane_addr),
+      .wdata_i(lane_wdata),
+      .wmask_i('1),
+      .rdata_o(lane_rdata)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Loop bank
+  // ---------------------------------------------------------------------------
+  logic loop_write;
+  logic loop_read_q;
+
+  assign loop_ready_o = 1'b1;
+  assign loop_stale   = loop_req_i.valid && loop_req_i.write &&
+      (loop_req_i.gen != gen[loop_req_i.chan[CHAN_IDX_W-1:0]]);
+  assign loop_write = loop_req_i.valid && loop_req_i.write && !loop_stale;
+
+  sn_ram_sp #(
+      .WORDS(LOOP_BANK_WORDS),
+      .WIDTH(LOOP_WORD_W)
+  ) u_loop_bank (
+      .clk_i  (clk_i),
+      .req_i  (loop_write || (loop_req_i.valid && !loop_req_i.write)),
+      .we_i   (loop_req_i.write),
+      .addr_i ({loop_req_i.chan[CHAN_IDX_W-1:0], loop_req_i.word}),
+      .wdata_i(loop_req_i.wdata),
+      .wmask_i('1),
+      .rdata_o(loop_rsp_o.rdata)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      loop_read_q <= 1'b0;
+    end else begin
+      loop_read_q <= loop_req_i.valid && !loop_req_i.write;
+    end
+  end
+
+  assign loop_rsp_o.valid = loop_read_q;
+
+  // ---------------------------------------------------------------------------
+  // Write-back done and scheduler events
+  // ---------------------------------------------------------------------------
+  sn_sched_wb_t done;
+
+  always_comb begin
+    done = '0;
+    for (int l = 0; l < N; l++) begin
+      if (wb_lane_done[l].valid) begin
+        done = wb_lane_done[l];
+      end
+    end
+  end
+
+  always_comb begin
+    wb_done             = '0;
+    wb_done.valid       = done.valid;
+    wb_done.chan        = done.chan;
+    wb_done.dropped     = done.dropped;
+    wb_done.stopped     = done.stopped;
+    wb_done.overrun     = done.overrun;
+    wb_done.epoch_start = done.next_epoch_start;
+    wb_done.epoch       = done.next_epoch;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sched_wb_o     <= '0;
+      sched_update_o <= '0;
+      part_stop_o    <= '0;
+    end else begin
+      sched_wb_o                  <= done;
+      sched_wb_o.next_epoch_start <= wb_epoch_start;
+      sched_update_o.valid        <= update_we;
+      sched_update_o.chan         <= update_i.chan;
+      sched_update_o.parity       <= update_i.update.epoch[0];
+      part_stop_o                 <= soft_rise;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Channel vectors
+  // ---------------------------------------------------------------------------
+  for (genvar c = 0; c < C; c++) begin : g_vector
+    assign chan_run_o[c]  = state[c] == CHAN_RUNNING;
+    assign chan_live_o[c] = state[c] != CHAN_FREE;
+  end
+
+  assign chan_gen_o = gen;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+  logic [N-1:0] done_valid;
+  logic [N-1:0] cfg_bank_lane;
+  logic [N-1:0] lane_bank_lane;
+
+  for (genvar l = 0; l < N; l++) begin : g_check
+    assign done_valid[l]     = wb_lane_done[l].valid;
+    assign cfg_bank_lane[l]  = rs_cfg_req[l] || rs_cmd_req[l] || rs_update_req[l];
+    assign lane_bank_lane[l] = rs_lane_req[l] || wb_lane_req[l];
+    `SN_ASSERT(JobTakenWhenReady, job_i[l].valid |-> job_ready_o[l])
+  end
+  `SN_ASSERT_HANDSHAKE(UpdateHeld, update_i.valid, update_ready_o, update_i)
+  `SN_ASSERT_HANDSHAKE(LoopHeld, loop_req_i.valid, loop_ready_o, loop_req_i)
+  `SN_ASSERT_ONEHOT0(OneWriteBackDone, done_valid)
+  `SN_ASSERT_ONEHOT0(OneLaneOnConfigBanks, cfg_bank_lane)
+  `SN_ASSERT_ONEHOT0(OneLaneOnLaneBank, lane_bank_lane)
+  `SN_ASSERT(HostWaitsForLane, !(host_cfg_req && lane_cfg_use))
+  `SN_COVER(StaleWriteBack, |wb_stale)
+  `SN_COVER(UpdateDropped, update_take_valid && update_stale)
+
+endmodule

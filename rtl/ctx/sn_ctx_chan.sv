@@ -1,0 +1,522 @@
+// =============================================================================
+// sn_ctx_chan.sv : per-channel state, generation and command arbiter
+// =============================================================================
+`include "sn_assert.svh"
+
+module sn_ctx_chan
+  import sn_build_pkg::*;
+  import sn_pkg::*;
+  import sn_sched_pkg::*;
+  import sn_ctx_pkg::*;
+(
+    input  logic                                                clk_i,
+    input  logic                                                rst_ni,
+    // Only the channel assignment fields of the lock page are used here.
+    // verilator lint_off UNUSEDSIGNAL
+    input  sn_lock_cfg_t                                        lock_cfg_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic                [             1:0]              soft_reset_i,
+    input  sn_ctx_op_t                                          op_i,
+    input  logic                [      CHAN_W-1:0]              query_chan_i,
+    input  logic                [     EPOCH_W-1:0]              query_epoch_i,
+    output logic                                                query_late_o,
+    input  sn_job_t             [   NUM_LANES-1:0]              take_i,
+    output sn_ctx_take_t        [   NUM_LANES-1:0]              take_o,
+    input  sn_ctx_chan_event_t  [   NUM_LANES-1:0]              cmd_read_i,
+    input  sn_ctx_chan_event_t  [   NUM_LANES-1:0]              wb_stale_i,
+    input  sn_ctx_wb_done_t                                     wb_done_i,
+    output logic                                                wb_epoch_start_o,
+    input  sn_ctx_update_take_t                                 update_i,
+    input  logic                                                loop_stale_i,
+    input  sn_part_e                                            loop_part_i,
+    input  sn_sched_miss_t      [   NUM_LANES-1:0]              miss_i,
+    input  sn_ctx_chan_event_t                                  release_ack_i,
+    output logic                [NUM_CHANNELS-1:0]              release_pending_o,
+    output logic                                                owner_change_o,
+    output logic                [             1:0]              part_stop_o,
+    output sn_chan_state_e      [NUM_CHANNELS-1:0]              state_o,
+    output logic                [NUM_CHANNELS-1:0][  GEN_W-1:0] gen_o,
+    output logic                [NUM_CHANNELS-1:0][ LANE_W-1:0] lane_o,
+    output logic                [NUM_CHANNELS-1:0][ BAND_W-1:0] band_o,
+    output logic                [NUM_CHANNELS-1:0][ SLOT_W-1:0] slot_o,
+    output logic                [NUM_CHANNELS-1:0]              part_o,
+    output logic                [NUM_CHANNELS-1:0]              started_o,
+    output logic                [NUM_CHANNELS-1:0][EPOCH_W-1:0] started_epoch_o,
+    output sn_cmd_state_e       [NUM_CHANNELS-1:0]              cmd_state_o,
+    output logic                [NUM_CHANNELS-1:0][EPOCH_W-1:0] cmd_epoch_o,
+    output logic                [NUM_CHANNELS-1:0][        1:0] present_o,
+    output logic                [NUM_CHANNELS-1:0][        1:0] null_o,
+    output logic                [NUM_CHANNELS-1:0]              closed_o,
+    output logic                [NUM_CHANNELS-1:0][FLAGS_W-1:0] flags_o,
+    output logic                [             1:0][       31:0] stale_count_o,
+    output logic                [             1:0][       31:0] late_count_o,
+    output logic                [             1:0][       31:0] miss_count_o,
+    output sn_events_t          [             1:0]              events_o
+);
+
+  localparam int unsigned C = NUM_CHANNELS;
+
+  // ---------------------------------------------------------------------------
+  // Channel registers
+  // ---------------------------------------------------------------------------
+  sn_chan_state_e [C-1:0]              state_q;
+  sn_chan_state_e [C-1:0]              state_d;
+  logic           [C-1:0][  GEN_W-1:0] gen_q;
+  logic           [C-1:0][  GEN_W-1:0] gen_d;
+  logic           [C-1:0][ LANE_W-1:0] lane_q;
+  logic           [C-1:0][ LANE_W-1:0] lane_d;
+  logic           [C-1:0][ BAND_W-1:0] band_q;
+  logic           [C-1:0][ BAND_W-1:0] band_d;
+  logic           [C-1:0][ SLOT_W-1:0] slot_q;
+  logic           [C-1:0][ SLOT_W-1:0] slot_d;
+  logic           [C-1:0]              part_q;
+  logic           [C-1:0]              part_d;
+  logic           [C-1:0]              started_q;
+  logic           [C-1:0]              started_d;
+  logic           [C-1:0][EPOCH_W-1:0] started_epoch_q;
+  logic           [C-1:0][EPOCH_W-1:0] started_epoch_d;
+  sn_cmd_state_e  [C-1:0]              cmd_state_q;
+  sn_cmd_state_e  [C-1:0]              cmd_state_d;
+  logic           [C-1:0][EPOCH_W-1:0] cmd_epoch_q;
+  logic           [C-1:0][EPOCH_W-1:0] cmd_epoch_d;
+  logic           [C-1:0][        1:0] present_q;
+  logic           [C-1:0][        1:0] present_d;
+  logic           [C-1:0][        1:0] null_q;
+  logic           [C-1:0][        1:0] null_d;
+  logic           [C-1:0]              closed_q;
+  logic           [C-1:0]              closed_d;
+  logic           [C-1:0]              inject_q;
+  logic           [C-1:0]              inject_d;
+  logic           [C-1:0][FLAGS_W-1:0] flags_q;
+  logic           [C-1:0][FLAGS_W-1:0] flags_d;
+  logic           [C-1:0]              release_q;
+  logic           [C-1:0]              release_d;
+  logic           [C-1:0]              job_part_q;
+  logic           [C-1:0]              job_part_d;
+
+  // ---------------------------------------------------------------------------
+  // Lock page and soft reset edges
+  // ---------------------------------------------------------------------------
+  logic           [C-1:0]              assigned_q;
+  logic           [C-1:0]              owner_q;
+  logic           [C-1:0]              owner_change;
+  logic           [  1:0]              soft_reset_q;
+  logic           [  1:0]              soft_rise;
+  logic           [C-1:0]              soft_hit;
+
+  assign owner_change = (lock_cfg_i.chan_assigned ^ assigned_q) | (lock_cfg_i.chan_owner ^ owner_q);
+  assign soft_rise = soft_reset_i & ~soft_reset_q;
+
+  for (genvar c = 0; c < C; c++) begin : g_soft
+    assign soft_hit[c] = lock_cfg_i.chan_assigned[c] && soft_rise[lock_cfg_i.chan_owner[c]];
+  end
+
+  // ---------------------------------------------------------------------------
+  // Command arbiter: started epoch with this cycle's epoch-start takes first
+  // ---------------------------------------------------------------------------
+  logic                  query_taken;
+  logic [   EPOCH_W-1:0] query_started;
+  logic                  query_started_valid;
+  logic [   EPOCH_W-1:0] query_distance;
+  logic [CHAN_IDX_W-1:0] query_index;
+
+  assign query_index = query_chan_i[CHAN_IDX_W-1:0];
+
+  always_comb begin
+    query_taken   = 1'b0;
+    query_started = started_epoch_q[query_index];
+    for (int l = 0; l < NUM_LANES; l++) begin
+      if (take_i[l].valid && take_i[l].epoch_start && (take_i[l].chan == query_chan_i)) begin
+        query_taken   = 1'b1;
+        query_started = take_i[l].epoch;
+      end
+    end
+  end
+
+  assign query_started_valid = query_taken || started_q[query_index];
+  assign query_distance = query_epoch_i - query_started;
+  assign query_late_o        = query_started_valid &&
+      (query_distance[EPOCH_W-1] || (query_distance == '0));
+
+  // Restore takes
+  for (genvar l = 0; l < NUM_LANES; l++) begin : g_take
+    logic [CHAN_IDX_W-1:0] index;
+    assign index = take_i[l].chan[CHAN_IDX_W-1:0];
+    assign take_o[l].claim = take_i[l].epoch_start && (cmd_state_q[index] == CMD_PENDING) &&
+        (cmd_epoch_q[index] == take_i[l].epoch);
+    assign take_o[l].null_entry = null_q[index][take_i[l].epoch[0]];
+    assign take_o[l].inject_mode = take_i[l].epoch_start && inject_q[index];
+  end
+
+  // Write-back of a job that restarts the epoch it already started
+  logic [CHAN_IDX_W-1:0] wb_index;
+
+  assign wb_index = wb_done_i.chan[CHAN_IDX_W-1:0];
+  assign wb_epoch_start_o = wb_done_i.epoch_start &&
+      !(started_q[wb_index] && (started_epoch_q[wb_index] == wb_done_i.epoch));
+
+  // ---------------------------------------------------------------------------
+  // Next state
+  // ---------------------------------------------------------------------------
+  logic [C-1:0] bump;
+
+  always_comb begin
+    state_d         = state_q;
+    lane_d          = lane_q;
+    band_d          = band_q;
+    slot_d          = slot_q;
+    part_d          = part_q;
+    started_d       = started_q;
+    started_epoch_d = started_epoch_q;
+    cmd_state_d     = cmd_state_q;
+    cmd_epoch_d     = cmd_epoch_q;
+    present_d       = present_q;
+    null_d          = null_q;
+    closed_d        = closed_q;
+    inject_d        = inject_q;
+    flags_d         = flags_q;
+    release_d       = release_q;
+    job_part_d      = job_part_q;
+    bump            = '0;
+
+    // Flag clear, so an event in the same cycle wins
+    if (op_i.valid && (op_i.op == OP_FLAGS_CLEAR)) begin
+      flags_d[op_i.chan[CHAN_IDX_W-1:0]] = flags_q[op_i.chan[CHAN_IDX_W-1:0]] & ~op_i.flags;
+    end
+
+    // Takes, and epoch-start takes
+    for (int l = 0; l < NUM_LANES; l++) begin
+      if (take_i[l].valid) begin
+        job_part_d[take_i[l].chan[CHAN_IDX_W-1:0]] = take_i[l].part;
+      end
+      if (take_i[l].valid && take_i[l].epoch_start) begin
+        started_d[take_i[l].chan[CHAN_IDX_W-1:0]]                     = 1'b1;
+        started_epoch_d[take_i[l].chan[CHAN_IDX_W-1:0]]               = take_i[l].epoch;
+        present_d[take_i[l].chan[CHAN_IDX_W-1:0]][take_i[l].epoch[0]] = 1'b0;
+        inject_d[take_i[l].chan[CHAN_IDX_W-1:0]]                      = 1'b0;
+        if (take_o[l].claim) begin
+          cmd_state_d[take_i[l].chan[CHAN_IDX_W-1:0]] = CMD_CLAIMED;
+        end
+      end
+    end
+
+    // Claimed commands read by their restore
+    for (int l = 0; l < NUM_LANES; l++) begin
+      if (cmd_read_i[l].valid) begin
+        cmd_state_d[cmd_read_i[l].chan[CHAN_IDX_W-1:0]] = CMD_NONE;
+      end
+    end
+
+    // Update entries
+    if (update_i.valid && !update_i.stale) begin
+      present_d[update_i.chan[CHAN_IDX_W-1:0]][update_i.parity] = 1'b1;
+      null_d[update_i.chan[CHAN_IDX_W-1:0]][update_i.parity]    = 1'b0;
+    end
+
+    // Write-backs
+    for (int l = 0; l < NUM_LANES; l++) begin
+      if (wb_stale_i[l].valid && (job_part_q[wb_stale_i[l].chan[CHAN_IDX_W-1:0]] ==
+                                  part_q[wb_stale_i[l].chan[CHAN_IDX_W-1:0]])) begin
+        flags_d[wb_stale_i[l].chan[CHAN_IDX_W-1:0]][FLAG_STALE] = 1'b1;
+      end
+    end
+    if (wb_done_i.valid && !wb_done_i.dropped) begin
+      if ((wb_done_i.stopped || wb_done_i.overrun) && (state_q[wb_index] == CHAN_RUNNING)) begin
+        state_d[wb_index] = CHAN_STOPPED;
+      end
+      if (wb_done_i.overrun) begin
+        flags_d[wb_index][FLAG_OVERRUN] = 1'b1;
+      end
+    end
+    if (update_i.valid && update_i.stale &&
+        (part_q[update_i.chan[CHAN_IDX_W-1:0]] == update_i.part)) begin
+      flags_d[update_i.chan[CHAN_IDX_W-1:0]][FLAG_STALE] = 1'b1;
+    end
+
+    // Deadline misses
+    for (int l = 0; l < NUM_LANES; l++) begin
+      if (miss_i[l].valid) begin
+        flags_d[miss_i[l].chan[CHAN_IDX_W-1:0]][FLAG_MISS] = 1'b1;
+      end
+    end
+
+    // Host operation
+    if (op_i.valid) begin
+      case (op_i.op)
+        OP_ALLOC: begin
+          state_d[op_i.chan[CHAN_IDX_W-1:0]]   = CHAN_STOPPED;
+          lane_d[op_i.chan[CHAN_IDX_W-1:0]]    = op_i.lane;
+          band_d[op_i.chan[CHAN_IDX_W-1:0]]    = op_i.band;
+          slot_d[op_i.chan[CHAN_IDX_W-1:0]]    = op_i.slot;
+          part_d[op_i.chan[CHAN_IDX_W-1:0]]    = op_i.part;
+          started_d[op_i.chan[CHAN_IDX_W-1:0]] = 1'b0;
+          present_d[op_i.chan[CHAN_IDX_W-1:0]] = '0;
+          null_d[op_i.chan[CHAN_IDX_W-1:0]]    = '0;
+          closed_d[op_i.chan[CHAN_IDX_W-1:0]]  = 1'b0;
+          inject_d[op_i.chan[CHAN_IDX_W-1:0]]  = 1'b0;
+          flags_d[op_i.chan[CHAN_IDX_W-1:0]]   = '0;
+          if (cmd_state_q[op_i.chan[CHAN_IDX_W-1:0]] == CMD_PENDING) begin
+            cmd_state_d[op_i.chan[CHAN_IDX_W-1:0]] = CMD_NONE;
+          end
+          bump[op_i.chan[CHAN_IDX_W-1:0]] = 1'b1;
+        end
+        OP_START: begin
+          state_d[op_i.chan[CHAN_IDX_W-1:0]]   = CHAN_RUNNING;
+          started_d[op_i.chan[CHAN_IDX_W-1:0]] = 1'b0;
+          present_d[op_i.chan[CHAN_IDX_W-1:0]] = 2'b11;
+          null_d[op_i.chan[CHAN_IDX_W-1:0]]    = 2'b11;
+          closed_d[op_i.chan[CHAN_IDX_W-1:0]]  = op_i.closed;
+          inject_d[op_i.chan[CHAN_IDX_W-1:0]]  = op_i.closed;
+        end
+        OP_STOP: begin
+          if (state_q[op_i.chan[CHAN_IDX_W-1:0]] == CHAN_RUNNING) begin
+            state_d[op_i.chan[CHAN_IDX_W-1:0]] = CHAN_STOPPED;
+          end
+          if (cmd_state_q[op_i.chan[CHAN_IDX_W-1:0]] == CMD_PENDING) begin
+            cmd_state_d[op_i.chan[CHAN_IDX_W-1:0]] = CMD_NONE;
+          end
+        end
+        OP_FREE: begin
+          state_d[op_i.chan[CHAN_IDX_W-1:0]] = CHAN_FREE;
+          if (cmd_state_q[op_i.chan[CHAN_IDX_W-1:0]] == CMD_PENDING) begin
+            cmd_state_d[op_i.chan[CHAN_IDX_W-1:0]] = CMD_NONE;
+          end
+          bump[op_i.chan[CHAN_IDX_W-1:0]] = 1'b1;
+        end
+        OP_COMMIT: begin
+          cmd_state_d[op_i.chan[CHAN_IDX_W-1:0]] = CMD_PENDING;
+          cmd_epoch_d[op_i.chan[CHAN_IDX_W-1:0]] = op_i.epoch;
+        end
+        OP_LATE: begin
+          flags_d[op_i.chan[CHAN_IDX_W-1:0]][FLAG_LATE] = 1'b1;
+        end
+        default: ;
+      endcase
+    end
+
+    // Soft reset and ownership changes
+    for (int c = 0; c < C; c++) begin
+      if (soft_hit[c]) begin
+        bump[c] = 1'b1;
+        if (state_d[c] == CHAN_RUNNING) begin
+          state_d[c] = CHAN_STOPPED;
+        end
+        if (cmd_state_d[c] == CMD_PENDING) begin
+          cmd_state_d[c] = CMD_NONE;
+        end
+      end
+      if (owner_change[c]) begin
+        bump[c] = 1'b1;
+        if (state_q[c] != CHAN_FREE) begin
+          release_d[c] = 1'b1;
+        end
+        state_d[c] = CHAN_FREE;
+        if (cmd_state_d[c] == CMD_PENDING) begin
+          cmd_state_d[c] = CMD_NONE;
+        end
+      end
+    end
+    if (release_ack_i.valid) begin
+      release_d[release_ack_i.chan[CHAN_IDX_W-1:0]] = 1'b0;
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < C; c++) begin
+      gen_d[c] = gen_q[c] + GEN_W'(bump[c]);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Registers
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q         <= '{default: CHAN_FREE};
+      gen_q           <= '0;
+      lane_q          <= '0;
+      band_q          <= '0;
+      slot_q          <= '0;
+      part_q          <= '0;
+      started_q       <= '0;
+      started_epoch_q <= '0;
+      cmd_state_q     <= '{default: CMD_NONE};
+      cmd_epoch_q     <= '0;
+      present_q       <= '0;
+      null_q          <= '0;
+      closed_q        <= '0;
+      inject_q        <= '0;
+      flags_q         <= '0;
+      release_q       <= '0;
+      job_part_q      <= '0;
+      assigned_q      <= '0;
+      owner_q         <= '0;
+      soft_reset_q    <= '0;
+    end else begin
+      state_q         <= state_d;
+      gen_q           <= gen_d;
+      lane_q          <= lane_d;
+      band_q          <= band_d;
+      slot_q          <= slot_d;
+      part_q          <= part_d;
+      started_q       <= started_d;
+      started_epoch_q <= started_epoch_d;
+      cmd_state_q     <= cmd_state_d;
+      cmd_epoch_q     <= cmd_epoch_d;
+      present_q       <= present_d;
+      null_q          <= null_d;
+      closed_q        <= closed_d;
+      inject_q        <= inject_d;
+      flags_q         <= flags_d;
+      release_q       <= release_d;
+      job_part_q      <= job_part_d;
+      assigned_q      <= lock_cfg_i.chan_assigned;
+      owner_q         <= lock_cfg_i.chan_owner;
+      soft_reset_q    <= soft_reset_i;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Partition counters and events
+  // ---------------------------------------------------------------------------
+  logic       [1:0][ 3:0] stale_add;
+  logic       [1:0][ 3:0] miss_add;
+  logic       [1:0]       late_add;
+  logic       [1:0]       overrun_event;
+  logic       [1:0][31:0] stale_count_q;
+  logic       [1:0][31:0] late_count_q;
+  logic       [1:0][31:0] miss_count_q;
+  sn_events_t [1:0]       events_q;
+
+  function automatic logic [31:0] saturating_add(input logic [31:0] count, input logic [3:0] add);
+    logic [32:0] sum;
+    sum = {1'b0, count} + 33'(add);
+    return sum[32] ? '1 : sum[31:0];
+  endfunction
+
+  always_comb begin
+    stale_add     = '0;
+    miss_add      = '0;
+    late_add      = '0;
+    overrun_event = '0;
+    for (int l = 0; l < NUM_LANES; l++) begin
+      if (wb_stale_i[l].valid) begin
+        stale_add[job_part_q[wb_stale_i[l].chan[CHAN_IDX_W-1:0]]] += 4'd1;
+      end
+      if (miss_i[l].valid) begin
+        miss_add[part_q[miss_i[l].chan[CHAN_IDX_W-1:0]]] += 4'd1;
+      end
+    end
+    if (update_i.valid && update_i.stale) begin
+      stale_add[update_i.part] += 4'd1;
+    end
+    if (loop_stale_i) begin
+      stale_add[loop_part_i] += 4'd1;
+    end
+    if (op_i.valid && (op_i.op == OP_LATE)) begin
+      late_add[op_i.part] = 1'b1;
+    end
+    if (wb_done_i.valid && !wb_done_i.dropped && wb_done_i.overrun) begin
+      overrun_event[part_q[wb_index]] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stale_count_q <= '0;
+      late_count_q  <= '0;
+      miss_count_q  <= '0;
+      events_q      <= '0;
+    end else begin
+      for (int p = 0; p < 2; p++) begin
+        if (soft_reset_i[p]) begin
+          stale_count_q[p] <= '0;
+          late_count_q[p]  <= '0;
+          miss_count_q[p]  <= '0;
+        end else begin
+          stale_count_q[p] <= saturating_add(stale_count_q[p], stale_add[p]);
+          late_count_q[p]  <= saturating_add(late_count_q[p], {3'd0, late_add[p]});
+          miss_count_q[p]  <= saturating_add(miss_count_q[p], miss_add[p]);
+        end
+        events_q[p]               <= '0;
+        events_q[p].stale_drop    <= stale_add[p] != '0;
+        events_q[p].command_late  <= late_add[p];
+        events_q[p].deadline_miss <= miss_add[p] != '0;
+        events_q[p].ring_overrun  <= overrun_event[p];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Outputs
+  // ---------------------------------------------------------------------------
+  assign release_pending_o = release_q;
+  assign owner_change_o    = |owner_change;
+  assign part_stop_o       = soft_rise;
+  assign state_o           = state_q;
+  assign gen_o             = gen_q;
+  assign lane_o            = lane_q;
+  assign band_o            = band_q;
+  assign slot_o            = slot_q;
+  assign part_o            = part_q;
+  assign started_o         = started_q;
+  assign started_epoch_o   = started_epoch_q;
+  assign cmd_state_o       = cmd_state_q;
+  assign cmd_epoch_o       = cmd_epoch_q;
+  assign present_o         = present_q;
+  assign null_o            = null_q;
+  assign closed_o          = closed_q;
+  assign flags_o           = flags_q;
+  assign stale_count_o     = stale_count_q;
+  assign late_count_o      = late_count_q;
+  assign miss_count_o      = miss_count_q;
+  assign events_o          = events_q;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifdef SN_ASSERTIONS_ON
+  // State and generation of the decision cycle, one cycle before the take
+  sn_chan_state_e [C-1:0]            state_decided_q;
+  logic           [C-1:0][GEN_W-1:0] gen_decided_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_decided_q <= '{default: CHAN_FREE};
+      gen_decided_q   <= '0;
+    end else begin
+      state_decided_q <= state_q;
+      gen_decided_q   <= gen_q;
+    end
+  end
+`endif
+
+  for (genvar l = 0; l < NUM_LANES; l++) begin : g_check
+    `SN_ASSERT(TakeOnlyRunning,
+               take_i[l].valid |-> state_decided_q[take_i[l].chan[CHAN_IDX_W-1:0]] == CHAN_RUNNING)
+    `SN_ASSERT(TakeDecidedGeneration,
+               take_i[l].valid |-> take_i[l].gen == gen_decided_q[take_i[l].chan[CHAN_IDX_W-1:0]])
+    `SN_ASSERT(TakeOnlyPresent,
+               take_i[l].valid && take_i[l].epoch_start |->
+               present_q[take_i[l].chan[CHAN_IDX_W-1:0]][take_i[l].epoch[0]])
+    `SN_ASSERT(
+        ReadOnlyClaimed,
+        cmd_read_i[l].valid |-> cmd_state_q[cmd_read_i[l].chan[CHAN_IDX_W-1:0]] == CMD_CLAIMED)
+  end
+  for (genvar c = 0; c < C; c++) begin : g_gen
+    `SN_ASSERT(GenerationStepsByOne,
+               gen_q[c] != $past(gen_q[c]) |-> gen_q[c] == $past(gen_q[c]) + GEN_W'(1))
+    `SN_ASSERT(FreeBumpsGeneration,
+               (state_q[c] == CHAN_FREE) && ($past(
+                   state_q[c]
+               ) != CHAN_FREE) |-> gen_q[c] != $past(
+                   gen_q[c]
+               ))
+    `SN_ASSERT(OwnerChangeFrees, $past(owner_change[c]) |-> state_q[c] == CHAN_FREE)
+  end
+  `SN_ASSERT(
+      CommitOnlyIdle,
+      op_i.valid && (op_i.op == OP_COMMIT) |-> cmd_state_q[op_i.chan[CHAN_IDX_W-1:0]] == CMD_NONE)
+  `SN_ASSERT(OpNotOnOwnerChange, op_i.valid |-> !owner_change_o && (soft_rise == '0))
+
+endmodule

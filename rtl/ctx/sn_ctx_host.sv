@@ -1,0 +1,656 @@
+// =============================================================================
+// sn_ctx_host.sv : channel block requests, admission and slot tables
+// =============================================================================
+`include "sn_assert.svh"
+
+module sn_ctx_host
+  import sn_build_pkg::*;
+  import sn_pkg::*;
+  import sn_sched_pkg::*;
+  import sn_ctx_pkg::*;
+  import sn_cs_pkg::*;
+(
+    input  logic                                     clk_i,
+    input  logic                                     rst_ni,
+    // Only the channel, lane and code split fields of the lock page are used here.
+    // verilator lint_off UNUSEDSIGNAL
+    input  sn_lock_cfg_t                             lock_cfg_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic         [          1:0]             soft_reset_i,
+    output logic         [          1:0]             soft_reset_idle_o,
+    input  logic         [NUM_BANDS-1:0][SIDX_W-1:0] ring_widx_i,
+    input  sn_chan_req_t                             chan_req_i,
+    output sn_chan_rsp_t                             chan_rsp_o,
+
+    // Channel state
+    input  sn_chan_state_e     [NUM_CHANNELS-1:0]              state_i,
+    input  logic               [NUM_CHANNELS-1:0][  GEN_W-1:0] gen_i,
+    input  logic               [NUM_CHANNELS-1:0][ LANE_W-1:0] lane_i,
+    input  logic               [NUM_CHANNELS-1:0][ BAND_W-1:0] band_i,
+    input  logic               [NUM_CHANNELS-1:0][ SLOT_W-1:0] slot_i,
+    input  logic               [NUM_CHANNELS-1:0]              part_i,
+    input  logic               [NUM_CHANNELS-1:0]              started_i,
+    input  logic               [NUM_CHANNELS-1:0][EPOCH_W-1:0] started_epoch_i,
+    input  sn_cmd_state_e      [NUM_CHANNELS-1:0]              cmd_state_i,
+    input  logic               [NUM_CHANNELS-1:0][EPOCH_W-1:0] cmd_epoch_i,
+    input  logic               [NUM_CHANNELS-1:0][        1:0] present_i,
+    input  logic               [NUM_CHANNELS-1:0][        1:0] null_i,
+    input  logic               [NUM_CHANNELS-1:0]              closed_i,
+    input  logic               [NUM_CHANNELS-1:0][FLAGS_W-1:0] flags_i,
+    input  logic               [NUM_CHANNELS-1:0]              release_pending_i,
+    input  logic                                               owner_change_i,
+    input  logic               [             1:0]              soft_rise_i,
+    input  logic               [             1:0][       31:0] stale_count_i,
+    input  logic               [             1:0][       31:0] late_count_i,
+    input  logic               [             1:0][       31:0] miss_count_i,
+    input  logic               [NUM_CHANNELS-1:0]              busy_i,
+    input  logic               [NUM_CHANNELS-1:0]              trk_busy_i,
+    input  logic               [NUM_CHANNELS-1:0]              dma_busy_i,
+    output sn_ctx_op_t                                         op_o,
+    output logic               [      CHAN_W-1:0]              query_chan_o,
+    output logic               [     EPOCH_W-1:0]              query_epoch_o,
+    input  logic                                               query_late_i,
+    output sn_ctx_chan_event_t                                 release_ack_o,
+    output sn_sched_ctl_t                                      sched_ctl_o,
+
+    // Bank accesses, granted in the shared slots
+    output logic                   bank_req_o,
+    input  logic                   bank_gnt_i,
+    output logic                   cfg_req_o,
+    output logic                   cfg_we_o,
+    output logic [ CFG_ADDR_W-1:0] cfg_addr_o,
+    output logic [ CTX_BEAT_W-1:0] cfg_wdata_o,
+    output logic [ CTX_BEAT_W-1:0] cfg_wmask_o,
+    input  logic [ CTX_BEAT_W-1:0] cfg_rdata_i,
+    output logic                   cmd_req_o,
+    output logic                   cmd_we_o,
+    output logic [      CMD_W-1:0] cmd_wdata_o,
+    output logic [      CMD_W-1:0] cmd_wmask_o,
+    input  logic [      CMD_W-1:0] cmd_rdata_i,
+    output logic                   lane_req_o,
+    output logic [LANE_ADDR_W-1:0] lane_addr_o,
+    input  logic                   lane_gnt_i
+);
+
+  localparam int unsigned C = NUM_CHANNELS;
+
+  typedef enum logic [3:0] {
+    HOST_IDLE,
+    HOST_DECODE,
+    HOST_ACCESS,
+    HOST_READ,
+    HOST_ZERO_LANE,
+    HOST_CHECK,
+    HOST_INTERVAL,
+    HOST_EFFECT,
+    HOST_ZERO_CFG
+  } sn_host_state_e;
+
+  // ---------------------------------------------------------------------------
+  // Request
+  // ---------------------------------------------------------------------------
+  sn_host_state_e                  state_q;
+  sn_host_state_e                  state_d;
+  sn_chan_req_t                    req_q;
+  logic           [CHAN_IDX_W-1:0] chan;
+  logic           [CHAN_REG_W-1:0] addr;
+  logic                            accept;
+  logic                            idle;
+
+  assign chan   = req_q.chan[CHAN_IDX_W-1:0];
+  assign addr   = req_q.addr;
+  assign idle   = state_q == HOST_IDLE;
+  assign accept = idle && chan_req_i.valid && !soft_reset_i[chan_req_i.part];
+
+  // Word decode
+  logic is_cfg;
+  logic is_cmd;
+  logic is_commit;
+  logic is_lane_load;
+  logic [LANE_IDX_W-1:0] load_lane;
+  logic is_mapped;
+  logic is_writable;
+
+  assign is_cfg       = addr <= REG_CFG_LAST;
+  assign is_cmd       = (addr >= REG_CMD_FLAGS) && (addr <= REG_CMD_LAST);
+  assign is_commit    = addr == REG_CMD_COMMIT;
+  assign is_lane_load = (addr >= REG_LANE_LOAD) && (32'(addr - REG_LANE_LOAD) < NUM_LANES);
+  assign load_lane    = LANE_IDX_W'(addr - REG_LANE_LOAD);
+
+  always_comb begin
+    is_mapped   = is_cfg || is_cmd || is_commit || is_lane_load;
+    is_writable = is_cfg || is_cmd || is_commit;
+    case (addr)
+      REG_ALLOC, REG_START_LO, REG_START, REG_STOP, REG_FREE, REG_FLAGS: begin
+        is_mapped   = 1'b1;
+        is_writable = 1'b1;
+      end
+      REG_STATUS, REG_RESULT, REG_GEN, REG_EPOCH, REG_CMD_EPOCH, REG_STALE_COUNT,
+      REG_LATE_COUNT, REG_MISS_COUNT: begin
+        is_mapped = 1'b1;
+      end
+      default: ;
+    endcase
+  end
+
+  // ---------------------------------------------------------------------------
+  // Channel view
+  // ---------------------------------------------------------------------------
+  sn_chan_state_e                  chan_state;
+  logic                            owner_ok;
+  logic                            inflight;
+  logic           [BAND_IDX_W-1:0] chan_band;
+  sn_part_e                        part;
+  logic                            blocked;
+
+  assign chan_state = state_i[chan];
+  assign part       = req_q.part;
+  assign owner_ok   = lock_cfg_i.chan_assigned[chan] && (lock_cfg_i.chan_owner[chan] == part);
+  assign inflight   = busy_i[chan] || trk_busy_i[chan] || dma_busy_i[chan];
+  assign chan_band  = band_i[chan][BAND_IDX_W-1:0];
+  assign blocked    = owner_change_i || (|soft_rise_i) || (|release_pending_i);
+
+  // ---------------------------------------------------------------------------
+  // Admission, lane loads and slot tables
+  // ---------------------------------------------------------------------------
+  logic [LANE_W-1:0] alloc_lane_field;
+  logic [BAND_W-1:0] alloc_band_field;
+  logic              alloc_band_ok;
+  logic              alloc_lane_ok;
+  logic              alloc_load_ok;
+  logic              alloc_share_ok;
+  logic              alloc_slot_ok;
+  logic [SLOT_W-1:0] alloc_slot;
+  logic [LOAD_W-1:0] load_own;
+  logic [LOAD_W-1:0] load_total;
+
+  assign alloc_lane_field = req_q.wdata[1:0];
+  assign alloc_band_field = req_q.wdata[5:4];
+
+  // ---------------------------------------------------------------------------
+  // Start and commit checks
+  // ---------------------------------------------------------------------------
+  logic          [               1:0][31:0] start_lo_q;
+  logic          [      CS_CFG_W-1:0]       code_words_q;
+  logic          [               1:0]       epoch_gen_q;
+  logic                                     sec_align_q;
+  logic          [              31:0]       code_rate_q;
+  logic          [DUMP_PERIODS_W-1:0]       dump_periods_q;
+  logic                                     staged_rate_set_q;
+  logic          [              31:0]       staged_rate_q;
+  sn_cs_status_e                            cs_status_q;
+  logic                                     rate_ok_q;
+  logic                                     interval_ok_q;
+  logic          [              63:0]       interval_chips_q;
+  logic          [              63:0]       interval_limit_q;
+  logic          [        SIDX_W-1:0]       start_sample;
+  logic          [        SIDX_W-1:0]       chan_widx;
+  logic          [              31:0]       samples_ms;
+  sn_cs_cfg_t                               code_cfg;
+  logic          [               1:0]       epoch_gen;
+  logic          [       CS_CHIP_W:0]       epoch_length;
+  logic          [DUMP_PERIODS_W-1:0]       epoch_periods;
+  logic          [      CS_SEC_W-1:0]       secondary;
+  logic                                     staged_rate_set;
+
+  assign start_sample = {req_q.wdata[15:0], start_lo_q[part]};
+  assign chan_widx = ring_widx_i[chan_band];
+  assign samples_ms = (BAND_RATE_DIV[chan_band] == 2) ? SAMPLES_MS_R2 : SAMPLES_MS_R4;
+  assign staged_rate_set = staged_rate_set_q;
+
+  // Shortest epoch: dump periods of the epoch generator, cut by secondary edges when aligned
+  assign code_cfg = sn_cs_decode(code_words_q);
+  assign epoch_gen = epoch_gen_q;
+  assign secondary = code_cfg.gen[epoch_gen].sec_length;
+  assign epoch_length = (code_cfg.interleave && !epoch_gen[1]) ?
+      {code_cfg.gen[epoch_gen].period, 1'b0} : {1'b0, code_cfg.gen[epoch_gen].period};
+
+  always_comb begin
+    epoch_periods = (dump_periods_q == '0) ? DUMP_PERIODS_W'(1) : dump_periods_q;
+    if (sec_align_q) begin
+      if (secondary <= CS_SEC_W'(1)) begin
+        epoch_periods = DUMP_PERIODS_W'(1);
+      end else if (DUMP_PERIODS_W'(secondary) < epoch_periods) begin
+        epoch_periods = DUMP_PERIODS_W'(secondary);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Sequencer
+  // ---------------------------------------------------------------------------
+  logic [3:0] beat_q;
+  logic [3:0] beat_d;
+  logic       capture_q;
+  logic [3:0] capture_beat_q;
+  logic       done_reads;
+  logic       start_precheck_ok;
+  logic       commit_precheck_ok;
+
+  assign start_precheck_ok = (chan_state == CHAN_STOPPED) && !inflight && owner_ok;
+  assign commit_precheck_ok = (chan_state != CHAN_FREE) && (cmd_state_i[chan] == CMD_NONE) &&
+      owner_ok;
+  assign done_reads = (beat_q == 4'(CHAN_CFG_BEATS)) && !capture_q;
+
+  // Effect of a request, evaluated in its effect cycle
+  sn_result_e result;
+  logic       effect;
+  logic       access_effect;
+  logic       decode_effect;
+  logic       write_ok;
+
+  assign access_effect = (state_q == HOST_ACCESS) && bank_gnt_i && req_q.write;
+  assign effect        = ((state_q == HOST_EFFECT) && !blocked) || access_effect ||
+      ((state_q == HOST_DECODE) && !blocked && decode_effect);
+
+  always_comb begin
+    decode_effect = 1'b0;
+    if (req_q.write) begin
+      if (addr == REG_START) begin
+        decode_effect = !start_precheck_ok;
+      end else if (is_commit) begin
+        decode_effect = !commit_precheck_ok;
+      end else if (!is_cfg && !is_cmd) begin
+        decode_effect = 1'b1;
+      end
+    end else if (!is_cfg && !is_cmd) begin
+      decode_effect = 1'b1;
+    end
+  end
+
+  always_comb begin
+    result = RESULT_OK;
+    if (!is_mapped || !is_writable) begin
+      result = RESULT_ADDRESS;
+    end else if (is_cfg) begin
+      if (chan_state != CHAN_STOPPED) result = RESULT_STATE;
+    end else if (is_cmd) begin
+      if (chan_state == CHAN_FREE) result = RESULT_STATE;
+      else if (cmd_state_i[chan] != CMD_NONE) result = RESULT_PENDING;
+    end else if (is_commit) begin
+      if (chan_state == CHAN_FREE) result = RESULT_STATE;
+      else if (cmd_state_i[chan] != CMD_NONE) result = RESULT_PENDING;
+      else if (query_late_i) result = RESULT_LATE;
+      else if (staged_rate_set && !sn_cs_rate_ok(staged_rate_q)) result = RESULT_RATE;
+      else if (cs_status_q != CS_STATUS_OK) result = RESULT_CODE;
+    end else begin
+      case (addr)
+        REG_ALLOC: begin
+          if (chan_state != CHAN_FREE) result = RESULT_STATE;
+          else if (!alloc_band_ok) result = RESULT_BAND;
+          else if (!alloc_lane_ok) result = RESULT_LANE;
+          else if (!alloc_load_ok) result = RESULT_LOAD;
+          else if (!alloc_share_ok) result = RESULT_SHARE;
+          else if (!alloc_slot_ok) result = RESULT_SLOTS;
+        end
+        REG_START: begin
+          if (chan_state != CHAN_STOPPED) result = RESULT_STATE;
+          else if (inflight) result = RESULT_BUSY;
+          else if (start_sample < chan_widx) result = RESULT_PAST;
+          else if (!interval_ok_q) result = RESULT_INTERVAL;
+          else if (cs_status_q != CS_STATUS_OK) result = RESULT_CODE;
+          else if (!rate_ok_q) result = RESULT_RATE;
+        end
+        REG_STOP, REG_FREE: begin
+          if (chan_state == CHAN_FREE) result = RESULT_STATE;
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  assign write_ok = req_q.write && owner_ok && (result == RESULT_OK);
+
+  // Sequencer next state
+  always_comb begin
+    state_d = state_q;
+    beat_d  = beat_q;
+    case (state_q)
+      HOST_IDLE: begin
+        if (accept) begin
+          state_d = HOST_DECODE;
+        end
+      end
+      HOST_DECODE: begin
+        if (!blocked && decode_effect) begin
+          state_d = HOST_IDLE;
+          if (req_q.write && (addr == REG_ALLOC) && write_ok) begin
+            state_d = HOST_ZERO_CFG;
+            beat_d  = '0;
+          end
+        end else if (is_cfg || is_cmd) begin
+          state_d = HOST_ACCESS;
+        end else if (addr == REG_START) begin
+          state_d = HOST_READ;
+          beat_d  = '0;
+        end else if (is_commit) begin
+          state_d = HOST_READ;
+          beat_d  = 4'(CS_CFG_FIRST_BEAT);
+        end
+      end
+      HOST_ACCESS: begin
+        if (bank_gnt_i) begin
+          state_d = req_q.write ? HOST_IDLE : HOST_CHECK;
+        end
+      end
+      HOST_READ: begin
+        if (bank_gnt_i && (beat_q < 4'(CHAN_CFG_BEATS))) begin
+          beat_d = beat_q + 4'd1;
+        end
+        if (done_reads) begin
+          state_d = (addr == REG_START) ? HOST_ZERO_LANE : HOST_CHECK;
+          beat_d  = '0;
+        end
+      end
+      HOST_ZERO_LANE: begin
+        if (lane_gnt_i) begin
+          beat_d = beat_q + 4'd1;
+          if (beat_q == 4'(LANE_CTX_BEATS - 1)) begin
+            state_d = HOST_CHECK;
+          end
+        end
+      end
+      HOST_CHECK: begin
+        state_d = HOST_INTERVAL;
+      end
+      HOST_INTERVAL: begin
+        state_d = HOST_EFFECT;
+      end
+      HOST_EFFECT: begin
+        if (!blocked) begin
+          state_d = HOST_IDLE;
+        end
+      end
+      HOST_ZERO_CFG: begin
+        if (bank_gnt_i) begin
+          beat_d = beat_q + 4'd1;
+          if (beat_q == 4'(CHAN_CFG_BEATS - 1)) begin
+            state_d = HOST_IDLE;
+          end
+        end
+      end
+      default: state_d = HOST_IDLE;
+    endcase
+  end
+
+  // ---------------------------------------------------------------------------
+  // Bank requests
+  // ---------------------------------------------------------------------------
+  logic [2:0] word_in_beat;
+
+  assign word_in_beat = addr[2:0];
+
+  always_comb begin
+    bank_req_o  = 1'b0;
+    cfg_req_o   = 1'b0;
+    cfg_we_o    = 1'b0;
+    cfg_addr_o  = {chan, 3'b000};
+    cfg_wdata_o = '0;
+    cfg_wmask_o = '0;
+    cmd_req_o   = 1'b0;
+    cmd_we_o    = 1'b0;
+    cmd_wdata_o = '0;
+    cmd_wmask_o = '0;
+    lane_req_o  = 1'b0;
+    lane_addr_o = LANE_ADDR_W'(chan * LANE_CTX_BEATS) + LANE_ADDR_W'(beat_q);
+    case (state_q)
+      HOST_ACCESS: begin
+        bank_req_o = !blocked;
+        if (is_cfg) begin
+          cfg_req_o   = bank_gnt_i && (!req_q.write || write_ok);
+          cfg_we_o    = req_q.write;
+          cfg_addr_o  = {chan, addr[5:3]};
+          cfg_wdata_o = {(CTX_BEAT_W / 32) {req_q.wdata}};
+          cfg_wmask_o = CTX_BEAT_W'(32'hFFFF_FFFF) << (32 * word_in_beat);
+        end else begin
+          cmd_req_o   = bank_gnt_i && (!req_q.write || write_ok);
+          cmd_we_o    = req_q.write;
+          cmd_wdata_o = {CMD_WORDS{req_q.wdata}};
+          cmd_wmask_o = CMD_W'(32'hFFFF_FFFF) << (32 * word_in_beat);
+        end
+      end
+      HOST_READ: begin
+        bank_req_o = beat_q < 4'(CHAN_CFG_BEATS);
+        cfg_req_o  = bank_gnt_i && bank_req_o;
+        cfg_addr_o = {chan, beat_q[2:0]};
+        cmd_req_o  = bank_gnt_i && bank_req_o && (beat_q == 4'(CS_CFG_FIRST_BEAT));
+      end
+      HOST_ZERO_LANE: begin
+        lane_req_o = 1'b1;
+      end
+      HOST_ZERO_CFG: begin
+        bank_req_o  = 1'b1;
+        cfg_req_o   = bank_gnt_i;
+        cfg_we_o    = 1'b1;
+        cfg_addr_o  = {chan, beat_q[2:0]};
+        cfg_wmask_o = '1;
+        cmd_req_o   = bank_gnt_i && (beat_q == '0);
+        cmd_we_o    = 1'b1;
+        cmd_wmask_o = '1;
+      end
+      default: ;
+    endcase
+  end
+
+  // Read data capture
+  logic [31:0] access_data_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      capture_q      <= 1'b0;
+      capture_beat_q <= '0;
+    end else begin
+      capture_q      <= (state_q == HOST_READ) && cfg_req_o;
+      capture_beat_q <= beat_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (capture_q) begin
+      for (int b = 0; b < CHAN_CFG_BEATS; b++) begin
+        if (capture_beat_q == 4'(b)) begin
+          if (b >= CS_CFG_FIRST_BEAT) begin
+            code_words_q[CTX_BEAT_W*(b-CS_CFG_FIRST_BEAT)+:CTX_BEAT_W] <= cfg_rdata_i;
+          end
+          if (b == 0) begin
+            epoch_gen_q    <= cfg_rdata_i[32*LANE_WORD_MODE+12+:2];
+            sec_align_q    <= cfg_rdata_i[32*LANE_WORD_MODE+16];
+            code_rate_q    <= cfg_rdata_i[32*LANE_WORD_CODE_RATE+:32];
+            dump_periods_q <= cfg_rdata_i[32*LANE_WORD_DUMP+:DUMP_PERIODS_W];
+          end
+        end
+      end
+      if (capture_beat_q == 4'(CS_CFG_FIRST_BEAT)) begin
+        staged_rate_set_q <= cmd_rdata_i[1];
+        staged_rate_q     <= cmd_rdata_i[64+:32];
+      end
+    end
+    if (state_q == HOST_CHECK) begin
+      access_data_q <= is_cfg ? cfg_rdata_i[32*word_in_beat+:32] : cmd_rdata_i[32*word_in_beat+:32];
+      cs_status_q <= sn_cs_check(
+          sn_cs_decode(code_words_q), part, lock_cfg_i.code_split_data, lock_cfg_i.code_split_pilot
+      );
+      rate_ok_q <= sn_cs_rate_ok(code_rate_q);
+      interval_chips_q <= {32'(epoch_periods) * 32'(epoch_length), 32'd0};
+      interval_limit_q <= 64'(code_rate_q) * 64'(samples_ms);
+    end
+    if (state_q == HOST_INTERVAL) begin
+      interval_ok_q <= interval_chips_q >= interval_limit_q;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Operations, results and responses
+  // ---------------------------------------------------------------------------
+  logic [C-1:0][18:0] result_q;
+  logic [  2:0]       result_check;
+
+  assign result_check = (result == RESULT_CODE) ? cs_status_q : CS_STATUS_OK;
+
+  logic        rsp_valid_q;
+  logic        rsp_error_q;
+  logic [31:0] rsp_rdata_q;
+  logic [31:0] rdata;
+  logic        read_error;
+
+  always_comb begin
+    rdata      = '0;
+    read_error = !is_mapped;
+    if (is_cfg || is_cmd) begin
+      rdata = access_data_q;
+    end else if (is_lane_load) begin
+      rdata[LOAD_W-1:0] = load_own;
+      rdata[16+:LOAD_W] = load_total;
+    end else begin
+      case (addr)
+        REG_START_LO:    rdata = start_lo_q[part];
+        REG_STATUS: begin
+          rdata[1:0]   = chan_state;
+          rdata[2]     = (chan_state != CHAN_RUNNING) && inflight;
+          rdata[3]     = busy_i[chan];
+          rdata[4]     = trk_busy_i[chan];
+          rdata[5]     = dma_busy_i[chan];
+          rdata[6]     = cmd_state_i[chan] == CMD_PENDING;
+          rdata[7]     = cmd_state_i[chan] == CMD_CLAIMED;
+          rdata[8]     = started_i[chan];
+          rdata[10:9]  = present_i[chan];
+          rdata[12:11] = null_i[chan];
+          rdata[13]    = closed_i[chan];
+          rdata[17:16] = lane_i[chan];
+          rdata[21:20] = band_i[chan];
+        end
+        REG_RESULT:      rdata = 32'(result_q[chan]);
+        REG_GEN:         rdata = 32'(gen_i[chan]);
+        REG_EPOCH:       rdata = started_epoch_i[chan];
+        REG_CMD_EPOCH:   rdata = cmd_epoch_i[chan];
+        REG_FLAGS:       rdata = 32'(flags_i[chan]);
+        REG_STALE_COUNT: rdata = stale_count_i[part];
+        REG_LATE_COUNT:  rdata = late_count_i[part];
+        REG_MISS_COUNT:  rdata = miss_count_i[part];
+        default:         ;
+      endcase
+    end
+  end
+
+  // Operation to the channel registers
+  always_comb begin
+    op_o        = '0;
+    op_o.chan   = req_q.chan;
+    op_o.part   = part;
+    op_o.lane   = alloc_lane_field;
+    op_o.band   = alloc_band_field;
+    op_o.slot   = alloc_slot;
+    op_o.closed = req_q.wdata[16];
+    op_o.epoch  = req_q.wdata;
+    op_o.flags  = req_q.wdata[FLAGS_W-1:0];
+    if (effect && req_q.write && owner_ok) begin
+      op_o.valid = 1'b1;
+      case (addr)
+        REG_ALLOC:      op_o.op = OP_ALLOC;
+        REG_START:      op_o.op = OP_START;
+        REG_STOP:       op_o.op = OP_STOP;
+        REG_FREE:       op_o.op = OP_FREE;
+        REG_CMD_COMMIT: op_o.op = (result == RESULT_LATE) ? OP_LATE : OP_COMMIT;
+        REG_FLAGS:      op_o.op = OP_FLAGS_CLEAR;
+        default:        op_o.valid = 1'b0;
+      endcase
+      if ((result != RESULT_OK) && !((addr == REG_CMD_COMMIT) && (result == RESULT_LATE))) begin
+        op_o.valid = 1'b0;
+      end
+    end
+  end
+
+  assign query_chan_o  = req_q.chan;
+  assign query_epoch_o = req_q.wdata;
+
+  sn_ctx_admit u_admit (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .lock_cfg_i       (lock_cfg_i),
+      .part_i           (part),
+      .lane_field_i     (alloc_lane_field),
+      .band_field_i     (alloc_band_field),
+      .load_lane_i      (load_lane),
+      .load_own_o       (load_own),
+      .load_total_o     (load_total),
+      .alloc_band_ok_o  (alloc_band_ok),
+      .alloc_lane_ok_o  (alloc_lane_ok),
+      .alloc_load_ok_o  (alloc_load_ok),
+      .alloc_share_ok_o (alloc_share_ok),
+      .alloc_slot_ok_o  (alloc_slot_ok),
+      .alloc_slot_o     (alloc_slot),
+      .op_valid_i       (op_o.valid),
+      .op_kind_i        (op_o.op),
+      .op_chan_i        (op_o.chan),
+      .chan_running_i   (chan_state == CHAN_RUNNING),
+      .start_i          (start_sample),
+      .release_pending_i(release_pending_i),
+      .lane_i           (lane_i),
+      .band_i           (band_i),
+      .slot_i           (slot_i),
+      .part_vec_i       (part_i),
+      .release_ack_o    (release_ack_o),
+      .sched_ctl_o      (sched_ctl_o)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Registers
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q     <= HOST_IDLE;
+      req_q       <= '0;
+      beat_q      <= '0;
+      rsp_valid_q <= 1'b0;
+      rsp_error_q <= 1'b0;
+      rsp_rdata_q <= '0;
+      result_q    <= '0;
+      start_lo_q  <= '0;
+    end else begin
+      state_q <= state_d;
+      beat_q  <= beat_d;
+      if (accept) begin
+        req_q <= chan_req_i;
+      end
+
+      // Response one cycle after the effect
+      rsp_valid_q <= 1'b0;
+      if (effect) begin
+        rsp_valid_q <= 1'b1;
+        rsp_error_q <= !owner_ok || (req_q.write ? (result != RESULT_OK) : read_error);
+        rsp_rdata_q <= req_q.write ? '0 : rdata;
+        if (req_q.write && owner_ok) begin
+          result_q[chan] <= {result_check, addr, 4'd0, result};
+          if ((addr == REG_START_LO) && (result == RESULT_OK)) begin
+            start_lo_q[part] <= req_q.wdata;
+          end
+        end
+      end
+      for (int p = 0; p < 2; p++) begin
+        if (soft_reset_i[p]) begin
+          start_lo_q[p] <= '0;
+        end
+      end
+    end
+  end
+
+  assign chan_rsp_o.ready = accept;
+  assign chan_rsp_o.valid = rsp_valid_q;
+  assign chan_rsp_o.error = rsp_error_q;
+  assign chan_rsp_o.rdata = rsp_rdata_q;
+
+  for (genvar p = 0; p < 2; p++) begin : g_idle
+    assign soft_reset_idle_o[p] = !soft_rise_i[p] && !(!idle && (req_q.part == sn_part_e'(p)));
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+  `SN_ASSERT(ReadyOnlyWhenAsked, chan_rsp_o.ready |-> chan_req_i.valid)
+  `SN_ASSERT(RequestHeldWhileOpen, !idle |-> req_q.valid)
+  `SN_ASSERT(ResponseAfterRequest, chan_rsp_o.valid |-> $past(effect))
+  `SN_ASSERT(NoRequestInSoftReset, chan_rsp_o.ready |-> !soft_reset_i[chan_req_i.part])
+  `SN_ASSERT(EffectNotBlocked, effect && !access_effect |-> !blocked)
+  `SN_ASSERT(OpOnlyWhenReleased, op_o.valid |-> !(|release_pending_i))
+
+endmodule

@@ -1,0 +1,239 @@
+// =============================================================================
+// sn_ctx_restore.sv : restore beat streamer for one lane
+// =============================================================================
+`include "sn_assert.svh"
+
+module sn_ctx_restore
+  import sn_build_pkg::*;
+  import sn_pkg::*;
+  import sn_sched_pkg::*;
+  import sn_ctx_pkg::*;
+(
+    input  logic                                   clk_i,
+    input  logic                                   rst_ni,
+    input  logic                                   job_valid_i,
+    input  logic               [   CHAN_IDX_W-1:0] job_chan_i,
+    input  logic               [        GEN_W-1:0] job_gen_i,
+    input  logic                                   job_start_i,
+    input  logic                                   job_parity_i,
+    input  sn_ctx_take_t                           take_i,
+    output logic                                   job_ready_o,
+    input  logic                                   cfg_slot_i,
+    input  logic                                   lane_slot_i,
+    output logic                                   cfg_req_o,
+    output logic               [   CFG_ADDR_W-1:0] cfg_addr_o,
+    input  logic               [   CTX_BEAT_W-1:0] cfg_rdata_i,
+    output logic                                   lane_req_o,
+    output logic               [  LANE_ADDR_W-1:0] lane_addr_o,
+    input  logic               [   CTX_BEAT_W-1:0] lane_rdata_i,
+    output logic                                   cmd_req_o,
+    output logic               [   CMD_ADDR_W-1:0] cmd_addr_o,
+    input  logic               [        CMD_W-1:0] cmd_rdata_i,
+    output logic                                   update_req_o,
+    output logic               [UPDATE_ADDR_W-1:0] update_addr_o,
+    input  logic               [     UPDATE_W-1:0] update_rdata_i,
+    output sn_ctx_chan_event_t                     cmd_read_o,
+    output sn_ctx_beat_t                           restore_o,
+    input  logic                                   restore_ready_i
+);
+
+  typedef enum logic [1:0] {
+    PHASE_IDLE,
+    PHASE_CFG,
+    PHASE_LANE,
+    PHASE_CMD
+  } sn_phase_e;
+
+  localparam int unsigned DEPTH = 2;
+
+  // ---------------------------------------------------------------------------
+  // Job being restored
+  // ---------------------------------------------------------------------------
+  sn_phase_e                     phase_q;
+  sn_phase_e                     phase_d;
+  logic         [           3:0] beat_q;
+  logic         [           3:0] beat_d;
+  logic         [CHAN_IDX_W-1:0] chan_q;
+  logic         [     GEN_W-1:0] gen_q;
+  logic                          epoch_start_q;
+  logic                          parity_q;
+  sn_ctx_take_t                  take_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chan_q        <= '0;
+      gen_q         <= '0;
+      epoch_start_q <= 1'b0;
+      parity_q      <= 1'b0;
+      take_q        <= '0;
+    end else if (job_valid_i) begin
+      chan_q        <= job_chan_i;
+      gen_q         <= job_gen_i;
+      epoch_start_q <= job_start_i;
+      parity_q      <= job_parity_i;
+      take_q        <= take_i;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Reads in the lane's slots
+  // ---------------------------------------------------------------------------
+  logic     [1:0] count_q;
+  logic           pending_q;
+  sn_beat_e       pending_kind_q;
+  logic     [3:0] pending_index_q;
+  logic           room;
+  logic           issue;
+
+  assign room = (32'(count_q) + 32'(pending_q)) < DEPTH;
+  assign issue = room && (((phase_q == PHASE_CFG) || (phase_q == PHASE_CMD)) ? cfg_slot_i :
+                          (phase_q == PHASE_LANE) ? lane_slot_i : 1'b0);
+
+  assign cfg_req_o = issue && (phase_q == PHASE_CFG);
+  assign cfg_addr_o = {chan_q, beat_q[2:0]};
+  assign lane_req_o = issue && (phase_q == PHASE_LANE);
+  assign lane_addr_o = LANE_ADDR_W'(chan_q * LANE_CTX_BEATS) + LANE_ADDR_W'(beat_q);
+  assign cmd_req_o = issue && (phase_q == PHASE_CMD) && take_q.claim;
+  assign cmd_addr_o = chan_q;
+  assign update_req_o = issue && (phase_q == PHASE_CMD) && epoch_start_q && !take_q.null_entry;
+  assign update_addr_o = {chan_q, parity_q};
+
+  always_comb begin
+    cmd_read_o                      = '0;
+    cmd_read_o.valid                = cmd_req_o;
+    cmd_read_o.chan[CHAN_IDX_W-1:0] = chan_q;
+  end
+
+  always_comb begin
+    phase_d = phase_q;
+    beat_d  = beat_q;
+    case (phase_q)
+      PHASE_IDLE: begin
+        if (job_valid_i) begin
+          phase_d = PHASE_CFG;
+          beat_d  = '0;
+        end
+      end
+      PHASE_CFG: begin
+        if (issue) begin
+          beat_d = beat_q + 4'd1;
+          if (beat_q == 4'(CHAN_CFG_BEATS - 1)) begin
+            phase_d = PHASE_LANE;
+            beat_d  = '0;
+          end
+        end
+      end
+      PHASE_LANE: begin
+        if (issue) begin
+          beat_d = beat_q + 4'd1;
+          if (beat_q == 4'(LANE_CTX_BEATS - 1)) begin
+            phase_d = PHASE_CMD;
+            beat_d  = '0;
+          end
+        end
+      end
+      PHASE_CMD: begin
+        if (issue) begin
+          phase_d = PHASE_IDLE;
+        end
+      end
+      default: phase_d = PHASE_IDLE;
+    endcase
+  end
+
+  // ---------------------------------------------------------------------------
+  // Command beat
+  // ---------------------------------------------------------------------------
+  sn_ctx_cmd_beat_t cmd_beat;
+  sn_ctx_update_t   entry;
+
+  assign entry = update_rdata_i;
+
+  always_comb begin
+    cmd_beat = '0;
+    if (take_q.claim) begin
+      cmd_beat.cmd = cmd_from_words(cmd_rdata_i);
+    end
+    if (take_q.inject_mode && !(take_q.claim && cmd_beat.cmd.set_mode)) begin
+      cmd_beat.cmd.valid    = 1'b1;
+      cmd_beat.cmd.set_mode = 1'b1;
+      cmd_beat.cmd.mode     = MODE_CLOSED;
+    end
+    if (epoch_start_q) begin
+      cmd_beat.update.valid   = 1'b1;
+      cmd_beat.update.is_null = take_q.null_entry;
+      cmd_beat.update.gen     = gen_q;
+      if (!take_q.null_entry) begin
+        cmd_beat.update       = entry;
+        cmd_beat.update.valid = 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Output queue
+  // ---------------------------------------------------------------------------
+  sn_ctx_beat_t [DEPTH-1:0] queue_q;
+  sn_ctx_beat_t             arriving;
+  logic                     push;
+  logic                     pop;
+
+  always_comb begin
+    arriving       = '0;
+    arriving.valid = 1'b1;
+    arriving.kind  = pending_kind_q;
+    arriving.index = pending_index_q;
+    case (pending_kind_q)
+      BEAT_CFG:  arriving.data = cfg_rdata_i;
+      BEAT_LANE: arriving.data = lane_rdata_i;
+      default: begin
+        arriving.data = CTX_BEAT_W'(cmd_beat);
+        arriving.last = 1'b1;
+      end
+    endcase
+  end
+
+  assign push = pending_q;
+  assign pop  = (count_q != '0) && restore_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      phase_q         <= PHASE_IDLE;
+      beat_q          <= '0;
+      count_q         <= '0;
+      pending_q       <= 1'b0;
+      pending_kind_q  <= BEAT_CFG;
+      pending_index_q <= '0;
+      queue_q         <= '0;
+    end else begin
+      phase_q <= phase_d;
+      beat_q <= beat_d;
+      pending_q <= issue;
+      pending_kind_q  <= (phase_q == PHASE_CFG) ? BEAT_CFG :
+          (phase_q == PHASE_LANE) ? BEAT_LANE : BEAT_CMD;
+      pending_index_q <= (phase_q == PHASE_CMD) ? '0 : beat_q;
+      count_q <= count_q + 2'(push) - 2'(pop);
+      if (pop) begin
+        queue_q[0] <= queue_q[1];
+        queue_q[1] <= '0;
+      end
+      if (push) begin
+        queue_q[32'(count_q)-32'(pop)] <= arriving;
+      end
+    end
+  end
+
+  assign restore_o   = (count_q != '0) ? queue_q[0] : '0;
+  assign job_ready_o = (phase_q == PHASE_IDLE) && (count_q == '0) && !pending_q;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+  `SN_ASSERT_HANDSHAKE(RestoreHeld, restore_o.valid, restore_ready_i, restore_o)
+  `SN_ASSERT(JobOnlyWhenIdle, job_valid_i |-> job_ready_o)
+  `SN_ASSERT(QueueBounded, 32'(count_q) <= DEPTH)
+  `SN_ASSERT(NoPushWhenFull, push |-> (32'(count_q) - 32'(pop)) < DEPTH)
+  `SN_ASSERT_KNOWN(RestoreValidKnown, restore_o.valid)
+  `SN_COVER(RestoreStalled, restore_o.valid && !restore_ready_i)
+
+endmodule

@@ -1,0 +1,147 @@
+// =============================================================================
+// sn_ctx_wb.sv : write-back taker for one lane
+// =============================================================================
+`include "sn_assert.svh"
+
+module sn_ctx_wb
+  import sn_build_pkg::*;
+  import sn_pkg::*;
+  import sn_sched_pkg::*;
+  import sn_ctx_pkg::*;
+#(
+    parameter int unsigned LANE = 0
+) (
+    input  logic                                             clk_i,
+    input  logic                                             rst_ni,
+    input  logic               [      TICK_W-1:0]            tick_i,
+    input  logic               [NUM_CHANNELS-1:0][GEN_W-1:0] gen_i,
+    input  sn_wb_t                                           wb_i,
+    output logic                                             wb_ready_o,
+    input  sn_ctx_beat_t                                     beat_i,
+    output logic                                             beat_ready_o,
+    input  logic                                             lane_slot_i,
+    output logic                                             lane_req_o,
+    output logic               [ LANE_ADDR_W-1:0]            lane_addr_o,
+    output logic               [  CTX_BEAT_W-1:0]            lane_wdata_o,
+    output sn_ctx_chan_event_t                               stale_o,
+    output sn_sched_wb_t                                     done_o
+);
+
+  // ---------------------------------------------------------------------------
+  // Header
+  // ---------------------------------------------------------------------------
+  logic               active_q;
+  logic [ CHAN_W-1:0] chan_q;
+  logic               stopped_q;
+  logic               overrun_q;
+  logic [ SIDX_W-1:0] next_start_q;
+  logic               next_epoch_start_q;
+  logic [EPOCH_W-1:0] next_epoch_q;
+  logic               stale_q;
+  logic [ TICK_W-1:0] tick_q;
+  logic               take_header;
+  logic               stale;
+
+  assign wb_ready_o    = !active_q;
+  assign take_header   = wb_i.valid && wb_ready_o;
+  assign stale         = wb_i.gen != gen_i[wb_i.chan[CHAN_IDX_W-1:0]];
+
+  assign stale_o.valid = take_header && stale;
+  assign stale_o.chan  = wb_i.chan;
+
+  // ---------------------------------------------------------------------------
+  // Beats, one written per lane bank frame
+  // ---------------------------------------------------------------------------
+  logic                  hold_q;
+  logic [CTX_BEAT_W-1:0] hold_data_q;
+  logic [           2:0] taken_q;
+  logic [           2:0] written_q;
+  logic                  take_beat;
+  logic                  write_beat;
+  logic                  last_write;
+
+  assign beat_ready_o = active_q && !hold_q && (taken_q < 3'(LANE_CTX_BEATS));
+  assign take_beat = beat_i.valid && beat_ready_o;
+  assign write_beat = hold_q && lane_slot_i;
+  assign last_write = write_beat && (written_q == 3'(LANE_CTX_BEATS - 1));
+
+  assign lane_req_o = write_beat && !stale_q;
+  assign lane_addr_o  = LANE_ADDR_W'(chan_q[CHAN_IDX_W-1:0] * LANE_CTX_BEATS) +
+      LANE_ADDR_W'(written_q);
+  assign lane_wdata_o = hold_data_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q           <= 1'b0;
+      chan_q             <= '0;
+      stopped_q          <= 1'b0;
+      overrun_q          <= 1'b0;
+      next_start_q       <= '0;
+      next_epoch_start_q <= 1'b0;
+      next_epoch_q       <= '0;
+      stale_q            <= 1'b0;
+      tick_q             <= '0;
+      hold_q             <= 1'b0;
+      taken_q            <= '0;
+      written_q          <= '0;
+    end else begin
+      if (take_header) begin
+        active_q           <= 1'b1;
+        chan_q             <= wb_i.chan;
+        stopped_q          <= wb_i.stopped;
+        overrun_q          <= wb_i.overrun;
+        next_start_q       <= wb_i.next_start;
+        next_epoch_start_q <= wb_i.next_epoch_start;
+        next_epoch_q       <= wb_i.next_epoch;
+        stale_q            <= stale;
+        tick_q             <= tick_i;
+        taken_q            <= '0;
+        written_q          <= '0;
+      end
+      if (take_beat) begin
+        hold_q  <= 1'b1;
+        taken_q <= taken_q + 3'd1;
+      end
+      if (write_beat) begin
+        hold_q    <= 1'b0;
+        written_q <= written_q + 3'd1;
+      end
+      if (last_write) begin
+        active_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (take_beat) begin
+      hold_data_q <= beat_i.data;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Done
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    done_o                  = '0;
+    done_o.valid            = last_write;
+    done_o.chan             = chan_q;
+    done_o.dropped          = stale_q;
+    done_o.stopped          = stopped_q;
+    done_o.overrun          = overrun_q;
+    done_o.next_start       = next_start_q;
+    done_o.next_epoch_start = next_epoch_start_q;
+    done_o.next_epoch       = next_epoch_q;
+    done_o.tick             = tick_q;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+  `SN_ASSERT_HANDSHAKE(HeaderHeld, wb_i.valid, wb_ready_o, wb_i)
+  `SN_ASSERT_HANDSHAKE(BeatHeld, beat_i.valid, beat_ready_o, beat_i)
+  `SN_ASSERT(BeatIsLane, take_beat |-> beat_i.kind == BEAT_LANE)
+  `SN_ASSERT(BeatInOrder, take_beat |-> beat_i.index == 4'(taken_q))
+  `SN_ASSERT_KNOWN(HeaderValidKnown, wb_i.valid)
+  `SN_ASSERT(HeaderFromOwnLane, wb_i.valid |-> 32'(wb_i.lane) == LANE)
+
+endmodule

@@ -1,0 +1,96 @@
+// =============================================================================
+// sn_sched_pkg.sv : scheduler types and slot table geometry
+// =============================================================================
+package sn_sched_pkg;
+
+  // The scheduler and the store each use part of these constants.
+  // verilator lint_off UNUSEDPARAM
+
+  import sn_build_pkg::*;
+  import sn_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // Slot table
+  // ---------------------------------------------------------------------------
+  localparam int unsigned SCHED_SLOTS   = 64;
+  localparam int unsigned SLOT_W        = $clog2(SCHED_SLOTS);
+  localparam int unsigned SCHED_KEY_W   = 1 + TICK_W + CHAN_W;
+
+  // Index widths of the build's channel, band and lane arrays
+  localparam int unsigned CHAN_IDX_W    = $clog2(NUM_CHANNELS);
+  localparam int unsigned BAND_IDX_W    = (NUM_BANDS > 1) ? $clog2(NUM_BANDS) : 1;
+  localparam int unsigned LANE_IDX_W    = (NUM_LANES > 1) ? $clog2(NUM_LANES) : 1;
+
+  // A job is released once the ring holds this many samples past its start
+  localparam int unsigned RELEASE_SAMPLES  = JOB_MAX_SAMPLES;
+  // Deadline: release tick plus one job length of samples
+  localparam int unsigned DEADLINE_SAMPLES = 2 * JOB_MAX_SAMPLES;
+
+  // ---------------------------------------------------------------------------
+  // Band rates
+  // ---------------------------------------------------------------------------
+  function automatic int unsigned rate_shift(input logic [BAND_IDX_W-1:0] band);
+    return (BAND_RATE_DIV[band] == 2) ? 1 : 2;
+  endfunction
+
+  function automatic int unsigned load_cost(input logic [BAND_IDX_W-1:0] band);
+    return (BAND_RATE_DIV[band] == 2) ? LOAD_UNITS_R2 : LOAD_UNITS_R4;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Store to scheduler
+  // ---------------------------------------------------------------------------
+  typedef enum logic [1:0] {
+    SCHED_OP_ALLOC = 2'd0,
+    SCHED_OP_START = 2'd1,
+    SCHED_OP_STOP  = 2'd2,
+    SCHED_OP_FREE  = 2'd3
+  } sn_sched_op_e;
+
+  typedef struct packed {
+    logic                       valid;
+    sn_sched_op_e               op;
+    logic [LANE_W-1:0]          lane;
+    logic [SLOT_W-1:0]          slot;
+    logic [CHAN_W-1:0]          chan;
+    sn_part_e                   part;
+    logic [BAND_W-1:0]          band;
+    logic [SIDX_W-1:0]          start;
+  } sn_sched_ctl_t;
+
+  // Update entry written for a channel
+  typedef struct packed {
+    logic                       valid;
+    logic [CHAN_W-1:0]          chan;
+    logic                       parity;
+  } sn_sched_update_t;
+
+  // Write-back done, with the tick at which its header was taken
+  typedef struct packed {
+    logic                       valid;
+    logic [CHAN_W-1:0]          chan;
+    logic                       dropped;
+    logic                       stopped;
+    logic                       overrun;
+    logic [SIDX_W-1:0]          next_start;
+    logic                       next_epoch_start;
+    logic [EPOCH_W-1:0]         next_epoch;
+    logic [TICK_W-1:0]          tick;
+  } sn_sched_wb_t;
+
+  // ---------------------------------------------------------------------------
+  // Scheduler outputs
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic                       valid;
+    logic [CHAN_W-1:0]          chan;
+  } sn_sched_claim_t;
+
+  typedef struct packed {
+    logic                       valid;
+    logic [CHAN_W-1:0]          chan;
+  } sn_sched_miss_t;
+
+  // verilator lint_on UNUSEDPARAM
+
+endpackage
