@@ -1,0 +1,3 @@
+rtl/sched/sn_sched_pkg.sv
+rtl/ctx/sn_ctx_pkg.sv
+rtl/cs/sn_cs_pkg.sv

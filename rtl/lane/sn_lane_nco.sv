@@ -1,0 +1,301 @@
+// =============================================================================
+// sn_lane_nco.sv : job sequencing and per-sample NCO phases
+// =============================================================================
+`include "sn_assert.svh"
+
+module sn_lane_nco
+  import sn_build_pkg::*;
+  import sn_pkg::*;
+  import sn_lane_pkg::*;
+(
+    input  logic                                           clk_i,
+    input  logic                                           rst_ni,
+    input  logic                                           next_valid_i,
+    input  sn_lane_job_t                                   next_i,
+    output logic                                           take_o,
+    input  logic                                           restoring_i,
+    input  logic                                           word_valid_i,
+    input  sn_lane_word_t                                  word_i,
+    output logic                                           word_pop_o,
+    input  logic                                           cs_ready_i,
+    output logic                                           cs_start_o,
+    output logic                                           activate_o,
+    output logic                                           activate_slot_o,
+    output logic           [NUM_TAPS-1:0][    2*ACC_W-1:0] activate_acc_o,
+    output logic                                           activate_saturated_o,
+    output logic           [SCOUNT_W-1:0]                  activate_count_o,
+    output logic                                           load_o,
+    output sn_lane_job_t                                   act_o,
+    output logic           [  PHASES-1:0][CARR_STEP_W-1:0] carr_step_o,
+    output sn_lane_blk_a_t                                 blk_a_o,
+    input  logic                                           fire_i,
+    input  logic                                           end_here_i
+);
+
+  typedef enum logic [2:0] {
+    SEQ_IDLE,
+    SEQ_FILL_TABLES,
+    SEQ_FILL_BASE,
+    SEQ_RUN,
+    SEQ_ENDED
+  } seq_state_e;
+
+  localparam int unsigned LAST_OFFSET = JOB_MAX_SAMPLES - 1;
+
+  // ---------------------------------------------------------------------------
+  // Active job
+  // ---------------------------------------------------------------------------
+  seq_state_e                                        state_q;
+  sn_lane_job_t                                      act_q;
+  logic           [            1:0]                  end_wait_q;
+  logic                                              phantom_q;
+  logic           [            2:0]                  block_q;
+  logic                                              first_q;
+  logic           [     PHASES-1:0][   CODE_X_W-1:0] code_step_q;
+  logic           [     PHASES-1:0][CARR_STEP_W-1:0] carr_step_q;
+  logic           [     CARR_W-1:0]                  carr_base_q;
+  logic           [   CODE_X_W-1:0]                  code_x_q;
+  logic           [   CODE_X_W-1:0]                  hold_q;
+  logic           [CODE_CHIP_W-1:0]                  chip_q;
+
+  sn_lane_blk_a_t                                    blk_a_q;
+  sn_lane_blk_a_t                                    blk_a_d;
+  logic                                              issue;
+  logic                                              issue_phantom;
+  logic                                              fire;
+  logic                                              end_here;
+
+  assign fire     = fire_i;
+  assign end_here = end_here_i;
+  logic                   start_activate;
+  logic                   start_bare;
+
+  logic [   CODE_X_W-1:0] lead_units;
+  logic [CODE_CHIP_W-1:0] period;
+
+  assign lead_units = CODE_X_W'({act_q.cfg.lead, 16'h0});
+  assign period     = act_q.cfg.period;
+
+  // ---------------------------------------------------------------------------
+  // Words of the ring buffer
+  // ---------------------------------------------------------------------------
+  logic [ TAG_W-1:0] tag_distance;
+  logic              word_stale;
+  logic              word_own;
+  logic              running;
+  logic [SIDX_W-1:0] last_sample;
+  logic [SIDX_W-1:0] block_start;
+  logic              block_first_word;
+  logic              block_last_limit;
+  logic              block_last_in_word;
+
+  assign running = (state_q == SEQ_RUN);
+  assign tag_distance = act_q.tag - word_i.tag;
+  assign word_own = word_valid_i && (word_i.tag == act_q.tag) && running;
+  assign word_stale   = word_valid_i && ((tag_distance == TAG_W'(1)) ||
+      (tag_distance == TAG_W'(2)) || ((tag_distance == '0) && !running &&
+      (state_q != SEQ_FILL_TABLES) && (state_q != SEQ_FILL_BASE)));
+
+  assign last_sample = act_q.start + SIDX_W'(LAST_OFFSET);
+  assign block_start = {word_i.word, block_q, 4'h0};
+  assign block_first_word = (word_i.word == act_q.start[SIDX_W-1:7]);
+  assign block_last_limit = (block_start[SIDX_W-1:4] == last_sample[SIDX_W-1:4]);
+  assign block_last_in_word = (block_q == 3'd7) || block_last_limit || word_i.faulty;
+
+  // ---------------------------------------------------------------------------
+  // Block issue, one per clock into the phase stage
+  // ---------------------------------------------------------------------------
+  logic a_free;
+  logic [SIDX_W-1:0] expected_block_q;
+
+  // Sample index of the next block of the job, for the order check
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      expected_block_q <= '0;
+    end else if (state_q == SEQ_FILL_BASE) begin
+      expected_block_q <= {act_q.start[SIDX_W-1:4], 4'h0};
+    end else if (issue) begin
+      expected_block_q <= block_start + SIDX_W'(LANE_BLOCK);
+    end
+  end
+
+  assign a_free = !blk_a_q.valid || fire;
+  assign issue_phantom = running && phantom_q && cs_ready_i && a_free && !(fire && end_here);
+  assign issue = running && !phantom_q && word_own && cs_ready_i && a_free && !(fire && end_here);
+  assign word_pop_o = (issue && block_last_in_word) || (word_stale && !issue);
+
+  // Phases of one block from the registered bases
+  logic [ CODE_X_W-1:0] advance_sum;
+  logic [ADVANCE_W-1:0] advance;
+  logic [CODE_CHIP_W:0] chip_sum;
+
+  always_comb begin
+    blk_a_d = '0;
+    blk_a_d.valid = 1'b1;
+    blk_a_d.tag = act_q.tag;
+    blk_a_d.slot = act_q.tag[0];
+    blk_a_d.first = first_q;
+    blk_a_d.phantom = phantom_q;
+    blk_a_d.block_start = phantom_q ? {act_q.start[SIDX_W-1:4], 4'h0} : block_start;
+    blk_a_d.offset      = (phantom_q || (block_first_word && (block_q == act_q.start[6:4]))) ?
+        act_q.start[3:0] : 4'h0;
+    blk_a_d.faulty = !phantom_q && word_i.faulty;
+    blk_a_d.last_limit = !phantom_q && block_last_limit;
+    blk_a_d.limit_end = 5'(last_sample[3:0]) + 5'd1;
+    blk_a_d.samples = word_i.data[64*block_q+:64];
+    blk_a_d.blank = word_i.blank[4*block_q+:4];
+    for (int unsigned k = 0; k < LANE_BLOCK; k++) begin
+      blk_a_d.in_job[k] = !phantom_q && !word_i.faulty && (4'(k) >= blk_a_d.offset) &&
+          (!blk_a_d.last_limit || (5'(k) < blk_a_d.limit_end));
+      blk_a_d.held[k] = (code_step_q[k] < hold_q);
+      blk_a_d.carr_low[k] = carr_base_q[31:0] + carr_step_q[k][31:0];
+    end
+    // Advance to the write-back chip for every sample where the job could end, taken
+    // here so that the end decision only selects it
+    for (int unsigned k = 0; k < PHASES; k++) begin
+      logic [CODE_X_W-1:0] end_sum;
+      blk_a_d.prompt[k]      = code_x_q + code_step_q[k];
+      end_sum                = blk_a_d.prompt[k] - lead_units;
+      blk_a_d.end_advance[k] = end_sum[CODE_X_W-1] ? '0 : ADVANCE_W'(end_sum >> 32);
+    end
+    blk_a_d.prompt_prev_chip = 6'((code_x_q - code_step_q[1]) >> 32);
+    blk_a_d.carr_base        = carr_base_q;
+    blk_a_d.epoch_phase      = code_x_q + hold_q;
+    blk_a_d.chip             = chip_q;
+    blk_a_d.target_low_ok    = (chip_q < CODE_CHIP_W'(32));
+    blk_a_d.target_low       = 6'(-chip_q);
+    blk_a_d.target_high_ok   = ((period - chip_q) < CODE_CHIP_W'(32));
+    blk_a_d.target_high      = 6'(period - chip_q);
+
+    // Advance so the earliest tap of the next block starts in window chip 0
+    advance_sum              = code_x_q + code_step_q[LANE_BLOCK] - lead_units;
+    advance                  = advance_sum[CODE_X_W-1] ? '0 : ADVANCE_W'(advance_sum >> 32);
+    blk_a_d.advance          = phantom_q ? act_q.pre_advance : advance;
+  end
+
+  assign chip_sum = {1'b0, chip_q} + (CODE_CHIP_W + 1)'(advance);
+
+  // ---------------------------------------------------------------------------
+  // Sequencer and bases
+  // ---------------------------------------------------------------------------
+  logic [3:0] start_offset;
+
+  assign start_offset = act_q.start[3:0];
+  assign start_activate = next_valid_i && ((state_q == SEQ_IDLE) ||
+      ((state_q == SEQ_ENDED) && end_wait_q[1]));
+  assign start_bare = (state_q == SEQ_ENDED) && end_wait_q[1] && !next_valid_i && !restoring_i;
+  assign take_o = start_activate;
+  assign cs_start_o = start_activate || start_bare;
+
+  assign activate_o = start_activate;
+  assign activate_slot_o = next_i.tag[0];
+  assign activate_acc_o = next_i.ctx.acc;
+  assign activate_saturated_o = next_i.ctx.saturated;
+  assign activate_count_o = next_i.ctx.sample_count;
+
+  assign load_o = (state_q == SEQ_FILL_TABLES);
+  assign act_o = act_q;
+  assign carr_step_o = carr_step_q;
+  assign blk_a_o = blk_a_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q     <= SEQ_IDLE;
+      act_q       <= '0;
+      end_wait_q  <= '0;
+      phantom_q   <= 1'b0;
+      block_q     <= '0;
+      first_q     <= 1'b0;
+      code_step_q <= '0;
+      carr_step_q <= '0;
+      carr_base_q <= '0;
+      code_x_q    <= '0;
+      hold_q      <= '0;
+      chip_q      <= '0;
+      blk_a_q     <= '0;
+    end else begin
+      // The last block of a job meets its window three clocks after its end, and the
+      // engine's window stays valid up to the clock of the start
+      end_wait_q <= {end_wait_q[0], state_q == SEQ_ENDED};
+
+      case (state_q)
+        SEQ_IDLE: begin
+          if (start_activate) begin
+            state_q <= SEQ_FILL_TABLES;
+          end
+        end
+        SEQ_FILL_TABLES: begin
+          state_q <= SEQ_FILL_BASE;
+        end
+        SEQ_FILL_BASE: begin
+          state_q <= SEQ_RUN;
+        end
+        SEQ_RUN: begin
+          if (fire && end_here) begin
+            state_q <= SEQ_ENDED;
+          end
+        end
+        default: begin
+          if (start_activate) begin
+            state_q <= SEQ_FILL_TABLES;
+          end else if (start_bare) begin
+            state_q <= SEQ_IDLE;
+          end
+        end
+      endcase
+
+      if (start_activate) begin
+        act_q <= next_i;
+      end
+
+      // Step tables from the job's rates
+      if (state_q == SEQ_FILL_TABLES) begin
+        for (int unsigned k = 0; k < PHASES; k++) begin
+          code_step_q[k] <= CODE_X_W'(act_q.ctx.code_rate) * CODE_X_W'(k);
+          carr_step_q[k] <= CARR_STEP_W'(signed'(act_q.ctx.carr_rate)) * CARR_STEP_W'(k);
+        end
+      end
+
+      // Bases of the job's first block, which starts before b by the offset
+      if (state_q == SEQ_FILL_BASE) begin
+        carr_base_q <= act_q.ctx.carr_phase - CARR_W'(signed'(carr_step_q[start_offset]));
+        code_x_q    <= act_q.code_x - act_q.hold - code_step_q[start_offset];
+        hold_q      <= (act_q.hold == '0) ? '0 : act_q.hold + code_step_q[start_offset];
+        chip_q      <= act_q.ctx.chip;
+        block_q     <= act_q.start[6:4];
+        first_q     <= 1'b1;
+        phantom_q   <= (act_q.kind != KIND_RUN) || (act_q.pre_advance != '0);
+      end
+
+      // Next block
+      if (issue_phantom) begin
+        phantom_q <= 1'b0;
+        first_q   <= 1'b0;
+      end
+      if (issue) begin
+        first_q <= 1'b0;
+        block_q <= block_last_in_word ? 3'd0 : block_q + 3'd1;
+        carr_base_q <= carr_base_q + CARR_W'(signed'(carr_step_q[LANE_BLOCK]));
+        code_x_q <= code_x_q + code_step_q[LANE_BLOCK] - (CODE_X_W'(advance) << 32);
+        hold_q <= (hold_q > code_step_q[LANE_BLOCK]) ? hold_q - code_step_q[LANE_BLOCK] : '0;
+        chip_q      <= (chip_sum >= {1'b0, period}) ?
+            CODE_CHIP_W'(chip_sum - {1'b0, period}) : CODE_CHIP_W'(chip_sum);
+      end
+
+      if (issue || issue_phantom) begin
+        blk_a_q <= blk_a_d;
+      end else if (fire) begin
+        blk_a_q.valid <= 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Checks
+  // ---------------------------------------------------------------------------
+  `SN_ASSERT(a_blocks_in_order, issue |-> (block_start == expected_block_q))
+  `SN_ASSERT(a_start_after_window, cs_start_o |-> !blk_a_q.valid && (state_q != SEQ_RUN))
+  `SN_ASSERT(a_issue_ready, (issue || issue_phantom) |-> cs_ready_i)
+  `SN_ASSERT_KNOWN(a_state_known, state_q)
+
+endmodule
