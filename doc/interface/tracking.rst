@@ -137,6 +137,18 @@ loop filters are not yet placed on the datapath, so every entry is null
 (``is_null`` set, rates and jump zero) and the record's ``update_null`` flag is
 set. The loop mode latched with the dump is carried into the record.
 
+BOC Ambiguity Check
+-------------------
+
+The check compares very-early and very-late power with prompt power and, when
+the channel sits on a side peak, puts a code jump of half a chip toward the main
+peak into the update entry of the dump. The entry of dump k applies at the start
+of epoch k + 2, so dump k + 1 was integrated before the correction and would
+fail the check in the same way. The check is therefore skipped for dump k + 1
+when the entry of dump k carries an ambiguity jump, and its averages and
+counters restart from dump k + 2. The check is not built yet, and this rule is
+part of its specification.
+
 Reset
 -----
 

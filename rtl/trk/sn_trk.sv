@@ -21,6 +21,7 @@ module sn_trk
     input  logic         [             1:0]                    record_ready_i,
     output logic         [             1:0]                    stale_drop_o,
     output logic         [             1:0][STALE_COUNT_W-1:0] stale_count_o,
+    output logic         [NUM_CHANNELS-1:0]                    chan_busy_o,
     output logic                                               busy_o
 );
 
@@ -32,6 +33,8 @@ module sn_trk
   logic     [1:0][DROP_W-1:0] intake_drop;
   logic     [1:0]             core_drop;
   logic                       unused_lock;
+  logic     [NUM_CHANNELS-1:0] mailbox_occupied;
+  logic     [NUM_CHANNELS-1:0] core_chan_busy;
 
   // Only channel ownership is read from the lock page
   assign unused_lock = ^lock_i;
@@ -52,7 +55,8 @@ module sn_trk
       .fetch_part_i   (fetch_part),
       .fetch_valid_o  (fetch_valid),
       .fetch_dump_o   (fetch_dump),
-      .drop_o         (intake_drop)
+      .drop_o         (intake_drop),
+      .occupied_o     (mailbox_occupied)
   );
 
   // ---------------------------------------------------------------------------
@@ -75,8 +79,11 @@ module sn_trk
       .update_chan_o  (update_chan_o),
       .update_ready_i (update_ready_i),
       .drop_o         (core_drop),
+      .chan_busy_o    (core_chan_busy),
       .busy_o         (busy_o)
   );
+
+  assign chan_busy_o = mailbox_occupied | core_chan_busy;
 
   // ---------------------------------------------------------------------------
   // Stale drop counters

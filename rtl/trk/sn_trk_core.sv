@@ -24,6 +24,7 @@ module sn_trk_core
     output logic       [      CHAN_W-1:0]            update_chan_o,
     input  logic                                     update_ready_i,
     output logic       [             1:0]            drop_o,
+    output logic       [NUM_CHANNELS-1:0]            chan_busy_o,
     output logic                                     busy_o
 );
 
@@ -429,6 +430,18 @@ module sn_trk_core
 
   assign drop_o = drop_q;
   assign busy_o = (state_q != CORE_IDLE);
+
+  // Channel in flight
+  // While a fetch is under way the channel is not known yet, so every channel reads busy.
+  always_comb begin
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      chan_busy_o[c] = (state_q == CORE_FETCH)
+                    || (busy_o && dump_q.chan == CHAN_W'(c))
+                    || (update_valid_q && update_chan_q == CHAN_W'(c))
+                    || (record_valid_q[PART_A] && record_chan_q[PART_A] == CHAN_W'(c))
+                    || (record_valid_q[PART_B] && record_chan_q[PART_B] == CHAN_W'(c));
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Assertions

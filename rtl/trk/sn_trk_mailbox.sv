@@ -20,7 +20,8 @@ module sn_trk_mailbox
     input  sn_part_e                                fetch_part_i,
     output logic                                    fetch_valid_o,
     output sn_dump_t                                fetch_dump_o,
-    output logic     [             1:0][DROP_W-1:0] drop_o
+    output logic     [             1:0][DROP_W-1:0] drop_o,
+    output logic     [NUM_CHANNELS-1:0]             occupied_o
 );
 
   localparam int unsigned LANE_SEL_W = (NUM_LANES > 1) ? $clog2(NUM_LANES) : 1;
@@ -249,6 +250,12 @@ module sn_trk_mailbox
   assign fetch_valid_o = (fetch_state_q == FETCH_MAIL);
   assign fetch_dump_o  = mail_rdata;
   assign drop_o        = drop_q;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      occupied_o[c] = |occupied_q[c];
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Control registers
