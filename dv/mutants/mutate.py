@@ -61,7 +61,10 @@ def operators_for(text, in_reset):
             if in_reset:
                 names.append(name)
         elif name == "stuck-bit":
-            if not in_reset and pattern.search(text) and not text.strip().startswith("if"):
+            match = pattern.search(text)
+            # A literal right-hand side with bit 0 set would give an identical mutant
+            literal = match and re.fullmatch(r"\d*'b?[01]*1|'1", match.group(2).strip())
+            if not in_reset and match and not literal and not text.strip().startswith("if"):
                 names.append(name)
         elif pattern.search(text):
             names.append(name)
