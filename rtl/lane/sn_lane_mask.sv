@@ -195,7 +195,6 @@ module sn_lane_mask
   logic          [ CODE_X_W-1:0] end_prompt;
   logic          [ CODE_X_W-1:0] end_sum;
   logic          [ADVANCE_W-1:0] end_advance;
-  logic          [ CODE_X_W-1:0] end_code_x;
   logic          [CODE_CHIP_W:0] end_chip_sum;
   logic          [PERIODS_W-1:0] count_next;
   logic          [    SEC_W-1:0] sec_next;
@@ -208,7 +207,6 @@ module sn_lane_mask
   assign end_prompt    = blk_a_q.prompt[end_pos];
   assign end_sum       = end_prompt - lead_units;
   assign end_advance   = blk_a_q.end_advance[end_pos];
-  assign end_code_x    = end_sum - (CODE_X_W'(end_advance) << 32);
   assign end_chip_sum  = {1'b0, blk_a_q.chip} + (CODE_CHIP_W + 1)'(end_advance);
 
   assign periods_next  = periods_q + EPOCH_W'(wrap_any);
@@ -262,7 +260,7 @@ module sn_lane_mask
 
     end_d.ctx = act_q.ctx;
     end_d.ctx.carr_phase = blk_a_q.carr_base + CARR_W'(signed'(carr_step_q[end_pos]));
-    end_d.ctx.code_frac = end_code_x[31:0];
+    end_d.ctx.code_frac = end_sum[31:0];
     end_d.ctx.chip          = (end_chip_sum >= {1'b0, cfg.period}) ?
         CODE_CHIP_W'(end_chip_sum - {1'b0, cfg.period}) : CODE_CHIP_W'(end_chip_sum);
     end_d.ctx.periods = periods_next;
@@ -281,7 +279,7 @@ module sn_lane_mask
   // epoch_start flag is replaced by epoch_begin
   logic unused_end_bits;
 
-  assign unused_end_bits = ^{end_code_x[CODE_X_W-1:32], act_q.epoch_start, meas_epoch_i.tick,
+  assign unused_end_bits = ^{end_sum[CODE_X_W-1:32], act_q.epoch_start, meas_epoch_i.tick,
                              blk_a_q.tag, act_q.code_x, act_q.hold, act_q.pre_advance};
 
   assign end_valid_o = fire && end_here;
