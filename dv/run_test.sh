@@ -15,6 +15,7 @@ out=$root/$name
 mkdir -p "$out"
 
 TOP= BUILD=large FLISTS= SRCS= INCDIRS= CSRCS= GEN= ARGS= KNOWN_ISSUE= TIMEOUT=600 VFLAGS=
+BUILD_TIMEOUT=1800
 # shellcheck disable=SC1090
 . "$manifest"
 [ -n "$FLISTS" ] || FLISTS=rtl/sn_$BUILD.f
@@ -82,12 +83,15 @@ mkdir -p "$cache"
     echo "build reused from $obj"
   else
     rm -rf "$obj"
-    timeout "$TIMEOUT" verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+    timeout "$BUILD_TIMEOUT" verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
       --x-assign unique --x-initial unique --timescale 1ns/1ps -O2 -j 2 \
       -CFLAGS "-O1" --Mdir "$obj" --top-module "$TOP" -o "V$TOP" \
-      "${fargs[@]}" "${iargs[@]}" $SRCS $CSRCS $VFLAGS || { rm -rf "$obj"; exit 1; }
+      "${fargs[@]}" "${iargs[@]}" $SRCS $CSRCS $VFLAGS || { rc=$?; rm -rf "$obj"; exit $rc; }
   fi
-) 9> "$obj.lock" >> "$log" 2>&1 || fail "build failed"
+) 9> "$obj.lock" >> "$log" 2>&1
+rc=$?
+[ $rc -eq 124 ] && fail "build time-out after $BUILD_TIMEOUT s"
+[ $rc -eq 0 ] || fail "build failed"
 binary=$(cd "$obj" && pwd)/V$TOP
 
 # Builds unused for two hours are removed

@@ -29,6 +29,7 @@ run_one() {
       PASS*)                   outcome="survived" ;;
       KNOWN*)                  outcome="error: catching test is a known issue" ;;
       *"build failed"*)        outcome="build error" ;;
+      *"build time-out"*)      outcome="error: build time-out" ;;
       *"wall-clock time-out"*) outcome="survived: wall-clock time-out" ;;
       *"generator failed"*)    outcome="error: generator failed" ;;
       *"no status"*)           outcome="error: runner wrote no status" ;;
