@@ -3,9 +3,10 @@
 # =============================================================================
 SHELL        := /bin/bash
 .SHELLFLAGS  := -o pipefail -c
-export TMPDIR   := /tmp
-export TERM     ?= xterm
-export PDK_ROOT ?= /opt/pdk
+export TMPDIR    := /tmp
+export TERM      ?= xterm
+export PDK_ROOT  ?= /opt/pdk
+export FLOW_HOME ?= /opt/orfs/flow
 
 BUILDS       := large small
 TOP          := sn_top
@@ -15,7 +16,7 @@ TEST_NAMES   := $(sort $(patsubst dv/tests/%.test,%,$(wildcard dv/tests/*.test))
 
 .PHONY: ci lint elab test mutants synth clean top-present
 
-ci: lint elab test
+ci: lint elab test mutants
 
 # -----------------------------------------------------------------------------
 # Lint
@@ -71,11 +72,39 @@ mutants:
 # -----------------------------------------------------------------------------
 # Synthesis
 # -----------------------------------------------------------------------------
-synth: synth-large
+SYNTH_UNITS     := fe im ring meas reg dma trk cs lane sched ctx
+SYNTH_PERIOD_NS := 10.183
+SYNTH_BUILD     ?= large
+SYNTH_DIR       := build/synth/$(SYNTH_BUILD)
+SYNTH_BASE      := -f rtl/pkg/$(SYNTH_BUILD).f -f rtl/common/common.f
+SYNTH_E5_BAND   := $(if $(filter small,$(SYNTH_BUILD)),1,2)
 
-synth-%: top-present
-	@mkdir -p build/synth
-	BUILD=$* yosys -l build/synth/$*.log -c syn/synth.tcl
+synth_top       = sn_$(1)
+synth_sources   = $(SYNTH_BASE) -f rtl/$(1)/$(1).f
+
+# The E5 ring is the deepest, so it stands for every band.
+SYNTH_SOURCES_ring  := $(SYNTH_BASE) -f rtl/ring/ring.f -G BAND=$(SYNTH_E5_BAND)
+SYNTH_SOURCES_im    := $(SYNTH_BASE) rtl/fe/sn_fe_pkg.sv -f rtl/im/im.f
+SYNTH_SOURCES_dma   := $(SYNTH_BASE) rtl/reg/sn_reg_pkg.sv -f rtl/dma/dma.f
+SYNTH_SOURCES_lane  := $(SYNTH_BASE) rtl/sched/sn_sched_pkg.sv rtl/ctx/sn_ctx_pkg.sv \
+                       rtl/cs/sn_cs_pkg.sv -f rtl/lane/lane.f
+SYNTH_SOURCES_sched := $(SYNTH_BASE) rtl/cs/sn_cs_pkg.sv -f rtl/sched/sched.f
+SYNTH_SOURCES_ctx   := $(SYNTH_BASE) rtl/cs/sn_cs_pkg.sv -f rtl/sched/sched.f -f rtl/ctx/ctx.f
+
+synth:
+	@rm -f $(foreach u,$(SYNTH_UNITS),$(SYNTH_DIR)/$(u)/row.txt)
+	@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix synth-,$(SYNTH_UNITS)); true
+	@syn/summary.sh $(SYNTH_DIR) $(SYNTH_UNITS)
+
+synth-%:
+	@rm -rf $(SYNTH_DIR)/$*
+	@mkdir -p $(SYNTH_DIR)/$*
+	SYNTH_TOP=$(call synth_top,$*) SYNTH_OUT=$(SYNTH_DIR)/$* SYNTH_PERIOD_NS=$(SYNTH_PERIOD_NS) \
+	  SYNTH_SOURCES="$(or $(SYNTH_SOURCES_$*),$(call synth_sources,$*))" \
+	  yosys -q -l $(SYNTH_DIR)/$*/yosys.log -c syn/synth.tcl
+	SYNTH_UNIT=$* SYNTH_TOP=$(call synth_top,$*) SYNTH_OUT=$(SYNTH_DIR)/$* \
+	  openroad -no_init -no_splash -exit syn/sta.tcl > $(SYNTH_DIR)/$*/sta.log
+	@tail -1 $(SYNTH_DIR)/$*/sta.log
 
 clean:
 	rm -rf build

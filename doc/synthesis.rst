@@ -1,0 +1,259 @@
+####################
+Synthesis and Timing
+####################
+
+.. sectnum::
+
+Flow
+====
+
+Every unit of the large build is synthesized and timed on its own by ``make synth``, which runs
+``make synth-<unit>`` for each unit and then prints the table of section 3. Yosys reads the unit
+through read_slang with ``SYNTHESIS`` and ``SN_IHP_SRAM`` defined, so every ``sn_ram_sp`` becomes
+IHP SG13G2 single-port SRAM macros with bit masks. The macros stay black boxes with their
+slow-corner Liberty views. The netlist is flattened, adders are built as Kogge-Stone carry trees
+with the OpenROAD flow's map, and ABC maps the logic onto the SG13G2 standard cells of the slow
+corner (1.08 V, 125 °C) with the flow's speed script. OpenROAD then buffers and sizes the netlist
+without placement (``repair_design``, ``repair_timing -setup``), and OpenSTA checks setup at the
+slow corner. Scripts are ``syn/synth.tcl``, ``syn/sta.tcl`` and
+``syn/summary.sh``, and results are written to ``build/synth/large/<unit>/``.
+
+The units and their file lists are given in the following table. The build package and
+``rtl/common/common.f`` come first in every run.
+
+=====  ===========  ==============================================================================
+Unit   Top          Sources after the build package
+=====  ===========  ==============================================================================
+fe     sn_fe        ``rtl/fe/fe.f``
+im     sn_im        ``rtl/fe/sn_fe_pkg.sv``, ``rtl/im/im.f``
+ring   sn_ring      ``rtl/ring/ring.f``, parameter ``BAND`` set to the E5 band (deepest ring)
+meas   sn_meas      ``rtl/meas/meas.f``
+reg    sn_reg       ``rtl/reg/reg.f``
+dma    sn_dma       ``rtl/reg/sn_reg_pkg.sv``, ``rtl/dma/dma.f``
+trk    sn_trk       ``rtl/trk/trk.f``
+cs     sn_cs        ``rtl/cs/cs.f``
+lane   sn_lane      scheduler, context and code packages, ``rtl/lane/lane.f``
+sched  sn_sched     ``rtl/cs/sn_cs_pkg.sv``, ``rtl/sched/sched.f``
+ctx    sn_ctx       ``rtl/cs/sn_cs_pkg.sv``, ``rtl/sched/sched.f``, ``rtl/ctx/ctx.f``
+=====  ===========  ==============================================================================
+
+``SYNTH_BUILD=small`` selects the small build package instead, with results in
+``build/synth/small/``. This is the reduced size used for a unit whose full-size synthesis takes
+too long, and the table of section 3 says where it was used.
+
+Constraints
+===========
+
+Every unit is timed with ``syn/sn_top.sdc``, the chip constraints, unchanged. Its values are given
+in the following table.
+
+=========================  ===============================================================
+Constraint                 Value
+=========================  ===============================================================
+Clock ``core_clk``         10.183 ns (98.208 MHz) on ``clk_i``, ideal before clock tree
+Clock uncertainty          0.250 ns
+Input delay                4.000 ns maximum, 0.500 ns minimum, every data input
+Output delay               4.000 ns maximum, 0.500 ns minimum, every output
+``rst_ni``                 false path, because only its synchronized copy is timed
+Corner                     slow, 1.08 V, 125 °C, standard cells and SRAM macros
+=========================  ===============================================================
+
+A unit port carries the same budget as a chip port, so logic between an input and the first
+register must fit in 5.7 ns and a path from an input straight to an output in 1.9 ns. Between two
+units where one side is a register this is pessimistic by about 3 ns. It is exact for the band
+ports of ``sn_fe``, which are chip ports.
+
+Results
+=======
+
+The following table was measured at the slow corner by ``make synth-<unit>``, the per-unit step
+of ``make synth``, and for the rows of size small by ``make synth-<unit> SYNTH_BUILD=small``.
+Cells and area are the Yosys counts before repair, SRAM macros included. Failing endpoints and
+slack are after pre-placement repair. Worst slack covers every path, port paths included, and the
+register column covers register (and macro) to register paths only.
+
+=====  =====  =======  =========  ======  =========  =========  =========  =======
+Unit   Size   Cells    Area       SRAM    Failing    Worst      Register   Sizing
+                       (mm²)      macros  endpoints  slack      slack
+                                                     (ns)       (ns)
+=====  =====  =======  =========  ======  =========  =========  =========  =======
+fe     full    91,014      1.183       0         68     -1.236      1.425  done
+im     full     1,246      0.019       0          0      1.933      5.339  done
+ring   full     4,502      4.498       9          0      0.528      0.528  done
+meas   full    19,784      0.286       0          8     -0.251      3.901  done
+reg    full    28,697      0.514       0          0      0.883      6.201  done
+dma    full    20,006      0.717       4          2     -1.841      3.981  done
+trk    full    85,322      2.064      11         29     -1.534     -1.422  done
+sched  full   252,022      3.067       0      7,719    -46.572    -45.572  skipped
+lane   full   537,619      5.932       0      5,834    -25.721    -25.721  skipped
+cs     small  169,819      3.665       4      1,159     -0.466     -0.466  done
+ctx    small   92,864      2.760      14      4,443     -4.722     -2.577  done
+=====  =====  =======  =========  ======  =========  =========  =========  =======
+
+Sizing is skipped for a unit that is short by more than one clock period, because sizing cannot
+close it. Without sizing, nets with fanouts in the hundreds or thousands are left unbuffered, so
+most of the slack of such a unit is fanout that placement will buffer. The depth of its paths is
+the better measure, and section 4 gives it.
+
+The SRAM macros account for 4.420 mm² of ring (nine 2048x64), 0.373 mm² of dma (four),
+0.958 mm² of trk (eleven), 1.970 mm² of cs (four 2048x64) and 1.574 mm² of ctx (fourteen).
+
+The SG13G2 2048x64 macro needs 9.0 ns from clock to read data at the slow corner, and the
+1024x64 macro 7.3 ns, so read data must be registered with at most a few gates in front of the
+flop. The ring's worst path (0.528 ns) is such a path.
+
+Failing Paths
+=============
+
+Every unit with negative slack is listed in the following table with the worst path into each
+failing register group. Depth counts the combinational cells on the path, buffers included.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 40 10 8 34
+
+   * - Unit
+     - Worst path (start to end)
+     - Slack (ns)
+     - Depth
+     - Cause
+   * - fe
+     - ``band_valid_i`` to the sample index counter
+     - -1.236
+     - 45
+     - 48-bit increment behind a chip input port
+   * - fe
+     - sample index counter to ``last_index_o``
+     - -1.111
+     - 46
+     - 48-bit decrement in front of an output port
+   * - fe
+     - ``cfg_i`` (AGC shift) to the pending gain
+     - -0.207
+     - 47
+     - arithmetic shift, subtract and clamp in one clock
+   * - meas
+     - ``tick_i`` to the time-mark stamp
+     - -0.251
+     - 36
+     - 64-bit decrement behind an input port
+   * - meas
+     - ``cfg_i`` (PPS tick) to the PPS threshold
+     - -0.183
+     - 34
+     - 64-bit decrement behind an input port
+   * - meas
+     - ``tick_i`` to the band index delta
+     - -0.060
+     - 32
+     - decrement feeding a three-operand add
+   * - dma
+     - ``ring_cfg_i`` (ring size) to ``events_o``
+     - -1.841
+     - 22
+     - ring-full event combinational from settings to output
+   * - trk
+     - ``dump_i`` to ``dump_ready_o``
+     - -1.534
+     - 29
+     - ready depends on the offered dump's channel
+   * - trk
+     - multiplier operand to partial product
+     - -1.422
+     - 72
+     - 17x17 signed product in one clock
+   * - trk
+     - CORDIC iteration count to magnitude
+     - -0.574
+     - 73
+     - barrel shift and add in one clock
+   * - trk
+     - micro-code counter to temporaries
+     - -0.510
+     - 72
+     - ROM decode, operand select and arithmetic in one clock
+   * - sched
+     - tree winner index to ``claim_o``
+     - -46.572
+     - 14
+     - slot-indexed reads and a 73-bit compare after the tree, with unbuffered selects
+   * - sched
+     - ``wb_i`` to the slot deadline
+     - -4.250
+     - 75
+     - channel match, band select and 64-bit add in one clock
+   * - sched
+     - ``ctl_i`` to the slot state
+     - -3.760
+     - 6
+     - slot decode fanning out to every slot
+   * - sched
+     - ``ring_widx_i`` to the band tick base
+     - -0.916
+     - 58
+     - 64-bit subtract behind an input port
+   * - lane
+     - ``meas_epoch_i`` to the job end state in retire
+     - -11.552
+     - 148
+     - measurement latch and end state combinational from the mask stage into retire
+   * - lane
+     - correlator flags to the accumulators
+     - -8.933
+     - 95
+     - slot select, add and saturation compares of every tap in one clock
+   * - lane
+     - fetch read pointer to the queue head
+     - -21.704
+     - 59
+     - pointer-indexed read of the fetch buffer, unbuffered select
+   * - cs
+     - code SRAM read data to the fetch register
+     - -0.466
+     - 10
+     - 9.0 ns macro access followed by the wrapper's bank mux
+   * - cs
+     - generator distance to the next distance
+     - -0.264
+     - 37
+     - distance compared with every chip offset, then selected by the step count
+   * - cs
+     - ``lock_i`` to ``host_rsp_o``
+     - -0.228
+     - 16
+     - combinational from an input to an output
+   * - ctx
+     - ``job_i`` to the channel state
+     - -4.722
+     - 73
+     - channel decode, indexed reads and state update behind an input port
+   * - ctx
+     - loop bank read data to ``loop_rsp_o``
+     - -1.331
+     - 0
+     - 7.3 ns macro access straight to an output port
+   * - ctx
+     - generator select to the code interval
+     - -2.018
+     - 79
+     - settings select and interval arithmetic in one clock
+
+These are missed targets and are fixed in the RTL, not in the constraints.
+
+Not Run
+=======
+
+The following checks were not run.
+
+* Placement and routing (``make pnr``). No wire load is modelled, so every slack above is
+  optimistic by the wire delay that placement adds.
+* Hold analysis and the fast corner. The clocks are ideal before clock-tree synthesis, so hold
+  cannot be judged yet.
+* Synthesis of the whole ``sn_top``, and of the small build except for the two units below.
+* Gate-level simulation of the netlists.
+* Minimum input and output delays, which only matter for hold.
+* ``sn_cs`` and ``sn_ctx`` at full size. Their Yosys runs took more than 15 minutes (``sn_ctx``
+  was still in ABC after 68 minutes), so both were synthesized with the small build package
+  (48 channels, one lane). The full-size ``sn_lane`` and ``sn_sched`` took 52 and 24 minutes on
+  a shared machine.
+* The other three rings. Only the E5 ring (``BAND`` = 2) was synthesized.
