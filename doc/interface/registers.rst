@@ -22,8 +22,9 @@ reset.
 
 A transfer that is taken in clock t is performed in clock t + 1, and its response is valid from
 clock t + 2 until the host accepts it. A read returns the register values as they stood before any
-update made in clock t + 1. A channel block access is the exception: its response waits for the
-channel state store (section `Channel block`_).
+update made in clock t + 1. Channel block accesses and writes to ``CODE_DATA_HI`` are the
+exceptions. Their responses wait for the channel state store (section `Channel block`_) and the
+code unit (section `Code window`_).
 
 Only aligned 32-bit accesses are defined. A write whose ``wstrb`` is not ``4'hF`` returns SLVERR
 and changes nothing. ``awprot``, ``arprot`` and address bits 1:0 are ignored.
@@ -37,15 +38,18 @@ The response of a partition page access follows the rules below, in the order gi
    or to a channel at or above the number of channels returns SLVERR.
 #. A write with partial strobes returns SLVERR.
 #. A write to a register whose resource the partition does not own returns SLVERR. Reads of
-   shared registers are always allowed.
+   shared registers are always allowed. A write to ``CODE_DATA_HI`` whose code word the partition
+   does not own falls under this rule.
 #. A channel block access to a channel that is not assigned to the partition returns SLVERR, for
    reads and writes alike, and is not forwarded.
 #. A write to a read-only register is ignored and returns OKAY.
-#. A forwarded channel block access returns the response of the channel state store.
+#. A forwarded channel block access returns the response of the channel state store, and a code
+   word write sent to the code unit returns the response of the code unit.
 
 Every SLVERR that the page decoder returns (rules 1 to 4) changes nothing, increments the page's
 ``ACCESS_ERRORS`` counter and sets the ``access_error`` bit of the partition's ``IRQ_STATUS``. An
-error returned by the channel state store is passed through and is not counted here.
+error returned by the channel state store or the code unit is passed through and is not counted
+here.
 
 Core reset
 ~~~~~~~~~~
@@ -67,6 +71,7 @@ Offset             Region             Contents
 0x00200 - 0x002FF  Time               Measurement epoch, PPS and time mark
 0x00300 - 0x003FF  DMA                Dump ring of the partition
 0x00400 - 0x004FF  Ring peek          Snapshot read of one ring word
+0x00500 - 0x005FF  Code window        Writes to the code SRAMs
 0x01000 - 0x013FF  Bands              One 0x100-byte block per band
 0x20000 - 0x3FFFF  Channels           One 0x400-byte block per channel
 =================  =================  ==============================================
@@ -221,8 +226,41 @@ A write to ``PEEK_CTRL`` with a band at or above the number of bands falls under
 to ``PEEK_CTRL`` while the page's peek is busy is treated as a write to an unowned resource (rule
 3). Both return SLVERR and start nothing.
 
-Band blocks
+Code window
 ~~~~~~~~~~~
+
+A page writes the two code SRAMs of the code unit one 64-bit word at a time. Software writes the
+first word address to ``CODE_ADDR`` and then, for every word, writes ``CODE_DATA_LO`` followed by
+``CODE_DATA_HI``. The write to ``CODE_DATA_HI`` sends the word {``CODE_DATA_HI``,
+``CODE_DATA_LO``} to the word that ``CODE_ADDR`` selects, and ``CODE_ADDR`` advances by one when
+the code unit has written it. A code is therefore loaded with one address write and a stream of
+pairs. The code section gives the order of the chips in a word. The window registers are listed in
+the following table.
+
+=======  ===================  ======  ======  ==================================================
+Offset   Register             Access  Reset   Fields
+=======  ===================  ======  ======  ==================================================
+0x500    ``CODE_ADDR``        RW      0       31 SRAM (0 data code, 1 pilot code), 12:0 word
+0x504    ``CODE_DATA_LO``     RW      0       Word bits 31:0
+0x508    ``CODE_DATA_HI``     WO      0       Word bits 63:32, a write sends the word
+=======  ===================  ======  ======  ==================================================
+
+Partition A owns the words below the lock page's split (``CODE_SPLIT_DATA`` for the data code SRAM,
+``CODE_SPLIT_PILOT`` for the pilot code SRAM), and partition B owns the words from the split to
+``CODE_WORDS - 1``. Words at or above ``CODE_WORDS`` do not exist. The page checks the word with the
+lock settings of the clock in which the ``CODE_DATA_HI`` write is performed. A word that the
+partition does not own is refused under rule 3, so nothing is sent and ``CODE_ADDR`` keeps its
+value. A stream that runs past the end of the partition's region is refused at the first word
+outside it. ``CODE_ADDR`` itself accepts any value.
+
+A word that passes the check is held on the code unit's host write port as an
+``sn_cs_host_req_t`` with ``part`` set to the page's partition until the code unit raises
+``ready``. The write response is valid from the clock after ``ready`` and is SLVERR when the code
+unit reports ``error``. A word that the code unit refuses is not written and leaves ``CODE_ADDR``
+unchanged. The two pages share the one host write port. Only one word is outstanding at a time,
+and when both pages wait, they are served in turn, partition A first after core reset. A word
+that has not been answered when core reset is asserted is not written.
+
 
 Band b has a block at 0x01000 + 0x100 b. Its settings can be written only from the page of the
 partition that the lock page names as the band's control owner, and both pages can read all of
@@ -291,6 +329,8 @@ Port                        Dir  Type                             Description
 ``snap_rsp_i[b]``           in   ``sn_ring_rd_rsp_t``             Ring snapshot port responses
 ``chan_req_o``              out  ``sn_chan_req_t``                Channel block requests
 ``chan_rsp_i``              in   ``sn_chan_rsp_t``                Channel block responses
+``code_req_o``              out  ``sn_cs_host_req_t``             Code word writes to the code unit
+``code_rsp_i``              in   ``sn_cs_host_rsp_t``             Code word write responses
 ``events_i[p]``             in   ``sn_events_t``                  Event pulses of the units
 ``soft_reset_o[p]``         out  1                                Soft reset in progress
 ``soft_reset_idle_i[p]``    in   1                                Every unit idle for partition p
@@ -326,8 +366,8 @@ page takes transfers again. ``SOFT_RESET.done`` is cleared by core reset and by 
 The soft reset holds the registers listed below at their reset values while it is in progress:
 ``IRQ_STATUS``, ``ACCESS_ERRORS``, ``TM_CTRL``, ``DUMP_BASE_LO``, ``DUMP_BASE_HI``, ``DUMP_SIZE``,
 ``DUMP_CTRL`` and ``DUMP_RIDX``. Events of the partition that arrive during it are lost.
-``IRQ_ENABLE``, the peek registers, the shared band, measurement and PPS settings and the lock
-page keep their values.
+``IRQ_ENABLE``, the peek registers, ``CODE_ADDR``, ``CODE_DATA_LO``, the shared band,
+measurement and PPS settings and the lock page keep their values.
 
 Lock page
 ---------
@@ -383,6 +423,12 @@ The outcome of requests that meet on one register or resource is fixed as follow
 * When a write of 1 to an ``IRQ_STATUS`` bit meets a new event of that bit, the event wins.
 * Channel block accesses and ring peeks from the two pages are served one at a time, in turn when
   both wait.
+* Code word writes from the two pages are served one at a time, in turn when both wait. The two
+  partitions' regions never overlap, so the order in which two words of different pages reach the
+  code SRAMs is free and both are written.
+* When the lock page moves a code split in the clock in which a page performs a ``CODE_DATA_HI``
+  write, the page checks the word against the old split. A word that has been sent is checked
+  again by the code unit when it is served, and its refusal is returned as SLVERR.
 * An event, a time mark or a counter update in the clock in which a read is performed is not seen
   by that read.
 * A soft reset start takes effect in the clock after its write, so a transfer that the other

@@ -1,8 +1,10 @@
 rtl/reg/sn_reg_pkg.sv
 rtl/reg/sn_reg_port.sv
+rtl/reg/sn_reg_code.sv
 rtl/reg/sn_reg_page.sv
 rtl/reg/sn_reg_shared.sv
 rtl/reg/sn_reg_lock.sv
 rtl/reg/sn_reg_chan_arb.sv
+rtl/reg/sn_reg_code_arb.sv
 rtl/reg/sn_reg_peek_arb.sv
 rtl/reg/sn_reg.sv

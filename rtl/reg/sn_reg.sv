@@ -6,6 +6,8 @@
 module sn_reg
   import sn_build_pkg::*;
   import sn_pkg::*;
+  import sn_cs_pkg::sn_cs_host_req_t;
+  import sn_cs_pkg::sn_cs_host_rsp_t;
   import sn_reg_pkg::*;
 (
     input logic clk_i,
@@ -36,6 +38,10 @@ module sn_reg
     // Channel state store
     output sn_chan_req_t chan_req_o,
     input  sn_chan_rsp_t chan_rsp_i,
+
+    // Code memory
+    output sn_cs_host_req_t code_req_o,
+    input  sn_cs_host_rsp_t code_rsp_i,
 
     // Partition events and soft reset
     input  sn_events_t [NUM_PARTS-1:0] events_i,
@@ -123,6 +129,8 @@ module sn_reg
   sn_ring_rd_rsp_t  [NUM_PARTS-1:0] peek_rsp;
   sn_chan_req_t     [NUM_PARTS-1:0] page_chan_req;
   sn_reg_chan_rsp_t [NUM_PARTS-1:0] page_chan_rsp;
+  sn_cs_host_req_t  [NUM_PARTS-1:0] page_code_req;
+  sn_reg_code_rsp_t [NUM_PARTS-1:0] page_code_rsp;
 
   for (genvar p = 0; p < NUM_PARTS; p++) begin : g_page
     sn_reg_req_t bus_req;
@@ -170,7 +178,9 @@ module sn_reg
         .peek_req_o       (peek_req[p]),
         .peek_rsp_i       (peek_rsp[p]),
         .chan_req_o       (page_chan_req[p]),
-        .chan_rsp_i       (page_chan_rsp[p])
+        .chan_rsp_i       (page_chan_rsp[p]),
+        .code_req_o       (page_code_req[p]),
+        .code_rsp_i       (page_code_rsp[p])
     );
   end
 
@@ -184,6 +194,15 @@ module sn_reg
       .page_rsp_o(page_chan_rsp),
       .chan_req_o(chan_req_o),
       .chan_rsp_i(chan_rsp_i)
+  );
+
+  sn_reg_code_arb u_code_arb (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .page_req_i(page_code_req),
+      .page_rsp_o(page_code_rsp),
+      .code_req_o(code_req_o),
+      .code_rsp_i(code_rsp_i)
   );
 
   sn_reg_peek_arb u_peek_arb (

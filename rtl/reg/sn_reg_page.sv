@@ -6,6 +6,7 @@
 module sn_reg_page
   import sn_build_pkg::*;
   import sn_pkg::*;
+  import sn_cs_pkg::sn_cs_host_req_t;
   import sn_reg_pkg::*;
 #(
     parameter sn_part_e PART = PART_A
@@ -32,7 +33,9 @@ module sn_reg_page
     output sn_reg_peek_req_t                    peek_req_o,
     input  sn_ring_rd_rsp_t                     peek_rsp_i,
     output sn_chan_req_t                        chan_req_o,
-    input  sn_reg_chan_rsp_t                    chan_rsp_i
+    input  sn_reg_chan_rsp_t                    chan_rsp_i,
+    output sn_cs_host_req_t                     code_req_o,
+    input  sn_reg_code_rsp_t                    code_rsp_i
 );
 
   localparam int unsigned BAND_IDX_W = (NUM_BANDS > 1) ? $clog2(NUM_BANDS) : 1;
@@ -138,7 +141,8 @@ module sn_reg_page
   typedef enum logic [1:0] {
     WRITE_NONE   = 2'd0,
     WRITE_LOCAL  = 2'd1,
-    WRITE_SHARED = 2'd2
+    WRITE_SHARED = 2'd2,
+    WRITE_CODE   = 2'd3
   } sn_write_kind_e;
 
   logic                  mapped;
@@ -154,6 +158,8 @@ module sn_reg_page
   sn_im_status_t         im_status;
   sn_meas_cfg_t          meas_cfg;
   sn_time_mark_t         tm;
+  logic                  code_allowed;
+  logic           [31:0] code_rdata;
 
   assign fe_cfg    = shared_i.fe_cfg[band];
   assign im_cfg    = shared_i.im_cfg[band];
@@ -397,6 +403,12 @@ module sn_reg_page
         end
         REG_PEEK_BLANK: rdata = peek_blank_q;
 
+        REG_CODE_ADDR, REG_CODE_DATA_LO, REG_CODE_DATA_HI: begin
+          rdata      = code_rdata;
+          allowed    = code_allowed;
+          write_kind = WRITE_CODE;
+        end
+
         default: mapped = 1'b0;
       endcase
     end
@@ -409,6 +421,8 @@ module sn_reg_page
   logic write_ok;
   logic local_write;
   logic forward;
+  logic code_write;
+  logic code_forward;
 
   always_comb begin
     error = 1'b0;
@@ -423,13 +437,25 @@ module sn_reg_page
     end
   end
 
-  assign write_ok             = bus_req_i.valid && bus_req_i.write && !error;
-  assign local_write          = write_ok && (write_kind == WRITE_LOCAL);
-  assign forward              = bus_req_i.valid && in_chan_block && !error;
+  assign write_ok    = bus_req_i.valid && bus_req_i.write && !error;
+  assign local_write = write_ok && (write_kind == WRITE_LOCAL);
+  assign forward     = bus_req_i.valid && in_chan_block && !error;
+  assign code_write  = write_ok && (write_kind == WRITE_CODE);
 
-  assign bus_rsp_o.valid      = (bus_req_i.valid && !forward) || chan_rsp_i.valid;
-  assign bus_rsp_o.error      = chan_rsp_i.valid ? chan_rsp_i.error : error;
-  assign bus_rsp_o.rdata      = chan_rsp_i.valid ? chan_rsp_i.rdata : rdata;
+  // A code word write answers when the code unit has taken it
+  always_comb begin
+    bus_rsp_o.valid = (bus_req_i.valid && !forward && !code_forward) || chan_rsp_i.valid ||
+        code_rsp_i.valid;
+    bus_rsp_o.error = error;
+    bus_rsp_o.rdata = rdata;
+    if (chan_rsp_i.valid) begin
+      bus_rsp_o.error = chan_rsp_i.error;
+      bus_rsp_o.rdata = chan_rsp_i.rdata;
+    end else if (code_rsp_i.valid) begin
+      bus_rsp_o.error = code_rsp_i.error;
+      bus_rsp_o.rdata = '0;
+    end
+  end
 
   assign shared_write_o.valid = write_ok && (write_kind == WRITE_SHARED);
   assign shared_write_o.addr  = addr;
@@ -610,6 +636,26 @@ module sn_reg_page
 
   assign chan_req_o = chan_req_q;
 
+  // ---------------------------------------------------------------------------
+  // Code memory window
+  // ---------------------------------------------------------------------------
+  sn_reg_code #(
+      .PART(PART)
+  ) u_code (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .addr_i       (addr),
+      .wdata_i      (bus_req_i.wdata),
+      .write_i      (code_write),
+      .split_data_i (lock_cfg_i.code_split_data),
+      .split_pilot_i(lock_cfg_i.code_split_pilot),
+      .allowed_o    (code_allowed),
+      .forward_o    (code_forward),
+      .rdata_o      (code_rdata),
+      .code_req_o   (code_req_o),
+      .code_rsp_i   (code_rsp_i)
+  );
+
   // Only the lock fields that a page checks are read here, the ring word
   // echo is matched by the arbiter, and the time-mark valid bit is not shown.
   logic unused_fields;
@@ -636,6 +682,9 @@ module sn_reg_page
   `SN_ASSERT(NoRequestWhileForwarding, chan_req_q.valid |-> !bus_req_i.valid)
   `SN_ASSERT(PeekResponseOnlyWhenBusy, peek_rsp_i.valid |-> peek_busy_q)
   `SN_ASSERT(OneResponsePerRequest, !(bus_req_i.valid && !forward && chan_rsp_i.valid))
+  `SN_ASSERT(NoRequestWhileWriting, code_req_o.valid |-> !bus_req_i.valid)
+  `SN_ASSERT(OneForwardedResponse, !(chan_rsp_i.valid && code_rsp_i.valid))
+  `SN_ASSERT(NoCodeWriteInSoftReset, reset_active_q |-> !code_req_o.valid)
   `SN_ASSERT(NoAccessInSoftReset, reset_armed_q |-> !bus_req_i.valid)
   `SN_ASSERT_KNOWN(IrqKnown, irq_o)
   `SN_COVER(ClearMeetsEvent, write_irq_status && |(events & bus_req_i.wdata[IRQ_W-1:0]))

@@ -77,6 +77,14 @@ package sn_reg_pkg;
   localparam sn_reg_addr_t REG_PEEK_DATA = 18'h0_0440;
 
   // ---------------------------------------------------------------------------
+  // Partition page: code memory window
+  // ---------------------------------------------------------------------------
+  localparam sn_reg_addr_t REG_CODE_ADDR = 18'h0_0500;
+  localparam sn_reg_addr_t REG_CODE_DATA_LO = 18'h0_0504;
+  localparam sn_reg_addr_t REG_CODE_DATA_HI = 18'h0_0508;
+  localparam int unsigned CODE_ADDR_PILOT = 31;
+
+  // ---------------------------------------------------------------------------
   // Partition page: band blocks
   // ---------------------------------------------------------------------------
   localparam sn_reg_addr_t REG_BAND_BASE = 18'h0_1000;
@@ -200,6 +208,12 @@ package sn_reg_pkg;
     logic [BAND_W-1:0]      band;
     logic [RING_WIDX_W-1:0] word;
   } sn_reg_peek_req_t;
+
+  // Code word write response returned to one page
+  typedef struct packed {
+    logic valid;
+    logic error;
+  } sn_reg_code_rsp_t;
 
   // Channel block response returned to one page
   typedef struct packed {

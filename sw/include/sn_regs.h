@@ -66,6 +66,13 @@
 #define SN_REG_PEEK_DATA(k)         (0x00440u + 4u * (unsigned)(k))
 
 /* -----------------------------------------------------------------------------
+ * Partition page: code memory window
+ * ----------------------------------------------------------------------------- */
+#define SN_REG_CODE_ADDR            0x00500u
+#define SN_REG_CODE_DATA_LO         0x00504u
+#define SN_REG_CODE_DATA_HI         0x00508u
+
+/* -----------------------------------------------------------------------------
  * Partition page: band and channel blocks
  * ----------------------------------------------------------------------------- */
 #define SN_REG_BAND(b)              (0x01000u + 0x100u * (unsigned)(b))
@@ -82,7 +89,34 @@
 #define SN_BAND_HIST_I(k)           (0x40u + 4u * (unsigned)(k))
 #define SN_BAND_HIST_Q(k)           (0x80u + 4u * (unsigned)(k))
 
-#define SN_REG_CHAN(c, w)           (0x20000u + 0x400u * (unsigned)(c) + 4u * (unsigned)(w))
+#define SN_CHAN_BASE(c)             (0x20000u + 0x400u * (unsigned)(c))
+#define SN_REG_CHAN(c, w)           (SN_CHAN_BASE(c) + 4u * (unsigned)(w))
+
+/* -----------------------------------------------------------------------------
+ * Channel block: byte offsets from SN_CHAN_BASE(c)
+ * ----------------------------------------------------------------------------- */
+#define SN_CHAN_CFG(w)              (0x000u + 4u * (unsigned)(w))
+#define SN_CHAN_CMD_FLAGS           0x100u
+#define SN_CHAN_CMD_CARR_RATE       0x104u
+#define SN_CHAN_CMD_CODE_RATE       0x108u
+#define SN_CHAN_CMD_CARR_PHASE      0x10Cu
+#define SN_CHAN_CMD_SLEW            0x110u
+#define SN_CHAN_CMD_COMMIT          0x1FCu
+#define SN_CHAN_ALLOC               0x200u
+#define SN_CHAN_START_LO            0x204u
+#define SN_CHAN_START               0x208u
+#define SN_CHAN_STOP                0x20Cu
+#define SN_CHAN_FREE                0x210u
+#define SN_CHAN_STATUS              0x220u
+#define SN_CHAN_RESULT              0x224u
+#define SN_CHAN_GEN                 0x228u
+#define SN_CHAN_EPOCH               0x22Cu
+#define SN_CHAN_CMD_EPOCH           0x230u
+#define SN_CHAN_FLAGS               0x234u
+#define SN_CHAN_LANE_LOAD(l)        (0x240u + 4u * (unsigned)(l))
+#define SN_CHAN_STALE_COUNT         0x260u
+#define SN_CHAN_LATE_COUNT          0x264u
+#define SN_CHAN_MISS_COUNT          0x268u
 
 /* -----------------------------------------------------------------------------
  * Lock page
@@ -132,6 +166,9 @@
 #define SN_PEEK_STATUS_VALID        (1u << 1)
 #define SN_PEEK_STATUS_OVERRUN      (1u << 2)
 #define SN_PEEK_STATUS_ERROR        (1u << 3)
+
+#define SN_CODE_ADDR_PILOT          (1u << 31)
+#define SN_CODE_ADDR_WORD           0x00001FFFu
 
 #define SN_CHAN_ASSIGNED            (1u << 0)
 #define SN_CHAN_OWNER_B             (1u << 1)

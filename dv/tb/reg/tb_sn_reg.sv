@@ -9,6 +9,8 @@ module tb_sn_reg;
   import sn_pkg::*;
   import sn_reg_pkg::sn_dma_ring_cfg_t;
   import sn_reg_pkg::sn_dma_ring_status_t;
+  import sn_cs_pkg::sn_cs_host_req_t;
+  import sn_cs_pkg::sn_cs_host_rsp_t;
   import sn_tb_pkg::*;
 
   localparam int unsigned WATCHDOG_LIMIT = 400000;
@@ -54,6 +56,8 @@ module tb_sn_reg;
   sn_ring_rd_rsp_t     [NUM_BANDS-1:0] snap_rsp = '0;
   sn_chan_req_t                        chan_req;
   sn_chan_rsp_t                        chan_rsp = '0;
+  sn_cs_host_req_t                     code_req;
+  sn_cs_host_rsp_t                     code_rsp;
   sn_events_t          [          1:0] events = '0;
   logic                [          1:0] soft_reset;
   logic                [          1:0] soft_reset_idle = 2'b11;
@@ -82,6 +86,8 @@ module tb_sn_reg;
       .snap_rsp_i       (snap_rsp),
       .chan_req_o       (chan_req),
       .chan_rsp_i       (chan_rsp),
+      .code_req_o       (code_req),
+      .code_rsp_i       (code_rsp),
       .events_i         (events),
       .soft_reset_o     (soft_reset),
       .soft_reset_idle_i(soft_reset_idle),
@@ -250,6 +256,126 @@ module tb_sn_reg;
   end
 
   // ---------------------------------------------------------------------------
+  // Code unit host port model
+  // ---------------------------------------------------------------------------
+  // Raises ready after a random delay. It refuses a request when told to and
+  // when the word lies outside the region of the requesting partition, which
+  // the page should never let through.
+  typedef struct {
+    longint                 cycle;
+    logic                   pilot;
+    sn_part_e               part;
+    logic [CODE_ADDR_W-1:0] addr;
+    logic [63:0]            data;
+    bit                     error;
+  } code_write_t;
+
+  code_write_t                       code_log                 [$];
+  logic            [CODE_ADDR_W-1:0] code_split               [2];
+  int unsigned                       code_max_delay = 6;
+  int unsigned                       code_refuse = 0;
+  bit                                code_stall = 1'b0;
+  int unsigned                       code_turns = 0;
+  bit                                code_busy = 1'b0;
+  int unsigned                       code_wait;
+  sn_cs_host_req_t                   code_held;
+  bit                                code_expect_valid = 1'b0;
+  sn_part_e                          code_expect_part;
+  sn_part_e                          code_last_part = PART_B;
+  bit                                code_grant_known = 1'b0;
+  sn_part_e                          code_grant_part;
+  int unsigned                       code_ties = 0;
+
+  function automatic bit code_in_region(logic pilot, sn_part_e part, logic [CODE_ADDR_W-1:0] addr);
+    if (32'(addr) >= CODE_WORDS) return 1'b0;
+    if (part == PART_A) return addr < code_split[pilot];
+    return addr >= code_split[pilot];
+  endfunction
+
+  function automatic void code_reset_splits();
+    code_split[0] = CODE_ADDR_W'(CODE_WORDS / 2);
+    code_split[1] = CODE_ADDR_W'(CODE_WORDS / 2);
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      code_rsp <= '0;
+      code_busy         = 1'b0;
+      code_expect_valid = 1'b0;
+      code_last_part    = PART_B;
+      code_grant_known  = 1'b0;
+    end else begin
+      code_rsp <= '0;
+
+      // The next grant of a free port: the waiting page, or the page not served last when both wait
+      if (!code_req.valid && !code_busy && !code_grant_known) begin
+        if (dut.page_code_req[PART_A].valid && dut.page_code_req[PART_B].valid) begin
+          code_grant_known = 1'b1;
+          code_grant_part  = sn_part_e'(!code_last_part);
+          code_ties++;
+        end else if (dut.page_code_req[PART_A].valid || dut.page_code_req[PART_B].valid) begin
+          code_grant_known = 1'b1;
+          code_grant_part  = dut.page_code_req[PART_B].valid ? PART_B : PART_A;
+        end
+      end
+
+      if (code_busy) begin
+        if (!code_req.valid || code_req != code_held) begin
+          errors++;
+          $error("code request dropped or changed before ready");
+        end
+        if (!code_stall && code_wait > 0) begin
+          code_wait--;
+        end else if (!code_stall) begin
+          code_write_t entry;
+          sn_part_e    other;
+          entry.cycle = cycle;
+          entry.pilot = code_held.pilot;
+          entry.part = code_held.part;
+          entry.addr = code_held.addr;
+          entry.data = code_held.data;
+          entry.error = (code_refuse > 0) ||
+              !code_in_region(code_held.pilot, code_held.part, code_held.addr);
+          if (!code_in_region(code_held.pilot, code_held.part, code_held.addr)) begin
+            errors++;
+            $error("code word %0d of %s SRAM from partition %0d is outside its region",
+                   code_held.addr, code_held.pilot ? "pilot" : "data", code_held.part);
+          end
+          if (code_refuse > 0) begin
+            code_refuse--;
+          end
+          code_log.push_back(entry);
+          code_rsp.ready <= 1'b1;
+          code_rsp.error <= entry.error;
+          code_busy = 1'b0;
+
+          // Served in turn: a page that waits during a service is served next
+          if (code_expect_valid && code_held.part != code_expect_part) begin
+            errors++;
+            $error("code port served partition %0d twice while the other waited", code_held.part);
+          end
+          code_last_part    = code_held.part;
+          other             = sn_part_e'(!code_held.part);
+          code_expect_valid = dut.page_code_req[other].valid;
+          code_expect_part  = other;
+          if (code_expect_valid) begin
+            code_turns++;
+          end
+        end
+      end else if (code_req.valid && !code_rsp.ready) begin
+        if (!code_grant_known || code_req.part != code_grant_part) begin
+          errors++;
+          $error("code port granted partition %0d, expected %0d", code_req.part, code_grant_part);
+        end
+        code_grant_known = 1'b0;
+        code_busy        = 1'b1;
+        code_held        = code_req;
+        code_wait        = $urandom_range(code_max_delay);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Register table, written from the register map
   // ---------------------------------------------------------------------------
   typedef enum int {
@@ -332,6 +458,9 @@ module tb_sn_reg;
     for (int k = 0; k < 16; k++) begin
       add($sformatf("PEEK_DATA(%0d)", k), 0, 18'('h440 + 4 * k), ACCESS_RO, 0, 0);
     end
+    add("CODE_ADDR", 0, 'h500, ACCESS_RW, 0, 'h8000_1FFF);
+    add("CODE_DATA_LO", 0, 'h504, ACCESS_RW, 0, '1);
+    add("CODE_DATA_HI", 0, 'h508, ACCESS_SPECIAL, 0, 0);
     for (int b = 0; b < NUM_BANDS; b++) begin
       logic [17:0] base;
       base = 18'('h1000 + 'h100 * b);
@@ -999,6 +1128,287 @@ module tb_sn_reg;
     $display("core reset: done");
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Code memory window
+  // ---------------------------------------------------------------------------
+  code_write_t code_expected[2][$];
+
+  function automatic logic [31:0] code_address(logic pilot, int unsigned word);
+    return {pilot, 18'h00000, CODE_ADDR_W'(word)};
+  endfunction
+
+  function automatic void code_expect(int port, logic pilot, int unsigned word, logic [63:0] data,
+                                      bit error);
+    code_write_t entry;
+    entry.cycle = 0;
+    entry.pilot = pilot;
+    entry.part  = sn_part_e'(port);
+    entry.addr  = CODE_ADDR_W'(word);
+    entry.data  = data;
+    entry.error = error;
+    code_expected[port].push_back(entry);
+  endfunction
+
+  // The log from an index on holds exactly the expected words of each page, in order
+  function automatic void code_match(int unsigned from);
+    for (int i = int'(from); i < code_log.size(); i++) begin
+      code_write_t got;
+      code_write_t want;
+      got = code_log[i];
+      if (code_expected[got.part].size() == 0) begin
+        check(1'b0, $sformatf(
+              "unexpected code write of partition %0d to word %0d", got.part, got.addr));
+        continue;
+      end
+      want = code_expected[got.part].pop_front();
+      check(
+          got.pilot == want.pilot && got.addr == want.addr && got.data == want.data
+            && got.error == want.error,
+          $sformatf(
+          "code write of partition %0d: pilot %0d word %0d data 0x%016x error %0d, expected %0d %0d 0x%016x %0d",
+          got.part,
+          got.pilot,
+          got.addr,
+          got.data,
+          got.error,
+          want.pilot,
+          want.addr,
+          want.data,
+          want.error
+          ));
+    end
+    for (int p = 0; p < 2; p++) begin
+      check(
+          code_expected[p].size() == 0, $sformatf(
+          "%0d code writes of partition %0d never reached the code unit", code_expected[p].size(), p
+          ));
+      code_expected[p].delete();
+    end
+  endfunction
+
+  task automatic set_code_split(logic pilot, int unsigned split);
+    write_expect(PORT_LOCK, pilot ? 18'h024 : 18'h020, 32'(split), RESP_OKAY);
+    code_split[pilot] = CODE_ADDR_W'(split);
+  endtask
+
+  // One word through the window, low half first
+  task automatic code_word(int port, logic [63:0] data, output logic [1:0] resp);
+    write_expect(port, 'h504, data[31:0], RESP_OKAY);
+    write(port, 'h508, data[63:32], resp);
+  endtask
+
+  // A run of words from one start address, with the address advancing by itself
+  task automatic code_stream(int port, logic pilot, int unsigned first, int unsigned count);
+    logic [63:0] data;
+    logic [ 1:0] resp;
+    write_expect(port, 'h500, code_address(pilot, first), RESP_OKAY);
+    for (int unsigned i = 0; i < count; i++) begin
+      data = {$urandom, $urandom};
+      code_expect(port, pilot, first + i, data, 1'b0);
+      code_word(port, data, resp);
+      check(resp === RESP_OKAY, $sformatf(
+            "port %0d code word %0d of %s SRAM: resp %0d",
+            port,
+            first + i,
+            pilot ? "pilot" : "data",
+            resp
+            ));
+    end
+    read_expect(port, 'h500, code_address(pilot, first + count));
+  endtask
+
+  // A word the partition does not own: SLVERR, counted, nothing sent, address kept
+  task automatic code_refused(int port, logic pilot, int unsigned word);
+    logic [31:0] count;
+    logic [31:0] status;
+    int unsigned logged;
+    read_value(port, 'h114, count);
+    write_expect(port, 'h500, code_address(pilot, word), RESP_OKAY);
+    logged = code_log.size();
+    write_expect(port, 'h508, $urandom, RESP_SLVERR);
+    check(code_log.size() == logged, $sformatf(
+          "port %0d refused code word %0d reached the code unit", port, word));
+    read_expect(port, 'h114, count + 1);
+    read_expect(port, 'h500, code_address(pilot, word));
+    read_value(port, 'h100, status);
+    check(status[11], $sformatf("port %0d refused code word did not raise access_error", port));
+    write_expect(port, 'h100, '1, RESP_OKAY);
+  endtask
+
+  task automatic code_window();
+    int unsigned half;
+    int unsigned logged;
+    logic [63:0] data;
+    logic [1:0] resp;
+    logic [31:0] count;
+    half = CODE_WORDS / 2;
+    code_reset_splits();
+    logged = code_log.size();
+
+    // Region edges of both code SRAMs
+    code_stream(PORT_A, 1'b0, half - 4, 4);
+    code_stream(PORT_B, 1'b1, half, 5);
+    code_stream(PORT_B, 1'b0, CODE_WORDS - 3, 3);
+    code_stream(PORT_A, 1'b1, 0, 3);
+    code_match(logged);
+
+    // Words of the other partition and words that do not exist
+    logged = code_log.size();
+    code_refused(PORT_A, 1'b0, half);
+    code_refused(PORT_A, 1'b1, CODE_WORDS - 1);
+    code_refused(PORT_B, 1'b0, half - 1);
+    code_refused(PORT_B, 1'b1, 0);
+    code_refused(PORT_B, 1'b0, CODE_WORDS);
+    code_refused(PORT_B, 1'b1, 8191);
+
+    // A split past the last word leaves B no data word and A no word past the end
+    set_code_split(1'b0, 13'h1FFF);
+    code_refused(PORT_A, 1'b0, CODE_WORDS);
+    code_refused(PORT_B, 1'b0, CODE_WORDS - 1);
+    code_stream(PORT_A, 1'b0, CODE_WORDS - 1, 1);
+    set_code_split(1'b1, 0);
+    code_refused(PORT_A, 1'b1, 0);
+    code_stream(PORT_B, 1'b1, 0, 2);
+    set_code_split(1'b0, half);
+    set_code_split(1'b1, half);
+    code_match(logged);
+
+    // A word refused by the code unit is answered SLVERR, not counted, and not advanced
+    logged = code_log.size();
+    read_value(PORT_A, 'h114, count);
+    write_expect(PORT_A, 'h500, code_address(1'b0, 17), RESP_OKAY);
+    data = {$urandom, $urandom};
+    code_expect(PORT_A, 1'b0, 17, data, 1'b1);
+    code_refuse = 1;
+    code_word(PORT_A, data, resp);
+    check(resp === RESP_SLVERR, $sformatf("code unit refusal answered resp %0d", resp));
+    read_expect(PORT_A, 'h500, code_address(1'b0, 17));
+    read_expect(PORT_A, 'h114, count);
+    data = {$urandom, $urandom};
+    code_expect(PORT_A, 1'b0, 17, data, 1'b0);
+    code_word(PORT_A, data, resp);
+    check(resp === RESP_OKAY, "code word after a refusal not written");
+    read_expect(PORT_A, 'h500, code_address(1'b0, 18));
+    code_match(logged);
+
+    // Register fields, the unmapped word and partial strobes
+    write_expect(PORT_B, 'h500, '1, RESP_OKAY);
+    read_expect(PORT_B, 'h500, 32'h8000_1FFF);
+    write_expect(PORT_B, 'h504, 32'h0123_4567, RESP_OKAY);
+    read_expect(PORT_B, 'h504, 32'h0123_4567);
+    read_expect(PORT_B, 'h508, 32'h0);
+    read_value(PORT_A, 'h114, count);
+    read_expect(PORT_A, 'h50C, 0, RESP_SLVERR);
+    write_expect(PORT_A, 'h50C, 0, RESP_SLVERR);
+    logged        = code_log.size();
+    host_a.strobe = 4'h7;
+    write_expect(PORT_A, 'h508, 32'h1, RESP_SLVERR);
+    host_a.strobe = 4'hF;
+    check(code_log.size() == logged, "code word with partial strobes reached the code unit");
+    read_expect(PORT_A, 'h114, count + 3);
+    read_expect(PORT_A, 'h500, code_address(1'b0, 18));
+    write_expect(PORT_A, 'h100, '1, RESP_OKAY);
+    write_expect(PORT_B, 'h500, 0, RESP_OKAY);
+    $display("code window: done");
+  endtask
+
+  // Both pages stream at once and are served in turn
+  task automatic code_both_pages();
+    int unsigned half;
+    int unsigned logged;
+    half            = CODE_WORDS / 2;
+    logged          = code_log.size();
+    code_turns      = 0;
+    host_a.no_delay = 1'b1;
+    host_b.no_delay = 1'b1;
+    for (int round = 0; round < 3; round++) begin
+      code_max_delay = (round == 0) ? 0 : 4 * round;
+      fork
+        code_stream(PORT_A, 1'(round), 100 + 24 * round, 24);
+        code_stream(PORT_B, 1'(round), half + 200 + 24 * round, 24);
+      join
+    end
+
+    // Word writes performed in the same clock on both pages
+    code_ties = 0;
+    write_expect(PORT_A, 'h500, code_address(1'b1, 300), RESP_OKAY);
+    write_expect(PORT_B, 'h500, code_address(1'b1, half + 300), RESP_OKAY);
+    for (int k = 0; k < 4; k++) begin
+      logic [ 1:0] resp_a;
+      logic [ 1:0] resp_b;
+      logic [63:0] data_a;
+      logic [63:0] data_b;
+      data_a = {32'(k), 32'hA000_0000};
+      data_b = {32'(k), 32'hB000_0000};
+      code_expect(PORT_A, 1'b1, 300 + k, data_a, 1'b0);
+      code_expect(PORT_B, 1'b1, half + 300 + k, data_b, 1'b0);
+      fork
+        write_expect(PORT_A, 'h504, data_a[31:0], RESP_OKAY);
+        write_expect(PORT_B, 'h504, data_b[31:0], RESP_OKAY);
+      join
+      fork
+        host_a.write('h508, data_a[63:32], resp_a);
+        host_b.write('h508, data_b[63:32], resp_b);
+      join
+      check(host_a.taken_cycle == host_b.taken_cycle, "code words not taken in one clock");
+      check(resp_a === RESP_OKAY && resp_b === RESP_OKAY, "code words in one clock refused");
+    end
+    host_a.no_delay = 1'b0;
+    host_b.no_delay = 1'b0;
+    code_max_delay  = 6;
+    code_match(logged);
+    check(code_turns > 0, "no code write was served while the other page waited");
+    check(code_ties == 4, $sformatf("%0d of 4 same-clock code words met at the port", code_ties));
+    $display("code writes from both pages: done, %0d served with the other waiting", code_turns);
+  endtask
+
+  // Core reset under a waiting code write, then code writes in the first clock after it
+  task automatic code_reset();
+    logic [1:0] resp_a;
+    logic [1:0] resp_b;
+    int unsigned logged;
+    write_expect(PORT_A, 'h500, code_address(1'b0, 40), RESP_OKAY);
+    write_expect(PORT_A, 'h504, 32'h1111_2222, RESP_OKAY);
+    logged     = code_log.size();
+    code_stall = 1'b1;
+    fork
+      host_a.write('h508, 32'h3333_4444, resp_a);
+      begin
+        wait (code_req.valid);
+        repeat (3) @(posedge clk);
+        rst_n <= 1'b0;
+        @(posedge clk);
+      end
+    join_any
+    disable fork;
+    host_a.awvalid <= 1'b0;
+    host_a.wvalid  <= 1'b0;
+    host_a.bready  <= 1'b0;
+    code_stall = 1'b0;
+    repeat (4) @(posedge clk);
+    check(!code_req.valid, "code request still valid in core reset");
+    rst_n <= 1'b1;
+    code_reset_splits();
+
+    host_a.no_delay = 1'b1;
+    host_b.no_delay = 1'b1;
+    code_expect(PORT_A, 1'b0, 0, 64'hA5A5_0001_0000_0000, 1'b0);
+    fork
+      host_a.write('h508, 32'hA5A5_0001, resp_a);
+      host_b.write('h508, 32'hB5B5_0002, resp_b);
+    join
+    host_a.no_delay = 1'b0;
+    host_b.no_delay = 1'b0;
+    check(resp_a === RESP_OKAY && resp_b === RESP_SLVERR, $sformatf(
+          "code writes after core reset: resp A %0d, resp B %0d", resp_a, resp_b));
+    code_match(logged);
+    read_expect(PORT_A, 'h500, code_address(1'b0, 1));
+    read_expect(PORT_B, 'h500, code_address(1'b0, 0));
+    read_expect(PORT_B, 'h114, 1);
+    write_expect(PORT_B, 'h100, '1, RESP_OKAY);
+    $display("code writes around core reset: done");
+  endtask
+
   // Locking freezes the lock page until core reset
   task automatic lock_bit();
     logic [31:0] count;
@@ -1032,6 +1442,7 @@ module tb_sn_reg;
     seed = seed_from_plusargs("reg_map");
     void'($urandom(seed));
     build_table();
+    code_reset_splits();
 
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
@@ -1042,6 +1453,8 @@ module tb_sn_reg;
     unmapped_and_strobes();
     channel_blocks();
     channel_both_pages();
+    code_window();
+    code_both_pages();
     lock_meets_access();
     shared_writes_same_clock();
     band_fields();
@@ -1056,6 +1469,7 @@ module tb_sn_reg;
     soft_reset_gating(PORT_A);
     soft_reset_gating(PORT_B);
     core_reset();
+    code_reset();
     lock_bit();
 
     $display("checks %0d, errors %0d", checks, errors);
