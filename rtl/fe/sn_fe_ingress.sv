@@ -32,21 +32,29 @@ module sn_fe_ingress
   // ---------------------------------------------------------------------------
   sn_fe_stream_t              stream_q;
   logic          [SIDX_W-1:0] next_index_q;
+  logic          [SIDX_W-1:0] after_index_q;
+  logic          [SIDX_W-1:0] last_index_q;
   logic          [TICK_W-1:0] last_tick_q;
   logic                       started_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      stream_q     <= '0;
-      next_index_q <= '0;
-      last_tick_q  <= '0;
+      stream_q      <= '0;
+      next_index_q  <= '0;
+      after_index_q <= SIDX_W'(1);
+      last_index_q  <= '1;
+      last_tick_q   <= '0;
       started_q    <= 1'b0;
     end else begin
       stream_q.valid <= valid_i;
+      // The strobe only enables the index registers, so the chip port never
+      // starts a 48-bit carry chain.
       if (valid_i) begin
         stream_q.index  <= next_index_q;
         stream_q.sample <= sample_i;
-        next_index_q    <= next_index_q + SIDX_W'(1);
+        next_index_q    <= after_index_q;
+        after_index_q   <= after_index_q + SIDX_W'(1);
+        last_index_q    <= next_index_q;
         last_tick_q     <= tick_i;
         started_q       <= 1'b1;
       end
@@ -56,7 +64,7 @@ module sn_fe_ingress
   assign stream_o     = stream_q;
   assign next_index_o = next_index_q;
   assign last_tick_o  = last_tick_q;
-  assign last_index_o = next_index_q - SIDX_W'(1);
+  assign last_index_o = last_index_q;
   assign started_o    = started_q;
 
   // ---------------------------------------------------------------------------
@@ -117,6 +125,8 @@ module sn_fe_ingress
   `SN_ASSERT_KNOWN(SampleKnown, valid_i ? sample_i : '0)
   `SN_ASSERT(IndexSteps, stream_q.valid && valid_i |=> stream_q.index == $past(stream_q.index) + 1)
   `SN_ASSERT(SetOnlyOnRise, set_q |-> error_q)
+  `SN_ASSERT(IndexAhead, after_index_q == next_index_q + SIDX_W'(1))
+  `SN_ASSERT(IndexBehind, last_index_q == next_index_q - SIDX_W'(1))
   `SN_COVER(ExtraStrobe, extra)
   `SN_COVER(MissingStrobe, missing)
 
