@@ -179,7 +179,21 @@ module sn_ram_sp #(
   `SN_STATIC_ASSERT(WordsNonZero, WORDS > 0)
   `SN_STATIC_ASSERT(WidthNonZero, WIDTH > 0)
 
-  `SN_ASSERT(AddressInRange, req_i |-> (32'(addr_i) < WORDS), clk_i, 1'b1)
-  `SN_ASSERT(RequestKnown, req_i |-> !$isunknown({we_i, addr_i}), clk_i, 1'b1)
+`ifdef SN_ASSERTIONS_ON
+  // Flops whose reset net starts low in simulation have no reset edge and only
+  // reset at the first clock, so the checks start after that clock.
+  bit checks_on;
+
+  initial begin
+    checks_on = 1'b0;
+  end
+
+  always @(posedge clk_i) begin
+    checks_on <= 1'b1;
+  end
+`endif
+
+  `SN_ASSERT(AddressInRange, req_i |-> (32'(addr_i) < WORDS), clk_i, checks_on)
+  `SN_ASSERT(RequestKnown, req_i |-> !$isunknown({we_i, addr_i}), clk_i, checks_on)
 
 endmodule
