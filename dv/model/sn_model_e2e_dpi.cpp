@@ -1,7 +1,6 @@
 // =============================================================================
 // sn_model_e2e_dpi.cpp : channel started through registers, expected records
 // =============================================================================
-#include <cstdio>
 #include <memory>
 #include <vector>
 
@@ -88,14 +87,15 @@ void sn_e2e_start(int slot, int chan, int gen, int part, int lane, int band, lon
 }
 
 // -----------------------------------------------------------------------------
-// Jobs run while the band holds every sample a job can read
+// Jobs run once released, when the ring's write index covers all their samples
 // -----------------------------------------------------------------------------
 int sn_e2e_predict(int slot) {
   Channel& c = channels[slot];
   if (!c.lane) return -1;
   const Band& ring = bands[c.next.band];
 
-  while (!c.stopped && c.next.start + kJobMax + 2 * kWordSamples <= ring.write_index) {
+  while (!c.stopped &&
+         c.next.start + kJobMax <= ring.write_index / kWordSamples * kWordSamples) {
     const Command   cmd;
     Update          update;
     const MeasEpoch meas;

@@ -1,0 +1,115 @@
+#!/usr/bin/env python3
+# =============================================================================
+# e2e_channel.py : channel plan for the end-to-end benches
+# =============================================================================
+"""Write the host's view of one or more channels to channel.txt.
+
+Each channel gets its lane configuration words (0..15), its code words
+(16..63) from the project code set, and the code SRAM words of its memory
+codes. The bench writes these through the registers and hands the same words
+to the reference model.
+"""
+
+import argparse
+import os
+import sys
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "gen"))
+import codes  # noqa: E402
+
+# =============================================================================
+# Signals
+# =============================================================================
+CORE_HZ = 98.208e6
+UNITS = 2**32
+
+MOD_BPSK = 0
+MOD_CBOC_DATA = 2
+MOD_CBOC_PILOT = 3
+
+RATE_DIV = {
+    "large": [4, 4, 2, 4],
+    "small": [4, 4],
+}
+
+# Lobe offset of E5a on the E5 port, cycles per sample at 49.104 Msps
+E5A_LOBE_HZ = -15.345e6
+
+PLANS = {
+    "e1_pilot": dict(pilot_mod=MOD_CBOC_PILOT, data_mod=MOD_CBOC_DATA, chip_rate=1.023e6,
+                     generators=["e1b", "e1c"]),
+    "l5":       dict(pilot_mod=MOD_BPSK, data_mod=MOD_BPSK, chip_rate=10.23e6,
+                     generators=["l5i", "l5q"]),
+    "e5a":      dict(pilot_mod=MOD_BPSK, data_mod=MOD_BPSK, chip_rate=10.23e6,
+                     generators=["e5ai", "e5aq"]),
+}
+
+
+def signed_word(value):
+    return int(value) & 0xFFFFFFFF
+
+
+def lane_words(plan, fs, doppler_hz, lobe_hz, offsets, seed):
+    words = [0] * 16
+    words[0] = plan["pilot_mod"] | (plan["data_mod"] << 4) | (1 << 8) | (0 << 10) | (1 << 12)
+    words[1] = signed_word(round((doppler_hz + lobe_hz) / fs * UNITS))
+    # Rounded down, because a rate a fraction above nominal makes a 1 ms epoch too short
+    words[3] = int(plan["chip_rate"] * UNITS // fs)
+    words[5] = offsets[0] | (offsets[1] << 16)
+    words[6] = 1
+    words[7] = seed & 0xFFFFF
+    return words
+
+
+# =============================================================================
+# Main
+# =============================================================================
+def parse_args(argv):
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--build", choices=sorted(RATE_DIV), default="large")
+    parser.add_argument("--channel", action="append", required=True,
+                        help="SIGNAL:PRN:CHAN:LANE:BAND:PART:DOPPLER_HZ:DATA_BASE:PILOT_BASE")
+    return parser.parse_args(argv)
+
+
+def main(argv):
+    args = parse_args(argv)
+    os.makedirs(args.out, exist_ok=True)
+    lines = []
+    for slot, text in enumerate(args.channel):
+        fields = text.split(":")
+        if len(fields) != 9:
+            raise SystemExit(f"e2e_channel: '{text}' needs 9 fields")
+        kind = fields[0]
+        prn, chan, lane, band, part = (int(x) for x in fields[1:6])
+        doppler = float(fields[6])
+        data_base, pilot_base = int(fields[7]), int(fields[8])
+        plan = PLANS[kind]
+        fs = CORE_HZ / RATE_DIV[args.build][band]
+        lobe = E5A_LOBE_HZ if kind == "e5a" else 0.0
+
+        data_name, pilot_name = plan["generators"]
+        entries = []
+        for name, base in ((data_name, data_base), (pilot_name, pilot_base)):
+            entries.append((name, prn, base))
+        words = lane_words(plan, fs, doppler, lobe, (0x1000, 0x4000), 0x5A5A5 + 977 * slot)
+        words += codes.code_config_words(entries)
+
+        lines.append(f"chan {slot} {chan} {lane} {band} {part}")
+        for w, value in enumerate(words):
+            lines.append(f"cfg {slot} {w} {value:08x}")
+        for pilot, (name, base) in enumerate(((data_name, data_base), (pilot_name, pilot_base))):
+            if codes.SIGNALS[name].kind != "memory":
+                continue
+            for k, value in enumerate(codes.memory_words(name, prn)):
+                lines.append(f"code {slot} {pilot} {base + k} {value:016x}")
+
+    path = os.path.join(args.out, "channel.txt")
+    with open(path, "w", encoding="ascii") as handle:
+        handle.write("\n".join(lines) + "\n")
+    print(f"e2e_channel: {len(args.channel)} channel(s) -> {path}")
+
+
+if __name__ == "__main__":
+    main(sys.argv[1:])
