@@ -1,0 +1,171 @@
+#############
+Design Review
+#############
+
+.. sectnum::
+
+Findings
+========
+
+The architecture was reviewed before design work by working concrete cases through it. The
+findings below each name the failing case, its severity, the change made to the design and the
+test or run that covers it. A test named as not yet built is listed among the known issues in the
+README.
+
+The first review produced the following findings.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 1
+     - A channel switched from open to closed loop at epoch 50 waits at the epoch start for the
+       update entry of dump 48, which open loop never wrote, so it is held until the ring
+       overruns. A start in closed loop waits for the entry of epoch -2 in the same way.
+     - High
+     - Every dump produces an update entry, a null entry in open loop. Start presets the entries
+       of epochs -2 and -1 as null. The mode latched at the epoch start travels with the dump.
+     - ``ctx_start_null`` (closed-loop start on null entries), ``sched_hold``, ``cluster_jumps`` (open and closed loop with entries). A switch under traffic with real loop updates is not built, because the loops are not built.
+   * - 2
+     - On an idle lane the update of dump 41 lands before epoch 42 starts and overwrites the update
+       of dump 40 that epoch 42 needs, so the applied update depends on queue depth.
+     - High
+     - Two update entries per channel, selected by epoch parity.
+     - ``sched_hold`` (each restore carries the entry of its parity with 1.5 ms tracking latency). Bit-exact closed-loop runs on an idle and an 80% lane are not built.
+   * - 3
+     - A slew applied at the restore of an already released job makes the lane read samples the
+       writer has not reached, which come from one ring period earlier.
+     - High
+     - A slew retires its job with no samples and writes back b + N as the next start. The ring
+       flags every read at or ahead of its write index.
+     - ``cluster_slew`` (slews longer than a code period with the previous dump held back), ``lane_commands``, ``ring_l1`` (error flag at or ahead of the write index).
+   * - 4
+     - A command committed 40 clocks after the context prefetch of the job that starts its target
+       epoch passes the late check, and the job runs without it.
+     - High
+     - Commands become visible on a final commit write. The epoch-start restore and the commit
+       pass one arbiter that records the started epoch in flops, and a later commit for that
+       epoch is refused as late.
+     - ``ctx_commit_race``
+   * - 5
+     - A channel freed on lane 0 with a job in flight is allocated on lane 2 and started. Lane 0's
+       write-back then overwrites the new state and its old dump reaches memory after the new
+       run's first dump.
+     - High
+     - A generation per channel in flops, bumped on allocation, free and ownership change, is
+       carried by every job, write-back, dump, update and record. A busy bit is visible to every
+       lane, and stop or free completes only when nothing of the channel is in flight.
+     - ``ctx_free_realloc``, ``sched_busy_churn``, ``trk_stale_queue``
+   * - 6
+     - A partition soft reset clears its ring while its 8-beat burst has sent 3 W beats. The
+       remaining beats are never sent, and the other partition's next burst can never send data.
+     - High
+     - The soft reset fences the partition's traffic first, sends the W beats of every issued
+       burst, drains and discards its B and R responses, then clears. The page accepts no
+       transfer until this ends, within the bound the specification states.
+     - ``dma_rings`` (burst half sent under slow memory, other partition in order), ``top_soft_reset_large``, ``top_soft_reset_small``
+   * - 7
+     - Two channels started 3 ms in the past on a shared lane release 72 jobs at once, which run
+       ahead of the other partition's next job and make it miss its deadline.
+     - High
+     - A channel can only start at or after the ring's write index.
+     - ``ctx_start_checks`` (one sample in the past refused, at the write index accepted)
+   * - 8
+     - A backward BOC correction of half a chip at an epoch start moves the prompt back across the
+       code wrap, which is then crossed again 12 samples later, producing a runt dump or a
+       duplicated one.
+     - High
+     - A backward jump is a code hold that masks samples and holds the code engine while the code
+       NCO advances. A forward jump steps the engine. Neither moves the epoch count or the
+       secondary-code index.
+     - ``cluster_jumps`` (jumps of 2.5 and 8 chips either way on the E1 pilot with its secondary code), ``lane_commands``, ``cs_lfsr``
+   * - 9
+     - One partition loads 16-chip codes on 64 channels and dumps every code period. Each job then
+       costs more lane time than admission assumes, and its dumps delay the other partition's in
+       the tracking processor.
+     - High
+     - Dump intervals under 1 ms at the nominal chip rate and code rates above the code engine's
+       capacity are refused. The tracking processor serves one queue per partition alternately.
+     - ``ctx_start_checks`` (interval), ``cs_refusal`` (code rate), ``trk_alternate`` (alternate service under a flood). The isolation run with B at its shortest interval is not built.
+   * - 10
+     - 32 E1 and 32 E6 memory codes need 4,608 words in each code SRAM, which held 4,096.
+     - High
+     - Each code SRAM holds every memory-code channel of the build plus 25%: 6,144 words in the
+       large build and 3,072 in the small.
+     - ``cs_rated_mix``, ``cluster_code_sram``
+   * - 11
+     - 128 channels with aligned 1 ms epochs emit 128 dumps within 83 us, while the tracking
+       processor retires about 20, so small lane FIFOs stall the lanes for tens of thousands of
+       clocks.
+     - High
+     - A per-channel mailbox with two entries by epoch parity, per-partition arrival queues,
+       32-record DMA queues per partition and class, and a stated memory acceptance of one write
+       beat in four clocks for the latency guarantee.
+     - ``trk_burst`` (aligned epochs on every channel, no lane stall), ``dma_rings`` (32-record queues, one beat in four clocks). The rated-mix run at the top level is not built.
+   * - 12
+     - The E5a and E5b pilots carry different secondary codes, so with one pilot secondary code
+       the E5b half has the wrong sign on about half of the epochs.
+     - High
+     - Each of the four code generators has its own secondary code of up to 100 chips.
+     - ``cluster_signals`` (AltBOC with four distinct secondary codes, bit-exact), ``cs_lfsr``. The AltBOC loop accuracy run is not built.
+   * - 13
+     - At every measurement tick 128 channels end a job and send a record through tracking,
+       leaving 22 clocks per record in its share of the latency.
+     - Medium
+     - The lane captures code and carrier phase at the measurement sample from its per-sample
+       phases, and the channel's next dump carries them.
+     - ``cluster_epoch_edges``, ``lane_commands``. Measurement epochs on the rated mix are not built.
+
+A second review of the plan produced the following cases.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 14
+     - 25 A and 25 B L1 channels share a lane. B's ring halts and tracking holds B's channels for
+       2 ms. When B resumes, each of its channels has about 12 released jobs with passed
+       deadlines, which earliest-deadline-first runs ahead of every A job, so A misses deadlines.
+     - High
+     - A channel resuming from a hold ranks below every on-time job until it has caught up.
+     - ``sched_resume``
+   * - 15
+     - A channel sits on a side peak half a chip away. Dump k and dump k + 1 both fail the
+       ambiguity check, so two half-chip jumps are issued and the channel oscillates between the
+       side peaks.
+     - High
+     - After an entry that carries an ambiguity jump, the check is suppressed for the next dump and
+       its averages restart two dumps later.
+     - Not built, because the ambiguity check is not built. The rule is specified with the tracking processor.
+   * - 16
+     - The measurement epoch and DMA regulator settings have no owner, so partition B can change
+       the interval under A's records or slow A's dump class.
+     - High
+     - The lock page names the measurement-epoch owner, and the regulator settings are written
+       only through the lock page.
+     - ``reg_map_large`` (measurement settings refused to the other page, regulators only on the lock page)
+   * - 17
+     - A partition soft reset clears the rings while aligned dumps wait in mailboxes. They are
+       written into the new ring after reset, or reset waits for them and hangs on a fenced full
+       queue.
+     - High
+     - Soft reset bumps the generation of every channel of the partition, discards its stale
+       dumps and queued records without needing DMA space, and ends only when none remain.
+     - ``ctx_soft_reset``, ``dma_rings`` (queued records dropped during the fence), ``trk_stale_queue``. A top-level soft reset with dumps waiting is not built.
+   * - 18
+     - The measurement sample falls inside a slew, which no job processes, so the channel's next
+       dump carries no capture or an old one.
+     - Medium
+     - For a measurement sample inside a slew, the next dump carries the held code phase and epoch
+       count and the carrier phase advanced from the slew start at the carrier rate.
+     - ``lane_commands`` (capture inside a slew), ``cluster_slew``
