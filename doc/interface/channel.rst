@@ -121,7 +121,7 @@ The ``STATUS`` bits job, dump and record show the ``busy`` bit of the channel nu
 tracking processor's ``trk_busy_i`` bit and the DMA engine's ``dma_busy_i`` bit. Busy is set
 while the state is not RUNNING and any of the three is set, so a stop or free has completed when
 busy reads 0. Command pending and claimed are described in section `Commands`_, and entry
-present and null in section `Update Entries`_.
+present and null in section `Update Entry Store`_.
 
 Responses and Result Codes
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -219,7 +219,7 @@ The code rate word stands for the signal's nominal chip rate, so the host writes
 there and sets Doppler through commands.
 
 An accepted START sets the lane context of the channel to zero, presets the update entries of
-epochs -2 and -1 as null updates (section `Update Entries`_), clears the started epoch and moves
+epochs -2 and -1 as null updates (section `Update Entry Store`_), clears the started epoch and moves
 the channel to RUNNING with its first job at S, which starts epoch 0. When bit 16 is set, the job
 that starts epoch 0 also sets closed loop, as section `Restore`_ describes. A pending command is
 kept, so the host's initial NCO words can be committed for epoch 0 before the start.
@@ -277,8 +277,8 @@ performed in an earlier cycle than the job is pending when the job is taken, so 
 commit is both accepted and lost: it is applied at its epoch, stays pending, or is discarded by a
 STOP, a FREE, an ownership change or a soft reset.
 
-Update Entries
---------------
+Update Entry Store
+------------------
 
 Each channel has two update entries, selected by epoch parity. The tracking processor writes the
 entry of epoch k (``sn_update_t`` with the channel, partition and generation) after dump k, and
