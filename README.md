@@ -60,7 +60,7 @@ Each figure below names the make target that measured it.
 | Ring read rate per lane | 16.000 samples per clock | 16 | `make test-ring_l1` |
 | Tracking processor time per dump | 154 clocks | at most 400 | `make test-trk_burst` |
 | Partition soft reset with a burst half sent, slow memory | 269 clocks (worst of a reset storm 463) | bound of `doc/interface/dma.rst` | `make test-dma_rings` |
-| End-to-end E1 CBOC pilot and L5/E5a records | bit-exact, within 2.0 ms | bit-exact, within 2.0 ms | `make test-e2e_e1_pilot_large` and the other `e2e_` tests |
+| End-to-end E1 CBOC pilot and L5/E5a records, worst latency | bit-exact, 1,299 clocks (13.2 us) | bit-exact, 2.0 ms | `make test-e2e_e1_pilot_large` and the other `e2e_` tests |
 | Worst slack at the slow corner, per unit | see `doc/synthesis.rst` | 0 at 10.183 ns | `make synth` |
 
 ## Known issues
@@ -99,7 +99,7 @@ These features are not built yet, or these checks are unmet. Each line gives its
 |---|---|
 | `rtl/` | One folder per unit with its file list, shared packages in `rtl/pkg/`, wrappers in `rtl/common/` |
 | `dv/` | Testbenches (`dv/tb/`), reference models (`dv/model/`), generators (`dv/gen/`), test manifests (`dv/tests/`), mutants (`dv/mutants/`) |
-| `doc/` | Interface specification (`interface.rst`), design review (`design_review.rst`), synthesis results |
+| `doc/` | Interface specification (`interface.rst`), design review (`design_review.rst`), test plan (`test_plan.rst`), synthesis results (`synthesis.rst`) |
 | `sw/include/` | C register header `sn_regs.h` |
 | `syn/` | Synthesis script and timing constraints |
 
