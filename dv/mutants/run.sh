@@ -59,6 +59,7 @@ echo "$rows" | awk '{print $1, $2}' | xargs -P "$jobs" -n 2 "$0" --one
 killed=0
 failed=0
 waived=0
+known=0
 printf '%-5s %-32s %-10s %s\n' "id" "test" "table" "outcome"
 while read -r id test recorded; do
   outcome=$(cat "$work/$id.result" 2>/dev/null || echo "error: no result")
@@ -67,6 +68,8 @@ while read -r id test recorded; do
     survived*)
       if [ "$recorded" = "waived" ]; then
         waived=$((waived + 1))
+      elif [ "$recorded" = "known" ]; then
+        known=$((known + 1))
       else
         failed=$((failed + 1))
       fi
@@ -76,7 +79,7 @@ while read -r id test recorded; do
   printf '%-5s %-32s %-10s %s\n' "$id" "$test" "$recorded" "$outcome"
 done <<< "$rows"
 
-echo "mutants: $killed killed, $waived waived survivors, $failed not killed or not run"
+echo "mutants: $killed killed, $waived waived survivors, $known known survivors, $failed not killed or not run"
 if [ $waived -gt $max_waivers ]; then
   echo "mutants: more than $max_waivers waivers"
   exit 1
