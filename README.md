@@ -83,6 +83,7 @@ These features are not built yet, or these checks are unmet. Each line gives its
 | CM/CL interleave with generator 1 as epoch generator | Not refused by the start checks, although the lane only supports generator 0 |
 | Deadline flag of a slew job | The specification does not yet say whether a late slew job flags the next dump |
 | A time mark that arrives while the previous stamp waits for its record | Lost and counted as a drop |
+| Mutants m17, m26, m28, m30 and m32 survive | No test catches them yet. Each row of `dv/mutants/table.csv` gives the reason, and `make mutants` reports them as known |
 | Test run time | The suite and mutants take longer than the ten-minute aim of the test target |
 | Verilator lint waiver SYNCASYNCNET | Waived for the whole design because every assertion with a `disable iff` clause raises it. A real mix of reset styles would not be reported by Verilator |
 
