@@ -84,7 +84,7 @@ These features are not built yet, or these checks are unmet. Each line gives its
 | Deadline flag of a slew job | The specification does not yet say whether a late slew job flags the next dump |
 | A time mark that arrives while the previous stamp waits for its record | Lost and counted as a drop |
 | Mutants m17, m26, m28, m30 and m32 survive | No test catches them yet. Each row of `dv/mutants/table.csv` gives the reason, and `make mutants` reports them as known |
-| Test run time | The suite and mutants take longer than the ten-minute aim of the test target |
+| Test run time | From a clean clone, `lint`, `elab` and `test` took 26 minutes and `mutants` 18 minutes on an 8-core machine that was running other jobs, against the ten-minute aim of the first three |
 | Verilator lint waiver SYNCASYNCNET | Waived for the whole design because every assertion with a `disable iff` clause raises it. A real mix of reset styles would not be reported by Verilator |
 
 ## Builds
