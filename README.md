@@ -52,10 +52,10 @@ The following units are built and run together in `sn_top` in both builds:
 
 Each figure below names the make target that measured it.
 
-| Quantity | Measured | Target | Target of measurement |
+| Quantity | Measured | Target | Make target |
 |---|---|---|---|
 | Lane samples per clock while a job streams | 16.00 | 16 | `make test-lane_rate` |
-| Lane samples per clock over whole jobs with switches | 15.12 to 15.15 | 16 (peak) | `make test-cluster_throughput` |
+| Lane samples per clock over whole jobs with switches | 15.12 to 15.15 | 16 | `make test-cluster_throughput` |
 | Context switch overhead per job, mean | 7.2 to 8.1 clocks | at most 16 | `make test-cluster_throughput`, `make test-lane_rate` |
 | Ring read rate per lane | 16.000 samples per clock | 16 | `make test-ring_l1` |
 | Tracking processor time per dump | 154 clocks | at most 400 | `make test-trk_burst` |
