@@ -301,9 +301,9 @@ context) and one ``BEAT_CMD`` beat with ``last`` set. The beat index counts from
 kind.
 
 The ``BEAT_CMD`` data is an ``sn_ctx_cmd_beat_t`` (``sn_ctx_pkg``), LSB aligned with the update in
-the low bits. It holds the fields of ``sn_cmd_t`` and ``sn_update_t`` without their epoch fields,
-because ``{sn_cmd_t, sn_update_t}`` is 293 bits and does not fit a 256-bit beat. The command epoch
-is the job's epoch, and the update epoch is the job's epoch minus 2. The command and update
+the low bits. Its command (``sn_ctx_cmd_t``) and update (``sn_ctx_update_t``) carry no epoch,
+because a 32-bit epoch for each would not fit the 256-bit beat. The command epoch is the job's
+epoch, and the update epoch is the job's epoch minus 2. The command and update
 parts are filled as follows:
 
 * A job that does not start an epoch carries an invalid command and an invalid update.

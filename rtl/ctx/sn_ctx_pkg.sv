@@ -114,8 +114,8 @@ package sn_ctx_pkg;
   // ---------------------------------------------------------------------------
   // Command beat of a restore
   // ---------------------------------------------------------------------------
-  // The epoch fields of sn_cmd_t and sn_update_t are left out, because the
-  // job names the epoch and both together would not fit one beat.
+  // The command and the update carry no epoch, because the job names the
+  // epoch and both would not fit one beat with it.
   typedef struct packed {
     logic                       valid;
     logic                       set_carr_rate;

@@ -218,11 +218,6 @@ package sn_pkg;
   } sn_regulator_t;
 
   typedef struct packed {
-    logic [AXI_ADDR_W-1:0]      base;
-    logic [AXI_ADDR_W-1:0]      size;
-  } sn_window_t;
-
-  typedef struct packed {
     logic                                       locked;
     logic [NUM_CHANNELS-1:0]                    chan_assigned;
     logic [NUM_CHANNELS-1:0]                    chan_owner;
@@ -287,25 +282,6 @@ package sn_pkg;
     logic [CTX_BEAT_W-1:0]      data;
   } sn_ctx_beat_t;
 
-  // Host command applied at the start of its target epoch
-  typedef struct packed {
-    logic                       valid;
-    logic [EPOCH_W-1:0]         epoch;
-    logic                       set_carr_rate;
-    logic                       set_code_rate;
-    logic                       set_carr_phase;
-    logic                       set_mode;
-    logic                       jump;
-    logic                       slew;
-    logic                       stop;
-    sn_loop_mode_e              mode;
-    logic [31:0]                carr_rate;
-    logic [31:0]                code_rate;
-    logic [31:0]                carr_phase;
-    logic signed [JUMP_W-1:0]   jump_sixteenths;
-    logic [31:0]                slew_samples;
-  } sn_cmd_t;
-
   // Tracking update for epoch k, applied at the start of epoch k + 2
   typedef struct packed {
     logic                       valid;
@@ -326,11 +302,6 @@ package sn_pkg;
     logic [31:0]                carr_cycles;
     logic [CARR_FRAC_W-1:0]     carr_frac;
   } sn_meas_capture_t;
-
-  typedef struct packed {
-    logic signed [ACC_W-1:0]    i;
-    logic signed [ACC_W-1:0]    q;
-  } sn_acc_t;
 
   typedef struct packed {
     logic                       valid;
