@@ -367,6 +367,27 @@ package sn_pkg;
   } sn_record_t;
 
   // ---------------------------------------------------------------------------
+  // Acquisition reads through the DMA engine
+  // ---------------------------------------------------------------------------
+  // One INCR burst of len + 1 beats inside one 4 KB page. The request is held
+  // until acq_rd_ready; beats return in order with last on the final beat.
+  typedef struct packed {
+    logic                       valid;
+    sn_part_e                   part;
+    logic [AXI_ADDR_W-1:0]      addr;
+    logic [7:0]                 len;
+  } sn_acq_rd_req_t;
+
+  // error is set on every beat of a burst refused by the window check or
+  // answered with an error response.
+  typedef struct packed {
+    logic                       valid;
+    logic [AXI_DATA_W-1:0]      data;
+    logic                       last;
+    logic                       error;
+  } sn_acq_rd_rsp_t;
+
+  // ---------------------------------------------------------------------------
   // AXI4-Lite subordinate and AXI4 manager
   // ---------------------------------------------------------------------------
   typedef struct packed {
