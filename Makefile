@@ -14,7 +14,7 @@ TOP_FILE     := rtl/top/sn_top.sv
 JOBS         ?= $(shell nproc)
 TEST_NAMES   := $(sort $(patsubst dv/tests/%.test,%,$(wildcard dv/tests/*.test)))
 
-.PHONY: ci lint elab test mutants synth clean top-present
+.PHONY: ci lint elab test rated mutants synth clean top-present
 
 ci: lint elab test mutants
 
@@ -62,6 +62,18 @@ suite-%:
 
 test-%:
 	dv/run_test.sh dv/tests/$*.test
+
+# Long rated-mix runs of both builds, outside ci
+RATED_NAMES := $(sort $(patsubst dv/tests/rated/%.test,%,$(wildcard dv/tests/rated/*.test)))
+
+rated:
+	@rm -f $(foreach t,$(RATED_NAMES),build/tests/$(t)/status)
+	@$(MAKE) --no-print-directory -k -j2 $(addprefix rated-,$(RATED_NAMES)); true
+	@dv/summary.sh $(RATED_NAMES)
+
+rated-%:
+	@start=$$(date +%s); dv/run_test.sh dv/tests/rated/$*.test > /dev/null || true; \
+	  echo "$* took $$(( $$(date +%s) - start )) s" | tee build/tests/$*/time.txt
 
 # -----------------------------------------------------------------------------
 # Mutants

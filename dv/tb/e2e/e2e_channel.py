@@ -2,7 +2,7 @@
 # =============================================================================
 # e2e_channel.py : channel plan for the end-to-end benches
 # =============================================================================
-"""Write the host's view of one or more channels to channel.txt.
+"""Write the host's view of channels to channel.txt.
 
 Each channel gets its lane configuration words (0..15), its code words
 (16..63) from the project code set, and the code SRAM words of its memory
@@ -12,6 +12,7 @@ to the reference model.
 
 import argparse
 import os
+import random
 import sys
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "gen"))
@@ -26,6 +27,7 @@ UNITS = 2**32
 MOD_BPSK = 0
 MOD_CBOC_DATA = 2
 MOD_CBOC_PILOT = 3
+MOD_ALTBOC = 4
 
 RATE_DIV = {
     "large": [4, 4, 2, 4],
@@ -37,21 +39,38 @@ E5A_LOBE_HZ = -15.345e6
 
 PLANS = {
     "e1_pilot": dict(pilot_mod=MOD_CBOC_PILOT, data_mod=MOD_CBOC_DATA, chip_rate=1.023e6,
-                     generators=["e1b", "e1c"]),
+                     generators=["e1b", "e1c"], roles=(1, 0, 1)),
+    "l1ca":     dict(pilot_mod=MOD_BPSK, data_mod=MOD_BPSK, chip_rate=1.023e6,
+                     generators=["gps_l1ca"], roles=(0, 0, 0)),
+    "l2c":      dict(pilot_mod=MOD_BPSK, data_mod=MOD_BPSK, chip_rate=1.023e6,
+                     generators=["l2cm", "l2cl"], roles=(1, 0, 0), interleave=True),
+    "e6":       dict(pilot_mod=MOD_BPSK, data_mod=MOD_BPSK, chip_rate=5.115e6,
+                     generators=["e6b", "e6c"], roles=(1, 0, 0)),
     "l5":       dict(pilot_mod=MOD_BPSK, data_mod=MOD_BPSK, chip_rate=10.23e6,
-                     generators=["l5i", "l5q"]),
+                     generators=["l5i", "l5q"], roles=(1, 0, 1)),
     "e5a":      dict(pilot_mod=MOD_BPSK, data_mod=MOD_BPSK, chip_rate=10.23e6,
-                     generators=["e5ai", "e5aq"]),
+                     generators=["e5ai", "e5aq"], roles=(1, 0, 1)),
+    "e5":       dict(pilot_mod=MOD_ALTBOC, data_mod=MOD_ALTBOC, chip_rate=10.23e6,
+                     generators=["e5ai", "e5aq", "e5bi", "e5bq"], roles=(1, 0, 0)),
 }
 
-
+# Rated mixes: per lane, (signal, band, count) in channel order
+MIXES = {
+    "large": dict(lanes=4, code_words=6144, parts={0: "A", 1: "B", 2: "AB", 3: "AB"},
+                  lane_plan=[("e1_pilot", 0, 8), ("l1ca", 0, 4), ("l2c", 1, 2), ("l1ca", 1, 2),
+                             ("e6", 3, 8), ("e5a", 2, 4), ("e5", 2, 4)]),
+    "small": dict(lanes=1, code_words=3072, parts={0: "AB"},
+                  lane_plan=[("e1_pilot", 0, 16), ("l1ca", 0, 16), ("l5", 1, 16)]),
+}
 def signed_word(value):
     return int(value) & 0xFFFFFFFF
 
 
 def lane_words(plan, fs, doppler_hz, lobe_hz, offsets, seed):
+    pilot_gen, data_gen, epoch_gen = plan["roles"]
     words = [0] * 16
-    words[0] = plan["pilot_mod"] | (plan["data_mod"] << 4) | (1 << 8) | (0 << 10) | (1 << 12)
+    words[0] = (plan["pilot_mod"] | (plan["data_mod"] << 4) | (pilot_gen << 8)
+                | (data_gen << 10) | (epoch_gen << 12))
     words[1] = signed_word(round((doppler_hz + lobe_hz) / fs * UNITS))
     # Rounded down, because a rate a fraction above nominal makes a 1 ms epoch too short
     words[3] = int(plan["chip_rate"] * UNITS // fs)
@@ -61,6 +80,57 @@ def lane_words(plan, fs, doppler_hz, lobe_hz, offsets, seed):
     return words
 
 
+def channel_lines(slot, kind, prn, chan, lane, band, part, doppler, bases, build):
+    plan = PLANS[kind]
+    fs = CORE_HZ / RATE_DIV[build][band]
+    lobe = E5A_LOBE_HZ if kind == "e5a" else 0.0
+    entries = [(name, prn, base) for name, base in zip(plan["generators"], bases)]
+    words = lane_words(plan, fs, doppler, lobe, (0x1000, 0x4000), 0x5A5A5 + 977 * slot)
+    words += codes.code_config_words(entries, interleave=plan.get("interleave", False))
+
+    lines = [f"chan {slot} {chan} {lane} {band} {part}"]
+    for w, value in enumerate(words):
+        lines.append(f"cfg {slot} {w} {value:08x}")
+    for g, (name, base) in enumerate(zip(plan["generators"], bases)):
+        if codes.SIGNALS[name].kind != "memory":
+            continue
+        for k, value in enumerate(codes.memory_words(name, prn)):
+            lines.append(f"code {slot} {g & 1} {base + k} {value:016x}")
+    return lines
+
+
+def mix_lines(build, seed_name):
+    """Every channel of the rated mix, with the memory codes of both partitions."""
+    mix = MIXES[build]
+    rng = random.Random(seed_name)
+    half = mix["code_words"] // 2
+    next_base = {0: 0, 1: half}
+    prn = {}
+    lines = []
+    slot = 0
+    for lane in range(mix["lanes"]):
+        owners = mix["parts"][lane]
+        index = 0
+        for kind, band, count in mix["lane_plan"]:
+            for _ in range(count):
+                part = 0 if owners == "A" else 1 if owners == "B" else index % 2
+                index += 1
+                prn[kind] = prn.get(kind, 0) + 1
+                words = -(-codes.SIGNALS[PLANS[kind]["generators"][0]].length // 64)
+                if codes.SIGNALS[PLANS[kind]["generators"][0]].kind == "memory":
+                    bases = (next_base[part], next_base[part])
+                    next_base[part] += words
+                else:
+                    bases = (0, 0, 0, 0)
+                doppler = rng.uniform(-4000.0, 4000.0)
+                lines += channel_lines(slot, kind, prn[kind], slot, lane, band, part, doppler,
+                                       bases, build)
+                slot += 1
+    if max(next_base[0], next_base[1] - half) > half:
+        raise SystemExit(f"e2e_channel: memory codes overflow a partition's {half} words")
+    return lines
+
+
 # =============================================================================
 # Main
 # =============================================================================
@@ -68,47 +138,33 @@ def parse_args(argv):
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--out", required=True)
     parser.add_argument("--build", choices=sorted(RATE_DIV), default="large")
-    parser.add_argument("--channel", action="append", required=True,
+    parser.add_argument("--channel", action="append", default=[],
                         help="SIGNAL:PRN:CHAN:LANE:BAND:PART:DOPPLER_HZ:DATA_BASE:PILOT_BASE")
+    parser.add_argument("--mix", action="store_true", help="every channel of the rated mix")
+    parser.add_argument("--seed-name", default="e2e_channel")
     return parser.parse_args(argv)
 
 
 def main(argv):
     args = parse_args(argv)
     os.makedirs(args.out, exist_ok=True)
-    lines = []
-    for slot, text in enumerate(args.channel):
+    lines = mix_lines(args.build, args.seed_name) if args.mix else []
+    for slot, text in enumerate(args.channel, start=len({ln.split()[1] for ln in lines})):
         fields = text.split(":")
         if len(fields) != 9:
             raise SystemExit(f"e2e_channel: '{text}' needs 9 fields")
         kind = fields[0]
         prn, chan, lane, band, part = (int(x) for x in fields[1:6])
-        doppler = float(fields[6])
-        data_base, pilot_base = int(fields[7]), int(fields[8])
-        plan = PLANS[kind]
-        fs = CORE_HZ / RATE_DIV[args.build][band]
-        lobe = E5A_LOBE_HZ if kind == "e5a" else 0.0
-
-        data_name, pilot_name = plan["generators"]
-        entries = []
-        for name, base in ((data_name, data_base), (pilot_name, pilot_base)):
-            entries.append((name, prn, base))
-        words = lane_words(plan, fs, doppler, lobe, (0x1000, 0x4000), 0x5A5A5 + 977 * slot)
-        words += codes.code_config_words(entries)
-
-        lines.append(f"chan {slot} {chan} {lane} {band} {part}")
-        for w, value in enumerate(words):
-            lines.append(f"cfg {slot} {w} {value:08x}")
-        for pilot, (name, base) in enumerate(((data_name, data_base), (pilot_name, pilot_base))):
-            if codes.SIGNALS[name].kind != "memory":
-                continue
-            for k, value in enumerate(codes.memory_words(name, prn)):
-                lines.append(f"code {slot} {pilot} {base + k} {value:016x}")
+        lines += channel_lines(slot, kind, prn, chan, lane, band, part, float(fields[6]),
+                               (int(fields[7]), int(fields[8]), 0, 0), args.build)
+    if not lines:
+        raise SystemExit("e2e_channel: no channel given")
 
     path = os.path.join(args.out, "channel.txt")
     with open(path, "w", encoding="ascii") as handle:
         handle.write("\n".join(lines) + "\n")
-    print(f"e2e_channel: {len(args.channel)} channel(s) -> {path}")
+    count = len({line.split()[1] for line in lines})
+    print(f"e2e_channel: {count} channel(s) -> {path}")
 
 
 if __name__ == "__main__":

@@ -10,12 +10,14 @@ module tb_e2e
   import sn_top_tb_pkg::*;
 ();
 
-  localparam int unsigned NB        = NUM_BANDS;
-  localparam int unsigned SLOTS     = 2;
-  localparam int unsigned RING_SIZE = 256;
-  localparam int unsigned REC_WORDS = 16;
-  localparam int unsigned REC_BYTES = 128;
-  localparam int unsigned THRESHOLD = 2;
+  localparam int unsigned NB          = NUM_BANDS;
+  localparam int unsigned SLOTS       = NUM_CHANNELS;
+  localparam int unsigned STREAMS     = 1024;
+  localparam int unsigned RING_SIZE   = 4096;
+  localparam int unsigned REC_WORDS   = 16;
+  localparam int unsigned REC_BYTES   = 128;
+  localparam int unsigned THRESHOLD   = 2;
+  localparam int unsigned TICKS_PER_MS = 98_208;
 
   // Register offsets
   localparam logic [17:0] PAGE_DUMP_BASE_LO = 18'h0_0300;
@@ -23,6 +25,7 @@ module tb_e2e
   localparam logic [17:0] PAGE_DUMP_SIZE    = 18'h0_0308;
   localparam logic [17:0] PAGE_DUMP_CTRL    = 18'h0_030C;
   localparam logic [17:0] PAGE_DUMP_WIDX    = 18'h0_0310;
+  localparam logic [17:0] PAGE_DUMP_RIDX    = 18'h0_0314;
   localparam logic [17:0] PAGE_DUMP_DROPS   = 18'h0_0318;
   localparam logic [17:0] PAGE_DUMP_STATUS  = 18'h0_031C;
   localparam logic [17:0] PAGE_BAND         = 18'h0_1000;
@@ -31,23 +34,45 @@ module tb_e2e
   localparam logic [17:0] BLOCK_WIDX_LO     = 18'h2C;
   localparam logic [17:0] BLOCK_WIDX_HI     = 18'h30;
   localparam logic [17:0] PAGE_CHAN         = 18'h2_0000;
+  localparam int unsigned CHAN_CMD_FLAGS    = 'h40;
+  localparam int unsigned CHAN_CMD_CARR     = 'h43;
+  localparam int unsigned CHAN_CMD_SLEW     = 'h44;
+  localparam int unsigned CHAN_CMD_COMMIT   = 'h7F;
   localparam int unsigned CHAN_ALLOC        = 'h80;
   localparam int unsigned CHAN_START_LO     = 'h81;
   localparam int unsigned CHAN_START        = 'h82;
+  localparam int unsigned CHAN_STOP         = 'h83;
+  localparam int unsigned CHAN_FREE         = 'h84;
   localparam int unsigned CHAN_STATUS       = 'h88;
   localparam int unsigned CHAN_RESULT       = 'h89;
+  localparam int unsigned CHAN_GEN          = 'h8A;
+  localparam int unsigned CHAN_LANE_LOAD    = 'h90;
+  localparam int unsigned CHAN_STALE_COUNT  = 'h98;
+  localparam int unsigned CHAN_LATE_COUNT   = 'h99;
+  localparam int unsigned CHAN_MISS_COUNT   = 'h9A;
+  localparam logic [17:0] LOCK_PPS_OWNER    = 18'h0_0014;
   localparam logic [17:0] LOCK_WINDOW       = 18'h0_0030;
   localparam logic [17:0] LOCK_LANE         = 18'h0_0100;
   localparam logic [17:0] LOCK_SHARE        = 18'h0_0140;
   localparam logic [17:0] LOCK_ASSIGN       = 18'h0_0400;
+
+  // Result codes of the channel block
+  localparam int unsigned RESULT_OK       = 0;
+  localparam int unsigned RESULT_STATE    = 1;
+  localparam int unsigned RESULT_LANE     = 3;
+  localparam int unsigned RESULT_LOAD     = 5;
+  localparam int unsigned RESULT_SHARE    = 6;
+  localparam int unsigned RESULT_PAST     = 8;
+  localparam int unsigned RESULT_INTERVAL = 9;
+  localparam int unsigned RESULT_LATE     = 12;
 
   // Memory windows and rings
   localparam logic [AXI_ADDR_W-1:0] WINDOW_BASE[2] = '{40'h00_0080_0000, 40'h00_0100_0000};
   localparam logic [AXI_ADDR_W-1:0] WINDOW_SIZE    = 40'h00_0010_0000;
   localparam logic [AXI_ADDR_W-1:0] RING_OFFSET    = 40'h00_0000_1000;
 
-  // Expected generation: the lock page assignment and the ALLOC each bump it once
-  localparam int unsigned GEN_AFTER_ALLOC = 2;
+  // Partition shares of a shared lane in the channel scenarios
+  localparam int unsigned SHARE_DEFAULT = 400;
 
   // ===========================================================================
   // Clock, reset and time base
@@ -83,6 +108,7 @@ module tb_e2e
   assign port_blocked = !active || tick == 0;
 
   longint unsigned max_cycles;
+  longint unsigned cycles;
 
   initial begin
     if (!$value$plusargs("max_cycles=%d", max_cycles)) begin
@@ -90,11 +116,11 @@ module tb_e2e
     end
   end
 
-  // Cycle watchdog
+  // Cycle watchdog, counted across core resets
   always @(posedge clk) begin
-    if (active && tick >= max_cycles) begin
-      $fatal(1, "watchdog: %0d cycles, %0d of %0d records checked", tick, checked_total,
-             want_records);
+    cycles++;
+    if (cycles >= max_cycles) begin
+      $fatal(1, "watchdog: %0d cycles, %0d records checked", cycles, checked_total);
     end
   end
 
@@ -110,6 +136,7 @@ module tb_e2e
   sn_axi_rsp_t                         mem_rsp;
   logic           [1:0]                irq;
   logic                                pps;
+  logic                                time_mark;
 
   sn_top u_dut (
     .clk_i        (clk),
@@ -127,10 +154,13 @@ module tb_e2e
     .mem_rsp_i    (mem_rsp),
     .irq_o        (irq),
     .pps_o        (pps),
-    .time_mark_i  (1'b0)
+    .time_mark_i  (time_mark)
   );
 
-  bit fe_go[NB];
+  // Front ends are started and stopped through these flags
+  bit          fe_go[NB];
+  bit          fe_halt[NB];
+  int unsigned fe_delay[NB];
 
   for (genvar b = 0; b < NB; b++) begin : g_fe
     sn_fe_model #(
@@ -144,9 +174,17 @@ module tb_e2e
     );
 
     initial begin
-      wait (fe_go[b]);
-      u_fe.load($sformatf("band%0d.txt", b));
-      u_fe.start(0);
+      bit loaded;
+      forever begin
+        wait (fe_go[b]);
+        if (!loaded) u_fe.load($sformatf("band%0d.txt", b));
+        loaded = 1'b1;
+        u_fe.start(fe_delay[b]);
+        fe_go[b] = 1'b0;
+        wait (fe_halt[b]);
+        u_fe.stop();
+        fe_halt[b] = 1'b0;
+      end
     end
   end
 
@@ -155,6 +193,13 @@ module tb_e2e
     .rst_ni(rst_n),
     .req_i (mem_req),
     .rsp_o (mem_rsp)
+  );
+
+  sn_axi_checker u_axi_checker (
+    .clk_i (clk),
+    .rst_ni(rst_n),
+    .req_i (mem_req),
+    .rsp_i (mem_rsp)
   );
 
   sn_axil_host #(
@@ -189,16 +234,26 @@ module tb_e2e
   // ===========================================================================
   import "DPI-C" function void sn_e2e_reset(int code_words, int band_count);
   import "DPI-C" function void sn_e2e_code(int pilot, int addr, longint data);
-  import "DPI-C" function void sn_e2e_cfg(int slot, int word, int value);
+  import "DPI-C" function void sn_e2e_cfg(int stream, int word, int value);
   import "DPI-C" function void sn_e2e_sample(int band, int q2);
-  import "DPI-C" function void sn_e2e_start(int slot, int chan, int gen, int part, int lane,
+  import "DPI-C" function void sn_e2e_band_time(int band, longint first_tick, int rate_div);
+  import "DPI-C" function void sn_e2e_meas(int enable, longint first_tick, longint interval);
+  import "DPI-C" function longint sn_e2e_meas_sample(int band, longint tick);
+  import "DPI-C" function void sn_e2e_start(int stream, int chan, int gen, int part, int lane,
                                             int band, longint start);
-  import "DPI-C" function int sn_e2e_predict(int slot);
-  import "DPI-C" function longint sn_e2e_record_word(int slot, int record, int word);
-  import "DPI-C" function longint sn_e2e_record_end(int slot, int record);
+  import "DPI-C" function void sn_e2e_hold(int stream, int epoch);
+  import "DPI-C" function void sn_e2e_release(int stream);
+  import "DPI-C" function void sn_e2e_command(int stream, int epoch, int flags, int carr_rate,
+                                              int code_rate, int carr_phase, int slew);
+  import "DPI-C" function int sn_e2e_predict(int stream);
+  import "DPI-C" function longint sn_e2e_record_word(int stream, int record, int word);
+  import "DPI-C" function longint sn_e2e_record_end(int stream, int record);
+  import "DPI-C" function int sn_e2e_record_epoch(int stream, int record);
+  import "DPI-C" function longint sn_e2e_next_start(int stream);
+  import "DPI-C" function int sn_e2e_next_epoch(int stream);
 
   // ===========================================================================
-  // Channel plan
+  // Channel plan and allocations
   // ===========================================================================
   typedef struct {
     bit          used;
@@ -215,18 +270,46 @@ module tb_e2e
     logic [63:0] data;
   } sn_code_word_t;
 
+  // One stream per allocation and start of a channel, so that records of an
+  // old allocation are told apart from the new one by their generation
+  typedef struct {
+    int unsigned     slot;
+    int unsigned     chan;
+    int unsigned     gen;
+    int unsigned     part;
+    int unsigned     lane;
+    int unsigned     band;
+    bit              retired;
+    longint unsigned retire_tick;
+    int unsigned     checked;
+    int unsigned     overdue_seen;
+  } sn_stream_t;
+
   sn_plan_t      plan[SLOTS];
   sn_code_word_t code_words[SLOTS][$];
-  int unsigned   want_records;
+  sn_stream_t    streams[STREAMS];
+  int unsigned   stream_count;
+  int            stream_of[int];
+  int            slot_stream[SLOTS];
+  int unsigned   chan_gen[SLOTS];
+  int unsigned   chan_lane[SLOTS];
+  int unsigned   slot_count;
+
   int unsigned   errors;
   int unsigned   checks;
+  string         scenario;
+  sn_rng         rng;
 
   function automatic void check(bit ok, string text);
     checks++;
     if (!ok) begin
       errors++;
-      $error("%s", text);
+      $error("[tick %0d] %s", tick, text);
     end
+  endfunction
+
+  function automatic int stream_key(int unsigned part, int unsigned chan, int unsigned gen);
+    return int'({part[0], chan[6:0], gen[7:0]});
   endfunction
 
   function automatic void read_plan(string path);
@@ -253,6 +336,7 @@ module tb_e2e
         plan[slot].lane = b;
         plan[slot].band = c;
         plan[slot].part = d;
+        if (slot + 1 > slot_count) slot_count = slot + 1;
       end else if (key == "cfg") begin
         if ($fscanf(fd, "%d %h", a, value) != 2) $fatal(1, "%s: cfg line", path);
         plan[slot].cfg[a] = value[31:0];
@@ -264,14 +348,16 @@ module tb_e2e
       end
     end
     $fclose(fd);
+    if (slot_count == 0) $fatal(1, "%s: no channel", path);
   endfunction
 
   // ===========================================================================
   // Band port monitor
   // ===========================================================================
-  // Every accepted sample goes to the model with the requantizer rule applied,
-  // and its port cycle is kept for the latency check.
-  longint unsigned port_cycle[NB][$];
+  // Every accepted sample goes to the model with the requantizer rule applied.
+  // The strobe cadence is checked, so the tick of sample n is first + R n.
+  longint unsigned band_first[NB];
+  longint unsigned band_count[NB];
 
   function automatic logic [1:0] requantize(logic signed [3:0] value);
     int magnitude;
@@ -279,12 +365,23 @@ module tb_e2e
     return {value < 0, magnitude >= THRESHOLD};
   endfunction
 
+  function automatic longint unsigned tick_of(int unsigned band, longint unsigned sample);
+    return band_first[band] + longint'(BAND_RATE_DIV[band]) * sample;
+  endfunction
+
   always @(posedge clk) begin
     if (active) begin
       for (int b = 0; b < NB; b++) begin
         if (band_valid[b]) begin
+          if (band_count[b] == 0) begin
+            band_first[b] = tick;
+            sn_e2e_band_time(b, tick, BAND_RATE_DIV[b]);
+          end else if (tick != tick_of(b, band_count[b])) begin
+            check(1'b0, $sformatf("band %0d sample %0d at tick %0d, cadence expects %0d", b,
+                                  band_count[b], tick, tick_of(b, band_count[b])));
+          end
           sn_e2e_sample(b, {requantize(band_sample[b].i), requantize(band_sample[b].q)});
-          port_cycle[b].push_back(tick);
+          band_count[b]++;
         end
       end
     end
@@ -299,7 +396,10 @@ module tb_e2e
     int unsigned           beats;
     logic [63:0]           data[$];
     logic [1:0]            resp;
+    longint unsigned       aw_tick;
     longint unsigned       done;
+    int unsigned           ring_slot;
+    int unsigned           ring_gen;
   } sn_burst_t;
 
   sn_burst_t       aw_order[$];
@@ -307,14 +407,47 @@ module tb_e2e
   sn_burst_t       arrived[2][$];
   sn_burst_t       filling;
   bit              filling_open;
+  int unsigned     ring_gen[2];
+  int unsigned     ring_landed[2];
+  int unsigned     beats_sent[2];
+
+  // Memory figures that the soft-reset bound is computed from
+  longint unsigned aw_wait;
+  longint unsigned aw_wait_worst;
+  longint unsigned w_gap;
+  longint unsigned w_gap_worst;
+  longint unsigned last_w_tick;
+  longint unsigned b_wait_worst;
+
+  task automatic monitor_reset();
+    aw_order.delete();
+    w_done.delete();
+    arrived[0].delete();
+    arrived[1].delete();
+    filling_open = 1'b0;
+  endtask
 
   always @(posedge clk) begin
     if (active) begin
+      if (mem_req.awvalid && !mem_rsp.awready) begin
+        aw_wait++;
+        if (aw_wait > aw_wait_worst) aw_wait_worst = aw_wait;
+      end else begin
+        aw_wait = 0;
+      end
+      if (mem_req.wvalid && !mem_rsp.wready) begin
+        w_gap++;
+        if (w_gap + 1 > w_gap_worst) w_gap_worst = w_gap + 1;
+      end else begin
+        w_gap = 0;
+      end
+
       if (mem_req.awvalid && mem_rsp.awready) begin
         sn_burst_t burst;
-        burst.id    = mem_req.awid;
-        burst.addr  = mem_req.awaddr;
-        burst.beats = int'(mem_req.awlen) + 1;
+        burst.id      = mem_req.awid;
+        burst.addr    = mem_req.awaddr;
+        burst.beats   = int'(mem_req.awlen) + 1;
+        burst.aw_tick = tick;
         aw_order.push_back(burst);
       end
       if (mem_req.wvalid && mem_rsp.wready) begin
@@ -324,11 +457,13 @@ module tb_e2e
           filling_open = 1'b1;
         end
         filling.data.push_back(mem_req.wdata);
+        beats_sent[filling.id[0]]++;
         check(mem_req.wstrb == '1, "write strobes not all set");
         if (mem_req.wlast) begin
           check(filling.data.size() == filling.beats,
                 $sformatf("burst at 0x%010x has %0d beats, awlen says %0d", filling.addr,
                           filling.data.size(), filling.beats));
+          filling.done = tick;
           w_done.push_back(filling);
           filling_open = 1'b0;
         end
@@ -346,307 +481,1381 @@ module tb_e2e
                                     mem_rsp.bid));
         if (found >= 0) begin
           sn_burst_t burst;
-          burst      = w_done[found];
-          burst.resp = mem_rsp.bresp;
-          burst.done = tick;
+          int unsigned p;
+          burst = w_done[found];
+          if (tick - burst.done > b_wait_worst) b_wait_worst = tick - burst.done;
+          p               = burst.id[0];
+          burst.resp      = mem_rsp.bresp;
+          burst.done      = tick;
+          burst.ring_gen  = ring_gen[p];
+          burst.ring_slot = ring_landed[p]++;
           w_done.delete(found);
-          arrived[burst.id[0]].push_back(burst);
+          arrived[p].push_back(burst);
         end
       end
     end
   end
 
-  // ===========================================================================
-  // Record checks
-  // ===========================================================================
-  int unsigned     checked[SLOTS];
-  int unsigned     checked_total;
-  int unsigned     predicted[SLOTS];
-  int unsigned     ring_records[2];
-  longint unsigned worst_latency;
-
-  function automatic logic [AXI_ADDR_W-1:0] ring_base(int unsigned part);
-    return WINDOW_BASE[part] + RING_OFFSET;
+  // A burst of a partition has sent some but not all of its W beats
+  function automatic bit half_sent(int unsigned part);
+    return filling_open && filling.id[0] == part && filling.data.size() != 0;
   endfunction
 
-  // The ring of one partition takes the records of the slots it owns in slot order
-  function automatic int slot_of(int unsigned part, logic [63:0] header);
-    for (int s = 0; s < SLOTS; s++) begin
-      if (plan[s].used && plan[s].part == part && int'(header[14:8]) == plan[s].chan) begin
-        return s;
-      end
-    end
-    return -1;
-  endfunction
-
-  // A burst is checked once the model has predicted its record
-  task automatic check_arrivals();
-    for (int p = 0; p < 2; p++) begin
-      while (arrived[p].size() != 0) begin
-        sn_burst_t burst;
-        int        slot;
-        int        index;
-        longint    end_sample;
-        longint unsigned latency;
-        burst = arrived[p][0];
-        slot  = slot_of(p, burst.data[0]);
-        if (slot < 0) begin
-          void'(arrived[p].pop_front());
-          check(1'b0, $sformatf("partition %0d record for channel %0d, which it does not own",
-                                p, burst.data[0][14:8]));
-          continue;
-        end
-        predicted[slot] = sn_e2e_predict(slot);
-        index = checked[slot];
-        if (index >= predicted[slot]) begin
-          break;
-        end
-        void'(arrived[p].pop_front());
-
-        check(burst.id == {1'b0, CLASS_DUMP, 1'(p)},
-              $sformatf("record id %0d, expected partition %0d dump class", burst.id, p));
-        check(burst.addr == ring_base(p) + REC_BYTES * (ring_records[p] % RING_SIZE),
-              $sformatf("record at 0x%010x, expected ring slot %0d", burst.addr,
-                        ring_records[p] % RING_SIZE));
-        check(burst.resp == RESP_OKAY, "record burst answered with an error");
-        check(burst.beats == REC_WORDS, $sformatf("record of %0d beats", burst.beats));
-        for (int w = 0; w < REC_WORDS && w < burst.data.size(); w++) begin
-          logic [63:0] want;
-          want = 64'(sn_e2e_record_word(slot, index, w));
-          check(burst.data[w] === want,
-                $sformatf("channel %0d record %0d word %0d = 0x%016x, model 0x%016x",
-                          plan[slot].chan, index, w, burst.data[w], want));
-        end
-
-        end_sample = sn_e2e_record_end(slot, index);
-        check(end_sample > 0 && end_sample <= port_cycle[plan[slot].band].size(),
-              $sformatf("record %0d ends at sample %0d, never seen", index, end_sample));
-        if (end_sample > 0 && end_sample <= port_cycle[plan[slot].band].size()) begin
-          latency = burst.done - port_cycle[plan[slot].band][end_sample - 1];
-          if (latency > worst_latency) worst_latency = latency;
-          check(latency <= DUMP_LATENCY,
-                $sformatf("channel %0d record %0d landed %0d clocks after its last sample",
-                          plan[slot].chan, index, latency));
-        end
-        $display("record: channel %0d epoch %0d end %0d latency %0d, prompt power %0d, noise power %0d",
-                 plan[slot].chan, burst.data[0][63:32], end_sample, latency, burst.data[12],
-                 burst.data[13]);
-        checked[slot]++;
-        checked_total++;
-        ring_records[p]++;
-      end
-    end
-  endtask
-
-  // Every record whose epoch ended more than the latency bound ago has arrived,
-  // and none arrived that the model does not predict
-  task automatic check_nothing_missing();
-    check_arrivals();
-    for (int p = 0; p < 2; p++) begin
-      check(arrived[p].size() == 0,
-            $sformatf("partition %0d has %0d records the model does not predict", p,
-                      arrived[p].size()));
-    end
-    for (int s = 0; s < SLOTS; s++) begin
-      if (!plan[s].used) continue;
-      predicted[s] = sn_e2e_predict(s);
-      for (int r = checked[s]; r < predicted[s]; r++) begin
-        longint end_sample;
-        end_sample = sn_e2e_record_end(s, r);
-        if (port_cycle[plan[s].band][end_sample - 1] + DUMP_LATENCY < tick) begin
-          check(1'b0, $sformatf("channel %0d record %0d (end sample %0d) missing",
-                                plan[s].chan, r, end_sample));
-        end
-      end
-    end
-  endtask
-
   // ===========================================================================
-  // Host sequences
+  // Host ports
   // ===========================================================================
+  // Each BFM runs one transfer at a time, so threads take turns on a port
+  semaphore port_lock[3];
+
+  initial begin
+    for (int p = 0; p < 3; p++) port_lock[p] = new(1);
+  end
+
   task automatic page_write(int unsigned part, logic [17:0] addr, logic [31:0] data);
+    port_lock[part].get();
     if (part == 0) u_host_a.write_ok(addr, data);
     else u_host_b.write_ok(addr, data);
+    port_lock[part].put();
+  endtask
+
+  task automatic page_write_resp(int unsigned part, logic [17:0] addr, logic [31:0] data,
+                                 output logic [1:0] resp);
+    port_lock[part].get();
+    if (part == 0) u_host_a.write(addr, data, resp);
+    else u_host_b.write(addr, data, resp);
+    port_lock[part].put();
   endtask
 
   task automatic page_read(int unsigned part, logic [17:0] addr, output logic [31:0] data);
+    port_lock[part].get();
     if (part == 0) u_host_a.read_ok(addr, data);
     else u_host_b.read_ok(addr, data);
+    port_lock[part].put();
+  endtask
+
+  task automatic lock_write(logic [17:0] addr, logic [31:0] data);
+    port_lock[2].get();
+    u_lock.write_ok(addr, data);
+    port_lock[2].put();
   endtask
 
   function automatic logic [17:0] chan_reg(int unsigned chan, int unsigned word);
     return PAGE_CHAN + 18'(chan * 'h400) + 18'(word * 4);
   endfunction
 
+  // A channel block write whose outcome is read back from RESULT
+  task automatic chan_write(int unsigned part, int unsigned chan, int unsigned word,
+                            logic [31:0] data, output int unsigned result);
+    logic [1:0]  resp;
+    logic [31:0] value;
+    port_lock[part].get();
+    if (part == 0) begin
+      u_host_a.write(chan_reg(chan, word), data, resp);
+      u_host_a.read_ok(chan_reg(chan, CHAN_RESULT), value);
+    end else begin
+      u_host_b.write(chan_reg(chan, word), data, resp);
+      u_host_b.read_ok(chan_reg(chan, CHAN_RESULT), value);
+    end
+    port_lock[part].put();
+    result = value[3:0];
+    check(value[15:8] == word[7:0], $sformatf("channel %0d RESULT names word 0x%02x after a write of 0x%02x",
+                                       chan, value[15:8], word));
+    check((resp == RESP_OKAY) == (result == RESULT_OK),
+          $sformatf("channel %0d word 0x%02x answered %0d with result %0d", chan, word, resp,
+                    result));
+  endtask
+
+  task automatic chan_expect(int unsigned part, int unsigned chan, int unsigned word,
+                             logic [31:0] data, int unsigned want, string what);
+    int unsigned result;
+    chan_write(part, chan, word, data, result);
+    check(result == want, $sformatf("%s: channel %0d result %0d, expected %0d", what, chan,
+                                    result, want));
+  endtask
+
+  task automatic read_widx(int unsigned part, int unsigned band, output longint unsigned widx);
+    logic [31:0] low;
+    logic [31:0] high;
+    port_lock[part].get();
+    if (part == 0) begin
+      u_host_a.read_ok(PAGE_BAND + 18'(band * 'h100) + BLOCK_WIDX_LO, low);
+      u_host_a.read_ok(PAGE_BAND + 18'(band * 'h100) + BLOCK_WIDX_HI, high);
+    end else begin
+      u_host_b.read_ok(PAGE_BAND + 18'(band * 'h100) + BLOCK_WIDX_LO, low);
+      u_host_b.read_ok(PAGE_BAND + 18'(band * 'h100) + BLOCK_WIDX_HI, high);
+    end
+    port_lock[part].put();
+    widx = {high[15:0], low};
+  endtask
+
+  // ===========================================================================
+  // Record checks
+  // ===========================================================================
+  int unsigned     checked_total;
+  int unsigned     checked_part[2];
+  int unsigned     meas_captures;
+  int unsigned     tm_records;
+  longint unsigned worst_latency[2];
+  longint unsigned retired_after[2];
+
+  typedef struct {
+    logic [63:0] words[REC_WORDS];
+  } sn_tm_record_t;
+
+  sn_tm_record_t tm_expect[2][$];
+
+  function automatic logic [AXI_ADDR_W-1:0] ring_base(int unsigned part);
+    return WINDOW_BASE[part] + RING_OFFSET;
+  endfunction
+
+  function automatic void check_frame(int unsigned part, sn_burst_t burst);
+    check(burst.id == {1'b0, CLASS_DUMP, 1'(part)},
+          $sformatf("record id %0d, expected partition %0d dump class", burst.id, part));
+    check(burst.addr == ring_base(part) + REC_BYTES * (burst.ring_slot % RING_SIZE),
+          $sformatf("partition %0d record at 0x%010x, expected ring slot %0d", part, burst.addr,
+                    burst.ring_slot % RING_SIZE));
+    check(burst.resp == RESP_OKAY, "record burst answered with an error");
+    check(burst.beats == REC_WORDS && burst.data.size() == REC_WORDS,
+          $sformatf("record of %0d beats", burst.beats));
+  endfunction
+
+  // A record is checked once the model has predicted it
+  task automatic check_arrivals();
+    for (int p = 0; p < 2; p++) begin
+      while (arrived[p].size() != 0) begin
+        sn_burst_t       burst;
+        logic [63:0]     header;
+        int              key;
+        int              s;
+        int              predicted;
+        int              index;
+        int unsigned     epoch;
+        longint          end_sample;
+        longint unsigned latency;
+        bit              stop;
+
+        burst  = arrived[p][0];
+        header = burst.data[0];
+
+        // Time-mark records, in the order of their stamps
+        if (header[3:0] == REC_TIME_MARK) begin
+          void'(arrived[p].pop_front());
+          check_frame(p, burst);
+          check(tm_expect[p].size() != 0, $sformatf("partition %0d time-mark record not expected", p));
+          if (tm_expect[p].size() != 0) begin
+            sn_tm_record_t want;
+            want = tm_expect[p].pop_front();
+            for (int w = 0; w < REC_WORDS; w++) begin
+              check(burst.data[w] === want.words[w],
+                    $sformatf("partition %0d time-mark record word %0d = 0x%016x, expected 0x%016x",
+                              p, w, burst.data[w], want.words[w]));
+            end
+            tm_records++;
+          end
+          continue;
+        end
+
+        key = stream_key(header[15], header[14:8], header[23:16]);
+        if (!stream_of.exists(key) || header[15] != p || header[3:0] != REC_DUMP) begin
+          void'(arrived[p].pop_front());
+          check(1'b0, $sformatf("partition %0d ring: record type %0d of channel %0d partition %0d generation %0d, no such allocation",
+                                p, header[3:0], header[14:8], header[15], header[23:16]));
+          continue;
+        end
+        s         = stream_of[key];
+        predicted = sn_e2e_predict(s);
+        index     = streams[s].checked;
+        epoch     = header[63:32];
+
+        // Records the model has passed are missing, an older epoch is a repeat
+        stop = 1'b0;
+        while (index < predicted && sn_e2e_record_epoch(s, index) < epoch) begin
+          check(1'b0, $sformatf("channel %0d generation %0d epoch %0d missing before epoch %0d",
+                                streams[s].chan, streams[s].gen, sn_e2e_record_epoch(s, index),
+                                epoch));
+          index++;
+        end
+        streams[s].checked = index;
+        if (index >= predicted) break;
+        if (sn_e2e_record_epoch(s, index) > epoch) begin
+          void'(arrived[p].pop_front());
+          check(1'b0, $sformatf("channel %0d generation %0d epoch %0d repeated or out of order",
+                                streams[s].chan, streams[s].gen, epoch));
+          continue;
+        end
+        void'(arrived[p].pop_front());
+
+        check_frame(p, burst);
+        if (streams[s].retired) begin
+          check(burst.aw_tick <= streams[s].retire_tick,
+                $sformatf("channel %0d generation %0d epoch %0d issued at tick %0d, after its allocation ended at %0d",
+                          streams[s].chan, streams[s].gen, epoch, burst.aw_tick,
+                          streams[s].retire_tick));
+          retired_after[p]++;
+        end
+        for (int w = 0; w < REC_WORDS && w < burst.data.size(); w++) begin
+          logic [63:0] want;
+          want = 64'(sn_e2e_record_word(s, index, w));
+          check(burst.data[w] === want,
+                $sformatf("channel %0d epoch %0d word %0d = 0x%016x, model 0x%016x",
+                          streams[s].chan, epoch, w, burst.data[w], want));
+        end
+        if (burst.data[2][24]) meas_captures++;
+
+        end_sample = sn_e2e_record_end(s, index);
+        latency    = burst.done - tick_of(streams[s].band, end_sample - 1);
+        if (latency > worst_latency[p]) worst_latency[p] = latency;
+        check(latency <= DUMP_LATENCY,
+              $sformatf("channel %0d epoch %0d landed %0d clocks after its last sample",
+                        streams[s].chan, epoch, latency));
+        if (verbose) begin
+          $display("record: channel %0d gen %0d epoch %0d end %0d latency %0d, prompt power %0d",
+                   streams[s].chan, streams[s].gen, epoch, end_sample, latency, burst.data[12]);
+        end
+        streams[s].checked++;
+        checked_total++;
+        checked_part[p]++;
+      end
+    end
+  endtask
+
+  // A record whose epoch ended more than the latency bound before now, or
+  // before its allocation ended, must have been checked
+  task automatic check_overdue(bit final_check);
+    check_arrivals();
+    for (int s = 0; s < stream_count; s++) begin
+      int predicted;
+      longint unsigned limit;
+      predicted = sn_e2e_predict(s);
+      limit     = streams[s].retired ? streams[s].retire_tick : tick;
+      for (int r = streams[s].checked; r < predicted; r++) begin
+        longint end_sample;
+        end_sample = sn_e2e_record_end(s, r);
+        if (tick_of(streams[s].band, end_sample - 1) + DUMP_LATENCY < limit &&
+            r >= streams[s].overdue_seen) begin
+          check(1'b0, $sformatf("channel %0d generation %0d epoch %0d (end sample %0d) missing",
+                                streams[s].chan, streams[s].gen, sn_e2e_record_epoch(s, r),
+                                end_sample));
+          streams[s].overdue_seen = r + 1;
+        end
+      end
+    end
+    if (final_check) begin
+      for (int p = 0; p < 2; p++) begin
+        check(arrived[p].size() == 0,
+              $sformatf("partition %0d has %0d records the model does not predict", p,
+                        arrived[p].size()));
+      end
+    end
+  endtask
+
+  // ===========================================================================
+  // Setup
+  // ===========================================================================
+  bit          verbose;
+  int unsigned total_load[NUM_LANES];
+  int unsigned own_load[2][NUM_LANES];
+  bit parts_used[2];
+  bit lane_used[2][NUM_LANES];
+  int unsigned share[2];
+
   task automatic setup_lock();
-    bit lane_used[2][NUM_LANES];
-    for (int s = 0; s < SLOTS; s++) begin
+    for (int s = 0; s < slot_count; s++) begin
       if (plan[s].used) begin
         lane_used[plan[s].part][plan[s].lane] = 1'b1;
-        u_lock.write_ok(LOCK_ASSIGN + 18'(4 * plan[s].chan), {30'd0, 1'(plan[s].part), 1'b1});
+        parts_used[plan[s].part] = 1'b1;
+        lock_write(LOCK_ASSIGN + 18'(4 * plan[s].chan), {30'd0, 1'(plan[s].part), 1'b1});
+        chan_gen[plan[s].chan] = 1;
       end
     end
     for (int l = 0; l < NUM_LANES; l++) begin
       if (lane_used[0][l] && lane_used[1][l]) begin
-        u_lock.write_ok(LOCK_LANE + 18'(4 * l), 32'd2);
-        u_lock.write_ok(LOCK_SHARE + 18'(4 * l), {5'd0, 11'd400, 5'd0, 11'd400});
+        lock_write(LOCK_LANE + 18'(4 * l), 32'(LANE_OWNER_SHARED));
+        lock_write(LOCK_SHARE + 18'(4 * l), {5'd0, 11'(share[1]), 5'd0, 11'(share[0])});
       end else if (lane_used[0][l] || lane_used[1][l]) begin
-        u_lock.write_ok(LOCK_LANE + 18'(4 * l), {31'd0, lane_used[1][l]});
+        lock_write(LOCK_LANE + 18'(4 * l), {31'd0, lane_used[1][l]});
       end
     end
     for (int p = 0; p < 2; p++) begin
-      u_lock.write_ok(LOCK_WINDOW + 18'(16 * p), WINDOW_BASE[p][31:0]);
-      u_lock.write_ok(LOCK_WINDOW + 18'(16 * p + 4), {24'd0, WINDOW_BASE[p][39:32]});
-      u_lock.write_ok(LOCK_WINDOW + 18'(16 * p + 8), WINDOW_SIZE[31:0]);
-      u_lock.write_ok(LOCK_WINDOW + 18'(16 * p + 12), {24'd0, WINDOW_SIZE[39:32]});
+      lock_write(LOCK_WINDOW + 18'(16 * p), WINDOW_BASE[p][31:0]);
+      lock_write(LOCK_WINDOW + 18'(16 * p + 4), {24'd0, WINDOW_BASE[p][39:32]});
+      lock_write(LOCK_WINDOW + 18'(16 * p + 8), WINDOW_SIZE[31:0]);
+      lock_write(LOCK_WINDOW + 18'(16 * p + 12), {24'd0, WINDOW_SIZE[39:32]});
     end
   endtask
 
   // Unity gain and a fixed requantizer threshold before the first sample
   task automatic setup_bands();
     for (int b = 0; b < NB; b++) begin
-      u_host_a.write_ok(PAGE_BAND + 18'(b * 'h100) + BLOCK_FE_CTRL, 32'h0080_0000);
-      u_host_a.write_ok(PAGE_BAND + 18'(b * 'h100) + BLOCK_IM_CTRL, THRESHOLD);
+      page_write(0, PAGE_BAND + 18'(b * 'h100) + BLOCK_FE_CTRL, 32'h0080_0000);
+      page_write(0, PAGE_BAND + 18'(b * 'h100) + BLOCK_IM_CTRL, THRESHOLD);
     end
   endtask
 
   task automatic setup_ring(int unsigned part);
     logic [AXI_ADDR_W-1:0] base;
     base = ring_base(part);
+    ring_gen[part]++;
+    ring_landed[part] = 0;
     page_write(part, PAGE_DUMP_BASE_LO, base[31:0]);
     page_write(part, PAGE_DUMP_BASE_HI, {24'd0, base[39:32]});
     page_write(part, PAGE_DUMP_SIZE, RING_SIZE);
     page_write(part, PAGE_DUMP_CTRL, 32'd1);
   endtask
 
-  task automatic load_codes(int unsigned slot);
-    foreach (code_words[slot][k]) begin
-      sn_code_word_t word;
-      word = code_words[slot][k];
-      page_write(plan[slot].part, REG_CODE_ADDR, {1'(word.pilot), 18'd0, 13'(word.addr)});
-      page_write(plan[slot].part, REG_CODE_DATA_LO, word.data[31:0]);
-      page_write(plan[slot].part, REG_CODE_DATA_HI, word.data[63:32]);
-      sn_e2e_code(word.pilot, word.addr, word.data);
+  task automatic load_codes(int unsigned part);
+    int unsigned next_addr[2];
+    next_addr = '{32'hFFFF_FFFF, 32'hFFFF_FFFF};
+    for (int s = 0; s < slot_count; s++) begin
+      if (!plan[s].used || plan[s].part != part) continue;
+      foreach (code_words[s][k]) begin
+        sn_code_word_t word;
+        word = code_words[s][k];
+        if (next_addr[word.pilot] != word.addr) begin
+          page_write(part, REG_CODE_ADDR, {1'(word.pilot), 18'd0, 13'(word.addr)});
+        end
+        page_write(part, REG_CODE_DATA_LO, word.data[31:0]);
+        page_write(part, REG_CODE_DATA_HI, word.data[63:32]);
+        next_addr[word.pilot] = word.addr + 1;
+        sn_e2e_code(word.pilot, word.addr, word.data);
+      end
     end
   endtask
 
-  task automatic configure(int unsigned slot);
+  task automatic allocate(int unsigned slot, int unsigned lane);
     logic [31:0] data;
-    page_write(plan[slot].part, chan_reg(plan[slot].chan, CHAN_ALLOC),
-               {26'd0, 2'(plan[slot].band), 2'd0, 2'(plan[slot].lane)});
+    int unsigned part;
+    int unsigned chan;
+    part = plan[slot].part;
+    chan = plan[slot].chan;
+    chan_expect(part, chan, CHAN_ALLOC, {26'd0, 2'(plan[slot].band), 2'd0, 2'(lane)}, RESULT_OK,
+                "ALLOC");
+    chan_gen[chan]++;
+    chan_lane[chan] = lane;
+    total_load[lane]     += 64 / BAND_RATE_DIV[plan[slot].band];
+    own_load[part][lane] += 64 / BAND_RATE_DIV[plan[slot].band];
     for (int w = 0; w < 64; w++) begin
-      page_write(plan[slot].part, chan_reg(plan[slot].chan, w), plan[slot].cfg[w]);
-      sn_e2e_cfg(slot, w, plan[slot].cfg[w]);
+      page_write(part, chan_reg(chan, w), plan[slot].cfg[w]);
     end
-    page_read(plan[slot].part, chan_reg(plan[slot].chan, CHAN_STATUS), data);
+    page_read(part, chan_reg(chan, CHAN_STATUS), data);
     check(data[1:0] == 2'd1, $sformatf("channel %0d state %0d after ALLOC, expected STOPPED",
-                                       plan[slot].chan, data[1:0]));
+                                       chan, data[1:0]));
+  endtask
+
+  function automatic void release_load(int unsigned slot);
+    int unsigned lane;
+    lane = chan_lane[plan[slot].chan];
+    total_load[lane]                -= 64 / BAND_RATE_DIV[plan[slot].band];
+    own_load[plan[slot].part][lane] -= 64 / BAND_RATE_DIV[plan[slot].band];
+  endfunction
+
+  task automatic wait_idle(int unsigned slot);
+    logic [31:0] data;
+    int unsigned tries;
+    forever begin
+      page_read(plan[slot].part, chan_reg(plan[slot].chan, CHAN_STATUS), data);
+      if (!data[2]) break;
+      check(++tries < 400, $sformatf("channel %0d busy for %0d polls", plan[slot].chan, tries));
+      if (tries >= 400) break;
+      repeat (256) @(posedge clk);
+    end
+  endtask
+
+  // START at a given sample, and a new model stream when it is accepted
+  task automatic start_at(int unsigned slot, longint unsigned first, output int unsigned result);
+    int unsigned part;
+    int unsigned chan;
+    logic [31:0] data;
+    int          s;
+    part = plan[slot].part;
+    chan = plan[slot].chan;
+    page_write(part, chan_reg(chan, CHAN_START_LO), first[31:0]);
+    page_read(part, chan_reg(chan, CHAN_GEN), data);
+    check(data[7:0] == chan_gen[chan][7:0],
+          $sformatf("channel %0d generation %0d, expected %0d", chan, data[7:0],
+                    chan_gen[chan][7:0]));
+
+    // The model runs nothing of the new stream before the START is answered
+    s = stream_count++;
+    check(s < STREAMS, "stream table full");
+    streams[s] = '{slot: slot, chan: chan, gen: chan_gen[chan][7:0], part: part,
+                   lane: chan_lane[chan], band: plan[slot].band, default: 0};
+    for (int w = 0; w < 64; w++) sn_e2e_cfg(s, w, plan[slot].cfg[w]);
+    sn_e2e_start(s, chan, chan_gen[chan][7:0], part, chan_lane[chan], plan[slot].band, first);
+    sn_e2e_hold(s, 0);
+    chan_write(part, chan, CHAN_START, {16'd0, first[47:32]}, result);
+    if (result == RESULT_OK) begin
+      if (slot_stream[slot] >= 0) retire(slot_stream[slot]);
+      stream_of[stream_key(part, chan, chan_gen[chan])] = s;
+      slot_stream[slot] = s;
+      sn_e2e_release(s);
+    end else begin
+      stream_count--;
+    end
   endtask
 
   // Start a little after the write index, which moves every 128 samples
   task automatic start(int unsigned slot, int unsigned margin);
-    logic [31:0]     low;
-    logic [31:0]     high;
-    logic [31:0]     result;
     longint unsigned widx;
-    longint unsigned first;
-    page_read(plan[slot].part, PAGE_BAND + 18'(plan[slot].band * 'h100) + BLOCK_WIDX_LO, low);
-    page_read(plan[slot].part, PAGE_BAND + 18'(plan[slot].band * 'h100) + BLOCK_WIDX_HI, high);
-    widx  = {high[15:0], low};
-    first = widx + margin;
-    page_write(plan[slot].part, chan_reg(plan[slot].chan, CHAN_START_LO), first[31:0]);
-    page_write(plan[slot].part, chan_reg(plan[slot].chan, CHAN_START), {16'd0, first[47:32]});
-    page_read(plan[slot].part, chan_reg(plan[slot].chan, CHAN_RESULT), result);
-    check(result[3:0] == 4'd0, $sformatf("START of channel %0d answered result %0d",
-                                         plan[slot].chan, result[3:0]));
-    sn_e2e_start(slot, plan[slot].chan, GEN_AFTER_ALLOC, plan[slot].part, plan[slot].lane,
-                 plan[slot].band, first);
-    $display("channel %0d started at sample %0d (write index %0d)", plan[slot].chan, first,
-             widx);
+    int unsigned     result;
+    read_widx(plan[slot].part, plan[slot].band, widx);
+    start_at(slot, widx + margin, result);
+    check(result == RESULT_OK, $sformatf("START of channel %0d answered result %0d",
+                                         plan[slot].chan, result));
+    if (verbose) begin
+      $display("channel %0d started at sample %0d (write index %0d)", plan[slot].chan,
+               widx + margin, widx);
+    end
+  endtask
+
+  function automatic void retire(int s);
+    if (!streams[s].retired) begin
+      streams[s].retired     = 1'b1;
+      streams[s].retire_tick = tick;
+    end
+  endfunction
+
+  task automatic bring_up();
+    setup_lock();
+    setup_bands();
+    repeat (4) @(posedge clk);
+    for (int b = 0; b < NB; b++) fe_go[b] = 1'b1;
+    for (int p = 0; p < 2; p++) begin
+      if (parts_used[p]) setup_ring(p);
+    end
+  endtask
+
+  // Codes and allocations of both partitions at once, with no handshake delays
+  // because they are hundreds of thousands of clocks of setup
+  task automatic configure_all();
+    u_host_a.no_delay = 1'b1;
+    u_host_b.no_delay = 1'b1;
+    fork
+      begin
+        load_codes(0);
+        for (int s = 0; s < slot_count; s++) begin
+          if (plan[s].used && plan[s].part == 0) allocate(s, plan[s].lane);
+        end
+      end
+      begin
+        load_codes(1);
+        for (int s = 0; s < slot_count; s++) begin
+          if (plan[s].used && plan[s].part == 1) allocate(s, plan[s].lane);
+        end
+      end
+    join
+    u_host_a.no_delay = 1'b0;
+    u_host_b.no_delay = 1'b0;
+  endtask
+
+  // Every channel of a band starts at one sample, so their jobs come due together
+  task automatic start_aligned(longint unsigned first[NB]);
+    fork
+      begin
+        for (int s = 0; s < slot_count; s++) begin
+          int unsigned result;
+          if (!plan[s].used || plan[s].part != 0) continue;
+          start_at(s, first[plan[s].band], result);
+          check(result == RESULT_OK, $sformatf("aligned START of channel %0d answered %0d",
+                                               plan[s].chan, result));
+        end
+      end
+      begin
+        for (int s = 0; s < slot_count; s++) begin
+          int unsigned result;
+          if (!plan[s].used || plan[s].part != 1) continue;
+          start_at(s, first[plan[s].band], result);
+          check(result == RESULT_OK, $sformatf("aligned START of channel %0d answered %0d",
+                                               plan[s].chan, result));
+        end
+      end
+    join
+  endtask
+
+  // Lane loads as the registers report them, against the plan's costs
+  task automatic check_lane_loads();
+    int unsigned want[NUM_LANES];
+    int          probe[2];
+    probe = '{-1, -1};
+    for (int s = 0; s < slot_count; s++) begin
+      if (!plan[s].used) continue;
+      want[chan_lane[plan[s].chan]] += 64 / BAND_RATE_DIV[plan[s].band];
+      if (probe[plan[s].part] < 0) probe[plan[s].part] = s;
+    end
+    for (int l = 0; l < NUM_LANES; l++) begin
+      logic [31:0] data;
+      int unsigned p;
+      p = (probe[0] >= 0) ? 0 : 1;
+      page_read(p, chan_reg(plan[probe[p]].chan, CHAN_LANE_LOAD + l), data);
+      check(data[26:16] == want[l], $sformatf("lane %0d load %0d units, plan %0d", l,
+                                              data[26:16], want[l]));
+      $display("lane %0d load %0d units of 1024 (%0.1f%%)", l, data[26:16],
+               100.0 * real'(data[26:16]) / 1024.0);
+    end
+  endtask
+
+  // ===========================================================================
+  // Measurement epochs, PPS and time marks
+  // ===========================================================================
+  longint unsigned meas_first;
+  longint unsigned meas_interval;
+  bit              pps_checking;
+  longint unsigned pps_first;
+  longint unsigned pps_period;
+  longint unsigned pps_width;
+  longint unsigned pps_rises;
+  int unsigned     tm_edges;
+  bit              tm_enabled[2];
+
+  task automatic setup_time(longint unsigned first, longint unsigned interval);
+    meas_first    = first;
+    meas_interval = interval;
+    page_write(0, REG_MEAS_INTERVAL, interval[31:0]);
+    page_write(0, REG_MEAS_TICK_LO, first[31:0]);
+    page_write(0, REG_MEAS_TICK_HI, first[63:32]);
+    sn_e2e_meas(1, first, interval);
+    page_write(0, REG_MEAS_CTRL, 32'd1);
+
+    // PPS on the tick of the second epoch, one pulse per epoch interval
+    pps_first  = first + interval;
+    pps_period = interval;
+    pps_width  = 100;
+    page_write(0, REG_PPS_PERIOD, pps_period[31:0]);
+    page_write(0, REG_PPS_WIDTH, pps_width[31:0]);
+    page_write(0, REG_PPS_TICK_LO, pps_first[31:0]);
+    page_write(0, REG_PPS_TICK_HI, pps_first[63:32]);
+    page_write(0, REG_PPS_CTRL, 32'd1);
+    pps_checking = 1'b1;
+  endtask
+
+  always @(posedge clk) begin
+    if (active && pps_checking) begin
+      bit want;
+      want = tick >= pps_first && (tick - pps_first) % pps_period < pps_width;
+      if (pps !== want) begin
+        check(1'b0, $sformatf("pps_o %0b at tick %0d, expected %0b", pps, tick, want));
+        pps_checking = 1'b0;
+      end
+      if (want && (tick - pps_first) % pps_period == 0) pps_rises++;
+    end
+  end
+
+  // The edge is stamped with the tick of the cycle at whose end it is first sampled
+  task automatic time_mark_at(longint unsigned stamp, bit level);
+    sn_tm_record_t record;
+    while (tick != stamp) begin
+      @(posedge clk);
+      #1;
+    end
+    time_mark = level;
+    record.words[0] = {16'd0, 16'(tm_edges), 15'd0, level, 1'b0, 15'd0} | 64'(REC_TIME_MARK);
+    record.words[1] = stamp;
+    for (int b = 0; b < REC_WORDS - 2; b++) begin
+      record.words[2+b] = (b < NB) ? 64'(sn_e2e_meas_sample(b, stamp)) : 64'd0;
+    end
+    for (int p = 0; p < 2; p++) begin
+      if (tm_enabled[p]) begin
+        record.words[0][15] = 1'(p);
+        tm_expect[p].push_back(record);
+      end
+    end
+    tm_edges++;
+  endtask
+
+  // Time-mark registers name the same tick and samples as the epoch
+  task automatic check_time_mark_regs(longint unsigned stamp, bit level);
+    logic [31:0] low;
+    logic [31:0] high;
+    page_read(0, REG_TM_STATUS, low);
+    check(low[31] && low[16] == level && low[15:0] == 16'(tm_edges - 1),
+          $sformatf("TM_STATUS 0x%08x after edge %0d", low, tm_edges - 1));
+    page_read(0, REG_TM_TICK_LO, low);
+    page_read(0, REG_TM_TICK_HI, high);
+    check({high, low} == stamp, $sformatf("time mark tick %0d, expected %0d", {high, low}, stamp));
+    for (int b = 0; b < NB; b++) begin
+      longint unsigned want;
+      want = sn_e2e_meas_sample(b, stamp);
+      page_read(0, REG_TM_SAMPLE + 18'(TM_SAMPLE_STRIDE * b), low);
+      page_read(0, REG_TM_SAMPLE + 18'(TM_SAMPLE_STRIDE * b + 4), high);
+      check({high[15:0], low} == want[47:0],
+            $sformatf("time mark band %0d sample %0d, epoch sample %0d", b, {high[15:0], low},
+                      want));
+    end
+  endtask
+
+  // ===========================================================================
+  // Churn, slews and probes
+  // ===========================================================================
+  int unsigned churns;
+  int unsigned slews;
+  int unsigned probes;
+  bit          traffic_on;
+
+  // Another lane that the partition may use and that admits the channel, or the
+  // lane it leaves
+  function automatic int unsigned other_lane(int unsigned part, int unsigned lane,
+                                             int unsigned cost);
+    int unsigned choices[$];
+    for (int l = 0; l < NUM_LANES; l++) begin
+      if (l != lane && lane_used[part][l] && total_load[l] + cost <= 819 &&
+          (!(lane_used[0][l] && lane_used[1][l]) || own_load[part][l] + cost <= share[part])) begin
+        choices.push_back(l);
+      end
+    end
+    if (choices.size() == 0) return lane;
+    return choices[rng.below(choices.size())];
+  endfunction
+
+  // FREE a running channel and allocate it again, on another lane where there is one
+  task automatic churn_one(int unsigned part);
+    int unsigned candidates[$];
+    int unsigned slot;
+    int unsigned lane;
+    for (int s = 0; s < slot_count; s++) begin
+      if (plan[s].used && plan[s].part == part && slot_stream[s] >= 0) candidates.push_back(s);
+    end
+    if (candidates.size() == 0) return;
+    slot = candidates[rng.below(candidates.size())];
+    lane = other_lane(part, chan_lane[plan[slot].chan], 64 / BAND_RATE_DIV[plan[slot].band]);
+
+    chan_expect(part, plan[slot].chan, CHAN_FREE, 0, RESULT_OK, "FREE");
+    release_load(slot);
+    retire(slot_stream[slot]);
+    chan_gen[plan[slot].chan]++;
+    allocate(slot, lane);
+    wait_idle(slot);
+    start(slot, 2048);
+    churns++;
+    $display("churn: channel %0d moved to lane %0d at tick %0d", plan[slot].chan, lane, tick);
+  endtask
+
+  // A slew of more than one code period, committed while the previous dump is in flight
+  task automatic slew_one(int unsigned part, int unsigned samples);
+    int unsigned candidates[$];
+    int unsigned slot;
+    int          s;
+    int          epoch;
+    int unsigned result;
+    for (int k = 0; k < slot_count; k++) begin
+      if (plan[k].used && plan[k].part == part && slot_stream[k] >= 0 &&
+          BAND_RATE_DIV[plan[k].band] == 4) begin
+        candidates.push_back(k);
+      end
+    end
+    if (candidates.size() == 0) return;
+    slot = candidates[rng.below(candidates.size())];
+    s    = slot_stream[slot];
+
+    // The epoch after the one in progress, held in the model until the commit is answered
+    void'(sn_e2e_predict(s));
+    epoch = sn_e2e_next_epoch(s);
+    if (epoch < 0) epoch = sn_e2e_record_epoch(s, sn_e2e_predict(s) - 1) + 1;
+    epoch += 1;
+    sn_e2e_hold(s, epoch);
+    page_write(part, chan_reg(plan[slot].chan, CHAN_CMD_FLAGS), 32'h20);
+    page_write(part, chan_reg(plan[slot].chan, CHAN_CMD_SLEW), samples);
+    chan_write(part, plan[slot].chan, CHAN_CMD_COMMIT, epoch, result);
+    if (result == RESULT_OK) begin
+      sn_e2e_command(s, epoch, 32'h20, 0, 0, 0, samples);
+      slews++;
+    end else begin
+      check(result == RESULT_LATE, $sformatf("slew commit of channel %0d answered %0d",
+                                              plan[slot].chan, result));
+    end
+    sn_e2e_release(s);
+    $display("slew: channel %0d epoch %0d by %0d samples, result %0d", plan[slot].chan, epoch,
+             samples, result);
+  endtask
+
+  // A write of the other partition to an owned channel is refused and changes nothing
+  task automatic probe_isolation(int unsigned part);
+    logic [1:0] resp;
+    for (int s = 0; s < slot_count; s++) begin
+      if (plan[s].used && plan[s].part != part) begin
+        page_write_resp(part, chan_reg(plan[s].chan, 3), 32'hDEAD_BEEF, resp);
+        check(resp == RESP_SLVERR, $sformatf("partition %0d wrote channel %0d of the other partition",
+                                             part, plan[s].chan));
+        probes++;
+        return;
+      end
+    end
+  endtask
+
+  task automatic churn_loop(int unsigned part, longint unsigned interval);
+    while (traffic_on) begin
+      for (longint unsigned waited = 0; waited < interval && traffic_on; waited += 256) begin
+        repeat (256) @(posedge clk);
+      end
+      if (!traffic_on) break;
+      churn_one(part);
+      probe_isolation(part);
+    end
+  endtask
+
+  // ===========================================================================
+  // Run loop
+  // ===========================================================================
+  task automatic run_until(longint unsigned end_tick);
+    int unsigned round;
+    while (tick < end_tick) begin
+      repeat (1024) @(posedge clk);
+      round++;
+      if (round % 16 == 0) check_overdue(1'b0);
+      else check_arrivals();
+      // The software side reads the rings as it goes
+      if (round % 64 == 0) begin
+        for (int p = 0; p < 2; p++) begin
+          if (parts_used[p] && !soft_reset_busy[p]) begin
+            page_write(p, PAGE_DUMP_RIDX, ring_landed[p] % RING_SIZE);
+          end
+        end
+      end
+    end
+  endtask
+
+  task automatic final_checks();
+    logic [31:0] data;
+    check_overdue(1'b1);
+    for (int p = 0; p < 2; p++) begin
+      int probe;
+      if (!parts_used[p]) continue;
+      // Records that land while the read is under way may or may not be counted
+      begin
+        int unsigned landed_before;
+        bit          found;
+        landed_before = ring_landed[p];
+        page_read(p, PAGE_DUMP_WIDX, data);
+        found = 1'b0;
+        for (int unsigned k = landed_before; k <= ring_landed[p]; k++) begin
+          if (data == k % RING_SIZE) found = 1'b1;
+        end
+        check(found, $sformatf("partition %0d DUMP_WIDX %0d, %0d to %0d records landed", p,
+                               data, landed_before, ring_landed[p]));
+      end
+      page_read(p, PAGE_DUMP_DROPS, data);
+      check(data == 0, $sformatf("partition %0d DUMP_DROPS %0d", p, data));
+      page_read(p, PAGE_DUMP_STATUS, data);
+      check(data[1] == 1'b0, $sformatf("partition %0d ring halted", p));
+      probe = -1;
+      for (int s = 0; s < slot_count; s++) begin
+        if (plan[s].used && plan[s].part == p && chan_gen[plan[s].chan] != 0) probe = s;
+      end
+      if (probe >= 0) begin
+        page_read(p, chan_reg(plan[probe].chan, CHAN_MISS_COUNT), data);
+        check(data == 0, $sformatf("partition %0d MISS_COUNT %0d", p, data));
+      end
+    end
+    errors += u_host_a.errors + u_host_b.errors + u_lock.errors;
+    checks += u_host_a.checks + u_host_b.checks + u_lock.checks;
+    for (int r = 0; r < AXI_RULES; r++) errors += u_axi_checker.count[r];
+  endtask
+
+  task automatic report();
+    $display("worst record latency %0d clocks (%0.3f ms) in partition A, %0d clocks (%0.3f ms) in B, limit %0d",
+             worst_latency[0], real'(worst_latency[0]) / TICKS_PER_MS, worst_latency[1],
+             real'(worst_latency[1]) / TICKS_PER_MS, DUMP_LATENCY);
+    $display("records: %0d checked (A %0d, B %0d), %0d measurement captures, %0d time-mark records",
+             checked_total, checked_part[0], checked_part[1], meas_captures, tm_records);
+    $display("allocations: %0d streams, %0d churns, %0d slews, %0d isolation probes, %0d PPS pulses",
+             stream_count, churns, slews, probes, pps_rises);
+    if (errors == 0 && checked_total != 0 && checks != 0) begin
+      $display("TEST PASSED %0d records bit exact, %0d checks", checked_total, checks);
+    end else begin
+      $error("TEST FAILED %0d errors, %0d records checked", errors, checked_total);
+    end
+  endtask
+
+  // ===========================================================================
+  // Resets
+  // ===========================================================================
+  bit              soft_reset_busy[2];
+  longint unsigned soft_reset_start[2];
+  int unsigned     half_sent_hits[2];
+
+  // The soft reset starts two clocks after the page takes the SOFT_RESET write
+  always @(posedge clk) begin
+    if (active) begin
+      for (int p = 0; p < 2; p++) begin
+        if (host_req[p].awvalid && host_rsp[p].awready && host_req[p].awaddr == REG_SOFT_RESET &&
+            host_req[p].wdata[0]) begin
+          soft_reset_start[p] = tick + 2;
+        end
+        if (soft_reset_busy[p] && tick == soft_reset_start[p] && half_sent(p)) begin
+          half_sent_hits[p]++;
+        end
+      end
+    end
+  end
+
+  // First read handshake of a port after a given tick
+  longint unsigned ar_taken[3];
+
+  always @(posedge clk) begin
+    if (active) begin
+      for (int p = 0; p < 3; p++) begin
+        if (host_req[p].arvalid && host_rsp[p].arready) ar_taken[p] = tick;
+      end
+    end
+  end
+
+  task automatic soft_reset(int unsigned part);
+    logic [31:0]     data;
+    longint unsigned length;
+    longint unsigned bound;
+    int unsigned     stopped[$];
+
+    // Wait for a burst of the partition, and reset while it is being sent
+    u_mem.slow_mode(1'b1);
+    while (!(filling_open && filling.id[0] == part)) @(posedge clk);
+    soft_reset_busy[part] = 1'b1;
+    page_write(part, REG_SOFT_RESET, 32'd1);
+    for (int s = 0; s < stream_count; s++) begin
+      if (streams[s].part == part && !streams[s].retired) begin
+        streams[s].retired     = 1'b1;
+        streams[s].retire_tick = soft_reset_start[part];
+        stopped.push_back(streams[s].slot);
+      end
+    end
+    for (int s = 0; s < slot_count; s++) begin
+      if (plan[s].used && plan[s].part == part) begin
+        chan_gen[plan[s].chan]++;
+        slot_stream[s] = -1;
+      end
+    end
+
+    // A read held through the reset is taken in its first clock out of it
+    page_read(part, REG_SOFT_RESET, data);
+    length = ar_taken[part] - soft_reset_start[part];
+    bound  = 8 * (aw_wait_worst + 16 * w_gap_worst) + b_wait_worst + 48;
+    check(data[1], $sformatf("partition %0d SOFT_RESET.done clear in the first read after it", part));
+    check(length <= bound + 2 + 8,
+          $sformatf("partition %0d soft reset took %0d clocks, bound %0d plus the two-clock minimum and end detection",
+                    part, length, bound));
+    $display("soft reset of partition %0d: %0d clocks, fence bound %0d (A %0d, W %0d, L %0d), burst half sent at start: %0d",
+             part, length, bound, aw_wait_worst, w_gap_worst, b_wait_worst, half_sent_hits[part]);
+    page_read(part, REG_IRQ_STATUS, data);
+    check(data[2], $sformatf("partition %0d soft_reset_done not raised", part));
+    soft_reset_busy[part] = 1'b0;
+    u_mem.slow_mode(1'b0);
+
+    // The partition sets its ring up again and restarts its channels
+    setup_ring(part);
+    foreach (stopped[k]) begin
+      logic [31:0] status;
+      page_read(part, chan_reg(plan[stopped[k]].chan, CHAN_STATUS), status);
+      check(status[1:0] == 2'd1, $sformatf("channel %0d state %0d after soft reset, expected STOPPED",
+                                           plan[stopped[k]].chan, status[1:0]));
+      wait_idle(stopped[k]);
+      start(stopped[k], 2048);
+    end
+  endtask
+
+  // Core reset in mid-traffic, with a read waiting on every page
+  task automatic core_reset();
+    longint unsigned taken_floor;
+    while (!(filling_open)) @(posedge clk);
+    check_overdue(1'b0);
+    for (int p = 0; p < 3; p++) port_lock[p].get();
+    #(CLK_PERIOD_NS / 3.0);
+    rst_n = 1'b0;
+    pps_checking = 1'b0;
+    for (int b = 0; b < NB; b++) fe_halt[b] = 1'b1;
+    repeat (8) @(posedge clk);
+    monitor_reset();
+    forget_all();
+
+    // Ports are presented with a read before reset ends
+    u_host_a.no_delay = 1'b1;
+    u_host_b.no_delay = 1'b1;
+    u_lock.no_delay   = 1'b1;
+    ar_taken          = '{0, 0, 0};
+    for (int b = 0; b < NB; b++) band_count[b] = 0;
+
+    // Every front end strobes in the first clock after reset ends
+    @(negedge clk);
+    rst_n = 1'b1;
+    for (int b = 0; b < NB; b++) begin
+      fe_delay[b] = 1;
+      fe_go[b]    = 1'b1;
+    end
+    fork
+      begin
+        logic [31:0] data;
+        u_host_a.read_ok(REG_ID, data);
+        check(data == ID_VALUE, $sformatf("page A ID 0x%08x after reset", data));
+      end
+      begin
+        logic [31:0] data;
+        u_host_b.read_ok(REG_PARTITION, data);
+        check(data == 1, $sformatf("page B PARTITION 0x%08x after reset", data));
+      end
+      begin
+        logic [31:0] data;
+        u_lock.read_ok(18'h0, data);
+        check(data == 0, $sformatf("LOCK_CTRL 0x%08x after reset", data));
+      end
+    join
+    for (int p = 0; p < 3; p++) begin
+      check(ar_taken[p] == 1, $sformatf("port %0d took its first read at tick %0d, expected 1", p,
+                                        ar_taken[p]));
+    end
+    for (int b = 0; b < NB; b++) begin
+      check(band_count[b] != 0 && band_first[b] == 0,
+            $sformatf("band %0d first sample after reset at tick %0d", b, band_first[b]));
+    end
+    u_host_a.no_delay = 1'b0;
+    u_host_b.no_delay = 1'b0;
+    u_lock.no_delay   = 1'b0;
+    for (int p = 0; p < 3; p++) port_lock[p].put();
+  endtask
+
+  // Bench state that a core reset clears
+  task automatic forget_all();
+    sn_e2e_reset(CODE_WORDS, NB);
+    stream_count = 0;
+    stream_of.delete();
+    for (int s = 0; s < SLOTS; s++) begin
+      slot_stream[s] = -1;
+      chan_gen[s]    = 0;
+      chan_lane[s]   = 0;
+    end
+    ring_gen   = '{0, 0};
+    parts_used = '{0, 0};
+    tm_expect[0].delete();
+    tm_expect[1].delete();
+    tm_edges = 0;
+    foreach (lane_used[p, l]) begin
+      lane_used[p][l] = 1'b0;
+      own_load[p][l]  = 0;
+    end
+    foreach (total_load[l]) total_load[l] = 0;
+  endtask
+
+  // ===========================================================================
+  // Scenarios
+  // ===========================================================================
+  // A few channels, each until it has its records
+  task automatic scenario_channels(int unsigned want_records, int unsigned margin);
+    bring_up();
+    configure_all();
+    for (int s = 0; s < slot_count; s++) begin
+      if (plan[s].used) start(s, margin);
+    end
+    forever begin
+      bit done;
+      repeat (1024) @(posedge clk);
+      check_arrivals();
+      done = 1'b1;
+      for (int s = 0; s < slot_count; s++) begin
+        if (plan[s].used && streams[slot_stream[s]].checked < want_records) done = 1'b0;
+      end
+      if (done) break;
+    end
+  endtask
+
+  // Every channel of the plan started on one sample per band, with measurement
+  // epochs, PPS and time marks, churn, slews and backpressure
+  task automatic scenario_rated(longint unsigned run_ticks, longint unsigned churn_ticks,
+                                int unsigned slew_count);
+    longint unsigned first[NB];
+    longint unsigned widx;
+    longint unsigned epoch_tick;
+    longint unsigned margin;
+
+    bring_up();
+    configure_all();
+    check_lane_loads();
+
+    // Starts far enough ahead for every START to land before them
+    margin = 64 * slot_count + 4096;
+    read_widx(0, 0, widx);
+    first[0]   = widx + margin;
+    epoch_tick = tick_of(0, first[0] + 2048);
+    for (int b = 0; b < NB; b++) begin
+      first[b] = (epoch_tick - 2048 * BAND_RATE_DIV[0] - band_first[b]) / BAND_RATE_DIV[b];
+    end
+
+    // The first epoch falls on the end of the first job of every channel at R = 4
+    setup_time(epoch_tick, TICKS_PER_MS);
+    tm_enabled = '{1, parts_used[1]};
+    page_write(0, REG_TM_CTRL, 32'd1);
+    if (parts_used[1]) page_write(1, REG_TM_CTRL, 32'd1);
+    start_aligned(first);
+    $display("rated: %0d channels started at tick %0d, first epoch tick %0d", slot_count, tick,
+             epoch_tick);
+
+    traffic_on = 1'b1;
+    fork
+      if (churn_ticks != 0) churn_loop(0, churn_ticks);
+      if (churn_ticks != 0 && parts_used[1]) churn_loop(1, churn_ticks + 7919);
+      begin
+        repeat (slew_count) begin
+          repeat (run_ticks / (slew_count + 2)) @(posedge clk);
+          slew_one(rng.below(2) & parts_used[1], 30000);
+        end
+      end
+      begin
+        longint unsigned stamp;
+        stamp = epoch_tick + 2 * TICKS_PER_MS;
+        time_mark_at(stamp, 1'b1);
+        repeat (16) @(posedge clk);
+        check_time_mark_regs(stamp, 1'b1);
+        time_mark_at(stamp + TICKS_PER_MS, 1'b0);
+        repeat (16) @(posedge clk);
+        check_time_mark_regs(stamp + TICKS_PER_MS, 1'b0);
+      end
+    join_none
+    run_until(epoch_tick + run_ticks);
+    traffic_on = 1'b0;
+    wait fork;
+    run_until(tick + 4096);
+  endtask
+
+  task automatic scenario_soft_reset(longint unsigned run_ticks);
+    longint unsigned end_tick;
+    scenario_rated_start();
+    end_tick = tick + run_ticks;
+    run_until(tick + run_ticks / 4);
+    fork
+      run_until(end_tick);
+      begin
+        soft_reset(1);
+        repeat (run_ticks / 4) @(posedge clk);
+        soft_reset(0);
+      end
+    join
+    check(half_sent_hits[0] != 0 && half_sent_hits[1] != 0,
+          $sformatf("no soft reset met a half-sent burst (A %0d, B %0d)", half_sent_hits[0],
+                    half_sent_hits[1]));
+    run_until(tick + 4096);
+  endtask
+
+  task automatic scenario_core_reset(longint unsigned run_ticks);
+    scenario_rated_start();
+    run_until(tick + run_ticks / 2);
+    core_reset();
+    scenario_rated_start();
+    run_until(tick + run_ticks / 2);
+  endtask
+
+  // Bring-up, configuration and aligned starts without the timed extras
+  task automatic scenario_rated_start();
+    longint unsigned first[NB];
+    longint unsigned widx;
+    bring_up();
+    configure_all();
+    read_widx(0, plan[0].band, widx);
+    for (int b = 0; b < NB; b++) begin
+      first[b] = (widx + 64 * slot_count + 4096) * BAND_RATE_DIV[plan[0].band] / BAND_RATE_DIV[b];
+    end
+    start_aligned(first);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Admission and starts
+  // ---------------------------------------------------------------------------
+  // Costs are multiples of 16 units, so 816 is the highest total that can be
+  // reached and the next allocation takes a lane to 832.
+  task automatic scenario_admission();
+    logic [31:0] data;
+    int unsigned first_a;
+    int unsigned first_b;
+    int unsigned template_slot;
+    longint unsigned widx;
+    longint unsigned widx_after;
+    int unsigned result;
+
+    // Partition A owns lane 0 and channels 0 to 79, B lane 1 and channels 80 to 127,
+    // lane 2 is shared with shares 320 and 160, lane 3 belongs to nobody
+    template_slot = 0;
+    lock_write(LOCK_LANE + 18'(0), 32'(LANE_OWNER_A));
+    lock_write(LOCK_LANE + 18'(4), 32'(LANE_OWNER_B));
+    lock_write(LOCK_LANE + 18'(8), 32'(LANE_OWNER_SHARED));
+    lock_write(LOCK_SHARE + 18'(8), {5'd0, 11'd160, 5'd0, 11'd320});
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      lock_write(LOCK_ASSIGN + 18'(4 * c), {30'd0, 1'(c >= 80), 1'b1});
+      chan_gen[c] = 1;
+    end
+    for (int p = 0; p < 2; p++) begin
+      lock_write(LOCK_WINDOW + 18'(16 * p), WINDOW_BASE[p][31:0]);
+      lock_write(LOCK_WINDOW + 18'(16 * p + 4), {24'd0, WINDOW_BASE[p][39:32]});
+      lock_write(LOCK_WINDOW + 18'(16 * p + 8), WINDOW_SIZE[31:0]);
+      lock_write(LOCK_WINDOW + 18'(16 * p + 12), {24'd0, WINDOW_SIZE[39:32]});
+    end
+    setup_bands();
+    for (int b = 0; b < NB; b++) fe_go[b] = 1'b1;
+    parts_used = '{1, 0};
+    setup_ring(0);
+
+    // Lane 0 up to 816 units, then refused
+    for (int c = 0; c < 51; c++) begin
+      chan_expect(0, c, CHAN_ALLOC, {26'd0, 2'd0, 2'd0, 2'd0}, RESULT_OK, "ALLOC up to 816 units");
+      chan_gen[c]++;
+    end
+    page_read(0, chan_reg(0, CHAN_LANE_LOAD), data);
+    check(data[26:16] == 816 && data[10:0] == 816, $sformatf("lane 0 load 0x%08x, expected 816", data));
+    chan_expect(0, 51, CHAN_ALLOC, {26'd0, 2'd0, 2'd0, 2'd0}, RESULT_LOAD, "ALLOC to 832 units");
+    if (NB > 2) begin
+      chan_expect(0, 51, CHAN_ALLOC, {26'd0, 2'd2, 2'd0, 2'd0}, RESULT_LOAD, "ALLOC of 32 units to 848");
+      chan_expect(0, 50, CHAN_FREE, 0, RESULT_OK, "FREE to 800 units");
+      chan_gen[50]++;
+      chan_expect(0, 51, CHAN_ALLOC, {26'd0, 2'd2, 2'd0, 2'd0}, RESULT_LOAD, "ALLOC of 32 units to 832");
+      chan_expect(0, 50, CHAN_ALLOC, {26'd0, 2'd0, 2'd0, 2'd0}, RESULT_OK, "ALLOC back to 816");
+      chan_gen[50]++;
+    end
+
+    // Lane ownership
+    chan_expect(0, 51, CHAN_ALLOC, {26'd0, 2'd0, 2'd0, 2'd1}, RESULT_LANE, "ALLOC on B's lane");
+    chan_expect(0, 51, CHAN_ALLOC, {26'd0, 2'd0, 2'd0, 2'd3}, RESULT_LANE, "ALLOC on an unowned lane");
+    chan_expect(1, 80, CHAN_ALLOC, {26'd0, 2'd0, 2'd0, 2'd0}, RESULT_LANE, "ALLOC on A's lane");
+
+    // Shares of the shared lane
+    for (int c = 51; c < 71; c++) begin
+      chan_expect(0, c, CHAN_ALLOC, {26'd0, 2'd0, 2'd0, 2'd2}, RESULT_OK, "ALLOC within A's share");
+      chan_gen[c]++;
+    end
+    chan_expect(0, 71, CHAN_ALLOC, {26'd0, 2'd0, 2'd0, 2'd2}, RESULT_SHARE, "ALLOC past A's share");
+    for (int c = 80; c < 90; c++) begin
+      chan_expect(1, c, CHAN_ALLOC, {26'd0, 2'd0, 2'd0, 2'd2}, RESULT_OK, "ALLOC within B's share");
+      chan_gen[c]++;
+    end
+    chan_expect(1, 90, CHAN_ALLOC, {26'd0, 2'd0, 2'd0, 2'd2}, RESULT_SHARE, "ALLOC past B's share");
+    page_read(1, chan_reg(80, CHAN_LANE_LOAD + 2), data);
+    check(data[26:16] == 480 && data[10:0] == 160, $sformatf("lane 2 load 0x%08x from B", data));
+
+    // Channel 0 takes the plan's configuration
+    plan[template_slot].chan = 0;
+    plan[template_slot].lane = 0;
+    plan[template_slot].part = 0;
+    chan_lane[0] = 0;
+    load_codes(0);
+    for (int w = 0; w < 64; w++) page_write(0, chan_reg(0, w), plan[template_slot].cfg[w]);
+
+    // A dump interval under 1 ms is refused
+    page_write(0, chan_reg(0, 3), plan[template_slot].cfg[3] + 1);
+    read_widx(0, plan[template_slot].band, widx);
+    page_write(0, chan_reg(0, CHAN_START_LO), 32'(widx + 4096));
+    chan_expect(0, 0, CHAN_START, {16'd0, 16'((widx + 4096) >> 32)}, RESULT_INTERVAL,
+                "START with a code rate one step above nominal");
+    page_write(0, chan_reg(0, 3), plan[template_slot].cfg[3]);
+
+    // A start in the past is refused, and one at exactly the write index is taken.
+    // The index is read before and after, and a try is counted only when both agree.
+    read_widx(0, plan[template_slot].band, widx);
+    page_write(0, chan_reg(0, CHAN_START_LO), 32'(widx - 128));
+    chan_expect(0, 0, CHAN_START, {16'd0, 16'((widx - 128) >> 32)}, RESULT_PAST, "START in the past");
+    for (int attempt = 0; attempt < 8; attempt++) begin
+      read_widx(0, plan[template_slot].band, widx);
+      start_at(template_slot, widx, result);
+      read_widx(0, plan[template_slot].band, widx_after);
+      if (widx_after == widx) begin
+        check(result == RESULT_OK, $sformatf("START at the write index %0d answered %0d", widx, result));
+        break;
+      end
+      check(result == RESULT_OK || result == RESULT_PAST,
+            $sformatf("START at a moving write index answered %0d", result));
+      if (result == RESULT_OK) break;
+    end
+
+    // Null entries of epochs -2 and -1 are present, so epochs 0 and 1 are not held
+    page_read(0, chan_reg(0, CHAN_STATUS), data);
+    check(data[1:0] == 2'd2 && data[10:9] == 2'b11 && data[12:11] == 2'b11,
+          $sformatf("STATUS 0x%08x after START, expected RUNNING with both null entries", data));
+    chan_expect(0, 0, CHAN_START, 0, RESULT_STATE, "second START");
+    while (streams[slot_stream[template_slot]].checked < 3) begin
+      run_until(tick + 8192);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Commits around the epoch-start prefetch
+  // ---------------------------------------------------------------------------
+  int unsigned commits_ok;
+  int unsigned commits_late;
+
+  // The commit is sent at a random offset from the tick at which the ring
+  // releases the job that starts the target epoch
+  task automatic race_one(int unsigned slot, int offset);
+    int          s;
+    int          epoch;
+    longint      next_start;
+    longint unsigned release_tick;
+    longint unsigned target;
+    logic [31:0] phase;
+    int unsigned result;
+    int unsigned part;
+    part = plan[slot].part;
+    s    = slot_stream[slot];
+
+    // Wait for the model to reach an epoch start far enough ahead
+    forever begin
+      void'(sn_e2e_predict(s));
+      epoch      = sn_e2e_next_epoch(s);
+      next_start = sn_e2e_next_start(s);
+      if (epoch >= 0) begin
+        release_tick = tick_of(plan[slot].band, ((next_start + 2048 + 127) / 128) * 128 - 1);
+        if (release_tick > tick + 600 + (offset < 0 ? -offset : 0)) break;
+      end
+      repeat (64) @(posedge clk);
+    end
+    sn_e2e_hold(s, epoch);
+    phase = rng.next32();
+    page_write(part, chan_reg(plan[slot].chan, CHAN_CMD_FLAGS), 32'h4);
+    page_write(part, chan_reg(plan[slot].chan, CHAN_CMD_CARR), phase);
+    target = release_tick + offset;
+    while (tick < target) @(posedge clk);
+    chan_write(part, plan[slot].chan, CHAN_CMD_COMMIT, epoch, result);
+    if (result == RESULT_OK) begin
+      sn_e2e_command(s, epoch, 32'h4, 0, 0, phase, 0);
+      commits_ok++;
+    end else begin
+      check(result == RESULT_LATE, $sformatf("commit of channel %0d answered %0d",
+                                              plan[slot].chan, result));
+      if (result == RESULT_LATE) commits_late++;
+    end
+    sn_e2e_release(s);
+    if (verbose) begin
+      $display("commit: channel %0d epoch %0d offset %0d result %0d", plan[slot].chan, epoch,
+               offset, result);
+    end
+  endtask
+
+  task automatic scenario_commit_race(int unsigned races);
+    logic [31:0] data;
+    scenario_rated_start();
+    traffic_on = 1'b1;
+    fork
+      begin
+        fork
+          for (int k = 0; k < races; k++) begin
+            int unsigned slot;
+            do slot = rng.below(slot_count); while (plan[slot].part != 0);
+            race_one(slot, int'(rng.below(401)) - 250);
+          end
+          for (int k = 0; k < races && parts_used[1]; k++) begin
+            int unsigned slot;
+            do slot = rng.below(slot_count); while (plan[slot].part != 1);
+            race_one(slot, int'(rng.below(401)) - 250);
+          end
+        join
+        traffic_on = 1'b0;
+      end
+      while (traffic_on) run_until(tick + 16384);
+    join
+    run_until(tick + DUMP_LATENCY);
+    $display("commits: %0d applied, %0d late", commits_ok, commits_late);
+    check(commits_ok != 0 && commits_late != 0, "the commit offsets did not straddle the prefetch");
+    page_read(0, chan_reg(plan[0].chan, CHAN_LATE_COUNT), data);
+    if (parts_used[1]) begin
+      logic [31:0] late_b;
+      int probe;
+      probe = -1;
+      for (int s = 0; s < slot_count; s++) if (plan[s].part == 1) probe = s;
+      page_read(1, chan_reg(plan[probe].chan, CHAN_LATE_COUNT), late_b);
+      data += late_b;
+    end
+    check(data == commits_late, $sformatf("LATE_COUNT %0d, %0d commits answered late", data,
+                                          commits_late));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Lock page reassignment while a job of the channel is in flight
+  // ---------------------------------------------------------------------------
+  task automatic scenario_reassign(int unsigned tries);
+    scenario_rated_start();
+    run_until(tick + 4 * TICKS_PER_MS / 2);
+    for (int k = 0; k < tries; k++) begin
+      int unsigned slot;
+      logic [31:0] status;
+      logic [31:0] data;
+      int unsigned polls;
+      int unsigned lane;
+      do slot = rng.below(slot_count);
+      while (plan[slot].part != 0 || slot_stream[slot] < 0 || code_words[slot].size() != 0);
+
+      // Catch the channel with its job bit set, then move it to partition B
+      polls = 0;
+      do begin
+        page_read(0, chan_reg(plan[slot].chan, CHAN_STATUS), status);
+        polls++;
+      end while (!status[3] && polls < 2000);
+      lock_write(LOCK_ASSIGN + 18'(4 * plan[slot].chan), 32'b11);
+      release_load(slot);
+      retire(slot_stream[slot]);
+      slot_stream[slot] = -1;
+      chan_gen[plan[slot].chan]++;
+      $display("reassign: channel %0d to partition B at tick %0d, job bit %0b after %0d polls",
+               plan[slot].chan, tick, status[3], polls);
+
+      // It comes up FREE for its new owner, which allocates and starts it
+      page_read(1, chan_reg(plan[slot].chan, CHAN_STATUS), data);
+      check(data[1:0] == 2'd0, $sformatf("channel %0d state %0d for partition B, expected FREE",
+                                         plan[slot].chan, data[1:0]));
+      plan[slot].part = 1;
+      lane = 0;
+      for (int l = 0; l < NUM_LANES; l++) if (lane_used[1][l]) lane = l;
+      allocate(slot, lane);
+      wait_idle(slot);
+      start(slot, 2048);
+      run_until(tick + TICKS_PER_MS / 2);
+    end
+    run_until(tick + 5 * TICKS_PER_MS / 2);
+    begin
+      logic [31:0] data;
+      page_read(0, chan_reg(plan[0].chan, CHAN_STALE_COUNT), data);
+      $display("reassign: partition A stale count %0d", data);
+    end
   endtask
 
   // ===========================================================================
   // Test
   // ===========================================================================
   initial begin
-    string       seed;
-    logic [31:0] data;
-    bit          parts_used[2];
-    int unsigned margin;
+    string           seed;
+    int unsigned     want_records;
+    int unsigned     margin;
+    int unsigned     run_us;
+    int unsigned     churn_us;
+    int unsigned     slew_count;
+    int unsigned     count;
 
     seed = seed_name("e2e");
+    rng  = new({seed, "/tb_e2e"});
+    if (!$value$plusargs("scenario=%s", scenario)) scenario = "channels";
     if (!$value$plusargs("records=%d", want_records)) want_records = 5;
     if (!$value$plusargs("start_margin=%d", margin)) margin = 2048;
+    if (!$value$plusargs("run_us=%d", run_us)) run_us = 4000;
+    if (!$value$plusargs("churn_us=%d", churn_us)) churn_us = 0;
+    if (!$value$plusargs("slews=%d", slew_count)) slew_count = 0;
+    if (!$value$plusargs("count=%d", count)) count = 8;
+    verbose = $test$plusargs("verbose");
+    share   = '{SHARE_DEFAULT, SHARE_DEFAULT};
+    if ($test$plusargs("slow_memory")) u_mem.slow_mode(1'b1);
     read_plan("channel.txt");
-    sn_e2e_reset(CODE_WORDS, NB);
-    u_mem.slow_mode(1'b1);
-    $display("seed %s, %0d records per channel wanted", seed, want_records);
+    forget_all();
+    $display("seed %s, scenario %s, %0d channels", seed, scenario, slot_count);
 
-    rst_n = 1'b1;
+    time_mark = 1'b0;
+    rst_n     = 1'b1;
     #1 rst_n = 1'b0;
     repeat (8) @(posedge clk);
     rst_n = 1'b1;
     wait (!port_blocked);
 
-    // Ownership, bands and rings
-    setup_lock();
-    setup_bands();
-    repeat (4) @(posedge clk);
-    for (int s = 0; s < SLOTS; s++) begin
-      if (plan[s].used && !fe_go[plan[s].band]) begin
-        fe_go[plan[s].band] = 1'b1;
-      end
-      if (plan[s].used) parts_used[plan[s].part] = 1'b1;
-    end
-    for (int p = 0; p < 2; p++) begin
-      if (parts_used[p]) setup_ring(p);
-    end
+    case (scenario)
+      "channels":    scenario_channels(want_records, margin);
+      "rated":       scenario_rated(longint'(run_us) * TICKS_PER_MS / 1000,
+                                    longint'(churn_us) * TICKS_PER_MS / 1000, slew_count);
+      "soft_reset":  scenario_soft_reset(longint'(run_us) * TICKS_PER_MS / 1000);
+      "core_reset":  scenario_core_reset(longint'(run_us) * TICKS_PER_MS / 1000);
+      "admission":   scenario_admission();
+      "commit_race": scenario_commit_race(count);
+      "reassign":    scenario_reassign(count);
+      default:       $fatal(1, "unknown scenario %s", scenario);
+    endcase
 
-    // Codes, allocation, configuration and start
-    for (int s = 0; s < SLOTS; s++) begin
-      if (plan[s].used) begin
-        load_codes(s);
-        configure(s);
-      end
-    end
-    for (int s = 0; s < SLOTS; s++) begin
-      if (plan[s].used) start(s, margin);
-    end
-
-    // Run until every channel has its records
-    forever begin
-      bit done;
-      repeat (1024) @(posedge clk);
-      check_arrivals();
-      done = 1'b1;
-      for (int s = 0; s < SLOTS; s++) begin
-        if (plan[s].used && checked[s] < want_records) done = 1'b0;
-      end
-      if (done) break;
-    end
-    check_nothing_missing();
-
-    // Ring registers agree with the records seen
-    for (int p = 0; p < 2; p++) begin
-      if (!parts_used[p]) continue;
-      page_read(p, PAGE_DUMP_WIDX, data);
-      check(data >= ring_records[p] % RING_SIZE && data <= (ring_records[p] + 1) % RING_SIZE,
-            $sformatf("partition %0d DUMP_WIDX %0d, %0d records checked", p, data,
-                      ring_records[p]));
-      page_read(p, PAGE_DUMP_DROPS, data);
-      check(data == 0, $sformatf("partition %0d DUMP_DROPS %0d", p, data));
-      page_read(p, PAGE_DUMP_STATUS, data);
-      check(data[1] == 1'b0, $sformatf("partition %0d ring halted", p));
-    end
-
-    errors += u_host_a.errors + u_host_b.errors + u_lock.errors;
-    checks += u_host_a.checks + u_host_b.checks + u_lock.checks;
-    $display("worst record latency %0d clocks (limit %0d)", worst_latency, DUMP_LATENCY);
-    if (errors == 0 && checked_total != 0 && checks != 0) begin
-      $display("TEST PASSED %0d records bit exact, %0d checks", checked_total, checks);
-    end else begin
-      $error("TEST FAILED %0d errors, %0d records checked", errors, checked_total);
-    end
+    final_checks();
+    report();
     $finish;
   end
 
