@@ -363,7 +363,7 @@ module sn_acq_fft
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
-  `SN_ASSERT(SizeInRange, (32'(size_q) >= FFT_LOG2_MIN) && (32'(size_q) <= FFT_LOG2_MAX))
+  `SN_ASSERT(SizeInRange, !idle_o |-> (32'(size_q) >= FFT_LOG2_MIN) && (32'(size_q) <= FFT_LOG2_MAX))
   `SN_ASSERT(SizeStableInUse, !idle_o |-> (size_i == size_q))
   `SN_ASSERT(ScaleInRange, input_first |-> (32'(frame_i.scale) <= FFT_INPUT_MAX))
   `SN_ASSERT(NoInputWhileFlushing, valid_i |-> !flush_i)

@@ -1,0 +1,141 @@
+#!/usr/bin/env python3
+# =============================================================================
+# acq_cases.py : snapshots, codes and jobs for the acquisition bench
+# =============================================================================
+"""Write the memory image, code SRAM words and jobs of one scenario into OUT.
+
+Scenario e1 is one E1 CBOC snapshot at 24.552 Msps with a known delay and
+Doppler. Scenario share is a noise snapshot used by jobs of both partitions.
+Files: snapshot.txt (one 64-bit beat per line), code.txt (code SRAM words),
+jobs.txt (one job per line, fields in the order of sn_acq_job_t, partition
+first) and truth.txt.
+"""
+import os
+import sys
+import zlib
+
+import numpy as np
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+sys.path.insert(0, os.path.join(HERE, "..", "..", "gen"))
+import codes  # noqa: E402
+import siggen  # noqa: E402
+
+INPUT_RATE = 24.552e6
+CHIP_RATE = 1.023e6
+SNAPSHOT_BASE = 0x10_0000
+
+
+def seeded(name):
+    return np.random.default_rng(zlib.crc32(name.encode()))
+
+
+def quantize(values):
+    """Two-bit samples with the magnitude threshold at one noise sigma."""
+    def part(x):
+        return (x < 0).astype(np.uint64), (np.abs(x) > 1.0).astype(np.uint64)
+    i_sign, i_mag = part(values.real)
+    q_sign, q_mag = part(values.imag)
+    return (i_sign << 3) | (i_mag << 2) | (q_sign << 1) | q_mag
+
+
+def beats(nibbles):
+    padded = np.zeros(-(-len(nibbles) // 16) * 16, dtype=np.uint64)
+    padded[: len(nibbles)] = nibbles
+    shifts = np.arange(16, dtype=np.uint64) * np.uint64(4)
+    return (padded.reshape(-1, 16) << shifts).sum(axis=1, dtype=np.uint64)
+
+
+def rate_word(ratio):
+    return int(round(ratio * 2**32))
+
+
+def point_centres(samples, resample_rate):
+    """Centre, in input samples, of every point of the integrate-and-dump."""
+    phase = (np.arange(1, samples + 1, dtype=np.uint64) * np.uint64(resample_rate))
+    carry = np.nonzero(np.diff(np.concatenate(([0], phase >> np.uint64(32)))))[0]
+    starts = np.concatenate(([0], carry[:-1] + 1))
+    return (starts + carry) / 2.0
+
+
+def job_line(part, tag, addr, beat_count, code_addr, code_length, signal, log2_points,
+             carrier, resample, code_rate, first, step, bins, coherent, noncoherent, threshold):
+    fields = [part, tag, addr, beat_count, 0, code_addr, code_length, signal, log2_points,
+              carrier & 0xffffffff, resample, code_rate, first & 0x3fff, step, bins, coherent,
+              noncoherent, threshold]
+    return " ".join(f"{value:x}" for value in fields)
+
+
+def scenario_e1(out):
+    rng = seeded("acq_e1_cboc")
+    prn = 11
+    log2_points = 14
+    fft_rate = 4.096e6
+    doppler = 1130.0
+    code_phase = 205.37
+    cn0 = 48.0
+    seconds = 4.2e-3
+    count = int(seconds * INPUT_RATE)
+    t = np.arange(count) / INPUT_RATE
+    envelope = siggen.baseband("gal_e1", prn, t, code_phase, 1.0, codes.chips, rng)
+    amplitude = np.sqrt(2.0 * 10 ** (cn0 / 10.0) / INPUT_RATE)
+    noise = rng.normal(size=count) + 1j * rng.normal(size=count)
+    signal = amplitude * envelope * np.exp(2j * np.pi * (doppler * t + rng.random()))
+    nibbles = quantize(signal + noise)
+    words = beats(nibbles)
+
+    resample = rate_word(fft_rate / INPUT_RATE)
+    code_rate = rate_word(CHIP_RATE / fft_rate)
+    points = 1 << log2_points
+    centres = point_centres(count, resample)[:points]
+    offset = np.mean(centres * fft_rate / INPUT_RATE - np.arange(points))
+    chips_per_point = code_rate / 2**32
+    delay = (-(code_phase / chips_per_point + offset)) % points
+    bin_hz = fft_rate / points
+
+    code_words = codes.memory_words("e1c", prn)
+    with open(os.path.join(out, "snapshot.txt"), "w") as f:
+        f.write("".join(f"{int(w):016x}\n" for w in words))
+    with open(os.path.join(out, "code.txt"), "w") as f:
+        f.write("".join(f"{w:016x}\n" for w in code_words))
+    with open(os.path.join(out, "jobs.txt"), "w") as f:
+        f.write(job_line(0, 0xe111, SNAPSHOT_BASE, len(words), 0, 4092, 3, log2_points, 0,
+                         resample, code_rate, -8, 1, 17, 1, 1, 0) + "\n")
+    with open(os.path.join(out, "truth.txt"), "w") as f:
+        f.write(f"{delay:.4f} {doppler / bin_hz:.4f}\n")
+    print(f"e1 snapshot: {len(words)} beats, delay {delay:.3f} points, "
+          f"Doppler {doppler / bin_hz:.3f} bins")
+
+
+def scenario_share(out):
+    rng = seeded("acq_share_three_to_one")
+    log2_points = 10
+    fft_rate = 4.096e6
+    count = 8000
+    nibbles = quantize(rng.normal(size=count) * 1.2 + 1j * rng.normal(size=count) * 1.2)
+    words = beats(nibbles)
+    resample = rate_word(fft_rate / INPUT_RATE)
+    code_rate = rate_word(CHIP_RATE / fft_rate)
+    code_words = [int(w) for w in rng.integers(0, 2**63, 64, dtype=np.uint64)]
+    with open(os.path.join(out, "snapshot.txt"), "w") as f:
+        f.write("".join(f"{int(w):016x}\n" for w in words))
+    with open(os.path.join(out, "code.txt"), "w") as f:
+        f.write("".join(f"{w:016x}\n" for w in code_words))
+    with open(os.path.join(out, "jobs.txt"), "w") as f:
+        for part, bins in ((0, 96), (0, 96), (1, 32), (1, 32)):
+            f.write(job_line(part, 0x5000 + part, SNAPSHOT_BASE, len(words), 0, 4092, 1,
+                             log2_points, 0, resample, code_rate, -bins // 2, 1, bins, 1, 1,
+                             0) + "\n")
+    with open(os.path.join(out, "truth.txt"), "w") as f:
+        f.write("0 0\n")
+    print(f"share snapshot: {len(words)} beats")
+
+
+def main():
+    out = os.environ.get("OUT", ".")
+    scenario = os.environ.get("ACQ_SCENARIO", "e1")
+    {"e1": scenario_e1, "share": scenario_share}[scenario](out)
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,1 @@
+rtl/cs/sn_cs_pkg.sv

@@ -1,0 +1,430 @@
+// =============================================================================
+// tb_sn_acq.sv : acquisition engine with memory and code SRAM models
+// =============================================================================
+`timescale 1ns / 1ps
+
+module tb_sn_acq;
+
+  import sn_pkg::*;
+  import sn_cs_pkg::*;
+  import sn_acq_pkg::*;
+  import sn_tb_pkg::*;
+
+  localparam longint unsigned SNAPSHOT_BASE = 64'h10_0000;
+  localparam int unsigned     CODE_FRAME    = CS_FRAME;
+
+  logic                        clk;
+  logic                        rst_n;
+  sn_lock_cfg_t                lock;
+  logic                [1:0]   soft_reset;
+  logic                [1:0]   job_valid;
+  sn_acq_job_t         [1:0]   job;
+  logic                [1:0]   job_accept;
+  logic                [1:0]   job_refuse;
+  sn_acq_refuse_e      [1:0]   refuse_code;
+  sn_acq_part_status_t [1:0]   status;
+  sn_acq_rd_req_t              rd_req;
+  logic                        rd_ready;
+  sn_acq_rd_rsp_t              rd_rsp;
+  sn_cs_acq_req_t              code_req;
+  sn_cs_acq_rsp_t              code_rsp;
+  sn_record_t          [1:0]   peak;
+  logic                [1:0]   peak_ready;
+  logic                [1:0]   done;
+  logic                [1:0]   bin_done;
+  logic                [1:0]   soft_reset_idle;
+
+  sn_acq u_dut (
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .lock_i           (lock),
+      .soft_reset_i     (soft_reset),
+      .job_valid_i      (job_valid),
+      .job_i            (job),
+      .job_accept_o     (job_accept),
+      .job_refuse_o     (job_refuse),
+      .refuse_code_o    (refuse_code),
+      .status_o         (status),
+      .rd_req_o         (rd_req),
+      .rd_ready_i       (rd_ready),
+      .rd_rsp_i         (rd_rsp),
+      .code_req_o       (code_req),
+      .code_rsp_i       (code_rsp),
+      .peak_o           (peak),
+      .peak_ready_i     (peak_ready),
+      .done_o           (done),
+      .bin_done_o       (bin_done),
+      .soft_reset_idle_o(soft_reset_idle)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = !clk;
+
+  longint unsigned cycles;
+  always @(posedge clk) cycles <= cycles + 1;
+
+  // ---------------------------------------------------------------------------
+  // Scenario files
+  // ---------------------------------------------------------------------------
+  logic [63:0]  snapshot[$];
+  logic [63:0]  code_words[$];
+  sn_acq_job_t  jobs[$];
+  sn_part_e     job_parts[$];
+  real          truth_delay;
+  real          truth_doppler;
+
+  task automatic load(string folder);
+    int          file;
+    logic [63:0] word;
+    int unsigned part;
+    int unsigned fields[17];
+    file = $fopen({folder, "/snapshot.txt"}, "r");
+    if (file == 0) $fatal(1, "no snapshot.txt in %s", folder);
+    while ($fscanf(file, "%h\n", word) == 1) snapshot.push_back(word);
+    $fclose(file);
+    file = $fopen({folder, "/code.txt"}, "r");
+    if (file == 0) $fatal(1, "no code.txt in %s", folder);
+    while ($fscanf(file, "%h\n", word) == 1) code_words.push_back(word);
+    $fclose(file);
+    file = $fopen({folder, "/jobs.txt"}, "r");
+    if (file == 0) $fatal(1, "no jobs.txt in %s", folder);
+    while ($fscanf(file, "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h\n", part,
+                   fields[0], fields[1], fields[2], fields[3], fields[4], fields[5], fields[6],
+                   fields[7], fields[8], fields[9], fields[10], fields[11], fields[12],
+                   fields[13], fields[14], fields[15], fields[16]) == 18) begin
+      sn_acq_job_t item;
+      item.tag            = 16'(fields[0]);
+      item.snapshot_addr  = AXI_ADDR_W'(fields[1]);
+      item.snapshot_beats = 24'(fields[2]);
+      item.code_pilot     = fields[3][0];
+      item.code_addr      = CODE_ADDR_W'(fields[4]);
+      item.code_length    = 14'(fields[5]);
+      item.signal         = sn_acq_signal_e'(fields[6][1:0]);
+      item.log2_points    = 4'(fields[7]);
+      item.carrier_rate   = fields[8];
+      item.resample_rate  = fields[9];
+      item.code_rate      = fields[10];
+      item.doppler_first  = 14'(fields[11]);
+      item.doppler_step   = 8'(fields[12]);
+      item.doppler_bins   = ACQ_BINS_W'(fields[13]);
+      item.coherent       = 5'(fields[14]);
+      item.noncoherent    = 5'(fields[15]);
+      item.threshold      = fields[16];
+      jobs.push_back(item);
+      job_parts.push_back(sn_part_e'(part[0]));
+    end
+    $fclose(file);
+    file = $fopen({folder, "/truth.txt"}, "r");
+    if (file == 0 || $fscanf(file, "%f %f\n", truth_delay, truth_doppler) != 2) begin
+      $fatal(1, "no truth.txt in %s", folder);
+    end
+    $fclose(file);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Memory model
+  // ---------------------------------------------------------------------------
+  // Bursts are taken with random backpressure and answered in order after a
+  // random latency, with random gaps between beats.
+  typedef struct {
+    longint unsigned addr;
+    int unsigned     beats;
+    longint unsigned due;
+  } burst_t;
+
+  burst_t      bursts[$];
+  int unsigned ready_permille;
+  int unsigned beat_index;
+
+  always @(posedge clk) begin
+    rd_ready <= rst_n && ($urandom_range(999) < ready_permille);
+  end
+
+  always @(posedge clk) begin
+    rd_rsp.valid <= 1'b0;
+    rd_rsp.last  <= 1'b0;
+    rd_rsp.error <= 1'b0;
+    rd_rsp.data  <= '0;
+    if (rst_n && rd_req.valid && rd_ready) begin
+      if (32'(rd_req.addr[11:0]) + 8 * (32'(rd_req.len) + 1) > 4096) begin
+        $error("burst at %h crosses a 4 KB page", rd_req.addr);
+      end
+      bursts.push_back('{addr: rd_req.addr, beats: 32'(rd_req.len) + 1,
+                         due: cycles + $urandom_range(30, 8)});
+    end
+    if (bursts.size() != 0 && cycles >= bursts[0].due && $urandom_range(9) != 0) begin
+      longint unsigned beat;
+      beat = (bursts[0].addr - SNAPSHOT_BASE) / 8 + beat_index;
+      rd_rsp.valid <= 1'b1;
+      rd_rsp.data  <= (beat < snapshot.size()) ? snapshot[beat] : '0;
+      rd_rsp.error <= (bursts[0].addr < SNAPSHOT_BASE) || (beat >= snapshot.size());
+      rd_rsp.last  <= (beat_index + 1 == bursts[0].beats);
+      if (beat_index + 1 == bursts[0].beats) begin
+        beat_index = 0;
+        void'(bursts.pop_front());
+      end else begin
+        beat_index++;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Code SRAM acquisition slot
+  // ---------------------------------------------------------------------------
+  int unsigned slot;
+  logic [1:0]  code_pending;
+  logic [CODE_ADDR_W-1:0] code_addr_q [2];
+
+  always @(posedge clk) begin
+    slot = (slot + 1) % CODE_FRAME;
+  end
+
+  always_comb begin
+    code_rsp       = '0;
+    code_rsp.ready = rst_n && code_req.valid && (slot == CODE_FRAME - 1);
+  end
+
+  always @(posedge clk) begin
+    code_pending   <= {code_pending[0], code_rsp.ready};
+    code_addr_q[0] <= code_req.addr;
+    code_addr_q[1] <= code_addr_q[0];
+  end
+
+  always_comb begin
+    code_rsp.rvalid = code_pending[1];
+    code_rsp.rdata  = (32'(code_addr_q[1]) < code_words.size()) ? code_words[code_addr_q[1]] : '0;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Records and bins
+  // ---------------------------------------------------------------------------
+  int unsigned     record_permille;
+  logic [RECORD_W-1:0] records[2][$];
+  longint unsigned record_cycle[2][$];
+  longint unsigned bin_cycle[2][$];
+  int unsigned     bins_seen[2];
+
+  always @(posedge clk) begin
+    peak_ready <= {2{rst_n}} & {($urandom_range(999) < record_permille),
+                                ($urandom_range(999) < record_permille)};
+  end
+
+  always @(posedge clk) begin
+    for (int p = 0; p < 2; p++) begin
+      if (rst_n && peak[p].valid && peak_ready[p]) begin
+        if (peak[p].cls != CLASS_PEAK || peak[p].part != sn_part_e'(p)) begin
+          $error("record of partition %0d has class %0d part %0d", p, peak[p].cls, peak[p].part);
+        end
+        records[p].push_back(peak[p].data);
+        record_cycle[p].push_back(cycles);
+      end
+      if (rst_n && bin_done[p]) begin
+        bins_seen[p]++;
+        bin_cycle[p].push_back(cycles);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Job submission
+  // ---------------------------------------------------------------------------
+  longint unsigned submit_cycle[2][$];
+
+  task automatic submit_all();
+    foreach (jobs[j]) begin
+      int p;
+      p = int'(job_parts[j]);
+      forever begin
+        job_valid[p] <= 1'b1;
+        job[p]       <= jobs[j];
+        @(posedge clk);
+        job_valid[p] <= 1'b0;
+        @(posedge clk);
+        if (job_accept[p]) break;
+        if (!job_refuse[p] || refuse_code[p] != REFUSE_FULL) begin
+          $fatal(1, "job %0d refused with code %0d", j, refuse_code[p]);
+        end
+        repeat (100) @(posedge clk);
+      end
+      submit_cycle[p].push_back(cycles);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Checks
+  // ---------------------------------------------------------------------------
+  int unsigned errors;
+
+  function automatic logic [63:0] word_of(logic [RECORD_W-1:0] record, int w);
+    return record[64*w+:64];
+  endfunction
+
+  task automatic check_e1();
+    logic [63:0]        header;
+    logic [63:0]        peak_word;
+    int unsigned        points;
+    int unsigned        bin_count;
+    real                delay;
+    real                distance;
+    int                 doppler;
+    longint unsigned    job_clocks;
+    longint unsigned    bound;
+    longint unsigned    samples;
+    sn_acq_job_t        item;
+    item   = jobs[0];
+    points = 1 << item.log2_points;
+    if (records[0].size() != 1) begin
+      errors++;
+      $error("expected one record, got %0d", records[0].size());
+      return;
+    end
+    header = word_of(records[0][0], 0);
+    $display("record header %h noise %h cells %h", header, word_of(records[0][0], 1),
+             word_of(records[0][0], 2));
+    for (int i = 0; i < ACQ_PEAKS; i++) begin
+      peak_word = word_of(records[0][0], 3 + i);
+      $display("peak %0d: value %0d delay %0d Doppler bin %0d", i, peak_word[31:0],
+               peak_word[45:32], $signed(peak_word[63:48]));
+    end
+    if (header[3:0] != REC_PEAK || header[31:16] != item.tag || header[34:32] != ACQ_DONE ||
+        header[38:36] == 0) begin
+      errors++;
+      $error("record header %h: type, tag, status or peak count wrong", header);
+    end
+    peak_word = word_of(records[0][0], 3);
+    delay     = real'(peak_word[45:32]);
+    distance  = delay - truth_delay;
+    if (distance > points / 2) distance -= points;
+    if (distance < -real'(points / 2)) distance += points;
+    doppler = $signed(peak_word[63:48]);
+    $display("largest peak: delay %0.1f against %0.3f, Doppler bin %0d against %0.3f", delay,
+             truth_delay, doppler, truth_doppler);
+    if (distance > 0.5 || distance < -0.5) begin
+      errors++;
+      $error("code delay off by %0.3f points", distance);
+    end
+    if (real'(doppler) - truth_doppler > 1.0 || truth_doppler - real'(doppler) > 1.0) begin
+      errors++;
+      $error("Doppler off by more than one bin");
+    end
+
+    // Clocks per bin within the turn and per job
+    bin_count = item.doppler_bins;
+    if (bin_cycle[0].size() != bin_count) begin
+      errors++;
+      $error("%0d bins reported, %0d expected", bin_cycle[0].size(), bin_count);
+    end
+    for (int b = 1; b < bin_cycle[0].size(); b++) begin
+      longint unsigned gap;
+      gap = bin_cycle[0][b] - bin_cycle[0][b-1];
+      if (gap > item.noncoherent * points + 4) begin
+        errors++;
+        $error("bin %0d took %0d clocks, limit %0d", b, gap, item.noncoherent * points + 4);
+      end
+      if (b == 1) $display("clocks per Doppler bin: %0d (limit %0d)", gap,
+                           item.noncoherent * points + 4);
+    end
+    job_clocks = record_cycle[0][0] - submit_cycle[0][0];
+    samples    = ((longint'(item.coherent) * item.noncoherent * points) << 32) /
+                 item.resample_rate + 1;
+    bound = points + 8 * ((longint'(points) * item.code_rate >> 38) + 2) + samples + 64 +
+            longint'(bin_count) * (item.noncoherent * points + 4) + 2 * (points + 64) + 32;
+    $display("clocks per job: %0d (limit %0d)", job_clocks, bound);
+    if (job_clocks > bound) begin
+      errors++;
+      $error("job took %0d clocks, limit %0d", job_clocks, bound);
+    end
+  endtask
+
+  // Bins served while both partitions have work follow the weights
+  task automatic check_share();
+    int unsigned weight[2];
+    int          worst;
+    int          a;
+    int          b;
+    int unsigned both_end;
+    weight[0] = lock.acq_weight[0];
+    weight[1] = lock.acq_weight[1];
+    if (records[0].size() != 2 || records[1].size() != 2) begin
+      errors++;
+      $error("records: %0d and %0d, expected 2 each", records[0].size(), records[1].size());
+    end
+    both_end = (record_cycle[0].size() == 2 && record_cycle[1].size() == 2) ?
+               ((record_cycle[0][1] < record_cycle[1][1]) ? record_cycle[0][1] :
+                                                            record_cycle[1][1]) : 0;
+    a     = 0;
+    b     = 0;
+    worst = 0;
+    while (a < bin_cycle[0].size() || b < bin_cycle[1].size()) begin
+      logic take_a;
+      int   balance;
+      take_a = (b >= bin_cycle[1].size()) ||
+               (a < bin_cycle[0].size() && bin_cycle[0][a] < bin_cycle[1][b]);
+      if (take_a && bin_cycle[0][a] > both_end) break;
+      if (!take_a && bin_cycle[1][b] > both_end) break;
+      if (take_a) a++;
+      else b++;
+      balance = a * weight[1] - b * weight[0];
+      if (balance < 0) balance = -balance;
+      if (balance > worst) worst = balance;
+    end
+    $display("while both busy: %0d bins to A, %0d to B, weights %0d:%0d, worst imbalance %0d (limit %0d)",
+             a, b, weight[0], weight[1], worst,
+             ACQ_QUANTUM * weight[0] * weight[1] + weight[0] + weight[1]);
+    if (worst > ACQ_QUANTUM * weight[0] * weight[1] + weight[0] + weight[1] || a == 0 || b == 0) begin
+      errors++;
+      $error("bin shares do not follow the weights");
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Sequence
+  // ---------------------------------------------------------------------------
+  initial begin
+    string folder;
+    string scenario;
+    int unsigned seed;
+    int unsigned weight_a;
+    int unsigned weight_b;
+    longint unsigned watchdog;
+    if (!$value$plusargs("out=%s", folder)) folder = ".";
+    if (!$value$plusargs("scenario=%s", scenario)) scenario = "e1";
+    if (!$value$plusargs("ready_permille=%d", ready_permille)) ready_permille = 700;
+    if (!$value$plusargs("record_permille=%d", record_permille)) record_permille = 500;
+    if (!$value$plusargs("weight_a=%d", weight_a)) weight_a = 1;
+    if (!$value$plusargs("weight_b=%d", weight_b)) weight_b = 1;
+    if (!$value$plusargs("watchdog=%d", watchdog)) watchdog = 2_000_000;
+    seed = seed_from_plusargs("acq_e1_cboc");
+    void'($urandom(seed));
+    load(folder);
+    $display("%0d beats, %0d code words, %0d jobs", snapshot.size(), code_words.size(),
+             jobs.size());
+    lock                = '0;
+    lock.acq_weight[0]  = 4'(weight_a);
+    lock.acq_weight[1]  = 4'(weight_b);
+    rst_n      = 1'b0;
+    soft_reset = '0;
+    job_valid  = '0;
+    job        = '0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    fork
+      submit_all();
+      begin
+        while (cycles < watchdog) @(posedge clk);
+        $fatal(1, "cycle watchdog after %0d cycles: %0d and %0d records", cycles,
+               records[0].size(), records[1].size());
+      end
+    join_any
+    while (records[0].size() + records[1].size() < jobs.size()) @(posedge clk);
+    repeat (20) @(posedge clk);
+    if (scenario == "e1") check_e1();
+    else check_share();
+    $display("%0d cycles, %0d errors", cycles, errors);
+    if (errors != 0) $fatal(1, "TEST FAILED");
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

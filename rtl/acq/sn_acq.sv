@@ -1,0 +1,655 @@
+// =============================================================================
+// sn_acq.sv : acquisition engine
+// =============================================================================
+`include "sn_assert.svh"
+
+module sn_acq
+  import sn_pkg::*;
+  import sn_cs_pkg::*;
+  import sn_acq_pkg::*;
+(
+    input  logic                               clk_i,
+    input  logic                               rst_ni,
+    input  sn_lock_cfg_t                       lock_i,
+    input  logic                [1:0]          soft_reset_i,
+    input  logic                [1:0]          job_valid_i,
+    input  sn_acq_job_t         [1:0]          job_i,
+    output logic                [1:0]          job_accept_o,
+    output logic                [1:0]          job_refuse_o,
+    output sn_acq_refuse_e      [1:0]          refuse_code_o,
+    output sn_acq_part_status_t [1:0]          status_o,
+    output sn_acq_rd_req_t                     rd_req_o,
+    input  logic                               rd_ready_i,
+    input  sn_acq_rd_rsp_t                     rd_rsp_i,
+    output sn_cs_acq_req_t                     code_req_o,
+    input  sn_cs_acq_rsp_t                     code_rsp_i,
+    output sn_record_t          [1:0]          peak_o,
+    input  logic                [1:0]          peak_ready_i,
+    output logic                [1:0]          done_o,
+    output logic                [1:0]          bin_done_o,
+    output logic                [1:0]          soft_reset_idle_o
+);
+
+  localparam int unsigned QUEUE_W = $clog2(ACQ_QUEUE_DEPTH);
+
+  typedef enum logic [2:0] {
+    ST_IDLE,
+    ST_PROLOGUE,
+    ST_PROLOGUE_FLUSH,
+    ST_BINS,
+    ST_BINS_FLUSH,
+    ST_ABORT,
+    ST_RECORD
+  } state_e;
+
+  state_e state_q;
+  state_e state_d;
+
+  // ---------------------------------------------------------------------------
+  // Submission checks
+  // ---------------------------------------------------------------------------
+  function automatic sn_acq_refuse_e check(input sn_acq_job_t job, input logic full);
+    if (full) return REFUSE_FULL;
+    if (32'(job.log2_points) < FFT_LOG2_MIN || 32'(job.log2_points) > FFT_LOG2_MAX) begin
+      return REFUSE_SIZE;
+    end
+    if (job.coherent == '0 || 32'(job.coherent) > ACQ_BLOCKS_MAX || job.noncoherent == '0 ||
+        (32'(job.noncoherent) << job.log2_points) > FFT_POINTS) begin
+      return REFUSE_BLOCKS;
+    end
+    if (job.resample_rate[31:ACQ_RATE_MIN_MSB] == '0 || job.code_rate > 32'h8000_0000) begin
+      return REFUSE_RATE;
+    end
+    if (job.doppler_bins == '0 || job.code_length == '0) return REFUSE_BINS;
+    return REFUSE_NONE;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Job queues
+  // ---------------------------------------------------------------------------
+  sn_acq_job_t [1:0][ACQ_QUEUE_DEPTH-1:0] queue_q;
+  logic        [1:0][        QUEUE_W-1:0] head_q;
+  logic        [1:0][        QUEUE_W-1:0] tail_q;
+  logic        [1:0][          QUEUE_W:0] count_q;
+  logic        [1:0]                      pop;
+  logic        [1:0][ ACQ_BINS_W-1:0]     next_bin_q;
+  logic        [1:0]                      started_q;
+  logic        [1:0][             31:0]   bins_served_q;
+  logic        [1:0][             31:0]   jobs_done_q;
+  logic        [1:0]                      has_work;
+  sn_acq_job_t [1:0]                      head_job;
+
+  for (genvar p = 0; p < 2; p++) begin : g_queue
+    sn_acq_refuse_e verdict;
+
+    assign verdict     = check(job_i[p], 32'(count_q[p]) == ACQ_QUEUE_DEPTH);
+    assign head_job[p] = queue_q[p][head_q[p]];
+    assign has_work[p] = (count_q[p] != '0) && !soft_reset_i[p];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        head_q[p]        <= '0;
+        tail_q[p]        <= '0;
+        count_q[p]       <= '0;
+        job_accept_o[p]  <= 1'b0;
+        job_refuse_o[p]  <= 1'b0;
+        refuse_code_o[p] <= REFUSE_NONE;
+      end else if (soft_reset_i[p]) begin
+        head_q[p]        <= '0;
+        tail_q[p]        <= '0;
+        count_q[p]       <= '0;
+        job_accept_o[p]  <= 1'b0;
+        job_refuse_o[p]  <= 1'b0;
+      end else begin
+        job_accept_o[p] <= job_valid_i[p] && (verdict == REFUSE_NONE);
+        job_refuse_o[p] <= job_valid_i[p] && (verdict != REFUSE_NONE);
+        if (job_valid_i[p]) begin
+          refuse_code_o[p] <= verdict;
+        end
+        if (job_valid_i[p] && verdict == REFUSE_NONE) begin
+          tail_q[p] <= tail_q[p] + QUEUE_W'(1);
+        end
+        if (pop[p]) begin
+          head_q[p] <= head_q[p] + QUEUE_W'(1);
+        end
+        count_q[p] <= count_q[p] + (QUEUE_W + 1)'(job_valid_i[p] && verdict == REFUSE_NONE) -
+                      (QUEUE_W + 1)'(pop[p]);
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (job_valid_i[p] && verdict == REFUSE_NONE && !soft_reset_i[p]) begin
+        queue_q[p][tail_q[p]] <= job_i[p];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Weighted deficit round robin
+  // ---------------------------------------------------------------------------
+  // A Doppler bin costs its transform points in units of 1,024. A turn adds
+  // 16 units times the partition weight, and weight 0 counts as 1.
+  sn_part_e                         turn_q;
+  logic     [1:0][ACQ_DEFICIT_W-1:0] deficit_q;
+  logic     [1:0][ACQ_DEFICIT_W-1:0] cost;
+  logic     [1:0][ACQ_DEFICIT_W-1:0] quantum;
+  sn_part_e                         other;
+
+  for (genvar p = 0; p < 2; p++) begin : g_weight
+    logic [3:0] weight;
+    assign weight     = (lock_i.acq_weight[p] == '0) ? 4'd1 : lock_i.acq_weight[p];
+    assign quantum[p] = ACQ_DEFICIT_W'(ACQ_QUANTUM) * ACQ_DEFICIT_W'(weight);
+    assign cost[p]    = ACQ_DEFICIT_W'(32'(head_job[p].noncoherent) <<
+                                       (32'(head_job[p].log2_points) - FFT_LOG2_MIN));
+  end
+
+  assign other = (turn_q == PART_A) ? PART_B : PART_A;
+
+  // ---------------------------------------------------------------------------
+  // Current job
+  // ---------------------------------------------------------------------------
+  sn_part_e                 part_q;
+  sn_acq_job_t              job_q;
+  logic                     loaded_q;
+  sn_part_e                 loaded_part_q;
+  sn_acq_status_e           status_q;
+  logic                     record_wanted_q;
+  logic [FFT_INDEX_W+5:0]   points_left_q;
+  logic                     signal_phase_q;
+  logic [4:0]               product_shift_q;
+  sn_acq_scale_t            inverse_scale_q;
+  logic [3:0]               forward_exponent_q;
+  logic [3:0]               inverse_exponent_q;
+  logic                     serve;
+  logic                     abort_now;
+
+  assign serve     = (state_q == ST_IDLE) && has_work[turn_q] &&
+                     (deficit_q[turn_q] >= cost[turn_q]);
+  assign abort_now = (state_q != ST_IDLE) && (state_q != ST_ABORT) && (state_q != ST_RECORD) &&
+                     soft_reset_i[part_q];
+
+  // Input scale of the resampled signal, from the highest set bit of the rate
+  sn_acq_scale_t signal_scale;
+  assign signal_scale = sn_acq_scale_t'(ACQ_MIX_BITS + 33 - 32'(bit_length(job_q.resample_rate)));
+
+  // ---------------------------------------------------------------------------
+  // Units
+  // ---------------------------------------------------------------------------
+  logic          replica_start;
+  logic          replica_valid;
+  sn_acq_cplx_t  replica_point;
+  logic          replica_done;
+  logic          reader_start;
+  logic          reader_stop;
+  logic          sample_valid;
+  sn_q2_sample_t sample;
+  logic          sample_take;
+  logic          reader_error;
+  logic          reader_ended;
+  logic          reader_idle;
+  logic          mixer_valid;
+  sn_acq_cplx_t  mixer_point;
+  logic          fft_valid;
+  sn_acq_cplx_t  fft_data;
+  sn_acq_frame_t fft_frame;
+  logic          fft_flush;
+  logic          fft_out_valid;
+  sn_acq_cplx_t  fft_out_data;
+  logic [FFT_INDEX_W-1:0] fft_out_index;
+  logic          fft_out_last;
+  sn_acq_frame_t fft_out_frame;
+  logic [3:0]    fft_out_exponent;
+  logic          fft_idle;
+  logic          spectrum_begin;
+  logic [4:0]    signal_bits;
+  logic [4:0]    code_bits;
+  logic          saturated;
+  logic          clipped;
+  logic          bin_start;
+  logic          bin_streaming;
+  logic          products_busy;
+  logic          product_valid;
+  sn_acq_cplx_t  product_point;
+  logic          power_turn;
+  logic [1:0]    peaks_clear;
+  sn_acq_peaks_t [1:0] peaks;
+  logic          bin_done;
+  logic          power_busy;
+  logic signed [15:0] bin_offset;
+
+  assign bin_offset = 16'(job_q.doppler_first) + 16'(next_bin_q[part_q]) * 16'(job_q.doppler_step);
+
+  sn_acq_replica u_replica (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .start_i   (replica_start),
+      .abort_i   (state_q == ST_ABORT),
+      .part_i    (part_q),
+      .job_i     (job_q),
+      .code_req_o(code_req_o),
+      .code_rsp_i(code_rsp_i),
+      .ready_i   (1'b1),
+      .valid_o   (replica_valid),
+      .point_o   (replica_point),
+      .done_o    (replica_done)
+  );
+
+  sn_acq_reader u_reader (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .start_i       (reader_start),
+      .stop_i        (reader_stop),
+      .part_i        (part_q),
+      .addr_i        (job_q.snapshot_addr),
+      .beats_i       (job_q.snapshot_beats),
+      .rd_req_o      (rd_req_o),
+      .rd_ready_i    (rd_ready_i),
+      .rd_rsp_i      (rd_rsp_i),
+      .take_i        (sample_take),
+      .sample_valid_o(sample_valid),
+      .sample_o      (sample),
+      .error_o       (reader_error),
+      .ended_o       (reader_ended),
+      .idle_o        (reader_idle)
+  );
+
+  assign sample_take = (state_q == ST_PROLOGUE) && signal_phase_q && (points_left_q != '0);
+
+  sn_acq_mixer u_mixer (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .start_i        (reader_start),
+      .carrier_rate_i (job_q.carrier_rate),
+      .resample_rate_i(job_q.resample_rate),
+      .valid_i        (sample_take && sample_valid),
+      .sample_i       (sample),
+      .valid_o        (mixer_valid),
+      .point_o        (mixer_point)
+  );
+
+  // Transform input
+  always_comb begin
+    fft_valid = 1'b0;
+    fft_data  = replica_point;
+    fft_frame = '{inverse: 1'b0, scale: sn_acq_scale_t'(ACQ_CODE_SCALE)};
+    if (state_q == ST_PROLOGUE && !signal_phase_q) begin
+      fft_valid = replica_valid;
+    end else if (state_q == ST_PROLOGUE) begin
+      fft_valid = mixer_valid && (points_left_q != '0);
+      fft_data  = mixer_point;
+      fft_frame = '{inverse: 1'b0, scale: signal_scale};
+    end else if (state_q == ST_BINS || state_q == ST_BINS_FLUSH) begin
+      fft_valid = product_valid;
+      fft_data  = product_point;
+      fft_frame = '{inverse: 1'b1, scale: inverse_scale_q};
+    end
+  end
+
+  sn_acq_fft u_fft (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .size_i    (job_q.log2_points),
+      .valid_i   (fft_valid),
+      .data_i    (fft_data),
+      .frame_i   (fft_frame),
+      .flush_i   (fft_flush),
+      .valid_o   (fft_out_valid),
+      .data_o    (fft_out_data),
+      .index_o   (fft_out_index),
+      .last_o    (fft_out_last),
+      .frame_o   (fft_out_frame),
+      .exponent_o(fft_out_exponent),
+      .idle_o    (fft_idle)
+  );
+
+  sn_acq_spectrum u_spectrum (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .log2_points_i  (job_q.log2_points),
+      .coherent_i     (job_q.coherent),
+      .noncoherent_i  (job_q.noncoherent),
+      .begin_i        (spectrum_begin),
+      .fft_valid_i    (fft_out_valid && !fft_out_frame.inverse),
+      .fft_data_i     (fft_out_data),
+      .fft_index_i    (fft_out_index),
+      .fft_last_i     (fft_out_last),
+      .signal_bits_o  (signal_bits),
+      .code_bits_o    (code_bits),
+      .saturated_o    (saturated),
+      .clipped_o      (clipped),
+      .bin_start_i    (bin_start),
+      .bin_offset_i   (bin_offset),
+      .product_shift_i(product_shift_q),
+      .bin_streaming_o(bin_streaming),
+      .products_busy_o(products_busy),
+      .valid_o        (product_valid),
+      .point_o        (product_point)
+  );
+
+  sn_acq_power u_power (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .log2_points_i(job_q.log2_points),
+      .noncoherent_i(job_q.noncoherent),
+      .part_i       (part_q),
+      .turn_i       (power_turn),
+      .first_bin_i  (next_bin_q[part_q]),
+      .clear_i      (peaks_clear),
+      .fft_valid_i  (fft_out_valid && fft_out_frame.inverse),
+      .fft_data_i   (fft_out_data),
+      .fft_index_i  (fft_out_index),
+      .fft_last_i   (fft_out_last),
+      .peaks_o      (peaks),
+      .bin_done_o   (bin_done),
+      .busy_o       (power_busy)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Sequencer
+  // ---------------------------------------------------------------------------
+  logic     bins_left;
+  logic     next_bin_ok;
+  sn_part_e other_part;
+  logic drained;
+  logic launch_q;
+  logic bin_start_q;
+
+  // A turn runs on without a flush while the other partition has no work
+  assign other_part  = (part_q == PART_A) ? PART_B : PART_A;
+  assign bins_left   = (next_bin_q[part_q] != job_q.doppler_bins);
+  assign next_bin_ok = bins_left && !soft_reset_i[part_q] &&
+                       ((deficit_q[part_q] >= cost[part_q]) || !has_work[other_part]);
+  assign drained     = fft_idle && !products_busy && !power_busy && reader_idle;
+
+  always_comb begin
+    state_d        = state_q;
+    replica_start  = 1'b0;
+    reader_start   = 1'b0;
+    reader_stop    = 1'b0;
+    spectrum_begin = 1'b0;
+    bin_start      = 1'b0;
+    power_turn     = 1'b0;
+    fft_flush      = 1'b0;
+    pop            = '0;
+    unique case (state_q)
+      ST_IDLE: begin
+        if (serve) begin
+          state_d = (loaded_q && loaded_part_q == turn_q) ? ST_BINS : ST_PROLOGUE;
+        end
+      end
+      ST_PROLOGUE: begin
+        if (abort_now || reader_error ||
+            (reader_ended && signal_phase_q && points_left_q != '0)) begin
+          state_d = ST_ABORT;
+        end else if (signal_phase_q && points_left_q == '0) begin
+          reader_stop = 1'b1;
+          state_d     = ST_PROLOGUE_FLUSH;
+        end
+      end
+      ST_PROLOGUE_FLUSH: begin
+        fft_flush = !fft_idle;
+        if (abort_now) begin
+          state_d = ST_ABORT;
+        end else if (drained) begin
+          state_d = ST_BINS;
+        end
+      end
+      ST_BINS: begin
+        if (abort_now) begin
+          state_d = ST_ABORT;
+        end else if (!bin_streaming && !bin_start_q) begin
+          if (next_bin_ok) begin
+            bin_start  = 1'b1;
+          end else begin
+            state_d = ST_BINS_FLUSH;
+          end
+        end
+      end
+      ST_BINS_FLUSH: begin
+        fft_flush = !fft_idle && !products_busy;
+        if (abort_now) begin
+          state_d = ST_ABORT;
+        end else if (drained) begin
+          state_d = bins_left ? ST_IDLE : ST_RECORD;
+        end
+      end
+      ST_ABORT: begin
+        reader_stop = 1'b1;
+        fft_flush   = !fft_idle && !products_busy;
+        if (drained) begin
+          state_d = (record_wanted_q && !soft_reset_i[part_q]) ? ST_RECORD : ST_IDLE;
+        end
+      end
+      ST_RECORD: begin
+        if (soft_reset_i[part_q]) begin
+          state_d = ST_IDLE;
+        end else if (peak_ready_i[part_q]) begin
+          pop[part_q] = 1'b1;
+          state_d     = ST_IDLE;
+        end
+      end
+      default: state_d = ST_IDLE;
+    endcase
+    if (launch_q) begin
+      replica_start  = 1'b1;
+      reader_start   = 1'b1;
+      spectrum_begin = 1'b1;
+    end
+    if (state_q != ST_BINS && state_d == ST_BINS) begin
+      power_turn = 1'b1;
+    end
+  end
+
+  // Units start one clock after the job is copied, and bin starts are one
+  // clock apart at least, so streaming is seen first
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      launch_q    <= 1'b0;
+      bin_start_q <= 1'b0;
+    end else begin
+      launch_q    <= (state_q == ST_IDLE) && (state_d == ST_PROLOGUE);
+      bin_start_q <= bin_start;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Sequencer state
+  // ---------------------------------------------------------------------------
+  sn_acq_job_t serve_job;
+  assign serve_job = head_job[turn_q];
+
+  always_comb begin
+    peaks_clear = soft_reset_i;
+    if (serve && !started_q[turn_q]) begin
+      peaks_clear[turn_q] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q            <= ST_IDLE;
+      part_q             <= PART_A;
+      job_q              <= '0;
+      loaded_q           <= 1'b0;
+      loaded_part_q      <= PART_A;
+      status_q           <= ACQ_DONE;
+      record_wanted_q    <= 1'b0;
+      points_left_q      <= '0;
+      signal_phase_q     <= 1'b0;
+      product_shift_q    <= '0;
+      inverse_scale_q    <= '0;
+      forward_exponent_q <= '0;
+      inverse_exponent_q <= '0;
+      turn_q             <= PART_A;
+      deficit_q          <= '0;
+      next_bin_q         <= '0;
+      started_q          <= '0;
+      bins_served_q      <= '0;
+      jobs_done_q        <= '0;
+    end else begin
+      state_q <= state_d;
+
+      // Turns
+      if (state_q == ST_IDLE && !serve) begin
+        if (has_work[other]) begin
+          turn_q            <= other;
+          deficit_q[other]  <= deficit_q[other] + quantum[other];
+        end else if (has_work[turn_q]) begin
+          deficit_q[turn_q] <= deficit_q[turn_q] + quantum[turn_q];
+        end
+      end
+      for (int unsigned p = 0; p < 2; p++) begin
+        if (!has_work[p] && !(state_q != ST_IDLE && part_q == sn_part_e'(p))) begin
+          deficit_q[p] <= '0;
+        end
+      end
+
+      // Service start
+      if (serve) begin
+        part_q            <= turn_q;
+        job_q             <= serve_job;
+        started_q[turn_q] <= 1'b1;
+        status_q          <= ACQ_DONE;
+        record_wanted_q   <= 1'b0;
+      end
+      if (state_q == ST_IDLE && state_d == ST_PROLOGUE) begin
+        loaded_q       <= 1'b0;
+        signal_phase_q <= 1'b0;
+        points_left_q  <= (FFT_INDEX_W + 6)'(32'(serve_job.coherent) * 32'(serve_job.noncoherent))
+                          << serve_job.log2_points;
+      end
+
+      // Prologue
+      if (state_q == ST_PROLOGUE && replica_done && !launch_q && !signal_phase_q) begin
+        signal_phase_q <= !replica_valid;
+      end
+      if (state_q == ST_PROLOGUE && fft_valid && signal_phase_q) begin
+        points_left_q <= points_left_q - 1'b1;
+      end
+      if (state_q == ST_PROLOGUE_FLUSH && state_d == ST_BINS) begin
+        logic [5:0] bits;
+        bits            = 6'(signal_bits) + 6'(code_bits);
+        product_shift_q <= (bits > 6'd16) ? 5'(bits - 6'd16) : 5'd0;
+        inverse_scale_q <= (bits >= 6'd13) ? 4'(FFT_INPUT_MAX) : 4'(bits + 6'd1);
+        loaded_q        <= 1'b1;
+        loaded_part_q   <= part_q;
+      end
+      if (fft_out_valid && fft_out_last && !fft_out_frame.inverse) begin
+        forward_exponent_q <= fft_out_exponent;
+      end
+      if (fft_out_valid && fft_out_last && fft_out_frame.inverse) begin
+        inverse_exponent_q <= fft_out_exponent;
+      end
+
+      // Bins
+      if (bin_start) begin
+        next_bin_q[part_q]    <= next_bin_q[part_q] + ACQ_BINS_W'(1);
+        deficit_q[part_q]     <= deficit_q[part_q] - cost[part_q] +
+                                 ((deficit_q[part_q] < cost[part_q]) ? quantum[part_q] : '0);
+        bins_served_q[part_q] <= bins_served_q[part_q] + 32'd1;
+      end
+
+      // Errors
+      if (state_q == ST_PROLOGUE && state_d == ST_ABORT && !abort_now) begin
+        record_wanted_q <= 1'b1;
+        status_q        <= reader_error ? ACQ_READ_ERROR : ACQ_SNAPSHOT_END;
+      end
+      if (state_d == ST_ABORT) begin
+        loaded_q <= 1'b0;
+      end
+
+      // Job end
+      if (pop[part_q]) begin
+        next_bin_q[part_q]  <= '0;
+        started_q[part_q]   <= 1'b0;
+        loaded_q            <= 1'b0;
+        jobs_done_q[part_q] <= jobs_done_q[part_q] + 32'd1;
+      end
+
+      // Soft resets
+      for (int unsigned p = 0; p < 2; p++) begin
+        if (soft_reset_i[p]) begin
+          next_bin_q[p] <= '0;
+          started_q[p]  <= 1'b0;
+          deficit_q[p]  <= '0;
+          if (loaded_part_q == sn_part_e'(p)) begin
+            loaded_q <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Peak record
+  // ---------------------------------------------------------------------------
+  logic [RECORD_BEATS-1:0][63:0] words;
+  sn_acq_peaks_t                 result;
+  logic [2:0]                    passing;
+
+  assign result = peaks[part_q];
+
+  always_comb begin
+    words   = '0;
+    passing = '0;
+    for (int unsigned i = 0; i < ACQ_PEAKS; i++) begin
+      if (result.valid[i] && result.peak[i].value >= job_q.threshold &&
+          status_q == ACQ_DONE) begin
+        passing = passing + 3'd1;
+        words[3+i][31:0]  = result.peak[i].value;
+        words[3+i][45:32] = result.peak[i].delay;
+        words[3+i][63:48] = 16'(job_q.doppler_first) +
+                            16'(result.peak[i].bin) * 16'(job_q.doppler_step);
+      end
+    end
+    words[0][3:0]   = REC_PEAK;
+    words[0][15]    = part_q;
+    words[0][31:16] = job_q.tag;
+    words[0][34:32] = status_q;
+    words[0][35]    = saturated;
+    words[0][39]    = clipped;
+    words[0][38:36] = passing;
+    words[0][43:40] = job_q.log2_points;
+    words[1][ACQ_NOISE_W-1:0] = result.noise;
+    words[2][31:0]  = 32'(next_bin_q[part_q]) << job_q.log2_points;
+    words[2][41:32] = next_bin_q[part_q];
+    words[2][47:44] = forward_exponent_q;
+    words[2][51:48] = inverse_exponent_q;
+    words[2][56:52] = product_shift_q;
+  end
+
+  for (genvar p = 0; p < 2; p++) begin : g_record
+    always_comb begin
+      peak_o[p]       = '0;
+      peak_o[p].valid = (state_q == ST_RECORD) && (part_q == sn_part_e'(p)) && !soft_reset_i[p];
+      peak_o[p].part  = sn_part_e'(p);
+      peak_o[p].cls   = CLASS_PEAK;
+      peak_o[p].data  = words;
+    end
+
+    assign done_o[p]     = pop[p];
+    assign bin_done_o[p] = bin_done && (part_q == sn_part_e'(p));
+    assign soft_reset_idle_o[p] = !((state_q != ST_IDLE) && (part_q == sn_part_e'(p))) &&
+                                  (count_q[p] == '0);
+
+    assign status_o[p].queued      = 3'(count_q[p]);
+    assign status_o[p].active      = (state_q != ST_IDLE) && (part_q == sn_part_e'(p));
+    assign status_o[p].bins_served = bins_served_q[p];
+    assign status_o[p].jobs_done   = jobs_done_q[p];
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+  `SN_ASSERT(RecordHeld0, peak_o[0].valid && !peak_ready_i[0] && !soft_reset_i[0] |=>
+                          peak_o[0].valid && $stable(peak_o[0].data))
+  `SN_ASSERT(RecordHeld1, peak_o[1].valid && !peak_ready_i[1] && !soft_reset_i[1] |=>
+                          peak_o[1].valid && $stable(peak_o[1].data))
+  `SN_ASSERT(CountInRange0, 32'(count_q[0]) <= ACQ_QUEUE_DEPTH)
+  `SN_ASSERT(CountInRange1, 32'(count_q[1]) <= ACQ_QUEUE_DEPTH)
+  `SN_ASSERT(ProductsOnlyInBins, product_valid |-> (state_q == ST_BINS || state_q == ST_BINS_FLUSH ||
+                                                    state_q == ST_ABORT))
+  `SN_ASSERT_KNOWN(StateKnown, state_q)
+
+endmodule
