@@ -72,7 +72,7 @@ mutants:
 # -----------------------------------------------------------------------------
 # Synthesis
 # -----------------------------------------------------------------------------
-SYNTH_UNITS     := fe im ring meas reg dma trk cs lane sched ctx
+SYNTH_UNITS     := fe im ring meas reg dma trk cs lane sched ctx acq
 SYNTH_PERIOD_NS := 10.183
 SYNTH_BUILD     ?= large
 SYNTH_DIR       := build/synth/$(SYNTH_BUILD)
@@ -90,6 +90,7 @@ SYNTH_SOURCES_lane  := $(SYNTH_BASE) rtl/sched/sn_sched_pkg.sv rtl/ctx/sn_ctx_pk
                        rtl/cs/sn_cs_pkg.sv -f rtl/lane/lane.f
 SYNTH_SOURCES_sched := $(SYNTH_BASE) rtl/cs/sn_cs_pkg.sv -f rtl/sched/sched.f
 SYNTH_SOURCES_ctx   := $(SYNTH_BASE) rtl/cs/sn_cs_pkg.sv -f rtl/sched/sched.f -f rtl/ctx/ctx.f
+SYNTH_SOURCES_acq   := $(SYNTH_BASE) rtl/cs/sn_cs_pkg.sv -f rtl/acq/acq.f
 
 synth:
 	@rm -f $(foreach u,$(SYNTH_UNITS),$(SYNTH_DIR)/$(u)/row.txt)

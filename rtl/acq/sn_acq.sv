@@ -423,7 +423,7 @@ module sn_acq
       ST_RECORD: begin
         if (soft_reset_i[part_q]) begin
           state_d = ST_IDLE;
-        end else if (peak_ready_i[part_q]) begin
+        end else if (record_ready_q && peak_ready_i[part_q]) begin
           pop[part_q] = 1'b1;
           state_d     = ST_IDLE;
         end
@@ -619,13 +619,31 @@ module sn_acq
     words[2][56:52] = product_shift_q;
   end
 
+  // The record is registered and offered from the second clock of the
+  // record state, when its inputs have settled.
+  logic [RECORD_W-1:0] record_q;
+  logic                record_ready_q;
+
+  always_ff @(posedge clk_i) begin
+    record_q <= words;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      record_ready_q <= 1'b0;
+    end else begin
+      record_ready_q <= (state_q == ST_RECORD) && (state_d == ST_RECORD);
+    end
+  end
+
   for (genvar p = 0; p < 2; p++) begin : g_record
     always_comb begin
       peak_o[p]       = '0;
-      peak_o[p].valid = (state_q == ST_RECORD) && (part_q == sn_part_e'(p)) && !soft_reset_i[p];
+      peak_o[p].valid = (state_q == ST_RECORD) && record_ready_q && (part_q == sn_part_e'(p)) &&
+                        !soft_reset_i[p];
       peak_o[p].part  = sn_part_e'(p);
       peak_o[p].cls   = CLASS_PEAK;
-      peak_o[p].data  = words;
+      peak_o[p].data  = record_q;
     end
 
     assign done_o[p]     = pop[p];

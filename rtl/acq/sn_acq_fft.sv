@@ -83,6 +83,50 @@ module sn_acq_fft
     end
   end
 
+  // Start values and stage roles depend on the size alone, so they are
+  // registered once and never sit on a datapath.
+  logic [FFT_LOG2_MAX:FFT_LOG2_MIN] size_hot_q;
+  logic [FFT_STAGES-1:0]            active_q;
+  logic [FFT_STAGES-1:0]            shortened_q;
+  logic [FFT_STAGES-1:0][3:0]       index_q;
+  logic [ROTATORS-1:0]              skipped_q;
+  logic [ROTATORS-1:0]              radix2_q;
+  logic [FFT_STAGES-1:0][FFT_LAT_W-1:0] stage_start_q;
+  logic [ ROTATORS-1:0][FFT_LAT_W-1:0] rotate_start_q;
+  logic                [FFT_LAT_W-1:0] output_start_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      size_hot_q     <= '0;
+      active_q       <= '0;
+      shortened_q    <= '0;
+      index_q        <= '0;
+      skipped_q      <= '0;
+      radix2_q       <= '0;
+      stage_start_q  <= '0;
+      rotate_start_q <= '0;
+      output_start_q <= '0;
+    end else begin
+      stage_start_q  <= stage_start;
+      rotate_start_q <= rotate_start;
+      output_start_q <= output_start;
+      for (int unsigned n = FFT_LOG2_MIN; n <= FFT_LOG2_MAX; n++) begin
+        size_hot_q[n] <= (32'(size_q) == n);
+        if (32'(size_q) == n) begin
+          for (int unsigned h = 1; h <= FFT_STAGES; h++) begin
+            active_q[h-1]    <= stage_delay(h, n) != 0;
+            shortened_q[h-1] <= (n % 2 == 1) && (h == 14 - n);
+            index_q[h-1]     <= (stage_delay(h, n) != 0) ? 4'(stage_index(h, n)) : 4'd0;
+          end
+          for (int unsigned j = 1; j < FFT_PAIRS; j++) begin
+            skipped_q[j-1] <= (2 * j + n < 15) || (n % 2 == 0 && 2 * j + n < 16);
+            radix2_q[j-1]  <= (n % 2 == 1) && (2 * j + n == 15);
+          end
+        end
+      end
+    end
+  end
+
   always_comb begin
     for (int unsigned s = 0; s < FFT_STAGES; s++) begin
       stage_start[s] = '0;
@@ -94,10 +138,10 @@ module sn_acq_fft
     for (int unsigned n = FFT_LOG2_MIN; n <= FFT_LOG2_MAX; n++) begin
       if (32'(size_q) == n) begin
         for (int unsigned s = 0; s < FFT_STAGES; s++) begin
-          stage_start[s] = -FFT_LAT_W'(stage_latency(s + 1, n));
+          stage_start[s] = FFT_LAT_W'(1) - FFT_LAT_W'(stage_latency(s + 1, n));
         end
         for (int unsigned r = 0; r < ROTATORS; r++) begin
-          rotate_start[r] = -FFT_LAT_W'(rotate_latency(r + 1, n));
+          rotate_start[r] = FFT_LAT_W'(1) - FFT_LAT_W'(rotate_latency(r + 1, n));
         end
         output_start = -FFT_LAT_W'(output_latency(n));
       end
@@ -108,7 +152,12 @@ module sn_acq_fft
   // Frames in flight
   // ---------------------------------------------------------------------------
   function automatic logic [1:0] frame_slot(input logic [FFT_LAT_W-1:0] position);
-    return 2'(position >> size_q);
+    logic [1:0] slot;
+    slot = '0;
+    for (int unsigned n = FFT_LOG2_MIN; n <= FFT_LOG2_MAX; n++) begin
+      if (size_hot_q[n]) slot = position[n+:2];
+    end
+    return slot;
   endfunction
 
   logic                          step;
@@ -160,8 +209,9 @@ module sn_acq_fft
   // ---------------------------------------------------------------------------
   // Every stage counts the position of the sample at its own input, starting
   // from minus its latency, so no tag travels through the delay lines. The
-  // counters, and the delay line counters, restart whenever the pipeline
-  // holds no frame.
+  // stage and rotator counters run one step ahead, and the controls derived
+  // from them are registered on each step. The counters, and the delay line
+  // counters, restart whenever the pipeline holds no frame.
   logic [FFT_STAGES-1:0][FFT_LAT_W-1:0] stage_position_q;
   logic [  ROTATORS-1:0][FFT_LAT_W-1:0] rotate_position_q;
   logic                                 restart;
@@ -188,9 +238,9 @@ module sn_acq_fft
       output_position_q <= '0;
     end else if (restart) begin
       input_position_q  <= '0;
-      stage_position_q  <= stage_start;
-      rotate_position_q <= rotate_start;
-      output_position_q <= output_start;
+      stage_position_q  <= stage_start_q;
+      rotate_position_q <= rotate_start_q;
+      output_position_q <= output_start_q;
     end else if (step) begin
       input_position_q  <= input_position_q + FFT_COUNT_W'(1);
       output_position_q <= output_position_q + FFT_LAT_W'(1);
@@ -232,32 +282,27 @@ module sn_acq_fft
       localparam int unsigned H     = Upper + half;
       localparam int unsigned Depth = 1 << (14 - H);
 
-      logic          active;
-      logic          shortened;
-      logic          combine;
-      logic          rotate;
-      logic          shift;
-      sn_acq_frame_t frame;
+      logic                 combine_d;
+      logic                 combine_q;
+      logic                 rotate_q;
+      logic                 shift_q;
+      logic                 inverse_q;
+      sn_acq_frame_t        frame;
       logic [FFT_LAT_W-1:0] position;
-      sn_acq_cplx_t  stage_in;
-      sn_acq_cplx_t  stage_out;
+      sn_acq_cplx_t         stage_in;
+      sn_acq_cplx_t         stage_out;
 
-      assign position = stage_position_q[H-1];
-      assign frame    = frames_q[frame_slot(position)];
+      assign position  = stage_position_q[H-1];
+      assign frame     = frames_q[frame_slot(position)];
+      assign combine_d = shortened_q[H-1] ? position[(H<14)?13-H:0] : position[14-H];
 
-      always_comb begin
-        active    = 1'b0;
-        shortened = 1'b0;
-        shift     = 1'b0;
-        for (int unsigned n = FFT_LOG2_MIN; n <= FFT_LOG2_MAX; n++) begin
-          if (32'(size_q) == n) begin
-            active    = stage_delay(H, n) != 0;
-            shortened = (n % 2 == 1) && (H == 14 - n);
-            shift     = active && (stage_index(H, n) + 32'(frame.scale) > FFT_INPUT_MAX);
-          end
+      always_ff @(posedge clk_i) begin
+        if (step) begin
+          combine_q <= combine_d;
+          rotate_q  <= (half == 1) && combine_d && position[(H>1)?15-H:0];
+          shift_q   <= active_q[H-1] && (5'(index_q[H-1]) + 5'(frame.scale) > 5'(FFT_INPUT_MAX));
+          inverse_q <= frame.inverse;
         end
-        combine = shortened ? position[(H<14)?13-H:0] : position[14-H];
-        rotate  = (half == 1) && combine && position[(H>1)?15-H:0];
       end
 
       if (half == 0) begin : g_from_pair
@@ -274,12 +319,12 @@ module sn_acq_fft
           .rst_ni   (rst_ni),
           .clear_i  (restart),
           .step_i   (step),
-          .active_i (active),
-          .half_i   (shortened),
-          .combine_i(combine),
-          .shift_i  (shift),
-          .rotate_i (rotate),
-          .inverse_i(frame.inverse),
+          .active_i (active_q[H-1]),
+          .half_i   (shortened_q[H-1]),
+          .combine_i(combine_q),
+          .shift_i  (shift_q),
+          .rotate_i (rotate_q),
+          .inverse_i(inverse_q),
           .data_i   (stage_in),
           .data_o   (stage_out)
       );
@@ -292,10 +337,19 @@ module sn_acq_fft
     if (j < FFT_PAIRS) begin : g_rotate
       logic [FFT_LAT_W-1:0]   position;
       logic [FFT_INDEX_W-1:0] angle;
+      logic [FFT_INDEX_W-1:0] angle_q;
+      logic                   inverse_q;
       sn_acq_frame_t          frame;
 
       assign position = rotate_position_q[j-1];
       assign frame    = frames_q[frame_slot(position)];
+
+      always_ff @(posedge clk_i) begin
+        if (step) begin
+          angle_q   <= angle;
+          inverse_q <= frame.inverse;
+        end
+      end
 
       // Twiddle exponent in units of 2 pi / 16384
       always_comb begin
@@ -311,11 +365,11 @@ module sn_acq_fft
           default: product = (inner << 1) + inner;
         endcase
         angle = product << (2 * j - 2);
+        if (skipped_q[j-1]) begin
+          angle = '0;
+        end
         for (int unsigned n = FFT_LOG2_MIN; n <= FFT_LOG2_MAX; n++) begin
-          if (32'(size_q) == n && 2 * j + n < 16) begin
-            angle = '0;
-          end
-          if (32'(size_q) == n && n % 2 == 1 && 2 * j + n == 15) begin
+          if (radix2_q[j-1] && size_hot_q[n] && n % 2 == 1) begin
             angle = position[n-1] ?
                 FFT_INDEX_W'((FFT_INDEX_W'(position) & FFT_INDEX_W'((1 << (n - 1)) - 1)) << (14 - n)) :
                 '0;
@@ -326,8 +380,8 @@ module sn_acq_fft
       sn_acq_fft_rotate u_rotate (
           .clk_i    (clk_i),
           .step_i   (step),
-          .angle_i  (angle),
-          .inverse_i(frame.inverse),
+          .angle_i  (angle_q),
+          .inverse_i(inverse_q),
           .data_i   (pair_out),
           .data_o   (pair_data[j])
       );
@@ -348,7 +402,7 @@ module sn_acq_fft
     unscaled   = FFT_INPUT_MAX - 32'(output_frame.scale);
     exponent_o = '0;
     for (int unsigned n = FFT_LOG2_MIN; n <= FFT_LOG2_MAX; n++) begin
-      if (32'(size_q) == n) begin
+      if (size_hot_q[n]) begin
         exponent_o = (unscaled >= n) ? 4'd0 : 4'(n - unscaled);
       end
     end
@@ -365,6 +419,8 @@ module sn_acq_fft
   // ---------------------------------------------------------------------------
   `SN_ASSERT(SizeInRange, !idle_o |-> (32'(size_q) >= FFT_LOG2_MIN) && (32'(size_q) <= FFT_LOG2_MAX))
   `SN_ASSERT(SizeStableInUse, !idle_o |-> (size_i == size_q))
+  `SN_ASSERT(SizeSettled, valid_i && idle_o |-> (size_i == $past(size_i)) &&
+                          (size_i == $past(size_i, 2)) && (size_i == $past(size_i, 3)))
   `SN_ASSERT(ScaleInRange, input_first |-> (32'(frame_i.scale) <= FFT_INPUT_MAX))
   `SN_ASSERT(NoInputWhileFlushing, valid_i |-> !flush_i)
   `SN_ASSERT(FramesInFlight, 3'(input_frames_q - output_frames_q) <= 3'd3)

@@ -14,8 +14,6 @@ module sn_acq_fft_rotate
     output sn_acq_cplx_t           data_o
 );
 
-  localparam int unsigned PRODUCT_W = FFT_DATA_W + TWIDDLE_W;
-
   // ---------------------------------------------------------------------------
   // Octant fold
   // ---------------------------------------------------------------------------
@@ -42,12 +40,15 @@ module sn_acq_fft_rotate
   end
 
   // ---------------------------------------------------------------------------
-  // Table lookup and sign
+  // Table lookup
   // ---------------------------------------------------------------------------
-  logic        [14:0]          rom_cos;
-  logic        [14:0]          rom_sin;
-  logic signed [TWIDDLE_W-1:0] cosine;
-  logic signed [TWIDDLE_W-1:0] sine;
+  logic [14:0]  rom_cos;
+  logic [14:0]  rom_sin;
+  logic [14:0]  cos_magnitude_q;
+  logic [14:0]  sin_magnitude_q;
+  logic [2:0]   octant_2q;
+  logic         inverse_2q;
+  sn_acq_cplx_t data_2q;
 
   sn_acq_twiddle_rom u_rom (
       .index_i(index_q),
@@ -55,65 +56,105 @@ module sn_acq_fft_rotate
       .sin_o  (rom_sin)
   );
 
+  always_ff @(posedge clk_i) begin
+    if (step_i) begin
+      cos_magnitude_q <= rom_cos;
+      sin_magnitude_q <= rom_sin;
+      octant_2q       <= octant_q;
+      inverse_2q      <= inverse_q;
+      data_2q         <= data_q;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Octant signs
+  // ---------------------------------------------------------------------------
+  logic signed [TWIDDLE_W-1:0] cosine;
+  logic signed [TWIDDLE_W-1:0] sine;
+
   always_comb begin
-    logic swap;
-    logic cos_negative;
-    logic sin_negative;
+    logic        swap;
+    logic        cos_negative;
+    logic        sin_negative;
     logic [14:0] cos_magnitude;
     logic [14:0] sin_magnitude;
-    swap          = (octant_q == 3'd1) || (octant_q == 3'd2) || (octant_q == 3'd5) ||
-                    (octant_q == 3'd6);
-    cos_negative  = (octant_q >= 3'd2) && (octant_q <= 3'd5);
-    sin_negative  = octant_q[2];
-    cos_magnitude = swap ? rom_sin : rom_cos;
-    sin_magnitude = swap ? rom_cos : rom_sin;
+    swap          = (octant_2q == 3'd1) || (octant_2q == 3'd2) || (octant_2q == 3'd5) ||
+                    (octant_2q == 3'd6);
+    cos_negative  = (octant_2q >= 3'd2) && (octant_2q <= 3'd5);
+    sin_negative  = octant_2q[2] ^ inverse_2q;
+    cos_magnitude = swap ? sin_magnitude_q : cos_magnitude_q;
+    sin_magnitude = swap ? cos_magnitude_q : sin_magnitude_q;
     cosine        = cos_negative ? -TWIDDLE_W'(cos_magnitude) : TWIDDLE_W'(cos_magnitude);
     sine          = sin_negative ? -TWIDDLE_W'(sin_magnitude) : TWIDDLE_W'(sin_magnitude);
   end
 
   logic signed  [TWIDDLE_W-1:0] cosine_q;
   logic signed  [TWIDDLE_W-1:0] sine_q;
-  logic                         inverse_2q;
-  sn_acq_cplx_t                 data_2q;
+  sn_acq_cplx_t                 data_3q;
 
   always_ff @(posedge clk_i) begin
     if (step_i) begin
-      cosine_q   <= cosine;
-      sine_q     <= inverse_q ? -sine : sine;
-      inverse_2q <= inverse_q;
-      data_2q    <= data_q;
+      cosine_q <= cosine;
+      sine_q   <= sine;
+      data_3q  <= data_2q;
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Products
+  // Partial products
   // ---------------------------------------------------------------------------
-  // The forward twiddle is cos - j sin. An inverse transform negates the sine
-  // above, so both directions share (x + jy)(c - js).
-  logic signed [PRODUCT_W-1:0] re_cos_q;
-  logic signed [PRODUCT_W-1:0] im_sin_q;
-  logic signed [PRODUCT_W-1:0] im_cos_q;
-  logic signed [PRODUCT_W-1:0] re_sin_q;
+  // Each product is split at bit 8 of the twiddle and the halves are added
+  // in the next clock, because a whole 16 x 16 product misses the period.
+  // An inverse transform negated the sine above, so both directions share
+  // (x + jy)(c - js).
+  localparam int unsigned HIGH_W = FFT_DATA_W + 8;
+  localparam int unsigned LOW_W  = FFT_DATA_W + 9;
+
+  function automatic logic signed [HIGH_W-1:0] high_part(input logic signed [FFT_DATA_W-1:0] x,
+                                                        input logic signed [TWIDDLE_W-1:0] c);
+    return x * $signed(c[TWIDDLE_W-1:8]);
+  endfunction
+
+  function automatic logic signed [LOW_W-1:0] low_part(input logic signed [FFT_DATA_W-1:0] x,
+                                                      input logic signed [TWIDDLE_W-1:0] c);
+    return x * $signed({1'b0, c[7:0]});
+  endfunction
+
+  logic signed [HIGH_W-1:0] re_cos_high_q;
+  logic signed [HIGH_W-1:0] im_sin_high_q;
+  logic signed [HIGH_W-1:0] im_cos_high_q;
+  logic signed [HIGH_W-1:0] re_sin_high_q;
+  logic signed [ LOW_W-1:0] re_cos_low_q;
+  logic signed [ LOW_W-1:0] im_sin_low_q;
+  logic signed [ LOW_W-1:0] im_cos_low_q;
+  logic signed [ LOW_W-1:0] re_sin_low_q;
 
   always_ff @(posedge clk_i) begin
     if (step_i) begin
-      re_cos_q <= data_2q.re * cosine_q;
-      im_sin_q <= data_2q.im * sine_q;
-      im_cos_q <= data_2q.im * cosine_q;
-      re_sin_q <= data_2q.re * sine_q;
+      re_cos_high_q <= high_part(data_3q.re, cosine_q);
+      im_sin_high_q <= high_part(data_3q.im, sine_q);
+      im_cos_high_q <= high_part(data_3q.im, cosine_q);
+      re_sin_high_q <= high_part(data_3q.re, sine_q);
+      re_cos_low_q  <= low_part(data_3q.re, cosine_q);
+      im_sin_low_q  <= low_part(data_3q.im, sine_q);
+      im_cos_low_q  <= low_part(data_3q.im, cosine_q);
+      re_sin_low_q  <= low_part(data_3q.re, sine_q);
     end
   end
 
   // ---------------------------------------------------------------------------
   // Sum and round
   // ---------------------------------------------------------------------------
-  localparam logic signed [PRODUCT_W:0] HALF = (PRODUCT_W + 1)'(1) <<< (TWIDDLE_FRAC - 1);
+  localparam int unsigned SUM_W = FFT_DATA_W + TWIDDLE_W + 2;
+  localparam logic signed [SUM_W-1:0] HALF = SUM_W'(1) <<< (TWIDDLE_FRAC - 1);
 
-  logic signed [PRODUCT_W:0] re_sum;
-  logic signed [PRODUCT_W:0] im_sum;
+  logic signed [SUM_W-1:0] re_sum;
+  logic signed [SUM_W-1:0] im_sum;
 
-  assign re_sum = (PRODUCT_W + 1)'(re_cos_q) + (PRODUCT_W + 1)'(im_sin_q) + HALF;
-  assign im_sum = (PRODUCT_W + 1)'(im_cos_q) - (PRODUCT_W + 1)'(re_sin_q) + HALF;
+  assign re_sum = (SUM_W'(re_cos_high_q) <<< 8) + SUM_W'(re_cos_low_q) +
+                  (SUM_W'(im_sin_high_q) <<< 8) + SUM_W'(im_sin_low_q) + HALF;
+  assign im_sum = (SUM_W'(im_cos_high_q) <<< 8) + SUM_W'(im_cos_low_q) -
+                  (SUM_W'(re_sin_high_q) <<< 8) - SUM_W'(re_sin_low_q) + HALF;
 
   always_ff @(posedge clk_i) begin
     if (step_i) begin

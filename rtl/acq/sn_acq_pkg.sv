@@ -27,7 +27,7 @@ package sn_acq_pkg;
 
   // Clocks from the input of a stage to its output register
   localparam int unsigned FFT_BF_LAT     = 1;
-  localparam int unsigned FFT_ROTATE_LAT = 4;
+  localparam int unsigned FFT_ROTATE_LAT = 5;
   localparam int unsigned FFT_INPUT_LAT  = 1;
 
   typedef logic [3:0] sn_acq_log2_t;

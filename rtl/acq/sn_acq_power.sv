@@ -82,9 +82,18 @@ module sn_acq_power
     end
   end
 
+  // Squares are built from half-width parts, as in the transform
+  function automatic logic [31:0] square(input logic signed [FFT_DATA_W-1:0] x);
+    logic signed [FFT_DATA_W+7:0] high;
+    logic signed [FFT_DATA_W+8:0] low;
+    high = x * $signed(x[FFT_DATA_W-1:8]);
+    low  = x * $signed({1'b0, x[7:0]});
+    return 32'((34'(high) <<< 8) + 34'(low));
+  endfunction
+
   always_ff @(posedge clk_i) begin
-    square_re_q    <= 32'(fft_data_i.re * fft_data_i.re);
-    square_im_q    <= 32'(fft_data_i.im * fft_data_i.im);
+    square_re_q    <= square(fft_data_i.re);
+    square_im_q    <= square(fft_data_i.im);
     square_index_q <= fft_index_i;
     square_first_q <= (group_q == '0);
     square_final_q <= (group_q + 5'd1 == noncoherent_i);

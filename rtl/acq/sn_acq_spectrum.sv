@@ -303,34 +303,66 @@ module sn_acq_spectrum
     end
   end
 
-  logic signed [PRODUCT_W-2:0] ac_q;
-  logic signed [PRODUCT_W-2:0] bd_q;
-  logic signed [PRODUCT_W-2:0] bc_q;
-  logic signed [PRODUCT_W-2:0] ad_q;
-  logic                        products_valid_q;
+  // Products are formed from half-width parts, summed in the next clock and
+  // then shifted and clipped, because a whole 16 x 16 product misses the
+  // period.
+  localparam int unsigned HIGH_W = FFT_DATA_W + 8;
+  localparam int unsigned LOW_W  = FFT_DATA_W + 9;
+
+  function automatic logic signed [HIGH_W-1:0] high_part(input logic signed [FFT_DATA_W-1:0] x,
+                                                        input logic signed [FFT_DATA_W-1:0] y);
+    return x * $signed(y[FFT_DATA_W-1:8]);
+  endfunction
+
+  function automatic logic signed [LOW_W-1:0] low_part(input logic signed [FFT_DATA_W-1:0] x,
+                                                      input logic signed [FFT_DATA_W-1:0] y);
+    return x * $signed({1'b0, y[7:0]});
+  endfunction
+
+  logic signed [HIGH_W-1:0] ac_high_q;
+  logic signed [HIGH_W-1:0] bd_high_q;
+  logic signed [HIGH_W-1:0] bc_high_q;
+  logic signed [HIGH_W-1:0] ad_high_q;
+  logic signed [ LOW_W-1:0] ac_low_q;
+  logic signed [ LOW_W-1:0] bd_low_q;
+  logic signed [ LOW_W-1:0] bc_low_q;
+  logic signed [ LOW_W-1:0] ad_low_q;
+  logic                     parts_valid_q;
+  logic                     products_valid_q;
 
   always_ff @(posedge clk_i) begin
-    ac_q <= signal_q.re * code_q.re;
-    bd_q <= signal_q.im * code_q.im;
-    bc_q <= signal_q.im * code_q.re;
-    ad_q <= signal_q.re * code_q.im;
+    ac_high_q <= high_part(signal_q.re, code_q.re);
+    bd_high_q <= high_part(signal_q.im, code_q.im);
+    bc_high_q <= high_part(signal_q.im, code_q.re);
+    ad_high_q <= high_part(signal_q.re, code_q.im);
+    ac_low_q  <= low_part(signal_q.re, code_q.re);
+    bd_low_q  <= low_part(signal_q.im, code_q.im);
+    bc_low_q  <= low_part(signal_q.im, code_q.re);
+    ad_low_q  <= low_part(signal_q.re, code_q.im);
   end
 
-  logic signed [PRODUCT_W:0] product_re;
-  logic signed [PRODUCT_W:0] product_im;
   logic signed [PRODUCT_W:0] rounding;
+  logic signed [PRODUCT_W:0] product_re_q;
+  logic signed [PRODUCT_W:0] product_im_q;
 
-  assign rounding   = (product_shift_i == '0) ? '0 :
-                      ((PRODUCT_W + 1)'(1) <<< (product_shift_i - 5'd1));
-  assign product_re = (PRODUCT_W + 1)'(ac_q) + (PRODUCT_W + 1)'(bd_q) + rounding;
-  assign product_im = (PRODUCT_W + 1)'(bc_q) - (PRODUCT_W + 1)'(ad_q) + rounding;
+  assign rounding = (product_shift_i == '0) ? '0 :
+                    ((PRODUCT_W + 1)'(1) <<< (product_shift_i - 5'd1));
+
+  always_ff @(posedge clk_i) begin
+    product_re_q <= ((PRODUCT_W + 1)'(ac_high_q) <<< 8) + (PRODUCT_W + 1)'(ac_low_q) +
+                    ((PRODUCT_W + 1)'(bd_high_q) <<< 8) + (PRODUCT_W + 1)'(bd_low_q) + rounding;
+    product_im_q <= ((PRODUCT_W + 1)'(bc_high_q) <<< 8) + (PRODUCT_W + 1)'(bc_low_q) -
+                    ((PRODUCT_W + 1)'(ad_high_q) <<< 8) - (PRODUCT_W + 1)'(ad_low_q) + rounding;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      parts_valid_q    <= 1'b0;
       products_valid_q <= 1'b0;
       valid_o          <= 1'b0;
     end else begin
-      products_valid_q <= operands_valid_q;
+      parts_valid_q    <= operands_valid_q;
+      products_valid_q <= parts_valid_q;
       valid_o          <= products_valid_q;
     end
   end
@@ -343,8 +375,8 @@ module sn_acq_spectrum
   logic signed [PRODUCT_W:0] shifted_im;
   logic                      clipped;
 
-  assign shifted_re = product_re >>> product_shift_i;
-  assign shifted_im = product_im >>> product_shift_i;
+  assign shifted_re = product_re_q >>> product_shift_i;
+  assign shifted_im = product_im_q >>> product_shift_i;
   assign clipped    = (shifted_re > LIMIT) || (shifted_re < -LIMIT) ||
                       (shifted_im > LIMIT) || (shifted_im < -LIMIT);
 
@@ -372,8 +404,8 @@ module sn_acq_spectrum
   assign clipped_o = clipped_q;
 
   assign bin_streaming_o = streaming_q;
-  assign products_busy_o = (stage_valid_q != '0) || operands_valid_q || products_valid_q ||
-                           valid_o;
+  assign products_busy_o = (stage_valid_q != '0) || operands_valid_q || parts_valid_q ||
+                           products_valid_q || valid_o;
 
   `SN_ASSERT(NoWriteWhileStreaming, streaming_q |-> !fft_valid_i)
   `SN_ASSERT(BlocksInRange, !code_frame_q |-> (group_q <= noncoherent_i))

@@ -18,6 +18,8 @@ import numpy as np
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, os.path.join(HERE, "..", "..", "gen"))
+sys.path.insert(0, os.path.join(HERE, "..", "..", "model", "acq"))
+import acq_model  # noqa: E402
 import codes  # noqa: E402
 import siggen  # noqa: E402
 
@@ -66,6 +68,34 @@ def job_line(part, tag, addr, beat_count, code_addr, code_length, signal, log2_p
     return " ".join(f"{value:x}" for value in fields)
 
 
+def expected_line(line, beats, code_bits):
+    """Noise sum and peak words of the record that the model predicts for a job."""
+    field = [int(value, 16) for value in line.split()]
+    first = field[12] - (1 << 14) if field[12] >= 1 << 13 else field[12]
+    job = dict(log2_points=field[8], coherent=field[15], noncoherent=field[16],
+               code_length=field[6], code_rate=field[11], signal=field[7],
+               carrier_rate=field[9], resample_rate=field[10], doppler_first=first,
+               doppler_step=field[13], doppler_bins=field[14])
+    result = acq_model.run(job, beats, code_bits)
+    words = [result["noise"]]
+    for value, delay, offset in result["peaks"]:
+        passing = value >= field[17]
+        words.append(((offset & 0xffff) << 48 | delay << 32 | value) if passing else 0)
+    return " ".join(f"{word:x}" for word in words)
+
+
+def write_expected(out, beats, code_bits):
+    with open(os.path.join(out, "jobs.txt")) as jobs, \
+            open(os.path.join(out, "expect.txt"), "w") as expect:
+        for line in jobs:
+            expect.write(expected_line(line, beats, code_bits) + "\n")
+
+
+def code_bits_of(words, length):
+    bits = np.array([(w >> k) & 1 for w in words for k in range(64)], dtype=np.uint8)
+    return bits[:length]
+
+
 def scenario_e1(out):
     rng = seeded("acq_e1_cboc")
     prn = 11
@@ -103,6 +133,7 @@ def scenario_e1(out):
                          resample, code_rate, -8, 1, 17, 1, 1, 0) + "\n")
     with open(os.path.join(out, "truth.txt"), "w") as f:
         f.write(f"{delay:.4f} {doppler / bin_hz:.4f}\n")
+    write_expected(out, words, code_bits_of(code_words, 4092))
     print(f"e1 snapshot: {len(words)} beats, delay {delay:.3f} points, "
           f"Doppler {doppler / bin_hz:.3f} bins")
 
@@ -128,6 +159,7 @@ def scenario_share(out):
                              0) + "\n")
     with open(os.path.join(out, "truth.txt"), "w") as f:
         f.write("0 0\n")
+    write_expected(out, words, code_bits_of(code_words, 4092))
     print(f"share snapshot: {len(words)} beats")
 
 

@@ -72,6 +72,8 @@ module tb_sn_acq;
   sn_part_e     job_parts[$];
   real          truth_delay;
   real          truth_doppler;
+  logic [63:0]  expected_noise[$];
+  logic [63:0]  expected_peaks[$];
 
   task automatic load(string folder);
     int          file;
@@ -112,6 +114,19 @@ module tb_sn_acq;
       item.threshold      = fields[16];
       jobs.push_back(item);
       job_parts.push_back(sn_part_e'(part[0]));
+    end
+    $fclose(file);
+    file = $fopen({folder, "/expect.txt"}, "r");
+    if (file == 0) $fatal(1, "no expect.txt in %s", folder);
+    foreach (jobs[j]) begin
+      logic [63:0] noise;
+      logic [63:0] peak_words[ACQ_PEAKS];
+      if ($fscanf(file, "%h %h %h %h %h\n", noise, peak_words[0], peak_words[1], peak_words[2],
+                  peak_words[3]) != 5) begin
+        $fatal(1, "short expect.txt");
+      end
+      expected_noise.push_back(noise);
+      for (int i = 0; i < ACQ_PEAKS; i++) expected_peaks.push_back(peak_words[i]);
     end
     $fclose(file);
     file = $fopen({folder, "/truth.txt"}, "r");
@@ -336,6 +351,36 @@ module tb_sn_acq;
     end
   endtask
 
+  // Every record against the model, in submission order per partition
+  task automatic check_model();
+    int unsigned taken[2];
+    taken = '{0, 0};
+    foreach (jobs[j]) begin
+      int p;
+      logic [RECORD_W-1:0] record;
+      p = int'(job_parts[j]);
+      if (taken[p] >= records[p].size()) begin
+        errors++;
+        $error("job %0d has no record", j);
+        continue;
+      end
+      record = records[p][taken[p]];
+      taken[p]++;
+      if (word_of(record, 1) != expected_noise[j]) begin
+        errors++;
+        $error("job %0d noise sum %h, model %h", j, word_of(record, 1), expected_noise[j]);
+      end
+      for (int i = 0; i < ACQ_PEAKS; i++) begin
+        if (word_of(record, 3 + i) != expected_peaks[ACQ_PEAKS*j+i]) begin
+          errors++;
+          $error("job %0d peak %0d %h, model %h", j, i, word_of(record, 3 + i),
+                 expected_peaks[ACQ_PEAKS*j+i]);
+        end
+      end
+    end
+    $display("%0d records compared with the model", jobs.size());
+  endtask
+
   // Bins served while both partitions have work follow the weights
   task automatic check_share();
     int unsigned weight[2];
@@ -419,6 +464,7 @@ module tb_sn_acq;
     join_any
     while (records[0].size() + records[1].size() < jobs.size()) @(posedge clk);
     repeat (20) @(posedge clk);
+    check_model();
     if (scenario == "e1") check_e1();
     else check_share();
     $display("%0d cycles, %0d errors", cycles, errors);

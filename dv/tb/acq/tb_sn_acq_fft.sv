@@ -112,7 +112,7 @@ module tb_sn_acq_fft;
       if (f == 0 || frames[f-1].last_of_size) begin
         while (!idle) @(posedge clk);
         size <= sn_acq_log2_t'(frames[f].log2_points);
-        repeat (2) @(posedge clk);
+        repeat (4) @(posedge clk);
       end
       foreach (frames[f].points[p]) begin
         while ($urandom_range(999) < stall_permille) begin
