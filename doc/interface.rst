@@ -109,6 +109,8 @@ base starts when reset ends. Each partition also has a soft reset, described wit
 
 .. include:: interface/tracking.rst
 
+.. include:: interface/acquisition.rst
+
 .. include:: interface/records.rst
 
 .. include:: interface/dma.rst

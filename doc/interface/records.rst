@@ -131,3 +131,38 @@ fractional bits. It is ``0`` when ``s = 0``. Otherwise, with ``|d|`` the
 magnitude of ``d``, it is ``2^31 - 1`` when ``(|d| * 2^16) >> 31`` is not less
 than ``s``, and ``floor(|d| * 2^16 / s)`` in all other cases, negated when
 ``d`` and ``s`` differ in sign. Bits 63:32 are reserved.
+
+Peak Records
+============
+
+A peak record is written for every acquisition job that ends, whether it found peaks or not. It
+has the size and word order of a dump record and goes to the partition's peak ring. Reserved
+bits read as zero.
+
+The fields of a peak record are listed in the following table.
+
+====  =======  ================  ==============================================================
+Word  Bits     Field             Description
+====  =======  ================  ==============================================================
+0     3:0      type              3 for a peak record
+0     15       part              Partition of the job
+0     31:16    tag               Tag of the job
+0     34:32    status            0 done, 1 read error, 2 snapshot too short
+0     35       saturated         A coherent sum of the signal spectrum saturated
+0     38:36    peaks             Number of peaks reported in words 3 to 6
+0     39       clipped           A product was clipped before an inverse transform
+0     43:40    log2_points       Transform size of the job
+1     55:0     noise             Sum of every noncoherent value of the job
+2     31:0     cells             Doppler bins searched times 2^n
+2     41:32    bins              Doppler bins searched
+2     47:44    exponent_fwd      Frame exponent of the last signal block
+2     51:48    exponent_inv      Frame exponent of the last inverse transform
+2     56:52    product_shift     Product shift P
+3-6   31:0     value             Noncoherent value V of the peak
+3-6   45:32    delay             Code delay in transform points
+3-6   63:48    doppler           Doppler offset D of the peak's bin, signed
+====  =======  ================  ==============================================================
+
+Words 3 to 6 hold the entries of the job's peak list in descending order of value, and only
+those whose value is at least the job's threshold. The other words of 3 to 6 are zero. A record
+with a status other than 0 reports no peaks.

@@ -31,7 +31,7 @@ def main(path):
         ");",
         "",
         "  always_comb begin",
-        "    unique case (index_i)",
+        "    case (index_i)",
     ]
     for index in range(OCTANT + 1):
         angle = 2.0 * math.pi * index / POINTS

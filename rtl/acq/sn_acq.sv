@@ -349,6 +349,7 @@ module sn_acq
   // ---------------------------------------------------------------------------
   logic     bins_left;
   logic     next_bin_ok;
+  logic     record_ready_q;
   sn_part_e other_part;
   logic drained;
   logic launch_q;
@@ -371,7 +372,7 @@ module sn_acq
     power_turn     = 1'b0;
     fft_flush      = 1'b0;
     pop            = '0;
-    unique case (state_q)
+    case (state_q)
       ST_IDLE: begin
         if (serve) begin
           state_d = (loaded_q && loaded_part_q == turn_q) ? ST_BINS : ST_PROLOGUE;
@@ -622,7 +623,6 @@ module sn_acq
   // The record is registered and offered from the second clock of the
   // record state, when its inputs have settled.
   logic [RECORD_W-1:0] record_q;
-  logic                record_ready_q;
 
   always_ff @(posedge clk_i) begin
     record_q <= words;
@@ -651,7 +651,7 @@ module sn_acq
     assign soft_reset_idle_o[p] = !((state_q != ST_IDLE) && (part_q == sn_part_e'(p))) &&
                                   (count_q[p] == '0);
 
-    assign status_o[p].queued      = 3'(count_q[p]);
+    assign status_o[p].queued      = count_q[p];
     assign status_o[p].active      = (state_q != ST_IDLE) && (part_q == sn_part_e'(p));
     assign status_o[p].bins_served = bins_served_q[p];
     assign status_o[p].jobs_done   = jobs_done_q[p];

@@ -358,7 +358,7 @@ module sn_acq_fft
         logic [FFT_INDEX_W-1:0] product;
         select  = position[15-2*j-:2];
         inner   = FFT_INDEX_W'(position) & FFT_INDEX_W'((1 << (14 - 2 * j)) - 1);
-        unique case (select)
+        case (select)
           2'd0:    product = '0;
           2'd1:    product = inner << 1;
           2'd2:    product = inner;
@@ -371,7 +371,7 @@ module sn_acq_fft
         for (int unsigned n = FFT_LOG2_MIN; n <= FFT_LOG2_MAX; n++) begin
           if (radix2_q[j-1] && size_hot_q[n] && n % 2 == 1) begin
             angle = position[n-1] ?
-                FFT_INDEX_W'((FFT_INDEX_W'(position) & FFT_INDEX_W'((1 << (n - 1)) - 1)) << (14 - n)) :
+                (FFT_INDEX_W'(position) & FFT_INDEX_W'((1 << (n - 1)) - 1)) << (14 - n) :
                 '0;
           end
         end
@@ -423,7 +423,7 @@ module sn_acq_fft
                           (size_i == $past(size_i, 2)) && (size_i == $past(size_i, 3)))
   `SN_ASSERT(ScaleInRange, input_first |-> (32'(frame_i.scale) <= FFT_INPUT_MAX))
   `SN_ASSERT(NoInputWhileFlushing, valid_i |-> !flush_i)
-  `SN_ASSERT(FramesInFlight, 3'(input_frames_q - output_frames_q) <= 3'd3)
+  `SN_ASSERT(FramesInFlight, (input_frames_q - output_frames_q) <= 3'd3)
   `SN_ASSERT_KNOWN(ControlKnown, {input_frames_q, output_frames_q, valid_o, idle_o})
 
 endmodule

@@ -55,7 +55,7 @@ module sn_acq_mixer
   // ---------------------------------------------------------------------------
   // Sixteen carrier phases with amplitude 8
   function automatic logic signed [4:0] cosine(input logic [3:0] phase);
-    unique case (phase)
+    case (phase)
       4'd0:  return 5'sd8;
       4'd1:  return 5'sd7;
       4'd2:  return 5'sd6;

@@ -133,7 +133,7 @@ module sn_acq_replica
   assign boc6            = boc6_negative ? -6'sd6 : 6'sd6;
 
   always_comb begin
-    unique case (job_i.signal)
+    case (job_i.signal)
       SIGNAL_BPSK:       weight = 6'sd25;
       SIGNAL_BOC11:      weight = boc1_negative ? -6'sd25 : 6'sd25;
       SIGNAL_CBOC_DATA:  weight = boc1 + boc6;
@@ -151,7 +151,7 @@ module sn_acq_replica
 
   always_ff @(posedge clk_i) begin
     if (emit) begin
-      point_o.re <= FFT_DATA_W'(chip_negative ? -FFT_DATA_W'(weight) : FFT_DATA_W'(weight)) *
+      point_o.re <= (chip_negative ? -FFT_DATA_W'(weight) : FFT_DATA_W'(weight)) *
                     FFT_DATA_W'(ACQ_REPLICA_UNIT);
       point_o.im <= '0;
     end

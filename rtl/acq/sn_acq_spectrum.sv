@@ -99,7 +99,7 @@ module sn_acq_spectrum
   // Coherent sum, saturated to the point width
   function automatic logic signed [FFT_DATA_W-1:0] saturate(input logic signed [FFT_DATA_W:0] value);
     if (value > (FFT_DATA_W + 1)'(signed'(16'sh7fff))) return 16'sh7fff;
-    if (value < (FFT_DATA_W + 1)'(signed'(-17'sh8000))) return -16'sh8000;
+    if (value < -17'sh8000) return -16'sh8000;
     return value[FFT_DATA_W-1:0];
   endfunction
 

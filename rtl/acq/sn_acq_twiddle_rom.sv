@@ -8,7 +8,7 @@ module sn_acq_twiddle_rom (
 );
 
   always_comb begin
-    unique case (index_i)
+    case (index_i)
       12'd0   : {cos_o, sin_o} = {15'd16384, 15'd0    };
       12'd1   : {cos_o, sin_o} = {15'd16384, 15'd6    };
       12'd2   : {cos_o, sin_o} = {15'd16384, 15'd13   };
