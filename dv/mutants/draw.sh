@@ -13,9 +13,9 @@ table=dv/mutants/table.csv
 
 # Shares of the 30 rows, as total and control lines
 declare -A total=([sn_fe]=2 [sn_im]=2 [sn_ring]=2 [sn_meas]=2 [sn_cs]=3 [sn_lane]=5
-  [sn_sched]=3 [sn_ctx]=3 [sn_trk]=3 [sn_dma]=3 [sn_reg]=2)
+  [sn_sched]=3 [sn_ctx]=3 [sn_trk]=3 [sn_dma]=3 [sn_reg]=2 [sn_acq]=3)
 declare -A control=([sn_fe]=1 [sn_im]=1 [sn_ring]=1 [sn_meas]=1 [sn_cs]=1 [sn_lane]=2
-  [sn_sched]=2 [sn_ctx]=2 [sn_trk]=1 [sn_dma]=2 [sn_reg]=1)
+  [sn_sched]=2 [sn_ctx]=2 [sn_trk]=1 [sn_dma]=2 [sn_reg]=1 [sn_acq]=2)
 
 [ -n "${total[$unit]:-}" ] || { echo "draw: unknown unit $unit"; exit 1; }
 dir=rtl/${unit#sn_}
