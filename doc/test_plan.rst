@@ -32,10 +32,46 @@ Prefix             Scope
 ``sched_``         Admission, EDF order, hold, resume from hold, busy under churn
 ``ctx_``           Commit race, start checks, null entries, free and reallocate, lock change
 ``trk_``           Records, stale drops, aligned bursts, alternate service, reset
+``acq_``           FFT bit-exact at every size, E1 CBOC acquisition, weighted sharing
 ``dma_``           Dump rings under backpressure, errors, slow memory and soft reset
 ``reg_``           Register map, ownership, code window, C header against the RTL package
 ``top_``           Sample path, registers, resets and isolation through ``sn_top``
 ``e2e_``           Channels from band port to memory, records bit-exact within 2.0 ms
+=================  ==========================================================================
+
+Acquisition Tests
+=================
+
+The acquisition tests take their expected values from two Python models written from the
+acquisition specification: the FFT model (``dv/model/acq/acq_fft_model.py``), a radix-2^2
+recursion with the specified rounding and frame scaling, and the job model
+(``dv/model/acq/acq_model.py``), which predicts the peak list and noise sum of a job. Stimulus is
+generated at test time into the test's build folder. The tests are listed in the following
+table.
+
+=================  ==========================================================================
+Test               Case and check
+=================  ==========================================================================
+``acq_fft_model``  The FFT model against the double-precision DFT at every size and three
+                   scales, both directions, within a stated rounding bound.
+``acq_fft``        85 frames, 17 at each size from 1,024 to 16,384 points, in random
+                   direction: full scale, zero, tiny, impulse, tone and one random frame at
+                   every scale from 2 to 13, so every stage is seen scaled and unscaled. Input
+                   stalls and flush gaps are random. Every output point, index, exponent and
+                   frame tag is compared with the model.
+``acq_e1``         One E1 CBOC pilot snapshot at 48 dB-Hz, 16,384 points, 17 bins. The record
+                   is compared word for word with the job model, the largest peak must lie
+                   within half a point of the generated delay and within one bin of the
+                   generated Doppler, and the clocks per bin and per job must meet the limits
+                   of the specification. The memory model applies random backpressure and gaps.
+``acq_share``      Partitions A and B with weights 3 and 1 and two queued jobs each. Every
+                   record is compared with the job model, and the bins served while both have
+                   work must meet the sharing bound of the specification.
+``acq_reset``      B is soft reset while its first job is in its Doppler bins and a second
+                   waits, then gets a new job. A has a job running, a job whose reads are
+                   answered with errors and a job whose snapshot is too short. The abandoned
+                   jobs must write nothing, the others must match the job model, and the error
+                   records must carry status 1 and 2 with no peaks.
 =================  ==========================================================================
 
 Planned Tests
@@ -74,3 +110,9 @@ The following tests wait for features that are not built or for runs that are no
        of the same loops: code within 0.002 chip and carrier within 2 degrees rms.
    * - Cold acquisition
      - 50 seeded E1 CBOC trials against the float model's detection rate.
+   * - Acquisition soft reset in every state
+     - A partition soft reset in the prologue, in a flush and while a record waits, beyond the
+       one case of ``acq_reset``.
+   * - Acquisition through ``sn_top``
+     - Jobs submitted through the partition registers, snapshots read through ``sn_dma`` and
+       peak records checked in the peak ring.

@@ -379,7 +379,8 @@ module sn_acq
         end
       end
       ST_PROLOGUE: begin
-        if (abort_now || reader_error ||
+        // The reader clears its flags in the launch clock
+        if (abort_now || (!launch_q && reader_error) ||
             (reader_ended && signal_phase_q && points_left_q != '0)) begin
           state_d = ST_ABORT;
         end else if (signal_phase_q && points_left_q == '0) begin

@@ -52,7 +52,7 @@ module sn_acq_reader
     if (32'(page_beats) < 32'(burst_beats)) burst_beats = 9'(page_beats);
   end
 
-  assign issue = running_q && !req_q.valid && (beats_left_q != '0) &&
+  assign issue = running_q && !start_i && !stop_i && !req_q.valid && (beats_left_q != '0) &&
                  (32'(fifo_count_q) + 32'(owed_q) + ACQ_BURST_BEATS <= ACQ_FIFO_BEATS);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

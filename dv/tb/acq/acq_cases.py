@@ -6,9 +6,11 @@
 
 Scenario e1 is one E1 CBOC snapshot at 24.552 Msps with a known delay and
 Doppler. Scenario share is a noise snapshot used by jobs of both partitions.
+Scenario reset adds a soft reset of B in mid-job, a read error and a short
+snapshot.
 Files: snapshot.txt (one 64-bit beat per line), code.txt (code SRAM words),
 jobs.txt (one job per line, fields in the order of sn_acq_job_t, partition
-first) and truth.txt.
+first), expect.txt (the model's record words per job) and truth.txt.
 """
 import os
 import sys
@@ -84,11 +86,16 @@ def expected_line(line, beats, code_bits):
     return " ".join(f"{word:x}" for word in words)
 
 
-def write_expected(out, beats, code_bits):
+def write_expected(out, beats, code_bits, outcomes=None):
+    """One line per job: status (7 for no record), noise sum and four peak words."""
     with open(os.path.join(out, "jobs.txt")) as jobs, \
             open(os.path.join(out, "expect.txt"), "w") as expect:
-        for line in jobs:
-            expect.write(expected_line(line, beats, code_bits) + "\n")
+        for index, line in enumerate(jobs):
+            status = outcomes[index] if outcomes else 0
+            if status == 0:
+                expect.write("0 " + expected_line(line, beats, code_bits) + "\n")
+            else:
+                expect.write(f"{status:x} 0 0 0 0 0\n")
 
 
 def code_bits_of(words, length):
@@ -163,10 +170,42 @@ def scenario_share(out):
     print(f"share snapshot: {len(words)} beats")
 
 
+def scenario_reset(out):
+    """B is soft reset while its first job is served and its second is queued."""
+    rng = seeded("acq_reset_and_errors")
+    log2_points = 10
+    fft_rate = 4.096e6
+    count = 16000
+    nibbles = quantize(rng.normal(size=count) * 1.2 + 1j * rng.normal(size=count) * 1.2)
+    words = beats(nibbles)
+    resample = rate_word(fft_rate / INPUT_RATE)
+    code_rate = rate_word(CHIP_RATE / fft_rate)
+    code_words = [int(w) for w in rng.integers(0, 2**63, 64, dtype=np.uint64)]
+    jobs = [(0, 0xa001, SNAPSHOT_BASE, len(words), 40),
+            (1, 0xb001, SNAPSHOT_BASE, len(words), 40),
+            (1, 0xb002, SNAPSHOT_BASE, len(words), 40),
+            (1, 0xb003, SNAPSHOT_BASE, len(words), 24),
+            (0, 0xa0e1, SNAPSHOT_BASE - 0x1000, len(words), 8),
+            (0, 0xa0e2, SNAPSHOT_BASE, 20, 8)]
+    outcomes = [0, 7, 7, 0, 1, 2]
+    with open(os.path.join(out, "snapshot.txt"), "w") as f:
+        f.write("".join(f"{int(w):016x}\n" for w in words))
+    with open(os.path.join(out, "code.txt"), "w") as f:
+        f.write("".join(f"{w:016x}\n" for w in code_words))
+    with open(os.path.join(out, "jobs.txt"), "w") as f:
+        for part, tag, addr, beat_count, bins in jobs:
+            f.write(job_line(part, tag, addr, beat_count, 0, 4092, 1, log2_points, 0x01234567,
+                             resample, code_rate, -bins // 2, 1, bins, 2, 1, 0) + "\n")
+    with open(os.path.join(out, "truth.txt"), "w") as f:
+        f.write("0 0\n")
+    write_expected(out, words, code_bits_of(code_words, 4092), outcomes)
+    print(f"reset snapshot: {len(words)} beats")
+
+
 def main():
     out = os.environ.get("OUT", ".")
     scenario = os.environ.get("ACQ_SCENARIO", "e1")
-    {"e1": scenario_e1, "share": scenario_share}[scenario](out)
+    {"e1": scenario_e1, "share": scenario_share, "reset": scenario_reset}[scenario](out)
 
 
 if __name__ == "__main__":

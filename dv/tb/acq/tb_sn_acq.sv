@@ -12,6 +12,7 @@ module tb_sn_acq;
 
   localparam longint unsigned SNAPSHOT_BASE = 64'h10_0000;
   localparam int unsigned     CODE_FRAME    = CS_FRAME;
+  localparam int unsigned     NO_RECORD     = 7;
 
   logic                        clk;
   logic                        rst_n;
@@ -72,6 +73,7 @@ module tb_sn_acq;
   sn_part_e     job_parts[$];
   real          truth_delay;
   real          truth_doppler;
+  int unsigned  expected_status[$];
   logic [63:0]  expected_noise[$];
   logic [63:0]  expected_peaks[$];
 
@@ -119,12 +121,14 @@ module tb_sn_acq;
     file = $fopen({folder, "/expect.txt"}, "r");
     if (file == 0) $fatal(1, "no expect.txt in %s", folder);
     foreach (jobs[j]) begin
+      int unsigned status;
       logic [63:0] noise;
       logic [63:0] peak_words[ACQ_PEAKS];
-      if ($fscanf(file, "%h %h %h %h %h\n", noise, peak_words[0], peak_words[1], peak_words[2],
-                  peak_words[3]) != 5) begin
+      if ($fscanf(file, "%h %h %h %h %h %h\n", status, noise, peak_words[0], peak_words[1],
+                  peak_words[2], peak_words[3]) != 6) begin
         $fatal(1, "short expect.txt");
       end
+      expected_status.push_back(status);
       expected_noise.push_back(noise);
       for (int i = 0; i < ACQ_PEAKS; i++) expected_peaks.push_back(peak_words[i]);
     end
@@ -245,9 +249,19 @@ module tb_sn_acq;
   // ---------------------------------------------------------------------------
   longint unsigned submit_cycle[2][$];
 
+  int unsigned jobs_to_submit[$];
+
   task automatic submit_all();
-    foreach (jobs[j]) begin
+    jobs_to_submit = {};
+    foreach (jobs[j]) jobs_to_submit.push_back(j);
+    submit_some();
+  endtask
+
+  task automatic submit_some();
+    foreach (jobs_to_submit[i]) begin
       int p;
+      int j;
+      j = jobs_to_submit[i];
       p = int'(job_parts[j]);
       forever begin
         job_valid[p] <= 1'b1;
@@ -263,6 +277,23 @@ module tb_sn_acq;
       end
       submit_cycle[p].push_back(cycles);
     end
+  endtask
+
+  // B is soft reset while its first job is served and its second waits, then
+  // gets one more job. A's error jobs follow.
+  task automatic submit_reset();
+    jobs_to_submit = '{0, 1, 2};
+    submit_some();
+    while (!(status[1].active && status[1].bins_served >= 5)) @(posedge clk);
+    $display("soft reset of B at cycle %0d, %0d bins of B served", cycles,
+             status[1].bins_served);
+    soft_reset[1] <= 1'b1;
+    repeat (16) @(posedge clk);
+    soft_reset[1] <= 1'b0;
+    @(posedge clk);
+    while (!soft_reset_idle[1]) @(posedge clk);
+    jobs_to_submit = '{3, 4, 5};
+    submit_some();
   endtask
 
   // ---------------------------------------------------------------------------
@@ -359,6 +390,7 @@ module tb_sn_acq;
       int p;
       logic [RECORD_W-1:0] record;
       p = int'(job_parts[j]);
+      if (expected_status[j] == NO_RECORD) continue;
       if (taken[p] >= records[p].size()) begin
         errors++;
         $error("job %0d has no record", j);
@@ -366,6 +398,12 @@ module tb_sn_acq;
       end
       record = records[p][taken[p]];
       taken[p]++;
+      if (word_of(record, 0)[31:16] != jobs[j].tag ||
+          32'(word_of(record, 0)[34:32]) != expected_status[j]) begin
+        errors++;
+        $error("job %0d record header %h, expected tag %h status %0d", j, word_of(record, 0),
+               jobs[j].tag, expected_status[j]);
+      end
       if (word_of(record, 1) != expected_noise[j]) begin
         errors++;
         $error("job %0d noise sum %h, model %h", j, word_of(record, 1), expected_noise[j]);
@@ -378,7 +416,13 @@ module tb_sn_acq;
         end
       end
     end
-    $display("%0d records compared with the model", jobs.size());
+    for (int p = 0; p < 2; p++) begin
+      if (records[p].size() != taken[p]) begin
+        errors++;
+        $error("partition %0d wrote %0d records, %0d expected", p, records[p].size(), taken[p]);
+      end
+    end
+    $display("%0d records compared with the model", taken[0] + taken[1]);
   endtask
 
   // Bins served while both partitions have work follow the weights
@@ -455,18 +499,24 @@ module tb_sn_acq;
     rst_n <= 1'b1;
     @(posedge clk);
     fork
-      submit_all();
+      if (scenario == "reset") submit_reset();
+      else submit_all();
       begin
         while (cycles < watchdog) @(posedge clk);
         $fatal(1, "cycle watchdog after %0d cycles: %0d and %0d records", cycles,
                records[0].size(), records[1].size());
       end
     join_any
-    while (records[0].size() + records[1].size() < jobs.size()) @(posedge clk);
+    begin
+      int unsigned wanted;
+      wanted = 0;
+      foreach (expected_status[j]) wanted += (expected_status[j] != NO_RECORD);
+      while (records[0].size() + records[1].size() < wanted) @(posedge clk);
+    end
     repeat (20) @(posedge clk);
     check_model();
     if (scenario == "e1") check_e1();
-    else check_share();
+    else if (scenario == "share") check_share();
     $display("%0d cycles, %0d errors", cycles, errors);
     if (errors != 0) $fatal(1, "TEST FAILED");
     $display("TEST PASSED");
