@@ -32,6 +32,10 @@ module sn_acq
 
   localparam int unsigned QUEUE_W = $clog2(ACQ_QUEUE_DEPTH);
 
+  // Only the acquisition weights of the lock page concern the engine
+  sn_lock_cfg_t unused_lock;
+  assign unused_lock = lock_i;
+
   typedef enum logic [2:0] {
     ST_IDLE,
     ST_PROLOGUE,
@@ -49,6 +53,8 @@ module sn_acq
   // Submission checks
   // ---------------------------------------------------------------------------
   function automatic sn_acq_refuse_e check(input sn_acq_job_t job, input logic full);
+    sn_acq_job_t unused_job;
+    unused_job = job;
     if (full) return REFUSE_FULL;
     if (32'(job.log2_points) < FFT_LOG2_MIN || 32'(job.log2_points) > FFT_LOG2_MAX) begin
       return REFUSE_SIZE;
@@ -200,6 +206,9 @@ module sn_acq
   sn_acq_frame_t fft_out_frame;
   logic [3:0]    fft_out_exponent;
   logic          fft_idle;
+  sn_acq_scale_t unused_scale;
+
+  assign unused_scale = fft_out_frame.scale;
   logic          spectrum_begin;
   logic [4:0]    signal_bits;
   logic [4:0]    code_bits;

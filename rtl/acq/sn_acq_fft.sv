@@ -274,9 +274,6 @@ module sn_acq_fft
 
   for (genvar j = 1; j <= FFT_PAIRS; j++) begin : g_pair
     localparam int unsigned Upper = 2 * j - 1;
-    localparam int unsigned Lower = 2 * j;
-
-    sn_acq_cplx_t pair_out;
 
     for (genvar half = 0; half < 2; half++) begin : g_stage
       localparam int unsigned H     = Upper + half;
@@ -332,22 +329,20 @@ module sn_acq_fft
       assign stage_data[H] = stage_out;
     end
 
-    assign pair_out = g_stage[1].stage_out;
-
     if (j < FFT_PAIRS) begin : g_rotate
       logic [FFT_LAT_W-1:0]   position;
       logic [FFT_INDEX_W-1:0] angle;
       logic [FFT_INDEX_W-1:0] angle_q;
       logic                   inverse_q;
-      sn_acq_frame_t          frame;
+      logic                   frame_inverse;
 
-      assign position = rotate_position_q[j-1];
-      assign frame    = frames_q[frame_slot(position)];
+      assign position      = rotate_position_q[j-1];
+      assign frame_inverse = frames_q[frame_slot(position)].inverse;
 
       always_ff @(posedge clk_i) begin
         if (step) begin
           angle_q   <= angle;
-          inverse_q <= frame.inverse;
+          inverse_q <= frame_inverse;
         end
       end
 
@@ -382,7 +377,7 @@ module sn_acq_fft
           .step_i   (step),
           .angle_i  (angle_q),
           .inverse_i(inverse_q),
-          .data_i   (pair_out),
+          .data_i   (g_stage[1].stage_out),
           .data_o   (pair_data[j])
       );
     end

@@ -103,7 +103,10 @@ module sn_acq_fft_delay
     assign rdata_o = odd_q ? pair_q[1] : pair_q[0];
 
     `SN_ASSERT_KNOWN(PhaseKnown, {odd_q, word_q})
-    `SN_ASSERT(WordInLine, word_q <= last_word)
+
+    if (VARIABLE) begin : g_check
+      `SN_ASSERT(WordInLine, word_q <= last_word)
+    end
 
   end
 

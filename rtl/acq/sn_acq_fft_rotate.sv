@@ -111,13 +111,13 @@ module sn_acq_fft_rotate
   localparam int unsigned LOW_W  = FFT_DATA_W + 9;
 
   function automatic logic signed [HIGH_W-1:0] high_part(input logic signed [FFT_DATA_W-1:0] x,
-                                                        input logic signed [TWIDDLE_W-1:0] c);
-    return x * $signed(c[TWIDDLE_W-1:8]);
+                                                        input logic signed [7:0] c_high);
+    return x * c_high;
   endfunction
 
   function automatic logic signed [LOW_W-1:0] low_part(input logic signed [FFT_DATA_W-1:0] x,
-                                                      input logic signed [TWIDDLE_W-1:0] c);
-    return x * $signed({1'b0, c[7:0]});
+                                                      input logic [7:0] c_low);
+    return x * $signed({1'b0, c_low});
   endfunction
 
   logic signed [HIGH_W-1:0] re_cos_high_q;
@@ -131,14 +131,14 @@ module sn_acq_fft_rotate
 
   always_ff @(posedge clk_i) begin
     if (step_i) begin
-      re_cos_high_q <= high_part(data_3q.re, cosine_q);
-      im_sin_high_q <= high_part(data_3q.im, sine_q);
-      im_cos_high_q <= high_part(data_3q.im, cosine_q);
-      re_sin_high_q <= high_part(data_3q.re, sine_q);
-      re_cos_low_q  <= low_part(data_3q.re, cosine_q);
-      im_sin_low_q  <= low_part(data_3q.im, sine_q);
-      im_cos_low_q  <= low_part(data_3q.im, cosine_q);
-      re_sin_low_q  <= low_part(data_3q.re, sine_q);
+      re_cos_high_q <= high_part(data_3q.re, cosine_q[15:8]);
+      im_sin_high_q <= high_part(data_3q.im, sine_q[15:8]);
+      im_cos_high_q <= high_part(data_3q.im, cosine_q[15:8]);
+      re_sin_high_q <= high_part(data_3q.re, sine_q[15:8]);
+      re_cos_low_q  <= low_part(data_3q.re, cosine_q[7:0]);
+      im_sin_low_q  <= low_part(data_3q.im, sine_q[7:0]);
+      im_cos_low_q  <= low_part(data_3q.im, cosine_q[7:0]);
+      re_sin_low_q  <= low_part(data_3q.re, sine_q[7:0]);
     end
   end
 

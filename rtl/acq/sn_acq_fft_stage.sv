@@ -50,9 +50,7 @@ module sn_acq_fft_stage
 
   function automatic logic signed [FFT_DATA_W-1:0] scaled(input logic signed [SUM_W-1:0] value,
                                                           input logic shift);
-    logic signed [SUM_W-1:0] rounded;
-    rounded = (value + SUM_W'(1)) >>> 1;
-    return shift ? rounded[FFT_DATA_W-1:0] : value[FFT_DATA_W-1:0];
+    return shift ? FFT_DATA_W'((value + SUM_W'(1)) >>> 1) : FFT_DATA_W'(value);
   endfunction
 
   always_comb begin

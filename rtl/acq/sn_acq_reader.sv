@@ -28,6 +28,10 @@ module sn_acq_reader
   localparam int unsigned FIFO_W  = $clog2(ACQ_FIFO_BEATS);
   localparam int unsigned COUNT_W = FIFO_W + 1;
 
+  // Beats are counted, so last is not needed, and beats are 8-byte aligned
+  logic [3:0] unused_bits;
+  assign unused_bits = {rd_rsp_i.last, addr_i[2:0]};
+
   // ---------------------------------------------------------------------------
   // Burst issue
   // ---------------------------------------------------------------------------

@@ -24,6 +24,13 @@ module sn_acq_replica
 
   localparam int unsigned CHIP_W = 14;
 
+  // A code read outside the partition's region returns zeros, so the replica
+  // is zero there and the job finds no peak. The error flag is not kept.
+  sn_acq_job_t unused_job;
+  logic        unused_error;
+  assign unused_job   = job_i;
+  assign unused_error = code_rsp_i.error;
+
   // ---------------------------------------------------------------------------
   // Code phase
   // ---------------------------------------------------------------------------
@@ -121,6 +128,7 @@ module sn_acq_replica
   logic                    boc1_negative;
   logic                    boc6_negative;
   logic [35:0]             twelve_fraction;
+  logic [34:0]             unused_fraction;
   logic signed [5:0]       boc1;
   logic signed [5:0]       boc6;
   logic signed [5:0]       weight;
@@ -129,6 +137,7 @@ module sn_acq_replica
   assign boc1_negative   = fraction_q[31];
   assign twelve_fraction = {fraction_q, 3'b000} + {1'b0, fraction_q, 2'b00};
   assign boc6_negative   = twelve_fraction[32];
+  assign unused_fraction = {twelve_fraction[35:33], twelve_fraction[31:0]};
   assign boc1            = boc1_negative ? -6'sd19 : 6'sd19;
   assign boc6            = boc6_negative ? -6'sd6 : 6'sd6;
 

@@ -183,6 +183,9 @@ module sn_acq_spectrum
   logic [FFT_INDEX_W-1:0] point_mask;
 
   assign point_mask     = FFT_INDEX_W'(points - 1);
+  // The offset only matters modulo the transform size
+  logic [1:0] unused_offset;
+  assign unused_offset  = offset_q[15:14];
   assign shifted        = (point_q + FFT_INDEX_W'(offset_q)) & point_mask;
   assign signal_address = stream_base_q + (FFT_INDEX_W + 1)'(bit_reverse(shifted, log2_points_i));
   assign code_address   = bit_reverse(point_q, log2_points_i);
@@ -310,13 +313,13 @@ module sn_acq_spectrum
   localparam int unsigned LOW_W  = FFT_DATA_W + 9;
 
   function automatic logic signed [HIGH_W-1:0] high_part(input logic signed [FFT_DATA_W-1:0] x,
-                                                        input logic signed [FFT_DATA_W-1:0] y);
-    return x * $signed(y[FFT_DATA_W-1:8]);
+                                                        input logic signed [7:0] y_high);
+    return x * y_high;
   endfunction
 
   function automatic logic signed [LOW_W-1:0] low_part(input logic signed [FFT_DATA_W-1:0] x,
-                                                      input logic signed [FFT_DATA_W-1:0] y);
-    return x * $signed({1'b0, y[7:0]});
+                                                      input logic [7:0] y_low);
+    return x * $signed({1'b0, y_low});
   endfunction
 
   logic signed [HIGH_W-1:0] ac_high_q;
@@ -331,14 +334,14 @@ module sn_acq_spectrum
   logic                     products_valid_q;
 
   always_ff @(posedge clk_i) begin
-    ac_high_q <= high_part(signal_q.re, code_q.re);
-    bd_high_q <= high_part(signal_q.im, code_q.im);
-    bc_high_q <= high_part(signal_q.im, code_q.re);
-    ad_high_q <= high_part(signal_q.re, code_q.im);
-    ac_low_q  <= low_part(signal_q.re, code_q.re);
-    bd_low_q  <= low_part(signal_q.im, code_q.im);
-    bc_low_q  <= low_part(signal_q.im, code_q.re);
-    ad_low_q  <= low_part(signal_q.re, code_q.im);
+    ac_high_q <= high_part(signal_q.re, code_q.re[15:8]);
+    bd_high_q <= high_part(signal_q.im, code_q.im[15:8]);
+    bc_high_q <= high_part(signal_q.im, code_q.re[15:8]);
+    ad_high_q <= high_part(signal_q.re, code_q.im[15:8]);
+    ac_low_q  <= low_part(signal_q.re, code_q.re[7:0]);
+    bd_low_q  <= low_part(signal_q.im, code_q.im[7:0]);
+    bc_low_q  <= low_part(signal_q.im, code_q.re[7:0]);
+    ad_low_q  <= low_part(signal_q.re, code_q.im[7:0]);
   end
 
   logic signed [PRODUCT_W:0] rounding;
