@@ -85,7 +85,6 @@ These features are not built yet, or these checks are unmet. Each line gives its
 | A time mark that arrives while the previous stamp waits for its record | Lost and counted as a drop |
 | Mutants m17, m26, m28, m30 and m32 survive | No test catches them yet. Each row of `dv/mutants/table.csv` gives the reason, and `make mutants` reports them as known |
 | Test run time | From a clean clone, `lint`, `elab` and `test` took 26 minutes and `mutants` 18 minutes on an 8-core machine that was running other jobs, against the ten-minute aim of the first three |
-| Verilator lint waiver SYNCASYNCNET | Waived for the whole design because every assertion with a `disable iff` clause raises it. A real mix of reset styles would not be reported by Verilator |
 
 ## Builds
 
@@ -111,7 +110,7 @@ what is missing and runs it.
 
 | Target | What it does |
 |---|---|
-| `lint` | Verilator `-Wall` and slang `-Wextra -Werror` on both builds, waivers in `lint/` |
+| `lint` | Verilator `-Wall`, a Verilator reset-style pass with assertions compiled out, and slang `-Wextra -Werror` on both builds, waivers in `lint/` |
 | `elab` | Yosys with `read_slang` on both builds; fails on a latch, initial value, combinational loop, undriven or multiply driven net |
 | `test` | Every manifest in `dv/tests/` under Verilator with assertions on and random initial state |
 | `mutants` | The planted faults of `dv/mutants/table.csv`, each against its catching test |
