@@ -14,9 +14,9 @@ TOP_FILE     := rtl/top/sn_top.sv
 JOBS         ?= $(shell nproc)
 TEST_NAMES   := $(sort $(patsubst dv/tests/%.test,%,$(wildcard dv/tests/*.test)))
 
-.PHONY: ci lint elab test mutants synth clean top-present
+.PHONY: ci lint elab test formal mutants synth clean top-present
 
-ci: lint elab test mutants
+ci: lint elab test formal mutants
 
 # -----------------------------------------------------------------------------
 # Lint
@@ -65,6 +65,12 @@ suite-%:
 
 test-%:
 	dv/run_test.sh dv/tests/$*.test
+
+# -----------------------------------------------------------------------------
+# Proofs
+# -----------------------------------------------------------------------------
+formal:
+	dv/formal/run.sh
 
 # -----------------------------------------------------------------------------
 # Mutants

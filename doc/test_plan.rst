@@ -74,3 +74,33 @@ The following tests wait for features that are not built or for runs that are no
        of the same loops: code within 0.002 chip and carrier within 2 degrees rms.
    * - Cold acquisition
      - 50 seeded E1 CBOC trials against the float model's detection rate.
+
+Proofs
+======
+
+``make formal`` runs every SymbiYosys task in ``dv/formal/`` through ``dv/formal/run.sh``, with the
+build package ``dv/formal/sn_build_pkg.sv`` of two lanes and four channels. A task passes only when
+SymbiYosys reports PASS. A failure, an error or a time-out fails the target. Each property is also
+written as a concurrent assertion, and the checker is bound into simulation benches so that the
+same rule is checked there at full size.
+
+The proofs are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 14 68
+
+   * - Proof
+     - Depth
+     - Property
+   * - ``trk_mailbox``
+     - bounded, 30 clocks
+     - The tracking mailbox and arrival queues deliver every accepted dump of a channel exactly
+       once and in the order of acceptance, hold at most two of a channel at once, deliver none of
+       a run before its first is accepted, and deliver each within 32 clocks while the fetcher
+       alternates the partitions. The lanes are free except that a channel stays on one lane with
+       one generation and owner during a run and two lanes never offer the same mailbox entry.
+       Checker ``dv/formal/fv_trk_order.sv``.
+
+An unbounded proof of ``trk_mailbox`` by ``abc pdr`` did not converge within 10 minutes, so the
+proof is bounded. A copy of the mailbox whose queue head advances by two was caught at depth 2.

@@ -1,0 +1,40 @@
+#!/usr/bin/env bash
+# =============================================================================
+# run.sh : run every proof task and report its result
+# =============================================================================
+# usage: dv/formal/run.sh [NAME]
+set -uo pipefail
+cd "$(dirname "$0")/../.."
+
+out=build/formal
+mkdir -p "$out"
+command -v sby > /dev/null || { echo "formal: sby not found, nothing was proved"; exit 1; }
+
+proofs=${1:-$(cd dv/formal && ls *.sby | sed 's/\.sby$//')}
+[ -n "$proofs" ] || { echo "formal: no proof files in dv/formal"; exit 1; }
+
+failed=0
+printf '%-24s %-8s %-8s %s\n' "proof" "task" "result" "detail"
+for proof in $proofs; do
+  tasks=$(awk '/^\[tasks\]/{on=1; next} /^\[/{on=0} on && NF {print $1}' "dv/formal/$proof.sby")
+  for task in $tasks; do
+    log=$out/${proof}_$task.log
+    (cd dv/formal && timeout "${FORMAL_TIMEOUT:-1200}" sby -f -d "../../$out/${proof}_$task" \
+      "$proof.sby" "$task") > "$log" 2>&1
+    rc=$?
+    if grep -q "DONE (PASS" "$log" && [ $rc -eq 0 ]; then
+      result=PASS
+      detail=$(awk '/mode bmc/ {m="bmc"} /depth/ && m=="bmc" {d=$NF} END {if (d) print "bounded, depth " d}' \
+        <(sed -n "/^\[options\]/,/^\[/p" "dv/formal/$proof.sby" | grep -E "^($task: )?(mode|depth)"))
+      [ -n "$detail" ] || detail="unbounded"
+    elif [ $rc -eq 124 ]; then
+      result=FAIL; detail="time-out, undecided"
+    else
+      result=FAIL; detail=$(grep -m1 -E "Assert failed|ERROR|DONE" "$log" | sed 's/^SBY [0-9:]* //')
+    fi
+    [ "$result" = PASS ] || failed=$((failed + 1))
+    printf '%-24s %-8s %-8s %s\n' "$proof" "$task" "$result" "$detail"
+  done
+done
+echo "formal: $failed failed"
+[ $failed -eq 0 ]
