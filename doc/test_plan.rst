@@ -103,4 +103,4 @@ The proofs are listed in the following table.
        Checker ``dv/formal/fv_trk_order.sv``.
 
 An unbounded proof of ``trk_mailbox`` by ``abc pdr`` did not converge within 10 minutes, so the
-proof is bounded. A copy of the mailbox whose queue head advances by two was caught at depth 2.
+proof is bounded. A copy of the mailbox whose queue head advances by two fails the proof.
