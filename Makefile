@@ -14,9 +14,9 @@ TOP_FILE     := rtl/top/sn_top.sv
 JOBS         ?= $(shell nproc)
 TEST_NAMES   := $(sort $(patsubst dv/tests/%.test,%,$(wildcard dv/tests/*.test)))
 
-.PHONY: ci lint elab test mutants synth clean top-present
+.PHONY: ci lint elab test formal mutants synth clean top-present
 
-ci: lint elab test mutants
+ci: lint elab test formal mutants
 
 # -----------------------------------------------------------------------------
 # Lint
@@ -29,6 +29,9 @@ top-present:
 lint-%: top-present
 	@echo "lint $*: verilator -Wall --lint-only, top $(TOP)"
 	verilator --lint-only -Wall lint/verilator.vlt -f rtl/sn_$*.f --top-module $(TOP)
+	@echo "lint $*: verilator reset styles with assertions compiled out, top $(TOP)"
+	verilator --lint-only -Wno-lint -Wno-style -Wwarn-SYNCASYNCNET -DSYNTHESIS \
+	  -f rtl/sn_$*.f --top-module $(TOP)
 	@echo "lint $*: slang -Wextra -Werror, top $(TOP)"
 	slang -q -f lint/slang.f -f rtl/sn_$*.f --top $(TOP)
 	@echo "lint $*: clean"
@@ -62,6 +65,12 @@ suite-%:
 
 test-%:
 	dv/run_test.sh dv/tests/$*.test
+
+# -----------------------------------------------------------------------------
+# Proofs
+# -----------------------------------------------------------------------------
+formal:
+	dv/formal/run.sh
 
 # -----------------------------------------------------------------------------
 # Mutants
