@@ -36,6 +36,17 @@ module sn_acq
   sn_lock_cfg_t unused_lock;
   assign unused_lock = lock_i;
 
+  // The soft reset is sampled once, so no output follows it in the same clock
+  logic [1:0] soft_reset_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      soft_reset_q <= '0;
+    end else begin
+      soft_reset_q <= soft_reset_i;
+    end
+  end
+
   typedef enum logic [2:0] {
     ST_IDLE,
     ST_PROLOGUE,
@@ -90,7 +101,7 @@ module sn_acq
 
     assign verdict     = check(job_i[p], 32'(count_q[p]) == ACQ_QUEUE_DEPTH);
     assign head_job[p] = queue_q[p][head_q[p]];
-    assign has_work[p] = (count_q[p] != '0) && !soft_reset_i[p];
+    assign has_work[p] = (count_q[p] != '0) && !soft_reset_q[p];
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -100,7 +111,7 @@ module sn_acq
         job_accept_o[p]  <= 1'b0;
         job_refuse_o[p]  <= 1'b0;
         refuse_code_o[p] <= REFUSE_NONE;
-      end else if (soft_reset_i[p]) begin
+      end else if (soft_reset_q[p] || soft_reset_i[p]) begin
         head_q[p]        <= '0;
         tail_q[p]        <= '0;
         count_q[p]       <= '0;
@@ -172,7 +183,7 @@ module sn_acq
   assign serve     = (state_q == ST_IDLE) && has_work[turn_q] &&
                      (deficit_q[turn_q] >= cost[turn_q]);
   assign abort_now = (state_q != ST_IDLE) && (state_q != ST_ABORT) && (state_q != ST_RECORD) &&
-                     soft_reset_i[part_q];
+                     soft_reset_q[part_q];
 
   // Input scale of the resampled signal, from the highest set bit of the rate
   sn_acq_scale_t signal_scale;
@@ -367,7 +378,7 @@ module sn_acq
   // A turn runs on without a flush while the other partition has no work
   assign other_part  = (part_q == PART_A) ? PART_B : PART_A;
   assign bins_left   = (next_bin_q[part_q] != job_q.doppler_bins);
-  assign next_bin_ok = bins_left && !soft_reset_i[part_q] &&
+  assign next_bin_ok = bins_left && !soft_reset_q[part_q] &&
                        ((deficit_q[part_q] >= cost[part_q]) || !has_work[other_part]);
   assign drained     = fft_idle && !products_busy && !power_busy && reader_idle;
 
@@ -428,11 +439,11 @@ module sn_acq
         reader_stop = 1'b1;
         fft_flush   = !fft_idle && !products_busy;
         if (drained) begin
-          state_d = (record_wanted_q && !soft_reset_i[part_q]) ? ST_RECORD : ST_IDLE;
+          state_d = (record_wanted_q && !soft_reset_q[part_q]) ? ST_RECORD : ST_IDLE;
         end
       end
       ST_RECORD: begin
-        if (soft_reset_i[part_q]) begin
+        if (soft_reset_q[part_q]) begin
           state_d = ST_IDLE;
         end else if (record_ready_q && peak_ready_i[part_q]) begin
           pop[part_q] = 1'b1;
@@ -471,7 +482,7 @@ module sn_acq
   assign serve_job = head_job[turn_q];
 
   always_comb begin
-    peaks_clear = soft_reset_i;
+    peaks_clear = soft_reset_q;
     if (serve && !started_q[turn_q]) begin
       peaks_clear[turn_q] = 1'b1;
     end
@@ -580,7 +591,7 @@ module sn_acq
 
       // Soft resets
       for (int unsigned p = 0; p < 2; p++) begin
-        if (soft_reset_i[p]) begin
+        if (soft_reset_q[p]) begin
           next_bin_q[p] <= '0;
           started_q[p]  <= 1'b0;
           deficit_q[p]  <= '0;
@@ -650,13 +661,20 @@ module sn_acq
     always_comb begin
       peak_o[p]       = '0;
       peak_o[p].valid = (state_q == ST_RECORD) && record_ready_q && (part_q == sn_part_e'(p)) &&
-                        !soft_reset_i[p];
+                        !soft_reset_q[p];
       peak_o[p].part  = sn_part_e'(p);
       peak_o[p].cls   = CLASS_PEAK;
       peak_o[p].data  = record_q;
     end
 
-    assign done_o[p]     = pop[p];
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        done_o[p] <= 1'b0;
+      end else begin
+        done_o[p] <= pop[p];
+      end
+    end
+
     assign bin_done_o[p] = bin_done && (part_q == sn_part_e'(p));
     assign soft_reset_idle_o[p] = !((state_q != ST_IDLE) && (part_q == sn_part_e'(p))) &&
                                   (count_q[p] == '0);
@@ -670,9 +688,9 @@ module sn_acq
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
-  `SN_ASSERT(RecordHeld0, peak_o[0].valid && !peak_ready_i[0] && !soft_reset_i[0] |=>
+  `SN_ASSERT(RecordHeld0, peak_o[0].valid && !peak_ready_i[0] && !soft_reset_q[0] |=>
                           peak_o[0].valid && $stable(peak_o[0].data))
-  `SN_ASSERT(RecordHeld1, peak_o[1].valid && !peak_ready_i[1] && !soft_reset_i[1] |=>
+  `SN_ASSERT(RecordHeld1, peak_o[1].valid && !peak_ready_i[1] && !soft_reset_q[1] |=>
                           peak_o[1].valid && $stable(peak_o[1].data))
   `SN_ASSERT(CountInRange0, 32'(count_q[0]) <= ACQ_QUEUE_DEPTH)
   `SN_ASSERT(CountInRange1, 32'(count_q[1]) <= ACQ_QUEUE_DEPTH)
