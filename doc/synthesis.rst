@@ -35,6 +35,7 @@ cs     sn_cs        ``rtl/cs/cs.f``
 lane   sn_lane      scheduler, context and code packages, ``rtl/lane/lane.f``
 sched  sn_sched     ``rtl/cs/sn_cs_pkg.sv``, ``rtl/sched/sched.f``
 ctx    sn_ctx       ``rtl/cs/sn_cs_pkg.sv``, ``rtl/sched/sched.f``, ``rtl/ctx/ctx.f``
+acq    sn_acq       ``rtl/cs/sn_cs_pkg.sv``, ``rtl/acq/acq.f``
 =====  ===========  ==============================================================================
 
 ``SYNTH_BUILD=small`` selects the small build package instead, with results in

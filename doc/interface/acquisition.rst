@@ -35,7 +35,7 @@ Port                        Dir    Type                            Description
 ``code_rsp_i``              in     ``sn_cs_acq_rsp_t``             Code SRAM acquisition slot response
 ``peak_o[p]``               out    ``sn_record_t``                 Peak record of partition p
 ``peak_ready_i[p]``         in     1                               Record taken when valid and ready
-``done_o[p]``               out    1                               One clock when a peak record is taken
+``done_o[p]``               out    1                               One clock, the clock after a record is taken
 ``bin_done_o[p]``           out    1                               One clock when a Doppler bin of p ends
 ``soft_reset_idle_o[p]``    out    1                               Nothing of partition p left in the engine
 ==========================  =====  ==============================  ==========================================
@@ -238,11 +238,33 @@ Job from submission to record       ``2^n + 8 (2^n x code_rate / 2^38 + 2) + R +
 ``make test-acq_e1`` measured 16,385 clocks per bin (limit 16,388) and 426,506 clocks for a job
 of 16,384 points and 17 bins (limit 426,700).
 
+Memories
+--------
+
+The engine's arrays are listed in the following table. Every array of more than 64 points is a
+set of SG13G2 single-port macros behind ``sn_ram_sp``, two points to a 64-bit word.
+
+=============================  ===============  ==============================================
+Array                          Size             Macros
+=============================  ===============  ==============================================
+FFT delay lines, 64 and more   16,320 points    2048x64 (3), 1024x64, 512x64, 256x64 (2),
+                                                64x64 (2)
+FFT delay lines, below 64      63 points        flops
+Signal spectra                 16,384 points    2048x64 (4)
+Code spectrum                  16,384 points    2048x64 (4)
+Noncoherent sums               16,384 cells     2048x64 (4)
+=============================  ===============  ==============================================
+
+With 32 bits per point or cell the arrays hold about 2.1 Mbit. A delay line reads one word and
+writes one word every two points, so each single-port macro sees one access per clock.
+
 Soft Reset
 ----------
 
-While ``soft_reset_i[p]`` is high, partition p's submissions are ignored, its queue is emptied,
-its deficit and peak list are cleared and a job of p in service is abandoned. The engine stops
+While ``soft_reset_i[p]`` is high, partition p's submissions are ignored and its queue is
+emptied. The engine samples the soft reset once, so from the next clock on the partition's
+deficit and peak list are cleared and a job of p in service is abandoned. A peak record of p can
+still be taken in the first clock of the soft reset. The engine stops
 the snapshot reads, takes the owed beats, lets the transform drain and writes no record for the
 abandoned job. ``soft_reset_idle_o[p]`` is high when no job of p is queued or in service. The
 other partition's jobs are not disturbed, apart from the wait for the transform to drain.
