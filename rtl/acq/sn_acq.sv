@@ -95,13 +95,23 @@ module sn_acq
   logic        [1:0][             31:0]   jobs_done_q;
   logic        [1:0]                      has_work;
   sn_acq_job_t [1:0]                      head_job;
+  logic                                   queue_settled_q;
+  logic        [1:0]                      accepted;
 
   for (genvar p = 0; p < 2; p++) begin : g_queue
     sn_acq_refuse_e verdict;
 
     assign verdict     = check(job_i[p], 32'(count_q[p]) == ACQ_QUEUE_DEPTH);
-    assign head_job[p] = queue_q[p][head_q[p]];
+    assign accepted[p] = job_valid_i[p] && (verdict == REFUSE_NONE) && !soft_reset_i[p] &&
+                         !soft_reset_q[p];
     assign has_work[p] = (count_q[p] != '0) && !soft_reset_q[p];
+
+    // The head job and its bin cost are registered, and a queue that changed
+    // in the last clock is not served, so the turn decision sees no job
+    // multiplexer.
+    always_ff @(posedge clk_i) begin
+      head_job[p] <= queue_q[p][head_q[p]];
+    end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -152,13 +162,35 @@ module sn_acq
   logic     [1:0][ACQ_DEFICIT_W-1:0] quantum;
   sn_part_e                         other;
 
+  logic [1:0][FFT_INDEX_W+5:0] head_points;
+
   for (genvar p = 0; p < 2; p++) begin : g_weight
     logic [3:0] weight;
     assign weight     = (lock_i.acq_weight[p] == '0) ? 4'd1 : lock_i.acq_weight[p];
     assign quantum[p] = ACQ_DEFICIT_W'(ACQ_QUANTUM) * ACQ_DEFICIT_W'(weight);
-    assign cost[p]    = ACQ_DEFICIT_W'(32'(head_job[p].noncoherent) <<
+
+    always_ff @(posedge clk_i) begin
+      cost[p]        <= ACQ_DEFICIT_W'(32'(head_job[p].noncoherent) <<
                                        (32'(head_job[p].log2_points) - FFT_LOG2_MIN));
+      head_points[p] <= (FFT_INDEX_W + 6)'(32'(head_job[p].coherent) *
+                                           32'(head_job[p].noncoherent))
+                        << head_job[p].log2_points;
+    end
   end
+
+  // Queues and their registered heads settle two clocks after a change
+  logic [1:0] queue_changed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queue_changed_q <= '1;
+    end else begin
+      queue_changed_q <= {queue_changed_q[0], (pop != '0) || (accepted != '0) ||
+                                              (soft_reset_i != '0) || (soft_reset_q != '0)};
+    end
+  end
+
+  assign queue_settled_q = (queue_changed_q == '0);
 
   assign other = (turn_q == PART_A) ? PART_B : PART_A;
 
@@ -180,7 +212,7 @@ module sn_acq
   logic                     serve;
   logic                     abort_now;
 
-  assign serve     = (state_q == ST_IDLE) && has_work[turn_q] &&
+  assign serve     = (state_q == ST_IDLE) && queue_settled_q && has_work[turn_q] &&
                      (deficit_q[turn_q] >= cost[turn_q]);
   assign abort_now = (state_q != ST_IDLE) && (state_q != ST_ABORT) && (state_q != ST_RECORD) &&
                      soft_reset_q[part_q];
@@ -513,7 +545,7 @@ module sn_acq
       state_q <= state_d;
 
       // Turns
-      if (state_q == ST_IDLE && !serve) begin
+      if (state_q == ST_IDLE && queue_settled_q && !serve) begin
         if (has_work[other]) begin
           turn_q            <= other;
           deficit_q[other]  <= deficit_q[other] + quantum[other];
@@ -538,8 +570,7 @@ module sn_acq
       if (state_q == ST_IDLE && state_d == ST_PROLOGUE) begin
         loaded_q       <= 1'b0;
         signal_phase_q <= 1'b0;
-        points_left_q  <= (FFT_INDEX_W + 6)'(32'(serve_job.coherent) * 32'(serve_job.noncoherent))
-                          << serve_job.log2_points;
+        points_left_q  <= head_points[turn_q];
       end
 
       // Prologue
@@ -610,7 +641,9 @@ module sn_acq
   sn_acq_peaks_t                 result;
   logic [2:0]                    passing;
 
-  assign result = peaks[part_q];
+  always_ff @(posedge clk_i) begin
+    result <= peaks[part_q];
+  end
 
   always_comb begin
     words   = '0;
@@ -641,9 +674,10 @@ module sn_acq
     words[2][56:52] = product_shift_q;
   end
 
-  // The record is registered and offered from the second clock of the
-  // record state, when its inputs have settled.
+  // The peak list and the record are registered, and the record is offered
+  // from the third clock of the record state, when both have settled.
   logic [RECORD_W-1:0] record_q;
+  logic                record_settling_q;
 
   always_ff @(posedge clk_i) begin
     record_q <= words;
@@ -651,9 +685,11 @@ module sn_acq
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      record_ready_q <= 1'b0;
+      record_settling_q <= 1'b0;
+      record_ready_q    <= 1'b0;
     end else begin
-      record_ready_q <= (state_q == ST_RECORD) && (state_d == ST_RECORD);
+      record_settling_q <= (state_q == ST_RECORD) && (state_d == ST_RECORD);
+      record_ready_q    <= record_settling_q && (state_q == ST_RECORD) && (state_d == ST_RECORD);
     end
   end
 

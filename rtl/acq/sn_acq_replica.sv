@@ -49,10 +49,15 @@ module sn_acq_replica
   assign have_chip     = word_loaded_q && (word_q == chip_q[CHIP_W-1:6]);
   assign emit          = running_q && have_chip && ready_i;
   assign fraction_next = {1'b0, fraction_q} + {1'b0, job_i.code_rate};
+  // The wrap test does not wait for the carry
+  logic chip_last;
+
+  assign chip_last = (chip_q == job_i.code_length - CHIP_W'(1));
+
   always_comb begin
-    chip_next = chip_q + CHIP_W'(fraction_next[32]);
-    if (chip_next >= job_i.code_length) begin
-      chip_next = chip_next - job_i.code_length;
+    chip_next = chip_q;
+    if (fraction_next[32]) begin
+      chip_next = chip_last ? '0 : chip_q + CHIP_W'(1);
     end
   end
 
