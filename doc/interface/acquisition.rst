@@ -235,8 +235,9 @@ Job from submission to record       ``2^n + 8 (2^n x code_rate / 2^38 + 2) + R +
                                     + 4) + 2 (2^n + 64) + 32``
 ==================================  ===============================================================
 
-``make test-acq_e1`` measured 16,385 clocks per bin (limit 16,388) and 426,506 clocks for a job
-of 16,384 points and 17 bins (limit 426,700).
+``make test-acq_e1`` measured 16,385 clocks per bin (limit 16,388) and 426,512 clocks for a job
+of 16,384 points and 17 bins (limit 426,700). ``make test-acq_share`` measured a largest
+imbalance of 48 against the sharing limit of 52 for weights 3 and 1 and a bin cost of 1.
 
 Memories
 --------
