@@ -72,6 +72,8 @@ Test               Case and check
                    answered with errors and a job whose snapshot is too short. The abandoned
                    jobs must write nothing, the others must match the job model, and the error
                    records must carry status 1 and 2 with no peaks.
+``acq_reset_``     The same with the soft reset of B in the signal part of its first
+``prologue``       prologue, while snapshot bursts are outstanding.
 =================  ==========================================================================
 
 Planned Tests
@@ -110,9 +112,9 @@ The following tests wait for features that are not built or for runs that are no
        of the same loops: code within 0.002 chip and carrier within 2 degrees rms.
    * - Cold acquisition
      - 50 seeded E1 CBOC trials against the float model's detection rate.
-   * - Acquisition soft reset in every state
-     - A partition soft reset in the prologue, in a flush and while a record waits, beyond the
-       one case of ``acq_reset``.
+   * - Acquisition soft reset in the remaining states
+     - A partition soft reset in the replica part of the prologue, in a flush and while a
+       record waits, beyond the two cases of ``acq_reset`` and ``acq_reset_prologue``.
    * - Acquisition through ``sn_top``
      - Jobs submitted through the partition registers, snapshots read through ``sn_dma`` and
        peak records checked in the peak ring.

@@ -279,12 +279,21 @@ module tb_sn_acq;
     end
   endtask
 
-  // B is soft reset while its first job is served and its second waits, then
-  // gets one more job. A's error jobs follow.
+  // B is soft reset while its first job is in its bins, or in the signal
+  // part of its prologue, and its second waits. B then gets one more job, and
+  // A's error jobs follow.
+  string reset_in;
+
   task automatic submit_reset();
     jobs_to_submit = '{0, 1, 2};
     submit_some();
-    while (!(status[1].active && status[1].bins_served >= 5)) @(posedge clk);
+    if (reset_in == "prologue") begin
+      while (!(status[1].active && status[1].bins_served == 0 && u_dut.signal_phase_q)) begin
+        @(posedge clk);
+      end
+    end else begin
+      while (!(status[1].active && status[1].bins_served >= 5)) @(posedge clk);
+    end
     $display("soft reset of B at cycle %0d, %0d bins of B served", cycles,
              status[1].bins_served);
     soft_reset[1] <= 1'b1;
@@ -483,6 +492,7 @@ module tb_sn_acq;
     if (!$value$plusargs("weight_a=%d", weight_a)) weight_a = 1;
     if (!$value$plusargs("weight_b=%d", weight_b)) weight_b = 1;
     if (!$value$plusargs("watchdog=%d", watchdog)) watchdog = 2_000_000;
+    if (!$value$plusargs("reset_in=%s", reset_in)) reset_in = "bins";
     seed = seed_from_plusargs("acq_e1_cboc");
     void'($urandom(seed));
     load(folder);
