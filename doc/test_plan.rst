@@ -49,32 +49,32 @@ recursion with the specified rounding and frame scaling, and the job model
 generated at test time into the test's build folder. The tests are listed in the following
 table.
 
-=================  ==========================================================================
-Test               Case and check
-=================  ==========================================================================
-``acq_fft_model``  The FFT model against the double-precision DFT at every size and three
-                   scales, both directions, within a stated rounding bound.
-``acq_fft``        85 frames, 17 at each size from 1,024 to 16,384 points, in random
-                   direction: full scale, zero, tiny, impulse, tone and one random frame at
-                   every scale from 2 to 13, so every stage is seen scaled and unscaled. Input
-                   stalls and flush gaps are random. Every output point, index, exponent and
-                   frame tag is compared with the model.
-``acq_e1``         One E1 CBOC pilot snapshot at 48 dB-Hz, 16,384 points, 17 bins. The record
-                   is compared word for word with the job model, the largest peak must lie
-                   within half a point of the generated delay and within one bin of the
-                   generated Doppler, and the clocks per bin and per job must meet the limits
-                   of the specification. The memory model applies random backpressure and gaps.
-``acq_share``      Partitions A and B with weights 3 and 1 and two queued jobs each. Every
-                   record is compared with the job model, and the bins served while both have
-                   work must meet the sharing bound of the specification.
-``acq_reset``      B is soft reset while its first job is in its Doppler bins and a second
-                   waits, then gets a new job. A has a job running, a job whose reads are
-                   answered with errors and a job whose snapshot is too short. The abandoned
-                   jobs must write nothing, the others must match the job model, and the error
-                   records must carry status 1 and 2 with no peaks.
-``acq_reset_``     The same with the soft reset of B in the signal part of its first
-``prologue``       prologue, while snapshot bursts are outstanding.
-=================  ==========================================================================
+========================  ==========================================================================
+Test                      Case and check
+========================  ==========================================================================
+``acq_fft_model``         The FFT model against the double-precision DFT at every size and three
+                          scales, both directions, within a stated rounding bound.
+``acq_fft``               85 frames, 17 at each size from 1,024 to 16,384 points, in random
+                          direction: full scale, zero, tiny, impulse, tone and one random frame at
+                          every scale from 2 to 13, so every stage is seen scaled and unscaled. Input
+                          stalls and flush gaps are random. Every output point, index, exponent and
+                          frame tag is compared with the model.
+``acq_e1``                One E1 CBOC pilot snapshot at 48 dB-Hz, 16,384 points, 17 bins. The record
+                          is compared word for word with the job model, the largest peak must lie
+                          within half a point of the generated delay and within one bin of the
+                          generated Doppler, and the clocks per bin and per job must meet the limits
+                          of the specification. The memory model applies random backpressure and gaps.
+``acq_share``             Partitions A and B with weights 3 and 1 and two queued jobs each. Every
+                          record is compared with the job model, and the bins served while both have
+                          work must meet the sharing bound of the specification.
+``acq_reset``             B is soft reset while its first job is in its Doppler bins and a second
+                          waits, then gets a new job. A has a job running, a job whose reads are
+                          answered with errors and a job whose snapshot is too short. The abandoned
+                          jobs must write nothing, the others must match the job model, and the error
+                          records must carry status 1 and 2 with no peaks.
+``acq_reset_prologue``    The same with the soft reset of B in the signal part of its first
+                          prologue, while snapshot bursts are outstanding.
+========================  ==========================================================================
 
 Planned Tests
 =============
