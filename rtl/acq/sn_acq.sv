@@ -212,8 +212,22 @@ module sn_acq
   logic                     serve;
   logic                     abort_now;
 
-  assign serve     = (state_q == ST_IDLE) && queue_settled_q && has_work[turn_q] &&
+  // The turn decision is registered and confirmed in the next clock, so its
+  // compare never drives the enables of the job registers directly.
+  logic serve_d;
+  logic serve_q;
+
+  assign serve_d   = (state_q == ST_IDLE) && !serve_q && queue_settled_q && has_work[turn_q] &&
                      (deficit_q[turn_q] >= cost[turn_q]);
+  assign serve     = serve_q && queue_settled_q && has_work[turn_q];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      serve_q <= 1'b0;
+    end else begin
+      serve_q <= serve_d;
+    end
+  end
   assign abort_now = (state_q != ST_IDLE) && (state_q != ST_ABORT) && (state_q != ST_RECORD) &&
                      soft_reset_q[part_q];
 
@@ -401,6 +415,7 @@ module sn_acq
   // ---------------------------------------------------------------------------
   logic     bins_left;
   logic     next_bin_ok;
+  logic     short_q;
   logic     record_ready_q;
   sn_part_e other_part;
   logic drained;
@@ -410,8 +425,19 @@ module sn_acq
   // A turn runs on without a flush while the other partition has no work
   assign other_part  = (part_q == PART_A) ? PART_B : PART_A;
   assign bins_left   = (next_bin_q[part_q] != job_q.doppler_bins);
-  assign next_bin_ok = bins_left && !soft_reset_q[part_q] &&
-                       ((deficit_q[part_q] >= cost[part_q]) || !has_work[other_part]);
+  // Registered, which is safe because bin starts are two clocks apart at least
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      next_bin_ok <= 1'b0;
+    end else begin
+      next_bin_ok <= bins_left && !soft_reset_q[part_q] &&
+                     ((deficit_q[part_q] >= cost[part_q]) || !has_work[other_part]);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    short_q <= deficit_q[part_q] < cost[part_q];
+  end
   assign drained     = fft_idle && !products_busy && !power_busy && reader_idle;
 
   always_comb begin
@@ -545,7 +571,7 @@ module sn_acq
       state_q <= state_d;
 
       // Turns
-      if (state_q == ST_IDLE && queue_settled_q && !serve) begin
+      if (state_q == ST_IDLE && queue_settled_q && !serve_d && !serve_q) begin
         if (has_work[other]) begin
           turn_q            <= other;
           deficit_q[other]  <= deficit_q[other] + quantum[other];
@@ -567,7 +593,7 @@ module sn_acq
         status_q          <= ACQ_DONE;
         record_wanted_q   <= 1'b0;
       end
-      if (state_q == ST_IDLE && state_d == ST_PROLOGUE) begin
+      if (serve && !(loaded_q && loaded_part_q == turn_q)) begin
         loaded_q       <= 1'b0;
         signal_phase_q <= 1'b0;
         points_left_q  <= head_points[turn_q];
@@ -580,7 +606,7 @@ module sn_acq
       if (state_q == ST_PROLOGUE && fft_valid && signal_phase_q) begin
         points_left_q <= points_left_q - 1'b1;
       end
-      if (state_q == ST_PROLOGUE_FLUSH && state_d == ST_BINS) begin
+      if (state_q == ST_PROLOGUE_FLUSH && drained && !abort_now) begin
         logic [5:0] bits;
         bits            = 6'(signal_bits) + 6'(code_bits);
         product_shift_q <= (bits > 6'd16) ? 5'(bits - 6'd16) : 5'd0;
@@ -599,7 +625,7 @@ module sn_acq
       if (bin_start) begin
         next_bin_q[part_q]    <= next_bin_q[part_q] + ACQ_BINS_W'(1);
         deficit_q[part_q]     <= deficit_q[part_q] - cost[part_q] +
-                                 ((deficit_q[part_q] < cost[part_q]) ? quantum[part_q] : '0);
+                                 (short_q ? quantum[part_q] : '0);
         bins_served_q[part_q] <= bins_served_q[part_q] + 32'd1;
       end
 
