@@ -89,6 +89,7 @@ sched  full   252,022      3.067       0      7,719    -46.572    -45.572  skipp
 lane   full   537,619      5.932       0      5,834    -25.721    -25.721  skipped
 cs     small  169,819      3.665       4      1,159     -0.466     -0.466  done
 ctx    small   92,864      2.760      14      4,443     -4.722     -2.577  done
+acq    full   268,169     10.997      21          0      0.013      0.013  done
 =====  =====  =======  =========  ======  =========  =========  =========  =======
 
 Sizing is skipped for a unit that is short by more than one clock period, because sizing cannot
@@ -97,7 +98,12 @@ most of the slack of such a unit is fanout that placement will buffer. The depth
 the better measure, and section 4 gives it.
 
 The SRAM macros account for 4.420 mm² of ring (nine 2048x64), 0.373 mm² of dma (four),
-0.958 mm² of trk (eleven), 1.970 mm² of cs (four 2048x64) and 1.574 mm² of ctx (fourteen).
+0.958 mm² of trk (eleven), 1.970 mm² of cs (four 2048x64), 1.574 mm² of ctx (fourteen) and
+8.071 mm² of acq (fifteen 2048x64 and six smaller).
+
+The worst path of acq is a twiddle partial product of the FFT (16 x 8 bits, 76 cells deep), which
+meets the clock by 0.013 ns before any wire delay. About half of its cells are buffers that Yosys
+leaves in the netlist, and the twiddle tables of the six rotators are logic.
 
 The SG13G2 2048x64 macro needs 9.0 ns from clock to read data at the slow corner, and the
 1024x64 macro 7.3 ns, so read data must be registered with at most a few gates in front of the
