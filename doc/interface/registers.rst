@@ -170,6 +170,7 @@ Offset         Register               Access  Reset     Fields
 0x218          ``PPS_WIDTH``          RW/O    0         31:0 ``pps_width``, in ticks
 0x21C          ``PPS_TICK_LO``        RW/O    0         ``pps_tick`` bits 31:0
 0x220          ``PPS_TICK_HI``        RW/O    0         ``pps_tick`` bits 63:32
+0x230          ``TM_LOST``            RO      0         15:0 stamps lost to a full stamp queue
 0x240          ``TM_CTRL``            RW      0         0 enable time-mark interrupt and records
 0x244          ``TM_STATUS``          RO      0         15:0 sequence, 16 rising edge, 31 captured
 0x248          ``TM_TICK_LO``         RO      latching  Tick of the last time mark, bits 31:0
@@ -276,6 +277,10 @@ Offset        Register                Access  Reset     Fields
 0x0C          ``IM_CTRL``             RW/O    0         2:0 ``rq_threshold``, 4 ``rq_adaptive``,
                                                         12:8 ``rq_window_log2``
 0x10          ``IM_TARGET``           RW/O    0         15:0 ``rq_target``
+0x14          ``IM_BLANK``            RW/O    0         0 ``blank_enable``, 7:4 ``blank_threshold``,
+                                                        10:8 ``blank_pre``, 23:16 ``blank_post``
+0x18 + 4 n    ``IM_NOTCH(n)``         RW/O    0         0 ``enable``, 1 ``freeze``, 6:4 ``radius``,
+                                                        11:8 ``step``, 31:12 ``start`` of notch n
 0x20          ``FE_STATUS``           RO      0         0 started, 1 cadence error, 6:4 requantizer
                                                         threshold in use, 15:8 gain, 31:16
                                                         histogram sequence
@@ -283,6 +288,9 @@ Offset        Register                Access  Reset     Fields
 0x28          ``SAMPLE_INDEX_HI``     RO      latching  15:0 bits 47:32
 0x2C          ``RING_WIDX_LO``        RO      latching  Ring write index (samples) bits 31:0
 0x30          ``RING_WIDX_HI``        RO      latching  15:0 bits 47:32
+0x34          ``IM_BLANK_COUNT``      RO      0         31:0 ``blank_count``
+0x38 + 4 n    ``IM_NOTCH_STATUS(n)``  RO      0         19:0 ``notch_freq[n]``, 31
+                                                        ``notch_converged[n]``
 0x40 + 4 k    ``HIST_I(k)``           RO      0         23:0 I histogram bin k, k = 0 to 15
 0x80 + 4 k    ``HIST_Q(k)``           RO      0         23:0 Q histogram bin k, k = 0 to 15
 ============  ======================  ======  ========  ==================================================

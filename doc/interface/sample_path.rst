@@ -93,20 +93,109 @@ the port, so the front end applies it to samples e + 5 onward. Too much outer-bi
 the gain. Clearing ``agc_enable`` discards an update that has not yet been applied. The loop starts
 from the present gain word when ``agc_enable`` is set.
 
-Requantizer
------------
+Interference Stages
+-------------------
 
-``sn_im`` is planned as a pulse blanker, two adaptive notch filters and a 2-bit requantizer, in
-that order. Only the requantizer is built so far. The blanker and the notches are not built yet,
-so samples reach the requantizer unchanged and every blank flag is 0. The blank flag path through
-the requantizer to the ring is in place, and the missing stages will not change any port.
+``sn_im`` passes every band sample through a pulse blanker, two adaptive complex notch filters and
+a 2-bit requantizer, in that order. The blanker and each notch can be switched off, and the
+requantizer always runs. A stage that is off still delays samples by its full latency, so switching
+a stage never reorders, drops or repeats a sample. A stage uses the settings of the cycle in which a
+sample enters it, and the stage latencies are given in the following table.
+
+==============  =======================================================================
+Stage           A sample that enters in cycle c leaves
+==============  =======================================================================
+Blanker         in cycle c' + 2, where c' is the cycle in which sample n + 7 enters
+Notch 0 and 1   in cycle c + 3 each
+Requantizer     in cycle c + 1
+==============  =======================================================================
+
+Sample n therefore leaves ``sn_im`` ten cycles after sample n + 7 arrives from ``sn_fe``, which is
+eleven cycles after sample n + 7 is on the band port. Between the stages a component is a signed
+value in sixteenths of a code step (``sn_im_value_t``, 10 bits), so code v enters as 16v + 8, the
+level v + 1/2. The requantizer takes the code clamp(y >>> 4, -8, 7) of each component y, which
+gives back v when both notches are off.
+
+Pulse Blanker
+~~~~~~~~~~~~~
+
+A sample is hot when m(i) + m(q) >= ``blank_threshold`` of the cycle in which it arrives, where m
+is the magnitude of the requantizer below (0 to 7 per component, so the sum is 0 to 14). Because the gain loop holds the
+noise at its outer-bin target, the code threshold sits at a fixed ratio above the noise.
+
+The blanker holds seven samples, so sample n leaves when sample n + 7 arrives, and samples 0 to 6
+after reset leave once samples 7 to 13 arrive. Let P = ``blank_pre`` (0 to 7) and A =
+``blank_post`` (0 to 255), both in samples, and let g(n) be the guard count, 0 after reset. With
+``blank_enable`` set when sample n + 7 arrives:
+
+* sample n is blanked when any of the samples n to n + P is hot or g(n) > 0;
+* g(n + 1) = A when sample n is hot, g(n) - 1 when g(n) > 0, and 0 otherwise.
+
+With ``blank_enable`` clear, no sample is blanked and g(n + 1) = 0. A burst from sample a to
+sample b is therefore blanked from a - P to b + A. A blanked sample leaves with its blank flag set
+and both components 0, and ``blank_count`` counts blanked samples modulo ``2**32``. Note that the
+part of a pulse below the threshold and more than P samples ahead of it is not blanked, and it
+reaches the notches.
+
+Notch Filters
+~~~~~~~~~~~~~
+
+Each notch is a single-pole complex IIR notch H(z) = (1 - z0 z^-1) / (1 - r z0 z^-1) with
+z0 = e^(j 2 pi F / 2**20) and r = 1 - 2^-k. F is the 20-bit frequency word in cycles per sample
+(two's complement, so words from ``2**19`` are negative frequencies), and k = ``radius`` + 2. The
+notch keeps a complex pole state s (two 20-bit signed components, 0 after reset) and, for a sample
+with index n and input x, computes the following in integers:
+
+* the table angle p = ((F + 1024) >> 11) mod 512 and the coefficient C = round(1023 cos(2 pi p /
+  512)), S = round(1023 sin(2 pi p / 512)), which ``sn_im_sine_pkg`` holds as a quarter-wave table;
+* the rotated state w = ((C s.re - S s.im) >>> 10, (C s.im + S s.re) >>> 10);
+* the output y = clamp(x - (w >>> k), -512, 511) per component;
+* the new state s = clamp(x + w - (w >>> k), -2**19, 2**19 - 1) per component;
+* the gradient sign g(n) = sign(y.re w.im - y.im w.re), or 0 for a blanked sample.
+
+The frequency word adapts by a sign-LMS rule on the phase of the notch zero. F(n), the word that
+sample n uses, follows F(n + 1) = F(n) - g(n - 3) * ``2**step`` modulo ``2**20``, with g(m) = 0 for
+m < 0 after reset. The gradient is taken three samples late because the recursion closes in two
+clocks (the state written in the third cycle of a sample is rotated in the second cycle of the
+next), and at two clocks per sample on E5 the sign of sample n is known only when sample n + 3
+enters. The pole recursion therefore needs samples at least two cycles apart. Samples closer
+together (a cadence error) give notch outputs that are not specified.
+
+While ``freeze`` is set, F(n + 1) = F(n) and the filter runs. While ``enable`` is clear, y = x,
+s = 0, F(n + 1) = ``start`` and g(n) = 0. A new ``start`` takes effect only through a sample that
+passes while the notch is off, so software writes ``start`` with ``enable`` clear and sets
+``enable`` afterwards.
+
+``notch_freq`` shows F after the most recent sample, from the cycle after the sample entered.
+``notch_converged`` is judged over windows of 1,024 samples that end with every index n = 1023
+modulo 1024. At such a window end it is set when the sum of g over the window lies in [-64, 64]
+and the notch was on for the whole window, and cleared otherwise. A sample that passes while the
+notch is off clears it. It shows the judgement from cycle c + 5 for a window end sample that
+entered in cycle c. Note that the indication is also set on noise alone, where the signs cancel.
+
+Convergence
+~~~~~~~~~~~
+
+The bounds below hold for one CW jammer of at least the noise power per sample, a ``step`` of 5 to
+7, a ``radius`` of 0 to 4 and no pulses. They apply from 8,192 samples after the jammer appears with
+``start`` within 0.1 cycles per sample of it, or after a step of the jammer of up to 0.1 cycles per
+sample. They are given in the following table.
+
+=================================================  ===========================================
+Quantity                                           Bound
+=================================================  ===========================================
+Distance of F from the jammer, every sample        8,192 words (0.0078 of the sample rate)
+RMS distance of F from the jammer                  2,048 words
+=================================================  ===========================================
+
+Requantizer
+~~~~~~~~~~~
 
 Each component value v (4-bit two's complement) is reduced to a sign and a magnitude bit of
 ``sn_q2_sample_t``. The sign bit is 1 when v < 0. The magnitude m is v for v >= 0 and -1 - v for
 v < 0 (0 to 7, the integer part of the level's magnitude), and the magnitude bit is 1 when m >= T,
 where T is the threshold (0 to 7) in effect for that sample. The 2-bit sample then stands for
-(sign ? -1 : +1) * (mag ? 3 : 1). A sample from the ``sn_fe`` stream in cycle c appears on the
-``sn_im`` stream in cycle c + 1 with the same index and its blank flag.
+(sign ? -1 : +1) * (mag ? 3 : 1), and it leaves with the same index and its blank flag.
 
 T resets to 2. While ``rq_adaptive`` is 0, T follows ``rq_threshold`` with one cycle of delay.
 While ``rq_adaptive`` is 1, T adapts to the magnitude statistics once per window of L = ``2**W``
@@ -139,10 +228,10 @@ Writes and Write Index
 Samples are written in groups of eight, aligned to indexes that are multiples of 8. A group is
 complete in the cycle after its last sample arrives on the ``sn_im`` stream and is written in the
 next writer slot. The write index (``write_index_o``, 48 bits) is 128 times the number of words
-whose 128 samples are all written. When the last sample of word w is on the band port in cycle c,
-its group is written in the first cycle x >= c + 3 whose frame position is 4, and the write index
-reads 128(w + 1) from cycle x + 1. The delay from the band port to the write index is therefore 4
-to 11 cycles. The write index is published to the schedulers and in ``ring_write_index`` of the
+whose 128 samples are all written. When sample 128w + 134, the seventh after the last sample of
+word w, is on the band port in cycle c, the last group of word w is written in the first cycle
+x >= c + 11 whose frame position is 4, and the write index reads 128(w + 1) from cycle x + 1. The
+delay from the port cycle of sample 128w + 134 to the write index is therefore 12 to 19 cycles. The write index is published to the schedulers and in ``ring_write_index`` of the
 band status.
 
 Read Slots
@@ -212,7 +301,8 @@ with the period and the width Wj = ``pps_width`` read in cycle Pj - 1. ``pps_o``
 cycle whose tick lies in [Pj, Pj + Wj) for some j, so a width of 0 gives no pulse and a width of at
 least the period keeps the output high. ``pps_o`` is driven by a flop. The PPS settings belong to
 the partition named by ``pps_owner`` on the lock page. ``pps_tick`` must be at least 32 ticks ahead
-when ``pps_enable`` is set, and a rising tick that has already passed is taken at once. Like the
+when ``pps_enable`` is set. The schedule is loaded with the ``pps_tick`` of the previous cycle, so a
+rising tick that has already passed is taken in the second cycle with ``pps_enable`` set. Like the
 epoch schedule, the PPS schedule is loaded only while ``pps_enable`` is 0.
 
 Time Marks
@@ -226,12 +316,24 @@ after c, by the rule of the measurement epochs, computed in cycle c + 2 from the
 up to cycle c + 1. Edges with c >= 1 are reported, so a level present at reset release is not
 reported as an edge.
 
-Each reported edge produces a ``sn_time_mark_t`` on ``stamp_o`` for one cycle, in cycle c + 5,
-and the ``time_mark`` event of each partition p whose ``mark_enable_i[p]`` is set in that cycle. ``rising`` is 1 for a rising edge, ``tick`` is c, and
-``seq`` counts every reported edge modulo ``2**16`` from 0 after reset, whether or not it was
-recorded. Both edges are reported, and edges as close as one clock apart each produce a mark.
-The time-mark registers hold the last stamp, and the DMA engine writes a time-mark record for every
-partition that enables it.
+Each reported edge produces a ``sn_time_mark_t``. ``rising`` is 1 for a rising edge, ``tick`` is
+c, and ``seq`` counts every reported edge modulo ``2**16`` from 0 after reset, whether or not it was
+recorded, so a lost stamp leaves a gap in ``seq``. Both edges are reported, and edges as close as
+one clock apart each produce a stamp.
+
+Stamps leave on ``stamp_o`` through a queue of four, each valid for one cycle and at least 18
+cycles after the previous one. The ``time_mark`` event of each partition p whose
+``mark_enable_i[p]`` is set is raised in the same cycle. A stamp of an edge stamped c leaves in
+cycle c + 5 when the queue is empty and the previous stamp left in cycle c - 13 or earlier.
+Otherwise it joins the queue, and the head of the queue leaves 18 cycles after the previous stamp.
+A stamp that finds the queue full is lost, and ``mark_lost_o`` counts the lost stamps modulo
+``2**16`` from 0 after reset. The spacing of 18 cycles is the time that the DMA engine needs to
+stage a time-mark record behind another record, so the DMA engine takes every stamp into a queue
+with a free slot.
+
+Edges at least 18 cycles apart are never lost. A burst of up to five edges is never lost either,
+provided that no further edge comes before the queue has drained. The time-mark registers hold the
+last stamp, and the DMA engine writes a time-mark record for every partition that enables it.
 
 Resets
 ------
@@ -280,18 +382,30 @@ Field              Bits       Meaning
 ``hist_q``         16 x 24    Published Q histogram
 =================  =========  ===========================================================
 
-The requantizer settings ``sn_im_cfg_t`` and status ``sn_im_status_t`` are listed in the following
-table.
+The interference settings ``sn_im_cfg_t`` and status ``sn_im_status_t`` are listed in the following
+table. Every field resets to 0, which switches the blanker and both notches off.
 
-=====================  =====  ==============================================================
-Field                  Bits   Meaning
-=====================  =====  ==============================================================
-``rq_adaptive``        1      1 adapts the threshold, 0 uses ``rq_threshold``
-``rq_threshold``       3      Threshold while not adaptive (setting), threshold T (status)
-``rq_target``          16     Target fraction of magnitude bits set, units of ``2**-16``
-``rq_window_log2``     5      Adaptation window, ``2**W`` samples, W clamped to 4..23
-``ring_write_index``   48     Write index of the band's ring (status)
-=====================  =====  ==============================================================
+=======================  =====  ==============================================================
+Field                    Bits   Meaning
+=======================  =====  ==============================================================
+``rq_adaptive``          1      1 adapts the threshold, 0 uses ``rq_threshold``
+``rq_threshold``         3      Threshold while not adaptive (setting), threshold T (status)
+``rq_target``            16     Target fraction of magnitude bits set, units of ``2**-16``
+``rq_window_log2``       5      Adaptation window, ``2**W`` samples, W clamped to 4..23
+``blank_enable``         1      1 runs the pulse blanker
+``blank_threshold``      4      Hot sample threshold on m(i) + m(q)
+``blank_pre``            3      Guard before a hot sample, in samples
+``blank_post``           8      Guard after a hot sample, in samples
+``notch[n].enable``      1      1 runs notch n, 0 passes samples and loads ``start``
+``notch[n].freeze``      1      1 holds the frequency word of notch n
+``notch[n].radius``      3      Pole radius r = 1 - 2^-(``radius`` + 2)
+``notch[n].step``        4      Sign-LMS step, ``2**step`` frequency word units
+``notch[n].start``       20     Frequency word loaded while notch n is off
+``ring_write_index``     48     Write index of the band's ring (status)
+``blank_count``          32     Blanked samples modulo ``2**32`` (status)
+``notch_freq[n]``        20     Frequency word F of notch n (status)
+``notch_converged[n]``   1      Convergence indication of notch n (status)
+=======================  =====  ==============================================================
 
 The measurement settings ``sn_meas_cfg_t`` are written by the partition named by ``meas_owner``
 on the lock page, except the PPS fields, which belong to ``pps_owner``. Their fields are listed in
@@ -340,9 +454,9 @@ The ports of ``sn_im`` are listed in the following table.
 Port                     Dir  Type or width         Description
 =======================  ===  ====================  =========================================
 ``stream_i``             in   ``sn_fe_stream_t``    Indexed samples from ``sn_fe``
-``cfg_i``                in   ``sn_im_cfg_t``       Requantizer settings
+``cfg_i``                in   ``sn_im_cfg_t``       Blanker, notch and requantizer settings
 ``ring_write_index_i``   in   48                    Ring write index, passed to the status
-``status_o``             out  ``sn_im_status_t``    Requantizer status
+``status_o``             out  ``sn_im_status_t``    Blanker, notch and requantizer status
 ``stream_o``             out  ``sn_im_stream_t``    2-bit samples and blank flags to the ring
 =======================  ===  ====================  =========================================
 
@@ -375,7 +489,8 @@ Port                  Dir  Type or width                Description
 ``time_mark_i``       in   1                            Time-mark input, asynchronous
 ``epoch_o``           out  ``sn_meas_epoch_t``          Current measurement epoch, to the lanes
 ``pps_o``             out  1                            PPS output
-``stamp_o``           out  ``sn_time_mark_t``           Every reported edge, to registers and DMA
+``stamp_o``           out  ``sn_time_mark_t``           Queued stamps, to registers and DMA
+``mark_lost_o``       out  16                           Stamps lost to a full queue
 ``events_o``          out  2 x ``sn_events_t``          Events per partition (``time_mark``)
 ====================  ===  ===========================  ========================================
 

@@ -5,6 +5,9 @@ package sn_sample_model_pkg;
 
   import sn_pkg::*;
 
+  localparam int unsigned IM_LOOKAHEAD = 7;
+  localparam int unsigned PORT_TO_RING = 11;
+
   function automatic int unsigned clamp_log2(int unsigned value);
     return (value < 4) ? 4 : (value > 23) ? 23 : value;
   endfunction
@@ -212,10 +215,13 @@ package sn_sample_model_pkg;
         gain_steps.push_back('{tick: tick + 1, value: gain});
       end
 
-      // Word complete: written in the first frame position 4 at or after c + 3
-      if (index % RING_WORD_SAMPLES == RING_WORD_SAMPLES - 1) begin
+      // Sample n leaves sn_im behind sample n + 7, so a word is complete when
+      // the seventh sample after its last one is on the port in cycle c. It is
+      // written in the first frame position 4 at or after c + 11.
+      if (index >= IM_LOOKAHEAD &&
+          (index - IM_LOOKAHEAD) % RING_WORD_SAMPLES == RING_WORD_SAMPLES - 1) begin
         longint unsigned slot;
-        slot = tick + 3;
+        slot = tick + PORT_TO_RING;
         while (slot % RING_FRAME != 4) slot++;
         pending_word_tick.push_back(slot);
       end

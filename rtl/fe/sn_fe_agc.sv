@@ -84,15 +84,28 @@ module sn_fe_agc
   // ---------------------------------------------------------------------------
   // Gain step
   // ---------------------------------------------------------------------------
-  logic signed [STEP_W-1:0] step;
+  logic signed [STEP_W-1:0] step_q;
+  logic                     step_valid_q;
   logic signed [STEP_W-1:0] stepped;
   logic        [GAIN_W-1:0] gain_q;
   logic        [GAIN_W-1:0] pending_q;
   logic                     pending_valid_q;
   logic                     apply;
 
-  assign step = STEP_W'(error_q >>> shift_i);
-  assign stepped = $signed(STEP_W'(gain_q)) - step;
+  // The shift is registered on its own because shift_i comes from a port.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      step_q       <= '0;
+      step_valid_q <= 1'b0;
+    end else begin
+      step_valid_q <= error_valid_q;
+      if (error_valid_q) begin
+        step_q <= STEP_W'(error_q >>> shift_i);
+      end
+    end
+  end
+
+  assign stepped = $signed(STEP_W'(gain_q)) - step_q;
 
   assign apply = valid_i && pending_valid_q && (window_offset(
       next_index_i, window_log2_i
@@ -104,7 +117,7 @@ module sn_fe_agc
       pending_valid_q <= 1'b0;
     end else if (!enable_i) begin
       pending_valid_q <= 1'b0;
-    end else if (error_valid_q) begin
+    end else if (step_valid_q) begin
       pending_valid_q <= 1'b1;
       if (stepped < 0) begin
         pending_q <= '0;

@@ -32,7 +32,11 @@ module sn_fe_band
   // ---------------------------------------------------------------------------
   // Ingress
   // ---------------------------------------------------------------------------
+  // verilator lint_off UNUSEDSIGNAL
+  // The window logic uses only the low bits of the next index.
   logic [SIDX_W-1:0] next_index;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [SIDX_W-1:0] accepted;
   logic              started;
   logic              cadence_error;
 
@@ -47,6 +51,7 @@ module sn_fe_band
       .cadence_clear_i(cmd_i.cadence_clear),
       .stream_o       (stream_o),
       .next_index_o   (next_index),
+      .accepted_o     (accepted),
       .last_tick_o    (last_tick_o),
       .last_index_o   (last_index_o),
       .started_o      (started),
@@ -104,7 +109,7 @@ module sn_fe_band
     status_o.started       = started;
     status_o.cadence_error = cadence_error;
     status_o.gain          = gain_o;
-    status_o.sample_index  = next_index;
+    status_o.sample_index  = accepted;
     status_o.hist_seq      = hist_seq;
     status_o.hist_i        = hist_i;
     status_o.hist_q        = hist_q;

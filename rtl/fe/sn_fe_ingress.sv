@@ -16,6 +16,7 @@ module sn_fe_ingress
     input  logic                        cadence_clear_i,
     output sn_fe_stream_t               stream_o,
     output logic           [SIDX_W-1:0] next_index_o,
+    output logic           [SIDX_W-1:0] accepted_o,
     output logic           [TICK_W-1:0] last_tick_o,
     output logic           [SIDX_W-1:0] last_index_o,
     output logic                        started_o,
@@ -31,30 +32,42 @@ module sn_fe_ingress
   // Capture and index
   // ---------------------------------------------------------------------------
   sn_fe_stream_t              stream_q;
-  logic          [SIDX_W-1:0] next_index_q;
-  logic          [SIDX_W-1:0] after_index_q;
+  logic                       valid_q;
+  logic          [SIDX_W-1:0] count_q;
+  logic          [SIDX_W-1:0] next_index;
+  logic          [SIDX_W-1:0] after_next;
+  logic          [SIDX_W-1:0] accepted_q;
   logic          [SIDX_W-1:0] last_index_q;
   logic          [TICK_W-1:0] last_tick_q;
   logic                       started_q;
 
+  // The count trails the port by one clock and the registered strobe makes up
+  // the difference, so the strobe from the chip port never enters a carry
+  // chain and samples may still arrive on consecutive clocks.
+  assign next_index = count_q + SIDX_W'(valid_q);
+
+  // The accepted count for the status is registered too. Both of its choices
+  // come from registers, and the strobe only selects between them.
+  assign after_next = count_q + {{(SIDX_W - 2) {1'b0}}, valid_q, !valid_q};
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      stream_q      <= '0;
-      next_index_q  <= '0;
-      after_index_q <= SIDX_W'(1);
-      last_index_q  <= '1;
-      last_tick_q   <= '0;
+      stream_q     <= '0;
+      valid_q      <= 1'b0;
+      count_q      <= '0;
+      accepted_q   <= '0;
+      last_index_q <= '1;
+      last_tick_q  <= '0;
       started_q    <= 1'b0;
     end else begin
       stream_q.valid <= valid_i;
-      // The strobe only enables the index registers, so the chip port never
-      // starts a 48-bit carry chain.
+      valid_q        <= valid_i;
+      count_q        <= next_index;
+      accepted_q     <= valid_i ? after_next : next_index;
       if (valid_i) begin
-        stream_q.index  <= next_index_q;
+        stream_q.index  <= next_index;
         stream_q.sample <= sample_i;
-        next_index_q    <= after_index_q;
-        after_index_q   <= after_index_q + SIDX_W'(1);
-        last_index_q    <= next_index_q;
+        last_index_q    <= next_index;
         last_tick_q     <= tick_i;
         started_q       <= 1'b1;
       end
@@ -62,7 +75,8 @@ module sn_fe_ingress
   end
 
   assign stream_o     = stream_q;
-  assign next_index_o = next_index_q;
+  assign next_index_o = next_index;
+  assign accepted_o   = accepted_q;
   assign last_tick_o  = last_tick_q;
   assign last_index_o = last_index_q;
   assign started_o    = started_q;
@@ -125,8 +139,8 @@ module sn_fe_ingress
   `SN_ASSERT_KNOWN(SampleKnown, valid_i ? sample_i : '0)
   `SN_ASSERT(IndexSteps, stream_q.valid && valid_i |=> stream_q.index == $past(stream_q.index) + 1)
   `SN_ASSERT(SetOnlyOnRise, set_q |-> error_q)
-  `SN_ASSERT(IndexAhead, after_index_q == next_index_q + SIDX_W'(1))
-  `SN_ASSERT(IndexBehind, last_index_q == next_index_q - SIDX_W'(1))
+  `SN_ASSERT(IndexBehind, last_index_q == next_index - SIDX_W'(1))
+  `SN_ASSERT(AcceptedMatches, accepted_q == next_index)
   `SN_COVER(ExtraStrobe, extra)
   `SN_COVER(MissingStrobe, missing)
 

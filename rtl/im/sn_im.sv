@@ -18,29 +18,62 @@ module sn_im
 );
 
   // ---------------------------------------------------------------------------
-  // Blanker and notches
+  // Pulse blanker
   // ---------------------------------------------------------------------------
-  // The pulse blanker and the two notch filters are not built yet, so samples
-  // reach the requantizer unchanged with the blank flag clear. Each stage will
-  // take and pass an sn_im_raw_t here, in that order.
-  sn_im_raw_t notched;
+  sn_im_raw_t                     blanked;
+  logic       [BLANK_COUNT_W-1:0] blank_count;
 
-  always_comb begin
-    notched.valid  = stream_i.valid;
-    notched.index  = stream_i.index;
-    notched.sample = stream_i.sample;
-    notched.blank  = 1'b0;
+  sn_im_blank u_blank (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .stream_i   (stream_i),
+      .enable_i   (cfg_i.blank_enable),
+      .threshold_i(cfg_i.blank_threshold),
+      .pre_i      (cfg_i.blank_pre),
+      .post_i     (cfg_i.blank_post),
+      .count_o    (blank_count),
+      .stream_o   (blanked)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Notches
+  // ---------------------------------------------------------------------------
+  sn_im_raw_t [NUM_NOTCHES:0]                   notch_stream;
+  logic       [NUM_NOTCHES-1:0][NOTCH_FREQ_W-1:0] notch_freq;
+  logic       [NUM_NOTCHES-1:0]                   notch_converged;
+
+  assign notch_stream[0] = blanked;
+
+  for (genvar n = 0; n < NUM_NOTCHES; n++) begin : g_notch
+    sn_im_notch u_notch (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .stream_i   (notch_stream[n]),
+        .cfg_i      (cfg_i.notch[n]),
+        .freq_o     (notch_freq[n]),
+        .converged_o(notch_converged[n]),
+        .stream_o   (notch_stream[n+1])
+    );
   end
 
   // ---------------------------------------------------------------------------
   // Requantizer
   // ---------------------------------------------------------------------------
-  logic [RQ_THRESHOLD_W-1:0] threshold;
+  sn_fe_stream_t                      cleaned;
+  logic          [RQ_THRESHOLD_W-1:0] threshold;
+
+  always_comb begin
+    cleaned.valid    = notch_stream[NUM_NOTCHES].valid;
+    cleaned.index    = notch_stream[NUM_NOTCHES].index;
+    cleaned.sample.i = value_to_code(notch_stream[NUM_NOTCHES].value.i);
+    cleaned.sample.q = value_to_code(notch_stream[NUM_NOTCHES].value.q);
+  end
 
   sn_im_rq u_rq (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .stream_i     (notched),
+      .stream_i     (cleaned),
+      .blank_i      (notch_stream[NUM_NOTCHES].blank),
       .adaptive_i   (cfg_i.rq_adaptive),
       .threshold_i  (cfg_i.rq_threshold),
       .target_i     (cfg_i.rq_target),
@@ -54,6 +87,9 @@ module sn_im
   // ---------------------------------------------------------------------------
   always_comb begin
     status_o                  = '0;
+    status_o.blank_count      = blank_count;
+    status_o.notch_freq       = notch_freq;
+    status_o.notch_converged  = notch_converged;
     status_o.rq_threshold     = threshold;
     status_o.ring_write_index = ring_write_index_i;
   end
@@ -61,7 +97,10 @@ module sn_im
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
+  localparam int unsigned CHAIN_CYCLES = 3 + NUM_NOTCHES * NOTCH_LATENCY;
+
   `SN_ASSERT_KNOWN(StreamValidKnown, stream_i.valid)
-  `SN_ASSERT(OutputFollowsInput, stream_o.valid == $past(stream_i.valid && rst_ni))
+  `SN_ASSERT(IndexFollows, stream_o.valid |-> stream_o.index + SIDX_W'(BLANK_DELAY)
+                           == $past(stream_i.index, CHAIN_CYCLES))
 
 endmodule

@@ -19,6 +19,7 @@ module sn_meas
     output sn_meas_epoch_t                             epoch_o,
     output logic                                       pps_o,
     output sn_time_mark_t                              stamp_o,
+    output logic           [         15:0]             mark_lost_o,
     output sn_events_t     [          1:0]             events_o
 );
 
@@ -65,7 +66,8 @@ module sn_meas
       .band_tick_i   (band_tick_i),
       .band_index_i  (band_index_i),
       .time_mark_i   (time_mark_i),
-      .mark_o        (mark)
+      .mark_o        (mark),
+      .lost_o        (mark_lost_o)
   );
 
   assign stamp_o = mark;

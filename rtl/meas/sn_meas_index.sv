@@ -37,7 +37,7 @@ module sn_meas_index
       if (valid_i) begin
         started_q <= band_started_i;
         for (int b = 0; b < NUM_BANDS; b++) begin
-          delta_q[b] <= target_i - band_tick_i[b] + TICK_W'(BAND_RATE_DIV[b] - 1);
+          delta_q[b] <= (target_i + TICK_W'(BAND_RATE_DIV[b] - 1)) - band_tick_i[b];
           base_q[b]  <= band_index_i[b];
         end
       end

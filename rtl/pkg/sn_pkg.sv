@@ -187,16 +187,36 @@ package sn_pkg;
     logic [HIST_BINS-1:0][HIST_W-1:0]   hist_q;
   } sn_fe_status_t;
 
+  localparam int unsigned NUM_NOTCHES  = 2;
+  localparam int unsigned NOTCH_FREQ_W = 20;
+  localparam int unsigned BLANK_COUNT_W = 32;
+
   typedef struct packed {
-    logic                       rq_adaptive;
-    logic [2:0]                 rq_threshold;
-    logic [15:0]                rq_target;
-    logic [4:0]                 rq_window_log2;
+    logic                       enable;
+    logic                       freeze;
+    logic [2:0]                 radius;
+    logic [3:0]                 step;
+    logic [NOTCH_FREQ_W-1:0]    start;
+  } sn_im_notch_cfg_t;
+
+  typedef struct packed {
+    logic                                   blank_enable;
+    logic [3:0]                             blank_threshold;
+    logic [2:0]                             blank_pre;
+    logic [7:0]                             blank_post;
+    sn_im_notch_cfg_t [NUM_NOTCHES-1:0]     notch;
+    logic                                   rq_adaptive;
+    logic [2:0]                             rq_threshold;
+    logic [15:0]                            rq_target;
+    logic [4:0]                             rq_window_log2;
   } sn_im_cfg_t;
 
   typedef struct packed {
-    logic [2:0]                 rq_threshold;
-    logic [SIDX_W-1:0]          ring_write_index;
+    logic [BLANK_COUNT_W-1:0]               blank_count;
+    logic [NUM_NOTCHES-1:0][NOTCH_FREQ_W-1:0] notch_freq;
+    logic [NUM_NOTCHES-1:0]                 notch_converged;
+    logic [2:0]                             rq_threshold;
+    logic [SIDX_W-1:0]                      ring_write_index;
   } sn_im_status_t;
 
   typedef struct packed {

@@ -32,6 +32,7 @@ module sn_reg
     output sn_meas_cfg_t                    meas_cfg_o,
     input  logic            [   TICK_W-1:0] tick_i,
     input  sn_time_mark_t                   time_mark_i,
+    input  logic            [         15:0] mark_lost_i,
     output sn_ring_rd_req_t [NUM_BANDS-1:0] snap_req_o,
     input  sn_ring_rd_rsp_t [NUM_BANDS-1:0] snap_rsp_i,
 
@@ -169,6 +170,7 @@ module sn_reg
         .shared_write_o   (shared_write[p]),
         .events_i         (events),
         .tm_capture_i     (tm_capture),
+        .mark_lost_i      (mark_lost_i),
         .irq_o            (irq_o[p]),
         .soft_reset_o     (soft_reset_o[p]),
         .soft_reset_idle_i(soft_reset_idle_i[p]),

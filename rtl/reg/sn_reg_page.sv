@@ -24,6 +24,7 @@ module sn_reg_page
     output sn_reg_write_t                       shared_write_o,
     input  sn_events_t                          events_i,
     input  logic                                tm_capture_i,
+    input  logic                [         15:0] mark_lost_i,
     output logic                                irq_o,
     output logic                                soft_reset_o,
     input  logic                                soft_reset_idle_i,
@@ -154,6 +155,7 @@ module sn_reg_page
   logic           [31:0] latch_value;
   sn_fe_cfg_t            fe_cfg;
   sn_im_cfg_t            im_cfg;
+  sn_im_notch_cfg_t      notch;
   sn_fe_status_t         fe_status;
   sn_im_status_t         im_status;
   sn_meas_cfg_t          meas_cfg;
@@ -165,6 +167,7 @@ module sn_reg_page
   assign im_cfg    = shared_i.im_cfg[band];
   assign fe_status = fe_status_i[band];
   assign im_status = im_status_i[band];
+  assign notch     = im_cfg.notch[band_offset[2]];
   assign meas_cfg  = shared_i.meas_cfg;
   assign tm        = shared_i.tm;
 
@@ -217,6 +220,32 @@ module sn_reg_page
           rdata      = {16'h0000, im_cfg.rq_target};
           allowed    = band_owned;
           write_kind = WRITE_SHARED;
+        end
+        BAND_IM_BLANK: begin
+          rdata = {
+            8'h00,
+            im_cfg.blank_post,
+            5'h00,
+            im_cfg.blank_pre,
+            im_cfg.blank_threshold,
+            3'b000,
+            im_cfg.blank_enable
+          };
+          allowed = band_owned;
+          write_kind = WRITE_SHARED;
+        end
+        BAND_IM_NOTCH, BAND_IM_NOTCH + 8'h04: begin
+          rdata = {notch.start, notch.step, 1'b0, notch.radius, 2'b00, notch.freeze, notch.enable};
+          allowed = band_owned;
+          write_kind = WRITE_SHARED;
+        end
+        BAND_IM_BLANK_COUNT: rdata = im_status.blank_count;
+        BAND_IM_NOTCH_STATUS, BAND_IM_NOTCH_STATUS + 8'h04: begin
+          rdata = {
+            im_status.notch_converged[band_offset[2]],
+            11'h000,
+            im_status.notch_freq[band_offset[2]]
+          };
         end
         BAND_FE_STATUS: begin
           rdata = {
@@ -345,6 +374,7 @@ module sn_reg_page
           write_kind = WRITE_LOCAL;
         end
         REG_TM_STATUS:  rdata = {shared_i.tm_captured, 14'h0000, tm.rising, tm.seq};
+        REG_TM_LOST:    rdata = {16'h0000, mark_lost_i};
         REG_TM_TICK_LO: begin
           rdata       = tm.tick[31:0];
           latch_load  = 1'b1;

@@ -55,6 +55,7 @@ package sn_reg_pkg;
   localparam sn_reg_addr_t REG_TM_TICK_LO = 18'h0_0248;
   localparam sn_reg_addr_t REG_TM_TICK_HI = 18'h0_024C;
   localparam sn_reg_addr_t REG_TM_SAMPLE = 18'h0_0250;
+  localparam sn_reg_addr_t REG_TM_LOST = 18'h0_0230;
   localparam int unsigned TM_SAMPLE_STRIDE = 8;
 
   // ---------------------------------------------------------------------------
@@ -95,6 +96,10 @@ package sn_reg_pkg;
   localparam logic [7:0] BAND_FE_CMD = 8'h08;
   localparam logic [7:0] BAND_IM_CTRL = 8'h0C;
   localparam logic [7:0] BAND_IM_TARGET = 8'h10;
+  localparam logic [7:0] BAND_IM_BLANK = 8'h14;
+  localparam logic [7:0] BAND_IM_NOTCH = 8'h18;
+  localparam logic [7:0] BAND_IM_BLANK_COUNT = 8'h34;
+  localparam logic [7:0] BAND_IM_NOTCH_STATUS = 8'h38;
   localparam logic [7:0] BAND_FE_STATUS = 8'h20;
   localparam logic [7:0] BAND_SAMPLE_LO = 8'h24;
   localparam logic [7:0] BAND_SAMPLE_HI = 8'h28;

@@ -57,6 +57,8 @@ module sn_reg_shared
     logic [31:0] fe_cmd;
     logic [31:0] im_ctrl;
     logic [31:0] im_target;
+    logic [31:0] im_blank;
+    logic [NUM_NOTCHES-1:0][31:0] im_notch;
     // verilator lint_on UNUSEDSIGNAL
 
     assign fe_ctrl   = data_for(write_i, band_reg(b, BAND_FE_CTRL));
@@ -64,6 +66,10 @@ module sn_reg_shared
     assign fe_cmd    = data_for(write_i, band_reg(b, BAND_FE_CMD));
     assign im_ctrl   = data_for(write_i, band_reg(b, BAND_IM_CTRL));
     assign im_target = data_for(write_i, band_reg(b, BAND_IM_TARGET));
+    assign im_blank  = data_for(write_i, band_reg(b, BAND_IM_BLANK));
+    for (genvar n = 0; n < NUM_NOTCHES; n++) begin : g_notch
+      assign im_notch[n] = data_for(write_i, band_reg(b, BAND_IM_NOTCH + 8'(4 * n)));
+    end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -87,6 +93,21 @@ module sn_reg_shared
         end
         if (hit_any(write_i, band_reg(b, BAND_IM_TARGET))) begin
           im_cfg_q[b].rq_target <= im_target[15:0];
+        end
+        if (hit_any(write_i, band_reg(b, BAND_IM_BLANK))) begin
+          im_cfg_q[b].blank_enable    <= im_blank[0];
+          im_cfg_q[b].blank_threshold <= im_blank[7:4];
+          im_cfg_q[b].blank_pre       <= im_blank[10:8];
+          im_cfg_q[b].blank_post      <= im_blank[23:16];
+        end
+        for (int n = 0; n < NUM_NOTCHES; n++) begin
+          if (hit_any(write_i, band_reg(b, BAND_IM_NOTCH + 8'(4 * n)))) begin
+            im_cfg_q[b].notch[n].enable <= im_notch[n][0];
+            im_cfg_q[b].notch[n].freeze <= im_notch[n][1];
+            im_cfg_q[b].notch[n].radius <= im_notch[n][6:4];
+            im_cfg_q[b].notch[n].step   <= im_notch[n][11:8];
+            im_cfg_q[b].notch[n].start  <= im_notch[n][31:12];
+          end
         end
 
         // Commands last one clock

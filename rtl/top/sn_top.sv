@@ -65,6 +65,7 @@ module sn_top
   sn_meas_cfg_t                        meas_cfg;
   logic                [TICK_W-1:0]    tick;
   sn_time_mark_t                       mark_stamp;
+  logic                [         15:0] mark_lost;
   sn_ring_rd_req_t     [NUM_BANDS-1:0] peek_req;
   sn_ring_rd_rsp_t     [NUM_BANDS-1:0] peek_rsp;
   sn_chan_req_t                        chan_req;
@@ -104,6 +105,7 @@ module sn_top
       .meas_cfg_o        (meas_cfg),
       .tick_i            (tick),
       .time_mark_i       (mark_stamp),
+      .mark_lost_i       (mark_lost),
       .snap_req_o        (peek_req),
       .snap_rsp_i        (peek_rsp),
       .chan_req_o        (chan_req),
@@ -207,6 +209,7 @@ module sn_top
       .epoch_o        (meas_epoch),
       .pps_o          (pps_o),
       .stamp_o        (mark_stamp),
+      .mark_lost_o    (mark_lost),
       .events_o       (meas_events)
   );
 

@@ -39,6 +39,7 @@
 #define SN_REG_PPS_WIDTH            0x00218u
 #define SN_REG_PPS_TICK_LO          0x0021Cu
 #define SN_REG_PPS_TICK_HI          0x00220u
+#define SN_REG_TM_LOST              0x00230u
 #define SN_REG_TM_CTRL              0x00240u
 #define SN_REG_TM_STATUS            0x00244u
 #define SN_REG_TM_TICK_LO           0x00248u
@@ -81,11 +82,15 @@
 #define SN_BAND_FE_CMD              0x08u
 #define SN_BAND_IM_CTRL             0x0Cu
 #define SN_BAND_IM_TARGET           0x10u
+#define SN_BAND_IM_BLANK            0x14u
+#define SN_BAND_IM_NOTCH(n)         (0x18u + 4u * (unsigned)(n))
 #define SN_BAND_FE_STATUS           0x20u
 #define SN_BAND_SAMPLE_INDEX_LO     0x24u
 #define SN_BAND_SAMPLE_INDEX_HI     0x28u
 #define SN_BAND_RING_WIDX_LO        0x2Cu
 #define SN_BAND_RING_WIDX_HI        0x30u
+#define SN_BAND_IM_BLANK_COUNT      0x34u
+#define SN_BAND_IM_NOTCH_STATUS(n)  (0x38u + 4u * (unsigned)(n))
 #define SN_BAND_HIST_I(k)           (0x40u + 4u * (unsigned)(k))
 #define SN_BAND_HIST_Q(k)           (0x80u + 4u * (unsigned)(k))
 

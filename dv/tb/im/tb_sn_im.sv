@@ -1,5 +1,5 @@
 // =============================================================================
-// tb_sn_im.sv : requantizer and threshold adaptation against a model
+// tb_sn_im.sv : blanker, notches and requantizer against the model
 // =============================================================================
 `timescale 1ns / 1ps
 
@@ -7,11 +7,19 @@ module tb_sn_im;
 
   import sn_pkg::*;
   import sn_tb_pkg::*;
+  import sn_im_model_pkg::*;
 
-  localparam int unsigned WATCHDOG_LIMIT = 1_000_000;
-  localparam int unsigned CYCLES = 200_000;
-  localparam int unsigned RESETS = 3;
+  localparam int unsigned WATCHDOG_LIMIT = 2_000_000;
+  localparam int unsigned RESETS = 2;
+  localparam int unsigned BLANK_CYCLES = 2;
+  localparam int unsigned NOTCH_CYCLES = 3;
   localparam real FULL_SCALE = 4294967296.0;
+  localparam real TWO_PI = 6.283185307179586;
+
+  // Convergence bound of the specification, in frequency word units
+  localparam int unsigned SETTLE_SAMPLES = 8192;
+  localparam int unsigned FREQ_BOUND = 8192;
+  localparam int unsigned FREQ_RMS_BOUND = 2048;
 
   // ---------------------------------------------------------------------------
   // Design under test
@@ -45,40 +53,10 @@ module tb_sn_im;
   end
 
   // ---------------------------------------------------------------------------
-  // Reference model
+  // Checks
   // ---------------------------------------------------------------------------
-  int unsigned           threshold;
-  bit                    pending_valid;
-  int unsigned           pending;
-  bit                    total_valid;
-  longint unsigned       total;
-  int                    total_log2;
-  longint unsigned       count;
-  bit                    out_valid;
-  longint unsigned       out_index;
-  logic            [3:0] out_sample;
-  int unsigned           checks;
-  int unsigned           errors;
-  int unsigned           steps_up;
-  int unsigned           steps_down;
-  int unsigned           rate;
-  longint unsigned       next_index;
-  real                   sigma;
-
-  function automatic int clamp_log2(int value);
-    if (value < 4) return 4;
-    if (value > 23) return 23;
-    return value;
-  endfunction
-
-  // Sign and magnitude of one 4-bit component
-  function automatic logic [1:0] requantize(logic signed [3:0] v, int unsigned t);
-    int value;
-    int magnitude;
-    value     = int'(v);
-    magnitude = (value >= 0) ? value : -1 - value;
-    return {value < 0, magnitude >= int'(t)};
-  endfunction
+  int unsigned checks;
+  int unsigned errors;
 
   task automatic check(bit ok, string what);
     checks++;
@@ -88,6 +66,59 @@ module tb_sn_im;
     end
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Stage models and their timing
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    longint unsigned cycle;
+    sn_im_sample_t   sample;
+  } timed_t;
+
+  typedef struct {
+    longint unsigned cycle;
+    longint unsigned value;
+  } change_t;
+
+  sn_blank_model   blanker;
+  sn_notch_model   notch[NUM_NOTCHES];
+  timed_t          stage_in[NUM_NOTCHES+1][$];
+  change_t         freq_changes[NUM_NOTCHES][$];
+  change_t         converged_changes[NUM_NOTCHES][$];
+  change_t         count_changes[$];
+  longint unsigned model_freq[NUM_NOTCHES];
+  bit              model_converged[NUM_NOTCHES];
+  longint unsigned model_count;
+  longint unsigned cycle_now;
+
+  // ---------------------------------------------------------------------------
+  // Requantizer model
+  // ---------------------------------------------------------------------------
+  int unsigned     threshold;
+  bit              pending_valid;
+  int unsigned     pending;
+  bit              total_valid;
+  longint unsigned total;
+  int              total_log2;
+  longint unsigned count;
+  bit              out_valid;
+  longint unsigned out_index;
+  logic      [3:0] out_sample;
+  bit              out_blank;
+  int unsigned     steps_up;
+  int unsigned     steps_down;
+
+  function automatic int clamp_log2(int value);
+    if (value < 4) return 4;
+    if (value > 23) return 23;
+    return value;
+  endfunction
+
+  function automatic logic [1:0] requantize(int value, int unsigned t);
+    int magnitude;
+    magnitude = (value >= 0) ? value : -1 - value;
+    return {value < 0, magnitude >= int'(t)};
+  endfunction
+
   function automatic void model_reset();
     threshold     = 2;
     pending_valid = 0;
@@ -95,21 +126,30 @@ module tb_sn_im;
     total_valid   = 0;
     count         = 0;
     out_valid     = 0;
+    blanker.reset();
+    for (int n = 0; n < NUM_NOTCHES; n++) begin
+      notch[n].reset();
+      freq_changes[n].delete();
+      converged_changes[n].delete();
+      model_freq[n]      = 0;
+      model_converged[n] = 0;
+    end
+    for (int s = 0; s <= NUM_NOTCHES; s++) stage_in[s].delete();
+    count_changes.delete();
+    model_count = 0;
   endfunction
 
-  function automatic void model_cycle();
-    int                log2;
-    logic        [1:0] i_bits;
-    logic        [1:0] q_bits;
-    longint            fraction;
-    longint            target;
-    bit                apply;
-    int unsigned       threshold_next;
+  // One requantizer input, or none, in the present cycle
+  function automatic void requantizer_cycle(bit valid, sn_im_sample_t sample);
+    int          log2;
+    logic  [1:0] i_bits;
+    logic  [1:0] q_bits;
+    longint      fraction;
+    bit          apply;
+    int unsigned threshold_next;
 
-    log2 = clamp_log2(cfg.rq_window_log2);
-
-    // Decision on the window that ended last cycle
-    apply = stream_in.valid && pending_valid && (stream_in.index % (64'd1 << log2)) == 3;
+    log2  = clamp_log2(cfg.rq_window_log2);
+    apply = valid && pending_valid && (sample.index % (64'd1 << log2)) == 3;
     threshold_next = threshold;
     if (!cfg.rq_adaptive) begin
       threshold_next = cfg.rq_threshold;
@@ -123,11 +163,9 @@ module tb_sn_im;
       if (total_valid) begin
         fraction = (total_log2 <= 15) ? longint'(total << (15 - total_log2))
                                       : longint'(total >> (total_log2 - 15));
-        target = longint'(cfg.rq_target);
         pending = threshold;
-        if (fraction > target + 4096) pending = threshold + 1;
-        else if (fraction + 4096 < target) pending = threshold - 1;
-        if (threshold == 0) pending = 1;
+        if (fraction > longint'(cfg.rq_target) + 4096) pending = threshold + 1;
+        else if (fraction + 4096 < longint'(cfg.rq_target)) pending = threshold - 1;
         if (pending < 1) pending = 1;
         if (pending > 7) pending = 7;
         pending_valid = 1;
@@ -136,16 +174,16 @@ module tb_sn_im;
       end
     end
 
-    // Requantize with the threshold of this cycle
     total_valid = 0;
-    out_valid   = stream_in.valid;
-    if (stream_in.valid) begin
-      i_bits     = requantize(stream_in.sample.i, threshold);
-      q_bits     = requantize(stream_in.sample.q, threshold);
-      out_index  = stream_in.index;
+    out_valid   = valid;
+    if (valid) begin
+      i_bits     = requantize(value_code(sample.re), threshold);
+      q_bits     = requantize(value_code(sample.im), threshold);
+      out_index  = sample.index;
       out_sample = {i_bits, q_bits};
+      out_blank  = sample.blank;
       count += i_bits[0] + q_bits[0];
-      if (stream_in.index % (64'd1 << log2) == (64'd1 << log2) - 1) begin
+      if (sample.index % (64'd1 << log2) == (64'd1 << log2) - 1) begin
         total       = count;
         total_log2  = log2;
         total_valid = 1;
@@ -155,28 +193,118 @@ module tb_sn_im;
     threshold = threshold_next;
   endfunction
 
+  // The chain in the present cycle, with the settings of this cycle
+  function automatic void model_cycle();
+    sn_im_sample_t leaving;
+    sn_im_sample_t entering;
+    bit            rq_valid;
+    sn_im_sample_t rq_sample;
+
+    if (stream_in.valid && blanker.push(
+            stream_in.index,
+            int'(stream_in.sample.i),
+            int'(stream_in.sample.q),
+            cfg.blank_enable,
+            cfg.blank_threshold,
+            cfg.blank_pre,
+            cfg.blank_post,
+            leaving
+        )) begin
+      stage_in[0].push_back('{cycle: cycle_now + BLANK_CYCLES, sample: leaving});
+      if (leaving.blank) begin
+        count_changes.push_back('{cycle: cycle_now + BLANK_CYCLES, value: blanker.count});
+      end
+    end
+
+    for (int n = 0; n < NUM_NOTCHES; n++) begin
+      if (stage_in[n].size() != 0 && stage_in[n][0].cycle == cycle_now) begin
+        entering = stage_in[n].pop_front().sample;
+        stage_in[n+1].push_back('{cycle: cycle_now + NOTCH_CYCLES, sample: notch[n].step(
+                                  entering,
+                                  cfg.notch[n].enable,
+                                  cfg.notch[n].freeze,
+                                  cfg.notch[n].radius,
+                                  cfg.notch[n].step,
+                                  cfg.notch[n].start
+                                  )});
+        freq_changes[n].push_back('{cycle: cycle_now + 1, value: notch[n].freq});
+        converged_changes[n].push_back('{cycle: cycle_now + 5, value: notch[n].converged});
+      end
+    end
+
+    rq_valid = stage_in[NUM_NOTCHES].size() != 0 &&
+        stage_in[NUM_NOTCHES][0].cycle == cycle_now;
+    if (rq_valid) rq_sample = stage_in[NUM_NOTCHES].pop_front().sample;
+    requantizer_cycle(rq_valid, rq_sample);
+  endfunction
+
+  // Status as seen in the present cycle
+  function automatic void advance_status();
+    for (int n = 0; n < NUM_NOTCHES; n++) begin
+      while (freq_changes[n].size() != 0 && freq_changes[n][0].cycle <= cycle_now) begin
+        model_freq[n] = freq_changes[n].pop_front().value;
+      end
+      while (converged_changes[n].size() != 0 && converged_changes[n][0].cycle <= cycle_now) begin
+        model_converged[n] = converged_changes[n].pop_front().value != 0;
+      end
+    end
+    while (count_changes.size() != 0 && count_changes[0].cycle <= cycle_now) begin
+      model_count = count_changes.pop_front().value;
+    end
+  endfunction
+
+  int unsigned blanked_seen;
+  int unsigned converged_seen;
+
   task automatic check_outputs();
+    advance_status();
     check(status.rq_threshold == 3'(threshold), $sformatf(
           "threshold %0d, model %0d", status.rq_threshold, threshold));
     check(status.ring_write_index == ring_write_index, "write index passed to status");
+    check(status.blank_count == 32'(model_count), $sformatf(
+          "blank count %0d, model %0d", status.blank_count, model_count));
+    for (int n = 0; n < NUM_NOTCHES; n++) begin
+      check(status.notch_freq[n] == NOTCH_FREQ_W'(model_freq[n]), $sformatf(
+            "notch %0d frequency %05x, model %05x", n, status.notch_freq[n], model_freq[n]));
+      check(status.notch_converged[n] == model_converged[n], $sformatf(
+            "notch %0d converged %0b, model %0b", n, status.notch_converged[n],
+            model_converged[n]));
+      if (status.notch_converged[n]) converged_seen++;
+    end
     check(stream_out.valid == out_valid, "stream valid");
     if (out_valid) begin
-      check(
-          stream_out.index == out_index && stream_out.sample == out_sample &&
-            stream_out.blank == 1'b0,
-          $sformatf("sample %0d: %b, model %b", out_index, stream_out.sample, out_sample));
+      check(stream_out.index == out_index && stream_out.sample == out_sample &&
+              stream_out.blank == out_blank,
+            $sformatf("sample %0d: %b blank %0b, model %b blank %0b", out_index,
+                      stream_out.sample, stream_out.blank, out_sample, out_blank));
+      if (out_blank) blanked_seen++;
     end
   endtask
 
   // ---------------------------------------------------------------------------
-  // Stimulus
+  // Stimulus: noise, CW jammers and pulse pairs
   // ---------------------------------------------------------------------------
+  int unsigned     rate;
+  longint unsigned next_index;
+  longint unsigned sample_count;
+  longint unsigned phase;
+  real             sigma;
+  real             jammer_amplitude[NUM_NOTCHES];
+  real             jammer_freq[NUM_NOTCHES];
+  real             jammer_phase[NUM_NOTCHES];
+  real             pulse_amplitude;
+  real             pulse_width;
+  real             pulse_spacing;
+  real             pulse_freq;
+  longint          pulse_start;
+  int unsigned     pulse_pairs;
+
   function automatic real gaussian();
     real u1;
     real u2;
     u1 = (real'($urandom) + 1.0) / (FULL_SCALE + 1.0);
     u2 = real'($urandom) / FULL_SCALE;
-    return $sqrt(-2.0 * $ln(u1)) * $cos(6.283185307179586 * u2);
+    return $sqrt(-2.0 * $ln(u1)) * $cos(TWO_PI * u2);
   endfunction
 
   function automatic logic signed [3:0] quantize(real x);
@@ -187,28 +315,209 @@ module tb_sn_im;
     return 4'(code);
   endfunction
 
-  longint unsigned phase;
+  // Pulse pair envelope, two Gaussian pulses spaced pulse_spacing apart
+  function automatic real envelope(longint k);
+    real t0;
+    real t1;
+    real spread;
+    spread = pulse_width / 2.3548;
+    t0 = real'(k - pulse_start) / spread;
+    t1 = real'(k - pulse_start) - pulse_spacing;
+    t1 = t1 / spread;
+    return pulse_amplitude * ($exp(-0.5 * t0 * t0) + $exp(-0.5 * t1 * t1));
+  endfunction
 
-  task automatic drive_inputs(int unsigned cycle);
+  task automatic next_sample(output logic signed [3:0] code_i, output logic signed [3:0] code_q);
+    real    re;
+    real    im;
+    real    angle;
+    real    level;
+    longint k;
+    k  = longint'(sample_count);
+    re = sigma * gaussian();
+    im = sigma * gaussian();
+    for (int j = 0; j < NUM_NOTCHES; j++) begin
+      angle = jammer_phase[j] + TWO_PI * jammer_freq[j] * real'(k);
+      re += jammer_amplitude[j] * $cos(angle);
+      im += jammer_amplitude[j] * $sin(angle);
+    end
+    if (pulses_on && k >= pulse_start - 4 * longint'(pulse_width) &&
+        k <= pulse_start + longint'(pulse_spacing + 4 * pulse_width)) begin
+      level = envelope(k);
+      angle = TWO_PI * pulse_freq * real'(k);
+      re += level * $cos(angle);
+      im += level * $sin(angle);
+    end
+    if (k > pulse_start + longint'(pulse_spacing + 4 * pulse_width)) begin
+      pulse_start = k + $urandom_range(6000, 600);
+      pulse_pairs++;
+    end
+    code_i = quantize(re);
+    code_q = quantize(im);
+    sample_count++;
+  endtask
+
+  task automatic drive_inputs();
+    logic signed [3:0] code_i;
+    logic signed [3:0] code_q;
     stream_in.valid  = 1'b0;
-    stream_in.index  = SIDX_W'($urandom);
+    stream_in.index  = SIDX_W'({$urandom, $urandom});
     stream_in.sample = sn_raw_sample_t'($urandom);
     if (phase % rate == 0) begin
+      next_sample(code_i, code_q);
       stream_in.valid    = 1'b1;
       stream_in.index    = next_index;
-      stream_in.sample.i = quantize(sigma * gaussian());
-      stream_in.sample.q = quantize(sigma * gaussian());
+      stream_in.sample.i = code_i;
+      stream_in.sample.q = code_q;
       next_index++;
     end
     phase++;
     ring_write_index = SIDX_W'({$urandom, $urandom});
+  endtask
 
-    // Slow swings of the input level move the threshold both ways
-    sigma = 2.5 + 2.0 * $sin(6.283185307179586 * real'(cycle) / 40000.0);
-    if ($urandom_range(19999) == 0) cfg.rq_adaptive = ~cfg.rq_adaptive;
-    if ($urandom_range(9999) == 0) cfg.rq_threshold = 3'($urandom);
-    if ($urandom_range(9999) == 0) cfg.rq_target = 16'($urandom_range(30000, 8000));
-    if ($urandom_range(49999) == 0) cfg.rq_window_log2 = 5'($urandom_range(7));
+  // ---------------------------------------------------------------------------
+  // Scenarios
+  // ---------------------------------------------------------------------------
+  // Each segment sets the jammers and the notches. Single jammers at several
+  // frequencies, a frequency step, and two jammers at once.
+  typedef enum int {
+    SEG_CLEAN,
+    SEG_ONE_JAMMER,
+    SEG_STEP,
+    SEG_TWO_JAMMERS,
+    SEG_FROZEN,
+    SEG_RANDOM
+  } segment_e;
+
+  segment_e  segment;
+  bit        judged;
+  bit        pulses_on;
+  logic [NUM_NOTCHES-1:0] enable_pending;
+  longint    segment_start;
+  int        freq_error_max[NUM_NOTCHES];
+  int unsigned settled_checks;
+  real         error_squares[NUM_NOTCHES];
+  int unsigned error_count[NUM_NOTCHES];
+
+  // Jammer frequency as a frequency word, and the wrapped difference to a word
+  function automatic int unsigned freq_word(real cycles_per_sample);
+    real turns;
+    turns = cycles_per_sample - $floor(cycles_per_sample);
+    return int'($floor(turns * 1048576.0 + 0.5)) % 1048576;
+  endfunction
+
+
+  function automatic int word_distance(int unsigned a, int unsigned b);
+    int d;
+    d = int'((a - b) & 20'hfffff);
+    return (d >= 524288) ? d - 1048576 : d;
+  endfunction
+
+  function automatic real random_freq();
+    return (real'($urandom_range(900)) - 450.0) / 1000.0;
+  endfunction
+
+  task automatic start_segment(segment_e kind);
+    segment       = kind;
+    segment_start = longint'(sample_count);
+    if (kind != SEG_STEP) judged = 1;
+
+    // Pulse skirts below the blanking threshold pull the notches, so the
+    // segments that judge settling run without pulses.
+    pulses_on = kind == SEG_CLEAN || kind == SEG_FROZEN || kind == SEG_RANDOM;
+    for (int n = 0; n < NUM_NOTCHES; n++) begin
+      cfg.notch[n].freeze = 1'b0;
+      cfg.notch[n].radius = 3'($urandom_range(4, 0));
+      cfg.notch[n].step   = 4'($urandom_range(7, 5));
+    end
+    case (kind)
+      SEG_CLEAN: begin
+        jammer_amplitude = '{0.0, 0.0};
+        cfg.notch[0].enable = 1'b0;
+        cfg.notch[1].enable = 1'b0;
+      end
+      SEG_ONE_JAMMER: begin
+        jammer_amplitude    = '{3.0 + real'($urandom_range(20)) / 10.0, 0.0};
+        jammer_freq[0]      = random_freq();
+        cfg.notch[0].enable = 1'b0;
+        cfg.notch[0].start  = freq_word(jammer_freq[0] + (real'($urandom_range(200)) - 100.0)
+                                        / 1000.0);
+        cfg.notch[1].enable = 1'b0;
+        enable_pending      = 2'b01;
+      end
+      SEG_STEP: begin
+        jammer_freq[0] = jammer_freq[0] + ((jammer_freq[0] > 0.0) ? -0.1 : 0.1);
+      end
+      SEG_TWO_JAMMERS: begin
+        jammer_amplitude    = '{3.0, 2.5};
+        jammer_freq[0]      = random_freq();
+        jammer_freq[1]      = jammer_freq[0] + (($urandom_range(1) == 0) ? 0.2 : -0.2);
+        cfg.notch[0].enable = 1'b0;
+        cfg.notch[1].enable = 1'b0;
+        enable_pending      = 2'b11;
+        cfg.notch[0].start  = freq_word(jammer_freq[0] + 0.02);
+        cfg.notch[1].start  = freq_word(jammer_freq[1] - 0.02);
+      end
+      SEG_FROZEN: begin
+        cfg.notch[0].freeze = 1'b1;
+        cfg.notch[1].freeze = 1'b1;
+      end
+      default: begin
+      end
+    endcase
+    for (int j = 0; j < NUM_NOTCHES; j++) jammer_phase[j] = TWO_PI * real'($urandom) / FULL_SCALE;
+  endtask
+
+  // Every segment with a jammer and a running notch must settle near it
+  task automatic check_settling();
+    longint age;
+    age = longint'(sample_count) - segment_start;
+    if (age < SETTLE_SAMPLES || !judged) return;
+    if (segment == SEG_ONE_JAMMER || segment == SEG_STEP || segment == SEG_TWO_JAMMERS) begin
+      for (int n = 0; n < NUM_NOTCHES; n++) begin
+        int error;
+        if (!cfg.notch[n].enable || jammer_amplitude[n] == 0.0) continue;
+        error = word_distance(status.notch_freq[n], freq_word(jammer_freq[n]));
+        if (error < 0) error = -error;
+        if (error > freq_error_max[n]) freq_error_max[n] = error;
+        error_squares[n] += real'(error) * real'(error);
+        error_count[n]++;
+        settled_checks++;
+        check(error <= int'(FREQ_BOUND), $sformatf(
+              "notch %0d at %05x, jammer at %05x, %0d samples after the start of segment %s %s", n,
+              status.notch_freq[n], freq_word(jammer_freq[n]), age, segment.name(),
+              $sformatf("(amplitude %.1f radius %0d step %0d start %05x)", jammer_amplitude[n],
+                        cfg.notch[n].radius, cfg.notch[n].step, cfg.notch[n].start)));
+      end
+    end
+  endtask
+
+  // Settings that change at random moments, on top of the segments
+  task automatic random_settings();
+    if ($urandom_range(29_999) == 0) cfg.blank_enable = ~cfg.blank_enable;
+    if ($urandom_range(29_999) == 0) cfg.blank_threshold = 4'($urandom_range(14, 11));
+    if ($urandom_range(19_999) == 0) cfg.blank_pre = 3'($urandom);
+    if ($urandom_range(19_999) == 0) cfg.blank_post = 8'($urandom);
+    if ($urandom_range(9_999) == 0) cfg.rq_adaptive = ~cfg.rq_adaptive;
+    if ($urandom_range(9_999) == 0) cfg.rq_threshold = 3'($urandom);
+    if ($urandom_range(9_999) == 0) cfg.rq_target = 16'($urandom_range(30000, 8000));
+    // A notch loads its start word only while it is off, so it is switched on
+    // some samples after the segment has set the word.
+    if (enable_pending != '0 && longint'(sample_count) - segment_start >= 16) begin
+      for (int n = 0; n < NUM_NOTCHES; n++) begin
+        if (enable_pending[n]) cfg.notch[n].enable = 1'b1;
+      end
+      enable_pending = '0;
+    end
+    if (segment == SEG_RANDOM) begin
+      for (int n = 0; n < NUM_NOTCHES; n++) begin
+        if ($urandom_range(2_999) == 0) cfg.notch[n].enable = ~cfg.notch[n].enable;
+        if ($urandom_range(2_999) == 0) cfg.notch[n].freeze = ~cfg.notch[n].freeze;
+        if ($urandom_range(2_999) == 0) cfg.notch[n].radius = 3'($urandom);
+        if ($urandom_range(2_999) == 0) cfg.notch[n].step = 4'($urandom);
+        if ($urandom_range(2_999) == 0) cfg.notch[n].start = 20'($urandom);
+      end
+    end
   endtask
 
   // ---------------------------------------------------------------------------
@@ -216,60 +525,118 @@ module tb_sn_im;
   // ---------------------------------------------------------------------------
   initial begin
     int unsigned seed;
+    int unsigned segment_samples;
+    int unsigned cycles;
     longint      reset_at[$];
+    segment_e    plan[$];
+    bit          reset_now;
 
-    seed = seed_from_plusargs("im_requantizer");
+    seed = seed_from_plusargs("im_chain");
     void'($urandom(seed));
     if (!$value$plusargs("rate=%d", rate)) rate = 4;
-    checks             = 0;
-    errors             = 0;
-    steps_up           = 0;
-    steps_down         = 0;
-    phase              = 0;
-    next_index         = 0;
-    sigma              = 2.5;
-    cfg.rq_adaptive    = 1'b1;
-    cfg.rq_threshold   = 3'd3;
-    cfg.rq_target      = 16'd20000;
-    cfg.rq_window_log2 = 5'($urandom_range(6));
-    for (int r = 0; r < RESETS; r++) reset_at.push_back($urandom_range(CYCLES - 2000, 1000));
+    if (!$value$plusargs("segment_samples=%d", segment_samples)) segment_samples = 16384;
+    blanker = new();
+    for (int n = 0; n < NUM_NOTCHES; n++) notch[n] = new();
+
+    plan = '{SEG_CLEAN, SEG_ONE_JAMMER, SEG_STEP, SEG_ONE_JAMMER, SEG_TWO_JAMMERS, SEG_FROZEN,
+             SEG_ONE_JAMMER, SEG_RANDOM, SEG_TWO_JAMMERS, SEG_RANDOM};
+    cycles = plan.size() * segment_samples * rate;
+
+    checks          = 0;
+    errors          = 0;
+    steps_up        = 0;
+    steps_down      = 0;
+    blanked_seen    = 0;
+    converged_seen  = 0;
+    settled_checks  = 0;
+    freq_error_max  = '{0, 0};
+    error_squares   = '{0.0, 0.0};
+    error_count     = '{0, 0};
+    phase           = 0;
+    next_index      = 0;
+    sample_count    = 0;
+    sigma           = 1.6;
+    pulse_amplitude = 12.0;
+    pulse_width     = 3.5 * 98.208 / real'(rate);
+    pulse_spacing   = 12.0 * 98.208 / real'(rate);
+    pulse_freq      = 0.13;
+    pulse_start     = 1000;
+    pulse_pairs     = 0;
+    cfg                 = '0;
+    cfg.blank_enable    = 1'b1;
+    cfg.blank_threshold = 4'd12;
+    cfg.blank_pre       = 3'd4;
+    cfg.blank_post      = 8'd40;
+    cfg.rq_adaptive     = 1'b1;
+    cfg.rq_threshold    = 3'd3;
+    cfg.rq_target       = 16'd20000;
+    cfg.rq_window_log2  = 5'($urandom_range(8, 4));
+    enable_pending      = '0;
+    start_segment(plan.pop_front());
+    for (int r = 0; r < RESETS; r++) reset_at.push_back($urandom_range(cycles - 4000, 2000));
 
     rst_n            = 1'b0;
     stream_in        = '0;
     ring_write_index = '0;
     model_reset();
     repeat (3) @(negedge clk);
-    rst_n = 1'b1;
+    rst_n     = 1'b1;
+    cycle_now = 0;
 
-    for (int c = 0; c < CYCLES; c++) begin
+    for (int c = 0; c < cycles; c++) begin
       @(negedge clk);
-      if (reset_at.size() > 0 && c == reset_at[0]) begin
-        void'(reset_at.pop_front());
+      reset_now = 0;
+      foreach (reset_at[r]) if (reset_at[r] == c) reset_now = 1;
+      if (reset_now) begin
         rst_n = 1'b0;
         #1;
-        check(stream_out.valid == 1'b0 && status.rq_threshold == 3'd2, "reset values");
-        repeat ($urandom_range(
-            5, 1
-        )) begin
-          drive_inputs(c);
+        check(stream_out.valid == 1'b0 && status.rq_threshold == 3'd2 &&
+                status.blank_count == '0 && status.notch_freq == '0 &&
+                status.notch_converged == '0,
+              "reset values");
+        repeat ($urandom_range(5, 1)) begin
+          drive_inputs();
           @(negedge clk);
         end
 
-        // The stream restarts at index 0 in the first cycle after reset
+        // The stream restarts at index 0 in the first cycle after reset, and
+        // the notches restart from frequency word 0, so settling is not judged
+        // until a segment loads a start word again.
         model_reset();
+        judged     = 0;
         next_index = 0;
         phase      = 0;
+        cycle_now  = 0;
         rst_n      = 1'b1;
       end else begin
         check_outputs();
+        check_settling();
       end
-      drive_inputs(c);
+      if (sample_count - segment_start >= segment_samples && plan.size() != 0) begin
+        start_segment(plan.pop_front());
+      end
+      random_settings();
+      drive_inputs();
       model_cycle();
+      cycle_now++;
     end
 
-    $display("checks %0d errors %0d threshold steps up %0d down %0d", checks, errors, steps_up,
+    $display("checks %0d errors %0d, threshold steps up %0d down %0d", checks, errors, steps_up,
              steps_down);
+    $display("blanked samples %0d in %0d pulse pairs, converged cycles %0d", blanked_seen,
+             pulse_pairs, converged_seen);
+    $display("settling checks %0d, largest frequency error %0d and %0d words (bound %0d)",
+             settled_checks, freq_error_max[0], freq_error_max[1], FREQ_BOUND);
+    for (int n = 0; n < NUM_NOTCHES; n++) begin
+      real rms;
+      rms = (error_count[n] == 0) ? 0.0 : $sqrt(error_squares[n] / real'(error_count[n]));
+      $display("notch %0d rms frequency error %.0f words over %0d samples (bound %0d)", n, rms,
+               error_count[n], FREQ_RMS_BOUND);
+      check(rms <= real'(FREQ_RMS_BOUND), $sformatf("notch %0d rms frequency error %.0f", n, rms));
+    end
     check(steps_up > 0 && steps_down > 0, "threshold adapted both ways");
+    check(blanked_seen > 0 && converged_seen > 0 && settled_checks > 0,
+          "blanking, convergence and settling seen");
     if (errors == 0 && checks > 0) begin
       $display("TEST PASSED");
     end else begin

@@ -12,6 +12,9 @@ module tb_sn_meas;
   localparam int unsigned WATCHDOG_LIMIT = 2_000_000;
   localparam int unsigned CYCLES = 700_000;
   localparam int unsigned MARK_LATENCY = 5;
+  localparam int unsigned MARK_QUEUE = 4;
+  localparam int unsigned MARK_SPACING = 18;
+  localparam int unsigned TRAIN_EDGES = 40;
   localparam int unsigned EPOCH_LEAD = 16;
   localparam int unsigned EPOCH_PIPE = 3;
   localparam longint NEVER = 64'h7fff_ffff_ffff_ffff;
@@ -31,6 +34,7 @@ module tb_sn_meas;
   sn_meas_epoch_t                             epoch;
   logic                                       pps;
   sn_time_mark_t                              stamp;
+  logic           [         15:0]             mark_lost;
   sn_events_t     [          1:0]             events;
 
   sn_meas u_dut (
@@ -46,6 +50,7 @@ module tb_sn_meas;
       .epoch_o       (epoch),
       .pps_o         (pps),
       .stamp_o       (stamp),
+      .mark_lost_o   (mark_lost),
       .events_o      (events)
   );
 
@@ -127,6 +132,14 @@ module tb_sn_meas;
   bit          pps_expected;
   bit          pps_before;
   mark_exp_t   mark_pipe       [$];
+  mark_exp_t   mark_queue      [$];
+  longint      mark_last_out;
+  int unsigned marks_lost;
+  int unsigned marks_queued;
+  int unsigned train_left;
+  int unsigned burst_left;
+  int unsigned train_lost_before;
+  int unsigned trains;
   bit          level_prev;
   int unsigned mark_seq;
   int unsigned checks;
@@ -153,7 +166,12 @@ module tb_sn_meas;
     pps_remaining   = 0;
     pps_expected    = 0;
     mark_pipe       = {};
+    mark_queue      = {};
+    mark_last_out   = -longint'(MARK_SPACING);
+    marks_lost      = 0;
     mark_seq        = 0;
+    train_left      = 0;
+    burst_left      = 0;
   endfunction
 
   // Model step for the inputs of one cycle
@@ -221,6 +239,8 @@ module tb_sn_meas;
   // ---------------------------------------------------------------------------
   // Checks of the outputs in the present cycle
   // ---------------------------------------------------------------------------
+  mark_exp_t expected_mark;
+
   task automatic check_outputs();
     bit due;
     check(pps == pps_expected, $sformatf("pps %0b, expected %0b", pps, pps_expected));
@@ -239,26 +259,54 @@ module tb_sn_meas;
         check(model_tick <= epoch_now.tick - EPOCH_LEAD, "epoch published ahead of its tick");
       end
     end
-    due = mark_pipe.size() > 0 && mark_pipe[0].due == model_tick;
+    // Stamp queue: the head leaves once MARK_SPACING clocks have passed since
+    // the previous stamp, a new stamp passes straight through an empty queue,
+    // and a stamp that finds the queue full is lost.
+    due = 0;
+    if (mark_pipe.size() > 0 && mark_pipe[0].due == model_tick) begin
+      mark_exp_t arrived;
+      arrived = mark_pipe.pop_front();
+      if (model_tick - mark_last_out >= MARK_SPACING && mark_queue.size() == 0) begin
+        expected_mark = arrived;
+        due = 1;
+      end else begin
+        if (model_tick - mark_last_out >= MARK_SPACING) begin
+          expected_mark = mark_queue.pop_front();
+          due = 1;
+        end
+        if (mark_queue.size() < MARK_QUEUE) begin
+          mark_queue.push_back(arrived);
+          marks_queued++;
+        end else begin
+          marks_lost++;
+        end
+      end
+    end else if (mark_queue.size() > 0 && model_tick - mark_last_out >= MARK_SPACING) begin
+      expected_mark = mark_queue.pop_front();
+      due = 1;
+    end
+    if (due) mark_last_out = model_tick;
+
     check(stamp.valid == due, "stamp valid");
     if (due && stamp.valid) begin
       bit same;
-      same = stamp.rising == mark_pipe[0].rising &&
-             stamp.tick == TICK_W'(mark_pipe[0].tick) &&
-             stamp.seq == 16'(mark_pipe[0].seq);
+      same = stamp.rising == expected_mark.rising &&
+             stamp.tick == TICK_W'(expected_mark.tick) &&
+             stamp.seq == 16'(expected_mark.seq);
       for (int b = 0; b < NUM_BANDS; b++) begin
-        same &= stamp.sample[b] == SIDX_W'(mark_pipe[0].sample[b]);
+        same &= stamp.sample[b] == SIDX_W'(expected_mark.sample[b]);
       end
-      check(same, $sformatf("mark %0d at tick %0d", mark_pipe[0].seq, mark_pipe[0].tick));
+      check(same, $sformatf("mark %0d at tick %0d", expected_mark.seq, expected_mark.tick));
       marks_seen++;
     end
+    check(mark_lost == 16'(marks_lost), $sformatf(
+          "lost marks %0d, expected %0d", mark_lost, marks_lost));
     for (int p = 0; p < 2; p++) begin
       check(events[p].time_mark == (due && mark_enable[p]), $sformatf(
             "partition %0d time-mark event", p));
       check(events[p].cadence_error == 1'b0 && events[p].ring_overrun == 1'b0,
             "undriven events zero");
     end
-    if (due) void'(mark_pipe.pop_front());
   endtask
 
   // ---------------------------------------------------------------------------
@@ -301,6 +349,36 @@ module tb_sn_meas;
     if ($urandom_range(9_999) == 0) cfg.pps_width = 32'($urandom_range(cfg.pps_period + 2));
     if ($urandom_range(20_000) == 0) mark_enable = 2'($urandom);
 
+    // Trains of edges exactly MARK_SPACING clocks apart must lose nothing
+    if (train_left == 0 && mark_queue.size() == 0 && mark_pipe.size() == 0 &&
+        $urandom_range(29_999) == 0) begin
+      train_left        = TRAIN_EDGES;
+      train_lost_before = marks_lost;
+    end
+    if (train_left > 0) begin
+      if (model_tick % MARK_SPACING == 0) begin
+        time_mark = ~time_mark;
+        train_left--;
+        if (train_left == 0) begin
+          trains++;
+          check(mark_lost == 16'(train_lost_before), "mark lost in a train at the stated spacing");
+        end
+      end
+      return;
+    end
+
+    // Bursts that overflow the stamp queue
+    if (burst_left == 0 && $urandom_range(19_999) == 0) begin
+      burst_left = $urandom_range(12, 6);
+    end
+    if (burst_left > 0) begin
+      if ($urandom_range(1) == 0) begin
+        time_mark = ~time_mark;
+        burst_left--;
+      end
+      return;
+    end
+
     // Isolated edges and bursts of edges one clock apart
     if ($urandom_range(999) == 0 || (model_tick % 16 < 3 && $urandom_range(2_999) < 3)) begin
       time_mark = ~time_mark;
@@ -321,6 +399,8 @@ module tb_sn_meas;
     epochs_seen = 0;
     pps_rises   = 0;
     marks_seen  = 0;
+    marks_queued = 0;
+    trains      = 0;
     mark_enable = 2'b11;
     reset_at.push_back($urandom_range(300_000, 200_000));
 
@@ -372,7 +452,10 @@ module tb_sn_meas;
 
     $display("checks %0d errors %0d, epochs %0d, pps pulses %0d, marks %0d", checks, errors,
              epochs_seen, pps_rises, marks_seen);
+    $display("marks queued %0d, lost %0d (since the last reset), trains %0d", marks_queued,
+             marks_lost, trains);
     check(epochs_seen >= 10 && pps_rises >= 10 && marks_seen >= 100, "enough epochs and marks");
+    check(marks_queued > 0 && marks_lost > 0 && trains >= 3, "queue filled, marks lost, trains run");
     if (errors == 0 && checks > 0) begin
       $display("TEST PASSED");
     end else begin

@@ -52,6 +52,7 @@ module tb_sn_reg;
   sn_meas_cfg_t                        meas_cfg;
   logic                [   TICK_W-1:0] tick = 64'h0000_0001_FFFF_FF00;
   sn_time_mark_t                       time_mark = '0;
+  logic                [         15:0] mark_lost = '0;
   sn_ring_rd_req_t     [NUM_BANDS-1:0] snap_req;
   sn_ring_rd_rsp_t     [NUM_BANDS-1:0] snap_rsp = '0;
   sn_chan_req_t                        chan_req;
@@ -82,6 +83,7 @@ module tb_sn_reg;
       .meas_cfg_o       (meas_cfg),
       .tick_i           (tick),
       .time_mark_i      (time_mark),
+      .mark_lost_i      (mark_lost),
       .snap_req_o       (snap_req),
       .snap_rsp_i       (snap_rsp),
       .chan_req_o       (chan_req),
@@ -436,6 +438,7 @@ module tb_sn_reg;
     add("PPS_TICK_HI", 0, 'h220, ACCESS_RW_PPS, 0, '1);
     add("TM_CTRL", 0, 'h240, ACCESS_RW, 0, 'h1);
     add("TM_STATUS", 0, 'h244, ACCESS_RO, 0, 0);
+    add("TM_LOST", 0, 'h230, ACCESS_RO, 0, 0);
     add("TM_TICK_LO", 0, 'h248, ACCESS_RO, 0, 0);
     add("TM_TICK_HI", 0, 'h24C, ACCESS_RO, 0, 0);
     for (int b = 0; b < NUM_BANDS; b++) begin
@@ -469,6 +472,12 @@ module tb_sn_reg;
       add($sformatf("FE_CMD(%0d)", b), 0, base + 'h08, ACCESS_WO_BAND, 0, 0);
       add($sformatf("IM_CTRL(%0d)", b), 0, base + 'h0C, ACCESS_RW_BAND, 0, 'h1F17);
       add($sformatf("IM_TARGET(%0d)", b), 0, base + 'h10, ACCESS_RW_BAND, 0, 'hFFFF);
+      add($sformatf("IM_BLANK(%0d)", b), 0, base + 'h14, ACCESS_RW_BAND, 0, 'h00FF_07F1);
+      add($sformatf("IM_NOTCH(%0d,0)", b), 0, base + 'h18, ACCESS_RW_BAND, 0, 'hFFFF_FF73);
+      add($sformatf("IM_NOTCH(%0d,1)", b), 0, base + 'h1C, ACCESS_RW_BAND, 0, 'hFFFF_FF73);
+      add($sformatf("IM_BLANK_COUNT(%0d)", b), 0, base + 'h34, ACCESS_RO, 0, 0);
+      add($sformatf("IM_NOTCH_STATUS(%0d,0)", b), 0, base + 'h38, ACCESS_RO, 0, 0);
+      add($sformatf("IM_NOTCH_STATUS(%0d,1)", b), 0, base + 'h3C, ACCESS_RO, 0, 0);
       add($sformatf("FE_STATUS(%0d)", b), 0, base + 'h20, ACCESS_RO, 0, 0);
       add($sformatf("SAMPLE_INDEX_LO(%0d)", b), 0, base + 'h24, ACCESS_RO, 0, 0);
       add($sformatf("SAMPLE_INDEX_HI(%0d)", b), 0, base + 'h28, ACCESS_RO, 0, 0);
@@ -600,7 +609,7 @@ module tb_sn_reg;
     refused = 5;
     read_expect(PORT_A, 'h0FC, 0, RESP_SLVERR);
     write_expect(PORT_A, 'h0FC, 1, RESP_SLVERR);
-    read_expect(PORT_A, 'h1034, 0, RESP_SLVERR);
+    read_expect(PORT_A, 'h10C0, 0, RESP_SLVERR);
     read_expect(PORT_A, 18'('h1000 + 'h100 * 4), 0, RESP_SLVERR);
     if (NUM_BANDS < 4) begin
       read_expect(PORT_A, 18'('h1000 + 'h100 * NUM_BANDS), 0, RESP_SLVERR);
@@ -755,6 +764,21 @@ module tb_sn_reg;
       v = $urandom;
       write_expect(PORT_A, base + 'h10, v, RESP_OKAY);
       check(im_cfg[b].rq_target == v[15:0], $sformatf("IM_TARGET(%0d)", b));
+      v = $urandom;
+      write_expect(PORT_A, base + 'h14, v, RESP_OKAY);
+      check(
+          im_cfg[b].blank_enable == v[0] && im_cfg[b].blank_threshold == v[7:4]
+            && im_cfg[b].blank_pre == v[10:8] && im_cfg[b].blank_post == v[23:16],
+          $sformatf("IM_BLANK(%0d) fields", b));
+      for (int n = 0; n < NUM_NOTCHES; n++) begin
+        v = $urandom;
+        write_expect(PORT_A, base + 18'('h18 + 4 * n), v, RESP_OKAY);
+        check(
+            im_cfg[b].notch[n].enable == v[0] && im_cfg[b].notch[n].freeze == v[1]
+              && im_cfg[b].notch[n].radius == v[6:4] && im_cfg[b].notch[n].step == v[11:8]
+              && im_cfg[b].notch[n].start == v[31:12],
+            $sformatf("IM_NOTCH(%0d,%0d) fields", b, n));
+      end
 
       // Status fields
       fe_status[b].started          = 1'b1;
@@ -764,6 +788,9 @@ module tb_sn_reg;
       fe_status[b].sample_index     = 48'h1234_5678_9ABC + 48'(b);
       im_status[b].rq_threshold     = 3'(b + 2);
       im_status[b].ring_write_index = 48'hABCD_0000_0080 + 48'(b << 7);
+      im_status[b].blank_count      = 32'h5100_0000 + 32'(b);
+      im_status[b].notch_freq       = {20'(20'hA0000 + b), 20'(20'h30000 + b)};
+      im_status[b].notch_converged  = 2'b10;
       for (int k = 0; k < HIST_BINS; k++) begin
         fe_status[b].hist_i[k] = 24'(24'h100000 + k + (b << 8));
         fe_status[b].hist_q[k] = 24'(24'h200000 + k + (b << 8));
@@ -772,6 +799,9 @@ module tb_sn_reg;
       read_expect(PORT_B, base + 'h20, {16'(16'hBEE0 + b), 8'(8'h40 + b), 1'b0, 3'(b + 2), 4'b0001
                   });
       read_expect(PORT_B, base + 'h24, 32'h5678_9ABC + b);
+      read_expect(PORT_B, base + 'h34, 32'h5100_0000 + b);
+      read_expect(PORT_B, base + 'h38, {12'h000, 20'(20'h30000 + b)});
+      read_expect(PORT_B, base + 'h3C, {12'h800, 20'(20'hA0000 + b)});
       read_expect(PORT_B, base + 'h28, 32'h0000_1234);
       read_expect(PORT_A, base + 'h2C, 32'h0000_0080 + (b << 7));
       read_expect(PORT_A, base + 'h30, 32'h0000_ABCD);
@@ -940,6 +970,9 @@ module tb_sn_reg;
     time_mark <= '0;
     repeat (3) @(posedge clk);
     read_expect(PORT_A, 'h244, 32'h8001_00A5);
+    mark_lost <= 16'h3C5A;
+    @(posedge clk);
+    read_expect(PORT_B, 'h230, 32'h0000_3C5A);
     read_expect(PORT_B, 'h248, 32'h1234_5678);
     read_expect(PORT_B, 'h24C, 32'h0000_0042);
     for (int b = 0; b < NUM_BANDS; b++) begin

@@ -257,13 +257,15 @@ module tb_sn_sample_chain;
         band_valid[b] = 1'b1;
         port_sample[b][samples[b]] = band_sample[b];
 
-        // Write index rule: first writer slot at or after c + 3, visible one cycle later
-        if (samples[b] % 128 == 127) begin
+        // Write index rule: a word is complete when the seventh sample after its
+        // last one is on the port in cycle c. It is written in the first writer
+        // slot at or after c + 11 and is visible one cycle later.
+        if (samples[b] >= 7 && (samples[b] - 7) % 128 == 127) begin
           longint x;
-          x = model_tick + 3;
+          x = model_tick + 11;
           while (x % 8 != WRITE_SLOT) x++;
           word_due_tick[b].push_back(x + 1);
-          word_due_count[b].push_back(samples[b] / 128 + 1);
+          word_due_count[b].push_back((samples[b] - 7) / 128 + 1);
           if (x + 1 - model_tick < latency_min) latency_min = x + 1 - model_tick;
           if (x + 1 - model_tick > latency_max) latency_max = x + 1 - model_tick;
         end
