@@ -23,9 +23,10 @@ Prefix             Scope
 =================  ==========================================================================
 ``common_``        RAM wrapper, behavioural and on the SRAM macro models
 ``fe_``            Index, cadence, histograms, AGC loop closed through a front-end model
-``im_``            Requantizer at both sample rates
+``im_``            Blanker, both notches and requantizer bit-exact at both sample rates, CW
+                   jammers at several frequencies, a frequency step, two jammers at once
 ``ring_``          Slot frame, flags, wrap, the chain from band port to ring
-``meas_``          Measurement epochs, PPS, time marks
+``meas_``          Measurement epochs, PPS, time marks, stamp queue at its spacing and overflow
 ``cs_``            Code generators, memory codes, rated-mix code load, refusals, reset
 ``lane_``          Lane against its testbench model: every modulation, masks, commands, rate
 ``cluster_``       Code unit and lanes against the reference model for every signal type
@@ -35,7 +36,8 @@ Prefix             Scope
 ``dma_``           Dump rings under backpressure, errors, slow memory and soft reset
 ``reg_``           Register map, ownership, code window, C header against the RTL package
 ``top_``           Sample path, registers, resets and isolation through ``sn_top``
-``e2e_``           Channels from band port to memory, records bit-exact within 2.0 ms
+``e2e_``           Channels from band port to memory, records bit-exact within 2.0 ms, pulse
+                   pairs with the blanker, a CW jammer with the notch on and off
 =================  ==========================================================================
 
 Planned Tests
@@ -74,3 +76,23 @@ The following tests wait for features that are not built or for runs that are no
        of the same loops: code within 0.002 chip and carrier within 2 degrees rms.
    * - Cold acquisition
      - 50 seeded E1 CBOC trials against the float model's detection rate.
+
+Interference Results
+====================
+
+The notch bounds of the specification are measured by the tests listed in the following table.
+Each test is run by ``make test-NAME``.
+
+=========================  =============================================================  =======
+Test                       Quantity                                                       Bound
+=========================  =============================================================  =======
+``im_chain``               Largest and rms frequency word error after settling            8,192,
+                                                                                          2,048
+``im_chain_e5``            The same at R = 2                                              8,192,
+                                                                                          2,048
+``e2e_cw_notch_small``     Notch 0 distance from the jammer, prompt to noise loss         8,192,
+                                                                                          1 dB
+``e2e_cw_notch_large``     The same on the E5 port                                        8,192,
+                                                                                          1 dB
+``e2e_cw_open_small``      Prompt to noise loss with the notches off, must exceed 1 dB    1 dB
+=========================  =============================================================  =======

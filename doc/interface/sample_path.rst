@@ -161,10 +161,10 @@ next), and at two clocks per sample on E5 the sign of sample n is known only whe
 enters. The pole recursion therefore needs samples at least two cycles apart. Samples closer
 together (a cadence error) give notch outputs that are not specified.
 
-While ``freeze`` is set, F(n + 1) = F(n) and the filter runs. While ``enable`` is clear, y = x,
-s = 0, F(n + 1) = ``start`` and g(n) = 0. A new ``start`` takes effect only through a sample that
-passes while the notch is off, so software writes ``start`` with ``enable`` clear and sets
-``enable`` afterwards.
+While ``freeze`` is set, F(n + 1) = F(n) and the filter runs. While ``enable`` is clear, F is
+loaded with ``start`` in every cycle, and a sample that passes gives y = x, s = 0 and g(n) = 0.
+Software therefore writes ``start`` with ``enable`` clear and sets ``enable`` afterwards. A notch
+enabled before the first sample after reset starts from s = 0 and F = ``start``.
 
 ``notch_freq`` shows F after the most recent sample, from the cycle after the sample entered.
 ``notch_converged`` is judged over windows of 1,024 samples that end with every index n = 1023
@@ -186,7 +186,12 @@ Quantity                                           Bound
 =================================================  ===========================================
 Distance of F from the jammer, every sample        8,192 words (0.0078 of the sample rate)
 RMS distance of F from the jammer                  2,048 words
+Prompt-to-noise loss of a tracked channel          1 dB against the jammer-free input
 =================================================  ===========================================
+
+The prompt-to-noise power is the sum of the prompt powers over the sum of the noise tap powers of
+the channel's dumps. The loss bound applies to a jammer of 10 dB above the noise power, inside the
+main lobe of the channel's signal, with notch 0 on and the requantizer threshold fixed.
 
 Requantizer
 ~~~~~~~~~~~
@@ -287,7 +292,9 @@ cycles to reach the ring and a lane trails the writer by at most two job periods
 epoch k before and while it reads the sample of the epoch. The minimum interval of 32768 ticks
 (334 us) keeps an epoch published for longer than that trail.
 
-``meas_tick`` must be at least 32 ticks ahead of the tick counter when ``meas_enable`` is set. An
+``meas_tick`` must be at least 32 ticks ahead of the tick counter when ``meas_enable`` is set, and
+it must be written at least two cycles before, because the schedule is loaded with the
+``meas_tick`` of the previous cycle. An
 epoch whose computation cycle has already passed is computed at once and published three cycles
 later, with the same tick. The schedule is loaded only while ``meas_enable`` is 0, so the enable
 must be 0 when reset ends (``sn_reg`` resets it to 0).
@@ -301,9 +308,10 @@ with the period and the width Wj = ``pps_width`` read in cycle Pj - 1. ``pps_o``
 cycle whose tick lies in [Pj, Pj + Wj) for some j, so a width of 0 gives no pulse and a width of at
 least the period keeps the output high. ``pps_o`` is driven by a flop. The PPS settings belong to
 the partition named by ``pps_owner`` on the lock page. ``pps_tick`` must be at least 32 ticks ahead
-when ``pps_enable`` is set. The schedule is loaded with the ``pps_tick`` of the previous cycle, so a
-rising tick that has already passed is taken in the second cycle with ``pps_enable`` set. Like the
-epoch schedule, the PPS schedule is loaded only while ``pps_enable`` is 0.
+when ``pps_enable`` is set, and a rising tick that has already passed is taken at once. The schedule
+is loaded with the ``pps_tick`` of the previous cycle, so ``pps_tick`` must be written at least two
+cycles before ``pps_enable`` is set. Like the epoch schedule, the PPS schedule is loaded only while
+``pps_enable`` is 0.
 
 Time Marks
 ----------

@@ -114,6 +114,11 @@ package sn_im_model_pkg;
       return int'($floor(1023.0 * $cos(2.0 * 3.141592653589793 * turns) + 0.5));
     endfunction
 
+    // A notch that is off loads its start word in every clock
+    function void idle(bit enable, int unsigned start);
+      if (!enable) freq = start;
+    endfunction
+
     function int gradient_of(longint unsigned index);
       return gradient.exists(index) ? gradient[index] : 0;
     endfunction

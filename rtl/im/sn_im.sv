@@ -59,7 +59,7 @@ module sn_im
   // ---------------------------------------------------------------------------
   // Requantizer
   // ---------------------------------------------------------------------------
-  sn_fe_stream_t                      cleaned;
+  sn_im_code_t                        cleaned;
   logic          [RQ_THRESHOLD_W-1:0] threshold;
 
   always_comb begin
@@ -67,13 +67,13 @@ module sn_im
     cleaned.index    = notch_stream[NUM_NOTCHES].index;
     cleaned.sample.i = value_to_code(notch_stream[NUM_NOTCHES].value.i);
     cleaned.sample.q = value_to_code(notch_stream[NUM_NOTCHES].value.q);
+    cleaned.blank    = notch_stream[NUM_NOTCHES].blank;
   end
 
   sn_im_rq u_rq (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .stream_i     (cleaned),
-      .blank_i      (notch_stream[NUM_NOTCHES].blank),
       .adaptive_i   (cfg_i.rq_adaptive),
       .threshold_i  (cfg_i.rq_threshold),
       .target_i     (cfg_i.rq_target),

@@ -64,12 +64,10 @@ module sn_im_notch
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       freq_q <= '0;
-    end else if (stream_i.valid) begin
-      if (!cfg_i.enable) begin
-        freq_q <= cfg_i.start;
-      end else if (!cfg_i.freeze) begin
-        freq_q <= freq_q - freq_step;
-      end
+    end else if (!cfg_i.enable) begin
+      freq_q <= cfg_i.start;
+    end else if (stream_i.valid && !cfg_i.freeze) begin
+      freq_q <= freq_q - freq_step;
     end
   end
 

@@ -26,6 +26,14 @@ package sn_im_pkg;
     logic              blank;
   } sn_im_raw_t;
 
+  // Requantizer input, codes again
+  typedef struct packed {
+    logic              valid;
+    logic [SIDX_W-1:0] index;
+    sn_raw_sample_t    sample;
+    logic              blank;
+  } sn_im_code_t;
+
   // ---------------------------------------------------------------------------
   // Blanker
   // ---------------------------------------------------------------------------

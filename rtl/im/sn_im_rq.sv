@@ -10,8 +10,7 @@ module sn_im_rq
 (
     input  logic                               clk_i,
     input  logic                               rst_ni,
-    input  sn_fe_stream_t                      stream_i,
-    input  logic                               blank_i,
+    input  sn_im_code_t                        stream_i,
     input  logic                               adaptive_i,
     input  logic          [RQ_THRESHOLD_W-1:0] threshold_i,
     input  logic          [              15:0] target_i,
@@ -47,7 +46,7 @@ module sn_im_rq
       if (stream_i.valid) begin
         stream_q.index  <= stream_i.index;
         stream_q.sample <= quantized;
-        stream_q.blank  <= blank_i;
+        stream_q.blank  <= stream_i.blank;
       end
     end
   end

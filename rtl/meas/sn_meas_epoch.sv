@@ -28,10 +28,8 @@ module sn_meas_epoch
   // Schedule
   // ---------------------------------------------------------------------------
   // The first tick is registered before its subtraction, so the schedule is
-  // loaded from the setting of the previous clock and triggers from the
-  // second enabled clock on.
+  // loaded from the setting of the previous clock.
   logic [TICK_W-1:0] first_tick_q;
-  logic              enable_q;
   logic [TICK_W-1:0] next_tick_q;
   logic [TICK_W-1:0] trigger_tick_q;
   logic [      15:0] seq_q;
@@ -39,19 +37,17 @@ module sn_meas_epoch
   logic              trigger;
 
   assign interval = (interval_i < INTERVAL_MIN) ? INTERVAL_MIN : interval_i;
-  assign trigger  = enable_i && enable_q && (tick_i >= trigger_tick_q);
+  assign trigger  = enable_i && (tick_i >= trigger_tick_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       first_tick_q   <= '0;
-      enable_q       <= 1'b0;
       next_tick_q    <= '0;
       trigger_tick_q <= '0 - TICK_W'(LEAD + PIPE);
       seq_q          <= '0;
     end else begin
       first_tick_q <= first_tick_i;
-      enable_q     <= enable_i;
-      if (!enable_q) begin
+      if (!enable_i) begin
         next_tick_q    <= first_tick_q;
         trigger_tick_q <= first_tick_q - TICK_W'(LEAD + PIPE);
         seq_q          <= '0;

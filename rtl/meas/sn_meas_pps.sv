@@ -19,28 +19,25 @@ module sn_meas_pps
   // ---------------------------------------------------------------------------
   // Rising edges
   // ---------------------------------------------------------------------------
-  // The rise is matched one tick early because the output is a flop. The
-  // first tick is registered before its decrement, so the schedule is loaded
-  // from the setting of the previous clock and rises from the second enabled
-  // clock on.
-  logic [TICK_W-1:0] first_tick_q;
-  logic              enable_q;
+  // The rise is matched one tick early because the output is a flop.
   logic [TICK_W-1:0] rise_tick_q;
   logic [      31:0] period;
   logic              rise;
 
   assign period = (period_i == '0) ? 32'd1 : period_i;
-  assign rise   = enable_i && enable_q && (tick_i >= rise_tick_q);
+  assign rise   = enable_i && (tick_i >= rise_tick_q);
+
+  // The first tick is registered before its decrement, so the schedule is
+  // loaded from the setting of the previous clock.
+  logic [TICK_W-1:0] first_tick_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       first_tick_q <= '0;
-      enable_q     <= 1'b0;
       rise_tick_q  <= '1;
     end else begin
       first_tick_q <= first_tick_i;
-      enable_q     <= enable_i;
-      if (!enable_q) begin
+      if (!enable_i) begin
         rise_tick_q <= first_tick_q - TICK_W'(1);
       end else if (rise) begin
         rise_tick_q <= rise_tick_q + TICK_W'(period);

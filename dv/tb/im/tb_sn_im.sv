@@ -217,6 +217,11 @@ module tb_sn_im;
     end
 
     for (int n = 0; n < NUM_NOTCHES; n++) begin
+      if (!(stage_in[n].size() != 0 && stage_in[n][0].cycle == cycle_now) &&
+          !cfg.notch[n].enable) begin
+        notch[n].idle(cfg.notch[n].enable, cfg.notch[n].start);
+        freq_changes[n].push_back('{cycle: cycle_now + 1, value: notch[n].freq});
+      end
       if (stage_in[n].size() != 0 && stage_in[n][0].cycle == cycle_now) begin
         entering = stage_in[n].pop_front().sample;
         stage_in[n+1].push_back('{cycle: cycle_now + NOTCH_CYCLES, sample: notch[n].step(

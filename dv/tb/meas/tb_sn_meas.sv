@@ -69,6 +69,8 @@ module tb_sn_meas;
   // ---------------------------------------------------------------------------
   longint first_sample_tick[NUM_BANDS];
   longint model_tick;
+  longint meas_set_at;
+  longint pps_set_at;
 
   // First sample at or after tick t, from the schedule alone
   function automatic longint first_at_or_after(int b, longint t);
@@ -322,6 +324,7 @@ module tb_sn_meas;
   task automatic program_epochs();
     cfg.meas_enable = 1'b0;
     cfg.meas_tick = TICK_W'(model_tick + $urandom_range(20_000, 40));
+    meas_set_at = model_tick;
     cfg.meas_interval = ($urandom_range(3) == 0) ? 32'($urandom_range(32767)) :
         32'($urandom_range(40_000, 32_768));
   endtask
@@ -329,19 +332,21 @@ module tb_sn_meas;
   task automatic program_pps();
     cfg.pps_enable = 1'b0;
     cfg.pps_tick = TICK_W'(model_tick + $urandom_range(5_000, 40));
+    pps_set_at = model_tick;
     cfg.pps_period = ($urandom_range(7) == 0) ? 32'($urandom_range(3)) :
         32'($urandom_range(30_000, 500));
     cfg.pps_width = 32'($urandom_range(cfg.pps_period + 2));
   endtask
 
   task automatic drive_inputs();
-    // Reprogram with the enable low for one cycle, as software does
-    if (cfg.meas_enable == 1'b0 && $urandom_range(3) == 0) begin
+    // Reprogram with the enable low, and set it no earlier than two cycles
+    // after the tick, as the schedules require
+    if (cfg.meas_enable == 1'b0 && model_tick >= meas_set_at + 2 && $urandom_range(3) == 0) begin
       cfg.meas_enable = 1'b1;
     end else if ($urandom_range(199_999) == 0) begin
       program_epochs();
     end
-    if (cfg.pps_enable == 1'b0 && $urandom_range(3) == 0) begin
+    if (cfg.pps_enable == 1'b0 && model_tick >= pps_set_at + 2 && $urandom_range(3) == 0) begin
       cfg.pps_enable = 1'b1;
     end else if ($urandom_range(49_999) == 0) begin
       program_pps();
