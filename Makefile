@@ -14,7 +14,7 @@ TOP_FILE     := rtl/top/sn_top.sv
 JOBS         ?= $(shell nproc)
 TEST_NAMES   := $(sort $(patsubst dv/tests/%.test,%,$(wildcard dv/tests/*.test)))
 
-.PHONY: ci lint elab test formal mutants synth clean top-present
+.PHONY: ci lint elab test coverage coverage-report formal mutants synth clean top-present
 
 ci: lint elab test formal mutants
 
@@ -65,6 +65,30 @@ suite-%:
 
 test-%:
 	dv/run_test.sh dv/tests/$*.test
+
+# -----------------------------------------------------------------------------
+# Coverage
+# -----------------------------------------------------------------------------
+export COVERAGE
+COVERAGE_DIR := build/coverage
+
+coverage:
+	$(MAKE) --no-print-directory test COVERAGE=1
+	$(MAKE) --no-print-directory coverage-report
+
+coverage-report:
+	@rm -rf $(COVERAGE_DIR) && mkdir -p $(COVERAGE_DIR)
+	@missing=0; for t in $(TEST_NAMES); do \
+	  [ -f build/tests/$$t/coverage.dat ] || { echo "coverage: no data from $$t"; missing=1; }; \
+	done; [ $$missing -eq 0 ]
+	verilator_coverage --write $(COVERAGE_DIR)/merged.dat \
+	  $(foreach t,$(TEST_NAMES),build/tests/$(t)/coverage.dat) > /dev/null
+	verilator_coverage --annotate $(COVERAGE_DIR)/annotated $(COVERAGE_DIR)/merged.dat > /dev/null
+	@dv/coverage/report.py $(COVERAGE_DIR)/annotated --rtl rtl --exclusions dv/coverage/exclusions.txt \
+	  --uncovered $(COVERAGE_DIR)/uncovered.txt | tee $(COVERAGE_DIR)/summary.txt; rc=$$?; \
+	if [ $$rc -eq 3 ] && [ -s dv/coverage/known_issue.txt ]; then \
+	  echo "coverage: KNOWN, below the goal: $$(cat dv/coverage/known_issue.txt)"; \
+	else exit $$rc; fi
 
 # -----------------------------------------------------------------------------
 # Proofs

@@ -20,9 +20,13 @@ BUILD_TIMEOUT=1800
 . "$manifest"
 [ -n "$FLISTS" ] || FLISTS=rtl/sn_$BUILD.f
 
+# Line and branch coverage, written by the simulation to coverage.dat
+[ -n "${COVERAGE:-}" ] && VFLAGS="$VFLAGS --coverage-line"
+
 log=$out/run.log
 status=$out/status
 : > "$log"
+rm -f "$out/coverage.dat"
 
 fail() {
   echo "FAIL $name: $1" | tee -a "$log"
