@@ -285,7 +285,7 @@ accepted a sample before that cycle reports index 0.
 While ``meas_enable`` is 0, ``epoch_o.valid`` is 0 from the next cycle on and the schedule is
 loaded with T0 = ``meas_tick``. While it is 1, epoch k (k = 0, 1, ...) has tick Tk, and
 Tk+1 = Tk + I, where I = max(``meas_interval``, 32768). Epoch k is computed in cycle Tk - 19,
-from the samples accepted up to cycle Tk - 20 and with I read in that cycle. It is published in
+from the samples accepted up to cycle Tk - 20 and with I read in the cycle before. It is published in
 cycle Tk - 16 and then held until epoch k + 1 replaces it, with ``valid`` = 1, ``seq`` = k modulo
 ``2**16``, ``tick`` = Tk and ``sample[b]`` for every band. Because a sample takes at least 4
 cycles to reach the ring and a lane trails the writer by at most two job periods, every lane sees
@@ -304,7 +304,7 @@ PPS
 
 While ``pps_enable`` is 0, ``pps_o`` is low from the next cycle on and the schedule is loaded with
 P0 = ``pps_tick``. While it is 1, pulse j rises at tick Pj, and Pj+1 = Pj + max(``pps_period``, 1),
-with the period and the width Wj = ``pps_width`` read in cycle Pj - 1. ``pps_o`` is high in every
+with the period read in cycle Pj - 2 and the width Wj = ``pps_width`` read in cycle Pj - 1. ``pps_o`` is high in every
 cycle whose tick lies in [Pj, Pj + Wj) for some j, so a width of 0 gives no pulse and a width of at
 least the period keeps the output high. ``pps_o`` is driven by a flop. The PPS settings belong to
 the partition named by ``pps_owner`` on the lock page. ``pps_tick`` must be at least 32 ticks ahead

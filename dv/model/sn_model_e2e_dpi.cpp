@@ -25,7 +25,7 @@ struct Channel {
   std::vector<std::vector<uint64_t>> records;
 };
 
-constexpr int kChannels = 2;
+constexpr int kChannels = 4;
 
 CodeSram          sram;
 std::vector<Band> bands;
@@ -61,6 +61,22 @@ void sn_e2e_sample(int band, int q2) {
   Band& ring = bands[static_cast<size_t>(band)];
   ring.q2.push_back(static_cast<uint8_t>(q2 & 15));
   ring.blank.push_back(0);
+  ring.write_index = ring.q2.size();
+}
+
+// The same with the blank flag of the sample. The ring keeps one flag per
+// group of four samples, set when any of them is blanked, so a complete group
+// takes the OR of its flags.
+void sn_e2e_sample_blank(int band, int q2, int blank) {
+  Band& ring = bands[static_cast<size_t>(band)];
+  ring.q2.push_back(static_cast<uint8_t>(q2 & 15));
+  ring.blank.push_back(static_cast<uint8_t>(blank != 0));
+  const size_t size = ring.blank.size();
+  if (size % 4 == 0) {
+    const uint8_t group = ring.blank[size - 1] | ring.blank[size - 2] | ring.blank[size - 3] |
+                          ring.blank[size - 4];
+    for (size_t k = size - 4; k < size; k++) ring.blank[k] = group;
+  }
   ring.write_index = ring.q2.size();
 }
 

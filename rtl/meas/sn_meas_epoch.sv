@@ -36,8 +36,17 @@ module sn_meas_epoch
   logic [      31:0] interval;
   logic              trigger;
 
-  assign interval = (interval_i < INTERVAL_MIN) ? INTERVAL_MIN : interval_i;
   assign trigger  = enable_i && (tick_i >= trigger_tick_q);
+
+  // The interval is registered after its clamp, so the step uses the setting
+  // of the previous clock.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      interval <= INTERVAL_MIN;
+    end else begin
+      interval <= (interval_i < INTERVAL_MIN) ? INTERVAL_MIN : interval_i;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

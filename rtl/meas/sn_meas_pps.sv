@@ -19,12 +19,12 @@ module sn_meas_pps
   // ---------------------------------------------------------------------------
   // Rising edges
   // ---------------------------------------------------------------------------
-  // The rise is matched one tick early because the output is a flop.
+  // The rise is matched one tick early because the output is a flop. The
+  // period and the first tick come from registers.
   logic [TICK_W-1:0] rise_tick_q;
   logic [      31:0] period;
   logic              rise;
 
-  assign period = (period_i == '0) ? 32'd1 : period_i;
   assign rise   = enable_i && (tick_i >= rise_tick_q);
 
   // The first tick is registered before its decrement, so the schedule is
@@ -34,9 +34,11 @@ module sn_meas_pps
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       first_tick_q <= '0;
+      period       <= 32'd1;
       rise_tick_q  <= '1;
     end else begin
       first_tick_q <= first_tick_i;
+      period       <= (period_i == '0) ? 32'd1 : period_i;
       if (!enable_i) begin
         rise_tick_q <= first_tick_q - TICK_W'(1);
       end else if (rise) begin

@@ -8,6 +8,7 @@ module tb_e2e
   import sn_build_pkg::*;
   import sn_reg_pkg::*;
   import sn_top_tb_pkg::*;
+  import sn_im_model_pkg::*;
 ();
 
   localparam int unsigned NB        = NUM_BANDS;
@@ -16,6 +17,10 @@ module tb_e2e
   localparam int unsigned REC_WORDS = 16;
   localparam int unsigned REC_BYTES = 128;
   localparam int unsigned THRESHOLD = 2;
+
+  // Bounds of the specification for a converged notch
+  localparam int unsigned NOTCH_FREQ_BOUND  = 8192;
+  localparam real         PN_LOSS_BOUND_DB  = 1.0;
 
   // Register offsets
   localparam logic [17:0] PAGE_DUMP_BASE_LO = 18'h0_0300;
@@ -28,6 +33,10 @@ module tb_e2e
   localparam logic [17:0] PAGE_BAND         = 18'h0_1000;
   localparam logic [17:0] BLOCK_FE_CTRL     = 18'h00;
   localparam logic [17:0] BLOCK_IM_CTRL     = 18'h0C;
+  localparam logic [17:0] BLOCK_IM_BLANK    = 18'h14;
+  localparam logic [17:0] BLOCK_IM_NOTCH    = 18'h18;
+  localparam logic [17:0] BLOCK_BLANK_COUNT = 18'h34;
+  localparam logic [17:0] BLOCK_NOTCH_STATE = 18'h38;
   localparam logic [17:0] BLOCK_WIDX_LO     = 18'h2C;
   localparam logic [17:0] BLOCK_WIDX_HI     = 18'h30;
   localparam logic [17:0] PAGE_CHAN         = 18'h2_0000;
@@ -191,6 +200,7 @@ module tb_e2e
   import "DPI-C" function void sn_e2e_code(int pilot, int addr, longint data);
   import "DPI-C" function void sn_e2e_cfg(int slot, int word, int value);
   import "DPI-C" function void sn_e2e_sample(int band, int q2);
+  import "DPI-C" function void sn_e2e_sample_blank(int band, int q2, int blank);
   import "DPI-C" function void sn_e2e_start(int slot, int chan, int gen, int part, int lane,
                                             int band, longint start);
   import "DPI-C" function int sn_e2e_predict(int slot);
@@ -267,28 +277,111 @@ module tb_e2e
   endfunction
 
   // ===========================================================================
+  // Interference settings and stage models
+  // ===========================================================================
+  // +blank=THRESHOLD,PRE,POST runs the blanker of every band, and
+  // +notch=RADIUS,STEP,START runs notch 0 of every band from a hexadecimal
+  // start word. Both are set before the first sample, so the stage models use
+  // fixed settings.
+  // +reference runs a shadow channel on the jammer-free files in clean/.
+  bit              blank_on;
+  int unsigned     blank_threshold;
+  int unsigned     blank_pre;
+  int unsigned     blank_post;
+  bit              notch_on;
+  int unsigned     notch_radius;
+  int unsigned     notch_step;
+  int unsigned     notch_start;
+  bit              reference_on;
+  sn_blank_model   blanker[NB];
+  sn_notch_model   notch[NB][2];
+  longint unsigned blank_ticks[NB][$];
+  longint unsigned blank_counts[NB][$];
+  int              clean_fd[NB];
+
+  initial begin
+    string text;
+    blank_on     = $value$plusargs("blank=%s", text);
+    if (blank_on) void'($sscanf(text, "%d,%d,%d", blank_threshold, blank_pre, blank_post));
+    notch_on     = $value$plusargs("notch=%s", text);
+    if (notch_on) void'($sscanf(text, "%d,%d,%h", notch_radius, notch_step, notch_start));
+    reference_on = $test$plusargs("reference");
+    for (int b = 0; b < NB; b++) begin
+      blanker[b]  = new();
+      notch[b][0] = new();
+      notch[b][1] = new();
+      notch[b][0].idle(1'b0, notch_start);
+      clean_fd[b] = 0;
+    end
+  end
+
+  // ===========================================================================
   // Band port monitor
   // ===========================================================================
-  // Every accepted sample goes to the model with the requantizer rule applied,
-  // and its port cycle is kept for the latency check.
+  // Every accepted sample goes to the model through the stage models and the
+  // requantizer rule, and its port cycle is kept for the latency check.
   longint unsigned port_cycle[NB][$];
 
-  function automatic logic [1:0] requantize(logic signed [3:0] value);
+  function automatic logic [1:0] requantize(int value);
     int magnitude;
-    magnitude = (value < 0) ? -1 - int'(value) : int'(value);
+    magnitude = (value < 0) ? -1 - value : value;
     return {value < 0, magnitude >= THRESHOLD};
+  endfunction
+
+  function automatic void stage_sample(int b, longint unsigned index, sn_raw_sample_t sample);
+    sn_im_sample_t leaving;
+    if (!blanker[b].push(index, int'(sample.i), int'(sample.q), blank_on, blank_threshold,
+                         blank_pre, blank_post, leaving)) begin
+      return;
+    end
+    leaving = notch[b][0].step(leaving, notch_on, 1'b0, notch_radius, notch_step, 0);
+    leaving = notch[b][1].step(leaving, 1'b0, 1'b0, 0, 0, 0);
+    sn_e2e_sample_blank(b, {requantize(value_code(leaving.re)), requantize(value_code(leaving.im))},
+                        int'(leaving.blank));
+    blank_ticks[b].push_back(tick);
+    blank_counts[b].push_back(blanker[b].count);
+  endfunction
+
+  // Jammer-free twin of a sample at unity gain, for the shadow band NB + b
+  function automatic void clean_sample(int b);
+    int value_i;
+    int value_q;
+    int code_i;
+    int code_q;
+    if (clean_fd[b] == 0) clean_fd[b] = $fopen($sformatf("clean/band%0d.txt", b), "r");
+    if (clean_fd[b] == 0) $fatal(1, "clean/band%0d.txt cannot be read", b);
+    if ($fscanf(clean_fd[b], "%d %d", value_i, value_q) != 2) begin
+      $fatal(1, "clean/band%0d.txt ends early", b);
+    end
+    code_i = value_i >>> 10;
+    code_q = value_q >>> 10;
+    code_i = (code_i < -8) ? -8 : (code_i > 7) ? 7 : code_i;
+    code_q = (code_q < -8) ? -8 : (code_q > 7) ? 7 : code_q;
+    sn_e2e_sample(NB + b, {requantize(code_i), requantize(code_q)});
   endfunction
 
   always @(posedge clk) begin
     if (active) begin
       for (int b = 0; b < NB; b++) begin
         if (band_valid[b]) begin
-          sn_e2e_sample(b, {requantize(band_sample[b].i), requantize(band_sample[b].q)});
+          stage_sample(b, longint'(port_cycle[b].size()), band_sample[b]);
+          if (reference_on) clean_sample(b);
           port_cycle[b].push_back(tick);
         end
       end
     end
   end
+
+  // Model blank count of band b as the register shows it in cycle t, which
+  // is three cycles after the seventh sample behind the last blanked one
+  function automatic longint unsigned blank_count_at(int b, longint unsigned t);
+    longint unsigned value;
+    value = 0;
+    foreach (blank_ticks[b][k]) begin
+      if (blank_ticks[b][k] + 3 <= t) value = blank_counts[b][k];
+    end
+    return value;
+  endfunction
 
   // ===========================================================================
   // Memory write monitor
@@ -507,6 +600,17 @@ module tb_e2e
     for (int b = 0; b < NB; b++) begin
       u_host_a.write_ok(PAGE_BAND + 18'(b * 'h100) + BLOCK_FE_CTRL, 32'h0080_0000);
       u_host_a.write_ok(PAGE_BAND + 18'(b * 'h100) + BLOCK_IM_CTRL, THRESHOLD);
+      if (blank_on) begin
+        u_host_a.write_ok(PAGE_BAND + 18'(b * 'h100) + BLOCK_IM_BLANK,
+                          {8'd0, 8'(blank_post), 5'd0, 3'(blank_pre), 4'(blank_threshold), 4'd1});
+      end
+      // The start word is loaded while the notch is off
+      if (notch_on) begin
+        u_host_a.write_ok(PAGE_BAND + 18'(b * 'h100) + BLOCK_IM_NOTCH,
+                          {20'(notch_start), 4'(notch_step), 1'b0, 3'(notch_radius), 4'd0});
+        u_host_a.write_ok(PAGE_BAND + 18'(b * 'h100) + BLOCK_IM_NOTCH,
+                          {20'(notch_start), 4'(notch_step), 1'b0, 3'(notch_radius), 4'd1});
+      end
     end
   endtask
 
@@ -561,8 +665,81 @@ module tb_e2e
                                          plan[slot].chan, result[3:0]));
     sn_e2e_start(slot, plan[slot].chan, GEN_AFTER_ALLOC, plan[slot].part, plan[slot].lane,
                  plan[slot].band, first);
+    if (reference_on) begin
+      for (int w = 0; w < 64; w++) sn_e2e_cfg(SLOTS + slot, w, plan[slot].cfg[w]);
+      sn_e2e_start(SLOTS + slot, plan[slot].chan, GEN_AFTER_ALLOC, plan[slot].part,
+                   plan[slot].lane, NB + plan[slot].band, first);
+    end
     $display("channel %0d started at sample %0d (write index %0d)", plan[slot].chan, first,
              widx);
+  endtask
+
+  // ===========================================================================
+  // Interference checks
+  // ===========================================================================
+  // Prompt-to-noise power over the first records of a model slot, in dB
+  function automatic real prompt_to_noise_db(int slot);
+    real prompt;
+    real noise;
+    prompt = 0.0;
+    noise  = 0.0;
+    for (int r = 0; r < int'(want_records); r++) begin
+      prompt += real'(sn_e2e_record_word(slot, r, 12));
+      noise  += real'(sn_e2e_record_word(slot, r, 13));
+    end
+    if (noise <= 0.0 || prompt <= 0.0) return -999.0;
+    return 10.0 * $log10(prompt / noise);
+  endfunction
+
+  task automatic check_interference(int unsigned slot);
+    int unsigned     band;
+    logic [31:0]     data;
+    longint unsigned read_start;
+    longint unsigned low;
+    longint unsigned high;
+    int unsigned     jammer_word;
+    int              distance;
+    real             measured;
+    real             reference;
+    band = plan[slot].band;
+
+    // Blanked samples, counted by the band and by the model
+    read_start = tick;
+    page_read(plan[slot].part, PAGE_BAND + 18'(band * 'h100) + BLOCK_BLANK_COUNT, data);
+    low  = blank_count_at(int'(band), read_start);
+    high = blank_count_at(int'(band), tick);
+    check(longint'(data) >= low && longint'(data) <= high, $sformatf(
+          "band %0d blank count %0d, model %0d to %0d", band, data, low, high));
+    if (blank_on) check(data != 0, $sformatf("band %0d blanked no sample", band));
+    $display("band %0d blanked samples %0d (model %0d to %0d)", band, data, low, high);
+
+    // Notch 0 near the jammer
+    if (notch_on && $value$plusargs("jammer_word=%h", jammer_word)) begin
+      page_read(plan[slot].part, PAGE_BAND + 18'(band * 'h100) + BLOCK_NOTCH_STATE, data);
+      distance = int'((data[19:0] - 20'(jammer_word)) & 20'hFFFFF);
+      if (distance >= 524288) distance -= 1048576;
+      $display("band %0d notch 0 frequency word %05x, jammer %05x, distance %0d (bound %0d)",
+               band, data[19:0], jammer_word, distance, NOTCH_FREQ_BOUND);
+      check(distance <= int'(NOTCH_FREQ_BOUND) && distance >= -int'(NOTCH_FREQ_BOUND),
+            $sformatf("notch 0 of band %0d is %0d words from the jammer", band, distance));
+    end
+
+    // Prompt-to-noise power against the jammer-free shadow channel
+    if (reference_on) begin
+      void'(sn_e2e_predict(SLOTS + slot));
+      measured  = prompt_to_noise_db(int'(slot));
+      reference = prompt_to_noise_db(int'(SLOTS + slot));
+      $display("channel %0d prompt to noise %.2f dB, jammer-free %.2f dB, %s", plan[slot].chan,
+               measured, reference, notch_on ? "notch on" : "notch off");
+      if (notch_on) begin
+        check(measured >= reference - PN_LOSS_BOUND_DB, $sformatf(
+              "prompt to noise %.2f dB with the notch, jammer-free %.2f dB", measured, reference));
+      end else if ($test$plusargs("expect_loss")) begin
+        check(measured < reference - PN_LOSS_BOUND_DB, $sformatf(
+              "prompt to noise %.2f dB without the notch is not below %.2f dB", measured,
+              reference - PN_LOSS_BOUND_DB));
+      end
+    end
   endtask
 
   // ===========================================================================
@@ -578,7 +755,7 @@ module tb_e2e
     if (!$value$plusargs("records=%d", want_records)) want_records = 5;
     if (!$value$plusargs("start_margin=%d", margin)) margin = 2048;
     read_plan("channel.txt");
-    sn_e2e_reset(CODE_WORDS, NB);
+    sn_e2e_reset(CODE_WORDS, 2 * NB);
     u_mem.slow_mode(1'b1);
     $display("seed %s, %0d records per channel wanted", seed, want_records);
 
@@ -637,6 +814,11 @@ module tb_e2e
       check(data == 0, $sformatf("partition %0d DUMP_DROPS %0d", p, data));
       page_read(p, PAGE_DUMP_STATUS, data);
       check(data[1] == 1'b0, $sformatf("partition %0d ring halted", p));
+    end
+
+    // Interference stages of the bands in use
+    for (int s = 0; s < SLOTS; s++) begin
+      if (plan[s].used) check_interference(s);
     end
 
     errors += u_host_a.errors + u_host_b.errors + u_lock.errors;
