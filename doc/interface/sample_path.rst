@@ -155,7 +155,8 @@ with index n and input x, computes the following in integers:
 
 The frequency word adapts by a sign-LMS rule on the phase of the notch zero. F(n), the word that
 sample n uses, follows F(n + 1) = F(n) - g(n - 3) * ``2**step`` modulo ``2**20``, with g(m) = 0 for
-m < 0 after reset. The gradient is taken three samples late because the recursion closes in two
+m < 0 after reset. The ``step`` used here is the setting of the cycle before sample n enters,
+because it is registered. The gradient is taken three samples late because the recursion closes in two
 clocks (the state written in the third cycle of a sample is rotated in the second cycle of the
 next), and at two clocks per sample on E5 the sign of sample n is known only when sample n + 3
 enters. The pole recursion therefore needs samples at least two cycles apart. Samples closer

@@ -59,7 +59,27 @@ module sn_im_notch
   // The table angle is the frequency word rounded to its top bits.
   assign phase     = freq_q[NOTCH_FREQ_W-1-:PHASE_W] + PHASE_W'(freq_q[NOTCH_FREQ_W-1-PHASE_W]);
   assign gradient  = slot_q[SLOT_W'(stream_i.index) + SLOT_W'(1)];
-  assign freq_step = NOTCH_FREQ_W'(signed'(gradient)) << cfg_i.step;
+
+  // The step size is registered, so a step setting takes effect one clock
+  // later, and the port only selects between register values.
+  logic [NOTCH_FREQ_W-1:0] step_unit_q;
+
+  always_comb begin
+    freq_step = '0;
+    if (gradient > 0) begin
+      freq_step = step_unit_q;
+    end else if (gradient < 0) begin
+      freq_step = -step_unit_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      step_unit_q <= NOTCH_FREQ_W'(1);
+    end else begin
+      step_unit_q <= NOTCH_FREQ_W'(1) << cfg_i.step;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -89,6 +89,7 @@ module tb_sn_im;
   bit              model_converged[NUM_NOTCHES];
   longint unsigned model_count;
   longint unsigned cycle_now;
+  int unsigned     step_before[NUM_NOTCHES];
 
   // ---------------------------------------------------------------------------
   // Requantizer model
@@ -137,6 +138,7 @@ module tb_sn_im;
     for (int s = 0; s <= NUM_NOTCHES; s++) stage_in[s].delete();
     count_changes.delete();
     model_count = 0;
+    for (int n = 0; n < NUM_NOTCHES; n++) step_before[n] = cfg.notch[n].step;
   endfunction
 
   // One requantizer input, or none, in the present cycle
@@ -229,13 +231,15 @@ module tb_sn_im;
                                   cfg.notch[n].enable,
                                   cfg.notch[n].freeze,
                                   cfg.notch[n].radius,
-                                  cfg.notch[n].step,
+                                  step_before[n],
                                   cfg.notch[n].start
                                   )});
         freq_changes[n].push_back('{cycle: cycle_now + 1, value: notch[n].freq});
         converged_changes[n].push_back('{cycle: cycle_now + 5, value: notch[n].converged});
       end
     end
+
+    for (int n = 0; n < NUM_NOTCHES; n++) step_before[n] = cfg.notch[n].step;
 
     rq_valid = stage_in[NUM_NOTCHES].size() != 0 &&
         stage_in[NUM_NOTCHES][0].cycle == cycle_now;
