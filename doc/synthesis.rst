@@ -77,10 +77,10 @@ Unit   Size   Cells    Area       SRAM    Failing    Worst      Register   Sizin
                        (mm²)      macros  endpoints  slack      slack
                                                      (ns)       (ns)
 =====  =====  =======  =========  ======  =========  =========  =========  =======
-fe     full    91,014      1.183       0         68     -1.236      1.425  done
-im     full     1,246      0.019       0          0      1.933      5.339  done
+fe     full    94,533      1.216       0          0      0.722      0.860  done
+im     full    41,227      0.472       0          0      0.895      0.895  done
 ring   full     4,502      4.498       9          0      0.528      0.528  done
-meas   full    19,784      0.286       0          8     -0.251      3.901  done
+meas   full    21,666      0.376       0          0      0.847      4.144  done
 reg    full    28,697      0.514       0          0      0.883      6.201  done
 dma    full    20,006      0.717       4          2     -1.841      3.981  done
 trk    full    85,322      2.064      11         29     -1.534     -1.422  done
@@ -94,6 +94,9 @@ Sizing is skipped for a unit that is short by more than one clock period, becaus
 close it. Without sizing, nets with fanouts in the hundreds or thousands are left unbuffered, so
 most of the slack of such a unit is fanout that placement will buffer. The depth of its paths is
 the better measure, and section 4 gives it.
+
+The im row is one band. The large build places four ``sn_im``, about 165,000 cells, and the
+small build two.
 
 The SRAM macros account for 4.420 mm² of ring (nine 2048x64), 0.373 mm² of dma (four),
 0.958 mm² of trk (eleven), 1.970 mm² of cs (four 2048x64) and 1.574 mm² of ctx (fourteen).
@@ -117,36 +120,6 @@ failing register group. Depth counts the combinational cells on the path, buffer
      - Slack (ns)
      - Depth
      - Cause
-   * - fe
-     - ``band_valid_i`` to the sample index counter
-     - -1.236
-     - 45
-     - 48-bit increment behind a chip input port
-   * - fe
-     - sample index counter to ``last_index_o``
-     - -1.111
-     - 46
-     - 48-bit decrement in front of an output port
-   * - fe
-     - ``cfg_i`` (AGC shift) to the pending gain
-     - -0.207
-     - 47
-     - arithmetic shift, subtract and clamp in one clock
-   * - meas
-     - ``tick_i`` to the time-mark stamp
-     - -0.251
-     - 36
-     - 64-bit decrement behind an input port
-   * - meas
-     - ``cfg_i`` (PPS tick) to the PPS threshold
-     - -0.183
-     - 34
-     - 64-bit decrement behind an input port
-   * - meas
-     - ``tick_i`` to the band index delta
-     - -0.060
-     - 32
-     - decrement feeding a three-operand add
    * - dma
      - ``ring_cfg_i`` (ring size) to ``events_o``
      - -1.841
