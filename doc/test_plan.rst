@@ -44,12 +44,14 @@ Prefix             Scope
 Acquisition Tests
 =================
 
-The acquisition tests take their expected values from two Python models written from the
+The acquisition tests take their expected values from Python models written from the
 acquisition specification: the FFT model (``dv/model/acq/acq_fft_model.py``), a radix-2^2
 recursion with the specified rounding and frame scaling, and the job model
-(``dv/model/acq/acq_model.py``), which predicts the peak list and noise sum of a job. Stimulus is
-generated at test time into the test's build folder. The tests are listed in the following
-table.
+(``dv/model/acq/acq_model.py``), which predicts the peak list and noise sum of a job. The
+detection rate is judged against a third model (``dv/model/acq/acq_float_model.py``), which runs
+the same search in double precision with exact mixing, an unquantized replica and a
+floating-point FFT. Stimulus is generated at test time into the test's build folder. The tests
+are listed in the following table.
 
 ========================  ==========================================================================
 Test                      Case and check
@@ -76,7 +78,50 @@ Test                      Case and check
                           records must carry status 1 and 2 with no peaks.
 ``acq_reset_prologue``    The same with the soft reset of B in the signal part of its first
                           prologue, while snapshot bursts are outstanding.
+``acq_rate``              50 seeded E1 CBOC pilot trials at 48 dB-Hz. Every record is compared with
+                          the job model, and the detection rate must lie within five points of the
+                          float model's rate (section 3.1).
 ========================  ==========================================================================
+
+Detection Rate
+--------------
+
+Each trial of ``acq_rate`` is a 4 ms snapshot at 24.552 Msps with its own seed
+(``acq_rate_e1_trial_00`` to ``acq_rate_e1_trial_49``), a random PRN from 1 to 50, a random
+Doppler inside the searched bins and a random code delay placed on a whole transform point. The
+pilot secondary code and the data symbols are modulated, so a snapshot can hold a sign change.
+The job searches 8,192 points at 2.048 MHz with C and M equal to 1, a code rate that fits one
+4,092-chip code exactly into the transform, and 9 bins of 250 Hz from -4 to 4. The threshold
+field of the job is 0, so all four peaks are reported.
+
+Both models are judged on the ratio of the largest value to the mean value of the 73,728 cells,
+which for the RTL is the largest peak times the cell count over the noise sum of the record. The
+ratio threshold of 15.808 is the one that noise alone, with exponential cell values, exceeds in
+1% of jobs. It is computed in the same way for both models. A trial is a hit when its largest
+peak passes the threshold within half a point of the true delay and within one bin of the true
+Doppler. An RTL peak that passes the threshold elsewhere fails the test unless the float model
+has such a peak in the same trial. The bench prints a table of every trial and the lists of
+misses of both models.
+
+The result of ``make test-acq_rate`` is given in the following table. With the build reused the
+run took 1 min 12 s, of which 16 s is stimulus generation, and a fresh build adds about 30 s.
+
+======================  ==============  ==============
+Quantity                Float model     RTL
+======================  ==============  ==============
+Trials detected         30              33
+Detection rate          60.0%           66.0%
+======================  ==============  ==============
+
+The rates differ by 6.0 points against the limit of 5.0, so the test fails and is listed as a
+known issue. The three trials that only the RTL detects lie
+just above the threshold in the RTL and just below it in the float model, and the RTL records
+match the job model word for word. The noncoherent value is shifted right by 4 while the mean
+cell holds only about 16.5, and the truncation lowers the noise sum. A probe that ran the job
+model without the shift on trials 0 to 9 gave peak-to-mean ratios 2.1% lower on average. The
+threshold has not been checked on noise-only trials of either model. Trial 23 is missed by both
+models with a ratio above 20 because its largest peak lies 1.07 bins from the true Doppler, which
+a sign change of the pilot inside the snapshot can cause.
 
 Planned Tests
 =============
@@ -112,8 +157,6 @@ The following tests wait for features that are not built or for runs that are no
    * - Loop accuracy
      - 1,000 epochs at 45 dB-Hz on the E1 pilot and on E5 AltBOC against a double-precision model
        of the same loops: code within 0.002 chip and carrier within 2 degrees rms.
-   * - Cold acquisition
-     - 50 seeded E1 CBOC trials against the float model's detection rate.
    * - Acquisition soft reset in the remaining states
      - A partition soft reset in the replica part of the prologue, in a flush and while a
        record waits, beyond the two cases of ``acq_reset`` and ``acq_reset_prologue``.

@@ -476,6 +476,137 @@ module tb_sn_acq;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Detection rate
+  // ---------------------------------------------------------------------------
+  // A trial is a hit when its largest peak passes the threshold within half a
+  // point and one bin of the truth. The ratio is the peak over the mean cell.
+  localparam real RATE_MARGIN = 5.0;
+
+  real         rate_threshold;
+  int unsigned float_passed[$];
+  real         float_ratio[$];
+  int          float_delay[$];
+  int          float_offset[$];
+  real         trial_delay[$];
+  real         trial_doppler[$];
+
+  task automatic load_rate(string folder);
+    int file;
+    file = $fopen({folder, "/rate.txt"}, "r");
+    if (file == 0 || $fscanf(file, "%f\n", rate_threshold) != 1) begin
+      $fatal(1, "no rate.txt in %s", folder);
+    end
+    forever begin
+      int unsigned passed;
+      real         ratio;
+      int          delay;
+      int          offset;
+      real         true_delay;
+      real         true_doppler;
+      if ($fscanf(file, "%d %f %d %d %f %f\n", passed, ratio, delay, offset, true_delay,
+                  true_doppler) != 6) break;
+      float_passed.push_back(passed);
+      float_ratio.push_back(ratio);
+      float_delay.push_back(delay);
+      float_offset.push_back(offset);
+      trial_delay.push_back(true_delay);
+      trial_doppler.push_back(true_doppler);
+    end
+    $fclose(file);
+    if (float_passed.size() != jobs.size()) begin
+      $fatal(1, "rate.txt has %0d trials for %0d jobs", float_passed.size(), jobs.size());
+    end
+  endtask
+
+  function automatic logic placed(int trial, int delay, int offset, int points);
+    real delay_error;
+    real doppler_error;
+    delay_error = real'(delay) - trial_delay[trial];
+    if (delay_error > points / 2.0) delay_error -= points;
+    if (delay_error < -points / 2.0) delay_error += points;
+    doppler_error = real'(offset) - trial_doppler[trial];
+    return delay_error >= -0.5 && delay_error <= 0.5 && doppler_error >= -1.0 &&
+           doppler_error <= 1.0;
+  endfunction
+
+  task automatic check_rate();
+    int unsigned trials;
+    int unsigned points;
+    int unsigned cells;
+    int unsigned rtl_hits;
+    int unsigned float_hits;
+    real         rtl_rate;
+    real         float_rate;
+    string       rtl_misses;
+    string       float_misses;
+    trials       = jobs.size();
+    points       = 1 << jobs[0].log2_points;
+    cells        = points * jobs[0].doppler_bins;
+    rtl_hits     = 0;
+    float_hits   = 0;
+    rtl_misses   = "";
+    float_misses = "";
+    if (records[0].size() != trials) begin
+      errors++;
+      $error("%0d records for %0d trials", records[0].size(), trials);
+      return;
+    end
+
+    $display("trial   true delay    bin   float ratio delay  bin       RTL ratio delay  bin");
+    for (int j = 0; j < trials; j++) begin
+      logic [63:0] header;
+      logic [63:0] peak_word;
+      longint unsigned noise;
+      real         ratio;
+      int          delay;
+      int          offset;
+      logic        rtl_passed;
+      logic        rtl_hit;
+      logic        float_hit;
+      header    = word_of(records[0][j], 0);
+      noise     = word_of(records[0][j], 1);
+      peak_word = word_of(records[0][j], 3);
+      delay     = int'(peak_word[45:32]);
+      offset    = int'($signed(peak_word[63:48]));
+      if (header[31:16] != jobs[j].tag || header[34:32] != ACQ_DONE || noise == 0) begin
+        errors++;
+        $error("trial %0d: record header %h noise sum %0d", j, header, noise);
+      end
+      ratio      = (noise == 0) ? 0.0 : real'(peak_word[31:0]) * cells / real'(noise);
+      rtl_passed = ratio >= rate_threshold;
+      rtl_hit    = rtl_passed && placed(j, delay, offset, points);
+      float_hit  = float_passed[j] != 0 && placed(j, float_delay[j], float_offset[j], points);
+      rtl_hits   += rtl_hit;
+      float_hits += float_hit;
+      if (!rtl_hit) rtl_misses = $sformatf("%s %0d", rtl_misses, j);
+      if (!float_hit) float_misses = $sformatf("%s %0d", float_misses, j);
+      $display("%5d %12.3f %6.2f   %4s %6.2f %5d %4d   %4s %6.2f %5d %4d", j, trial_delay[j],
+               trial_doppler[j], float_hit ? "hit" : "miss", float_ratio[j], float_delay[j],
+               float_offset[j], rtl_hit ? "hit" : "miss", ratio, delay, offset);
+
+      // A wrong peak over the threshold fails unless the float model has one too
+      if (rtl_passed && !rtl_hit && !(float_passed[j] != 0 && !float_hit)) begin
+        errors++;
+        $error("trial %0d: RTL peak at delay %0d bin %0d passes the threshold away from the truth",
+               j, delay, offset);
+      end
+    end
+
+    rtl_rate   = 100.0 * rtl_hits / trials;
+    float_rate = 100.0 * float_hits / trials;
+    $display("threshold %0.3f, %0d cells", rate_threshold, cells);
+    $display("float model misses:%s", float_misses);
+    $display("RTL misses:%s", rtl_misses);
+    $display("detection rate: RTL %0.1f%%, float model %0.1f%% (margin %0.1f points)", rtl_rate,
+             float_rate, RATE_MARGIN);
+    if (rtl_rate - float_rate > RATE_MARGIN || float_rate - rtl_rate > RATE_MARGIN) begin
+      errors++;
+      $error("RTL detection rate %0.1f%% is more than %0.1f points from the float model's %0.1f%%",
+             rtl_rate, RATE_MARGIN, float_rate);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
   initial begin
@@ -496,6 +627,7 @@ module tb_sn_acq;
     seed = seed_from_plusargs("acq_e1_cboc");
     void'($urandom(seed));
     load(folder);
+    if (scenario == "rate") load_rate(folder);
     $display("%0d beats, %0d code words, %0d jobs", snapshot.size(), code_words.size(),
              jobs.size());
     lock                = '0;
@@ -527,6 +659,7 @@ module tb_sn_acq;
     check_model();
     if (scenario == "e1") check_e1();
     else if (scenario == "share") check_share();
+    else if (scenario == "rate") check_rate();
     $display("%0d cycles, %0d errors", cycles, errors);
     if (errors != 0) $fatal(1, "TEST FAILED");
     $display("TEST PASSED");
