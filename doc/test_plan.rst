@@ -92,7 +92,9 @@ Doppler inside the searched bins and a random code delay placed on a whole trans
 pilot secondary code and the data symbols are modulated, so a snapshot can hold a sign change.
 The job searches 8,192 points at 2.048 MHz with C and M equal to 1, a code rate that fits one
 4,092-chip code exactly into the transform, and 9 bins of 250 Hz from -4 to 4. The threshold
-field of the job is 0, so all four peaks are reported.
+field of the job is 0, so all four peaks are reported. The C/N0 of 48 dB-Hz was chosen with the
+float model alone, and the generator stops when the float model passes in fewer than 40% or more
+than 90% of the trials.
 
 Both models are judged on the ratio of the largest value to the mean value of the 73,728 cells,
 which for the RTL is the largest peak times the cell count over the noise sum of the record. The
@@ -114,14 +116,14 @@ Detection rate          60.0%           66.0%
 ======================  ==============  ==============
 
 The rates differ by 6.0 points against the limit of 5.0, so the test fails and is listed as a
-known issue. The three trials that only the RTL detects lie
-just above the threshold in the RTL and just below it in the float model, and the RTL records
-match the job model word for word. The noncoherent value is shifted right by 4 while the mean
-cell holds only about 16.5, and the truncation lowers the noise sum. A probe that ran the job
-model without the shift on trials 0 to 9 gave peak-to-mean ratios 2.1% lower on average. The
-threshold has not been checked on noise-only trials of either model. Trial 23 is missed by both
-models with a ratio above 20 because its largest peak lies 1.07 bins from the true Doppler, which
-a sign change of the pilot inside the snapshot can cause.
+known issue. The three trials that only the RTL detects lie just above the threshold in the RTL
+and just below it in the float model, and the RTL records match the job model word for word. The
+noncoherent value is shifted right by 4 while the mean cell holds only about 16.5, and the
+truncation lowers the noise sum and raises the ratio. This was seen in runs of the job model
+outside the suite, without the shift and on noise-only snapshots, and no test in the suite
+measures the false alarm rate of either model. Trial 23 is missed by both models with a ratio
+above 20 because its largest peak lies 1.07 bins from the true Doppler, which a sign change of
+the pilot inside the snapshot can cause.
 
 Planned Tests
 =============
