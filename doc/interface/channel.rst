@@ -65,7 +65,7 @@ block is divided into the regions listed in the following table.
 =============  =============  ==================================================================
 Word index     Byte offset    Contents
 =============  =============  ==================================================================
-0x00 - 0x3F    0x000 - 0x0FC  Configuration words 0 to 63 (lane words 0 to 15, code words 16 to 63)
+0x00 - 0x3F    0x000 - 0x0FC  Configuration words 0 to 63 (lane 0-7, loop 8-15, code 16-63)
 0x40 - 0x44    0x100 - 0x110  Command staging words
 0x7F           0x1FC          Command commit
 0x80 - 0x84    0x200 - 0x210  Allocation, start, stop and free

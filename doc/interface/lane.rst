@@ -79,7 +79,7 @@ Word  Bits     Field                 Meaning
 5     31:16    ``very_offset``       Offset v of the very-early and very-late taps, chips times ``2**16``
 6     11:0     ``dump_periods``      Dump interval N in periods of the epoch generator (0 acts as 1)
 7     19:0     ``noise_seed``        Start state of the noise sequence (0 acts as 1)
-8-15  all      reserved              Written as zero, ignored
+8-15  all      loop settings         Ignored by the lane, read by the tracking processor
 ====  =======  ====================  ===========================================================
 
 Bits not named in the table are reserved and ignored. The modulation codes of ``sn_lane_mod_e``

@@ -27,10 +27,10 @@ Word  Name         Contents
 9     TAP_N        Noise tap
 10    CODE         Measurement code epoch and code fraction
 11    CARRIER      Measurement carrier cycles and carrier fraction
-12    PROMPT_PWR   Prompt power
-13    NOISE_PWR    Noise tap power
+12    PROMPT_PWR   Prompt power (open loop), loop rates (closed loop)
+13    NOISE_PWR    Noise tap power (open loop), loop state (closed loop)
 14    PHASE        Phase discriminator and prompt magnitude
-15    DLL          Normalized early-minus-late discriminator
+15    DLL          Normalized early-minus-late discriminator and loop errors
 ====  ===========  ==========================================================
 
 Header and Dump Fields
@@ -79,7 +79,9 @@ Discriminators
 --------------
 
 Words 12 to 15 are computed by the tracking processor from the taps with the
-integer arithmetic below. ``Ip`` and ``Qp`` are the prompt tap, ``Ie`` and
+integer arithmetic below. In a record whose ``mode`` is closed loop, words 12
+and 13 and bits 63:32 of word 15 carry loop results instead (section `Loop
+Results`_). ``Ip`` and ``Qp`` are the prompt tap, ``Ie`` and
 ``Qe`` the early tap, ``Il`` and ``Ql`` the late tap, and ``In`` and ``Qn``
 the noise tap, all as signed 24-bit integers. Every shift to the right is
 arithmetic, so it rounds toward minus infinity.
@@ -130,4 +132,33 @@ The corrected magnitudes ``E`` of ``(Ie, Qe)`` and ``L`` of ``(Il, Ql)`` give
 fractional bits. It is ``0`` when ``s = 0``. Otherwise, with ``|d|`` the
 magnitude of ``d``, it is ``2^31 - 1`` when ``(|d| * 2^16) >> 31`` is not less
 than ``s``, and ``floor(|d| * 2^16 / s)`` in all other cases, negated when
-``d`` and ``s`` differ in sign. Bits 63:32 are reserved.
+``d`` and ``s`` differ in sign. Bits 63:32 are zero in open loop.
+
+Loop Results
+------------
+
+A closed-loop record carries the results of the loop steps of the tracking
+processor section, as given in the following table. Words 14 and 15 bits 31:0
+are as in open loop. The fields of steps 6 to 11 are zero when code lock was
+lost in step 5, and the rates are then zero because the update entry is null.
+
+====  =======  ==============  ================================================
+Word  Bits     Field           Description
+====  =======  ==============  ================================================
+12    31:0     carr_rate       Carrier rate of the update entry
+12    63:32    code_rate       Code rate of the update entry
+13    31:0     snr             SNR of step 4, 16 fraction bits
+13    40:32    jump            Jump of the update entry, sixteenths of a chip
+13    48       phase_lock      Phase lock of step 3
+13    49       code_lock       Code lock after step 5
+13    50       pll             The phase error was applied (ep = e16)
+13    51       fll             The FLL error was formed (step 8)
+13    52       sec_sync        Secondary sync after step 6
+13    53       init            The loop state was initialized in step 1
+13    54       boc_skip        The BOC check was skipped by the hold-off
+13    61:55    sec_index       Secondary index j of the dump (step 6)
+15    47:32    e16             Carrier phase error of step 7
+15    63:48    fe16            FLL error of step 8
+====  =======  ==============  ================================================
+
+Bits not named are zero.

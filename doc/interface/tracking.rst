@@ -1,171 +1,386 @@
 Tracking Processor
 ==================
 
-The tracking processor (``sn_trk``) takes every dump from the lanes, stores it
-in a per-channel mailbox, and queues the channel in its partition's arrival
-queue. One sequenced 32-bit datapath then takes the queued dumps one at a time,
-alternating between the partitions, computes the discriminators, writes the
-update entry for the dump's epoch to the channel state store and hands the
-dump record to the DMA engine.
+The tracking processor (``sn_trk``) takes every dump from the lanes, stores it in a per-channel
+mailbox, and queues the channel in its partition's arrival queue. One sequenced 32-bit datapath
+then takes the queued dumps one at a time, alternating between the partitions. For every dump it
+computes the discriminators. For a dump of a closed-loop epoch it also runs the carrier and code
+loop filters, the lock and C/N0 estimators, secondary-code sync and the BOC ambiguity check on the
+channel's loop state, which is kept in the loop bank of the channel state store. It then writes
+the update entry for the dump's epoch and hands the dump record to the DMA engine.
 
 Ports
 -----
 
-The ports of ``sn_trk`` are listed in the following table. All are
-synchronous to ``clk_i``.
+The ports of ``sn_trk`` are listed in the following table. All are synchronous to ``clk_i``.
 
-======================  =====  ==============================================================
-Port                    Dir    Description
-======================  =====  ==============================================================
-``rst_ni``              in     Asynchronous reset, active low
-``dump_i[l]``           in     Dump of lane ``l`` (``sn_dump_t``), valid in ``valid``
-``dump_ready_o[l]``     out    Lane ``l`` dump accepted when valid and ready
-``gen_i[c]``            in     Current generation of channel ``c``
-``lock_i``              in     Lock page, of which ``chan_assigned`` and ``chan_owner`` are read
-``update_o``            out    Update entry (``sn_update_t``), valid in ``valid``
-``update_chan_o``       out    Channel of the update entry
-``update_ready_i``      in     Update entry taken when valid and ready
-``record_o[p]``         out    Dump record of partition ``p`` (``sn_record_t``)
-``record_ready_i[p]``   in     Record of partition ``p`` taken when valid and ready
-``stale_drop_o[p]``     out    One-clock pulse for every clock with a drop in ``p``
-``stale_count_o[p]``    out    Dropped dumps of partition ``p``, 16 bits, saturating
-``busy_o``              out    The datapath is working on a dump
-======================  =====  ==============================================================
+========================  =====  ================================================================
+Port                      Dir    Description
+========================  =====  ================================================================
+``rst_ni``                in     Asynchronous reset, active low
+``dump_i[l]``             in     Dump of lane ``l`` (``sn_dump_t``), valid in ``valid``
+``dump_ready_o[l]``       out    Lane ``l`` dump accepted when valid and ready
+``gen_i[c]``              in     Current generation of channel ``c``
+``lock_i``                in     Lock page, of which ``chan_assigned`` and ``chan_owner`` are read
+``job_i[l]``              in     Job issued to lane ``l`` (``sn_job_t``), observed only
+``restore_i[l]``          in     Restore beat to lane ``l`` (``sn_ctx_beat_t``), observed only
+``restore_ready_i[l]``    in     Lane ``l`` takes the restore beat
+``loop_o``                out    Loop bank access (``sn_trk_loop_req_t``), valid in ``valid``
+``loop_ready_i``          in     Loop bank access taken when valid and ready
+``loop_rdata_i``          in     Loop bank read data, 64 bits, in the clock after the read
+``update_o``              out    Update entry (``sn_update_t``), valid in ``valid``
+``update_chan_o``         out    Channel of the update entry
+``update_ready_i``        in     Update entry taken when valid and ready
+``record_o[p]``           out    Dump record of partition ``p`` (``sn_record_t``)
+``record_ready_i[p]``     in     Record of partition ``p`` taken when valid and ready
+``stale_drop_o[p]``       out    One-clock pulse for every clock with a drop in ``p``
+``stale_count_o[p]``      out    Dropped dumps of partition ``p``, 16 bits, saturating
+``chan_busy_o[c]``        out    A dump, update entry or record of channel ``c`` is held
+``busy_o``                out    The datapath is working on a dump
+========================  =====  ================================================================
 
-Every valid and ready pair follows the usual rule: valid is held with a stable
-payload until ready is seen. ``update_ready_i`` may be tied high when the
-store takes every entry on arrival.
+Every valid and ready pair follows the usual rule: valid is held with a stable payload until ready
+is seen. ``update_ready_i`` and ``loop_ready_i`` may be tied high when the store takes every
+access on arrival. In ``sn_top`` the loop port is connected to ``loop_req_i`` of ``sn_ctx``, whose
+loop bank drops a write with a stale generation.
 
 Dump Intake
 -----------
 
-A lane's dump is accepted when ``dump_ready_o`` is high. Ready is low while the
-mailbox entry of the dump's channel and epoch parity (bit 0 of ``epoch``) is
-still occupied. It is also low while the lane's holding register still waits
-for the mailbox write port, which takes at most ``NUM_LANES + 2`` clocks after
-the lane's previous dump. Ready is low during reset and in the first clock
-after it.
+A lane's dump is accepted when ``dump_ready_o`` is high. Ready is low while the mailbox entry of
+the dump's channel and epoch parity (bit 0 of ``epoch``) is still occupied. It is also low while
+the lane's holding register still waits for the mailbox write port, which takes at most
+``NUM_LANES + 2`` clocks after the lane's previous dump. Ready is low during reset and in the first
+clock after it.
 
-An accepted dump is checked at once. If its ``gen`` differs from
-``gen_i[chan]``, if the channel is not assigned, or if ``chan_owner`` names a
-partition other than the dump's ``part``, the dump is dropped and counted to
-the partition in its ``part`` field. It then occupies no mailbox entry. A
-current dump marks its mailbox entry occupied and waits in the lane's holding
-register. The holding registers are written to the mailbox one per clock in
-round-robin order of the lanes. The same write appends the pair (channel,
-parity) to the arrival queue of the dump's partition.
+An accepted dump is checked at once. If its ``gen`` differs from ``gen_i[chan]``, if the channel
+is not assigned, or if ``chan_owner`` names a partition other than the dump's ``part``, the dump is
+dropped and counted to the partition in its ``part`` field. It then occupies no mailbox entry. A
+current dump marks its mailbox entry occupied and waits in the lane's holding register. The
+holding registers are written to the mailbox one per clock in round-robin order of the lanes. The
+same write appends the pair (channel, parity) to the arrival queue of the dump's partition.
 
 Mailbox and Arrival Queues
 --------------------------
 
-The mailbox holds two entries per channel, at address ``2*chan + parity``, in
-a single-port RAM of ``2 * NUM_CHANNELS`` words of one ``sn_dump_t`` each. An
-entry is released in the clock in which the datapath reads it, so the lane can
-deliver the dump of epoch ``k + 2`` as soon as the dump of epoch ``k`` has been
-read.
+The mailbox holds two entries per channel, at address ``2*chan + parity``, in a single-port RAM of
+``2 * NUM_CHANNELS`` words of one ``sn_dump_t`` each. An entry is released in the clock in which
+the datapath reads it, so the lane can deliver the dump of epoch ``k + 2`` as soon as the dump of
+epoch ``k`` has been read.
 
-Each partition has an arrival queue of ``2^ceil(log2(2 * NUM_CHANNELS))``
-entries, which holds every mailbox entry at once, so a burst of aligned dumps
-on every channel never stalls a lane. Both queues share one single-port RAM.
-Dumps of one channel come from one lane in epoch order and pass through one
-queue, so their records and update entries leave in epoch order.
+Each partition has an arrival queue of ``2^ceil(log2(2 * NUM_CHANNELS))`` entries, which holds
+every mailbox entry at once, so a burst of aligned dumps on every channel never stalls a lane.
+Both queues share one single-port RAM. Dumps of one channel come from one lane in epoch order and
+pass through one queue, so their records and update entries leave in epoch order.
 
 Service Order
 -------------
 
-The datapath takes the next dump when it is idle and its update entry has been
-taken. A partition is eligible when its queue is not empty and its record
-output holds no record. If both are eligible, the partition whose turn it is
-is served, and the turn then passes to the other partition. Within a
-partition, dumps are served in arrival order. A dump of one partition
-therefore waits behind at most one dump of the other partition for each dump
-of its own partition ahead of it, plus the dump in progress. A partition whose
-DMA queue does not take its record holds back only its own dumps.
+The datapath takes the next dump when it is idle and its update entry has been taken. A partition
+is eligible when its queue is not empty and its record output holds no record. If both are
+eligible, the partition whose turn it is is served, and the turn then passes to the other
+partition. Within a partition, dumps are served in arrival order. A dump of one partition
+therefore waits behind at most one dump of the other partition for each dump of its own partition
+ahead of it, plus the dump in progress. A partition whose DMA queue does not take its record holds
+back only its own dumps.
 
 Processing
 ----------
 
-Fetching a dump takes four clocks (queue read, mailbox read, load and check).
-The check repeats the generation and ownership test of the intake with the
-values at that time. A dump that fails it is dropped and counted to its
-partition, and no record or update entry is written for it.
+Fetching a dump takes four clocks (queue read, mailbox read, load and check). The check repeats
+the generation and ownership test of the intake with the values at that time. A dump that fails
+it is dropped and counted to its partition, and no record, update entry or loop bank write is made
+for it.
 
-A current dump runs the microprogram in the following table. ``acc`` is the
-64-bit accumulator of the multiplier, and ``T0`` to ``T15`` are the 32-bit
-temporaries. The arithmetic of each result is defined with the record words
-in the Dump Records section.
+A current dump first has its discriminators computed (section `Discriminator Terms`_). For a dump whose
+``mode`` is open loop the processor then writes loop bank word 7 (section `Loop Bank`_) as in
+step 12 of section `Loop Arithmetic`_ but with ``valid`` clear, writes a null update entry and
+forms the record. For a closed-loop dump it reads
+the channel's loop settings and state, runs the loop steps of section `Loop Arithmetic`_, writes
+the state back and then writes the update entry and the record. Everything for one dump is
+finished before the next dump is fetched, so the loop state of a channel is read and written in
+epoch order.
 
-====  ==============================  ==========================================
-Step  Operation                       Result
-====  ==============================  ==========================================
-0-2   ``acc = Ip*Ip + Qp*Qp``         T0, T1: prompt power
-3-5   ``acc = In*In + Qn*Qn``         T2, T3: noise tap power
-6     CORDIC of ``(Ip, Qp)``          T4: phase, T5: raw prompt magnitude
-7     CORDIC of ``(Ie, Qe)``          T12: raw early magnitude
-8     CORDIC of ``(Il, Ql)``          T14: raw late magnitude
-9-14  ``(raw * G) >> 35``             T5, T6, T7: prompt, early, late magnitude
-15    ``T6 - T7``                     T8: early minus late
-16    ``T6 + T7``                     T9: early plus late
-17    ``T8 / T9`` with 16 fraction    T10: normalized early minus late
-18    end                             record and update entry
-====  ==============================  ==========================================
+The datapath takes at most 400 clocks per dump, from the start of one record to the start of the
+next, when the queues are backlogged and every loop is enabled. This keeps 128 dumps within
+0.52 ms. The measured figure is given in the test plan (``make test-trk_burst``).
 
-The execution units have the latencies below, counted from the clock in which
-the step is issued to the clock in which its result is written.
+Discriminator Terms
+-------------------
 
-================  =======  =====================================================
-Unit              Clocks   Structure
-================  =======  =====================================================
-Multiplier        4        Signed 32 x 32, three pipeline stages
-CORDIC            26       Vectoring, one iteration per clock, 24 iterations
-Divider           34       Restoring shift-subtract, one quotient bit per clock
-Add, subtract     1        32 bits, written at issue
-================  =======  =====================================================
+``Ip`` and ``Qp`` are the prompt tap, ``Ie``, ``Qe``, ``Il``, ``Ql``, ``Ive``, ``Qve``, ``Ivl``,
+``Qvl``, ``In`` and ``Qn`` the early, late, very-early, very-late and noise taps, all as signed
+24-bit integers. Every shift to the right is arithmetic, so it rounds toward minus infinity, and
+``x << n`` is multiplication by ``2^n``. The powers are exact 64-bit values:
 
-One dump takes 154 clocks from the start of one record to the start of the
-next when the queues are backlogged (``make test-trk_burst``, large build, and
-``make test-trk_burst_small``). The budget is 400 clocks per dump, which keeps
-128 dumps within 0.52 ms.
+* prompt power ``Pp = Ip*Ip + Qp*Qp`` and noise power ``Pn = In*In + Qn*Qn``;
+* phase lock term ``Dp = Ip*Ip - Qp*Qp``;
+* very-early power ``Pve = Ive*Ive + Qve*Qve`` and very-late power ``Pvl = Ivl*Ivl + Qvl*Qvl``.
+
+The angle ``theta`` of ``(Ip, Qp)`` comes from the vectoring CORDIC of the records section, as a
+32-bit binary angle (one turn is ``2^32``) read as a signed number. The corrected magnitudes ``E``
+of ``(Ie, Qe)`` and ``L`` of ``(Il, Ql)`` give the normalized early-minus-late discriminator ``D``
+of the records section, a signed value with 16 fraction bits and ``|D| <= 2^16``. ``D`` is
+positive when the early tap is the stronger, which means the replica is ahead of the signal.
+
+Two folds bring a phase into a half turn, so that a data-bit or secondary-code sign change is not
+seen as a phase error. For a non-negative 64-bit value ``X``, ``h(X)`` is ``X >> 16`` limited to
+at most ``2^31 - 1``, so that it fits a signed 32-bit operand. For a signed 32-bit angle ``a``, ``fold32(a)`` is ``a - 2^31`` when
+``a >= 2^30``, ``a + 2^31`` when ``a < -2^30``, and ``a`` otherwise. For a signed 16-bit angle
+``b`` (one turn is ``2^16``), ``fold16(b)`` is ``b - 2^15`` when ``b >= 2^14``, ``b + 2^15`` when
+``b < -2^14``, and ``b`` otherwise.
+
+Loop Settings
+-------------
+
+The loop settings of a channel are channel configuration words 8 to 15, which the lane ignores.
+The processor also reads configuration words 1 and 3 (the lane's ``carr_rate`` and ``code_rate``),
+which seed the loop filters, and the ``sec_bits`` words of the code generator named by
+``pilot_gen`` (word 0 bits 9:8). The host writes them through the ``CFG(w)`` registers like every
+configuration word, so an ALLOC clears them and only the owner can reach them.
+
+The processor has no read port on the configuration bank. It observes the restore beats that the
+store sends to each lane (``restore_i``), together with the channel and generation of the job
+that was issued to that lane (``job_i``). Beat 0 (words 0 to 7), beat 1 (words 8 to 15) and the
+beat that holds the ``sec_bits`` of ``pilot_gen`` (beat 3, 4, 6 or 7 for generator 0, 1, 2 or 3)
+are copied into loop bank words 0 to 6 with the job's generation. Every restore of the channel
+copies them again. A setting therefore reaches the loop bank at the next job of the channel, and
+a closed-loop dump uses the copy made by the latest restore before it is processed. The host must
+change the seeds, the loop settings and ``pilot_gen`` only while the channel is stopped or in
+open loop, because otherwise the restore that a dump sees depends on the processor's queue depth.
+
+The loop settings are listed in the following table.
+
+====  =======  ==================  ============================================================
+Word  Bits     Field               Meaning
+====  =======  ==================  ============================================================
+8     0        ``costas``          0: pure PLL on the prompt, 1: Costas (two-quadrant)
+8     1        ``fll``             FLL assist enabled
+8     2        ``boc``             BOC ambiguity check enabled
+8     14:8     ``sec_length``      Secondary code length M for sync, 0 to 100 (0 and 1: none)
+8     19:16    ``avg_shift``       Shift s of the lock and C/N0 averages, 0 to 15
+8     31:24    ``boc_window``      Dumps per BOC decision, 0 acts as 1
+9     31:0     ``aid_ratio``       Carrier aiding of the code loop, signed, ratio times ``2^32``
+10    15:0     ``c1``              Carrier phase gain (coefficient format)
+10    31:16    ``c2``              Carrier frequency gain (coefficient format)
+11    15:0     ``c3``              Carrier rate gain, 0 for a second-order loop
+11    31:16    ``f1``              FLL frequency gain (coefficient format)
+12    15:0     ``f2``              FLL rate gain, 0 for a first-order FLL assist
+12    31:16    ``k1``              Code proportional gain (coefficient format)
+13    15:0     ``k2``              Code integral gain, 0 for a first-order code loop
+13    31:16    ``phase_thr``       Phase lock threshold on cos 2 phi, unsigned, 16 fraction bits
+14    15:0     ``snr_thr``         Code lock threshold on the SNR, unsigned, 8 fraction bits
+14    31:16    ``boc_thr``         Side-peak ratio threshold, unsigned, 8 fraction bits
+15    31:0     reserved            Written as zero, ignored
+====  =======  ==================  ============================================================
+
+A gain in coefficient format is 16 bits wide. Bits 10:0 hold an unsigned mantissa m and bits
+15:11 an exponent x, and the gain is ``m * 2^x``. The product of a gain ``G`` with a signed error
+``v`` is written ``G.v`` and is ``(m * v) << x``, exact in 64-bit two's complement. A gain is the
+loop's gain per update, in rate units with 64 fraction bits (cycles or chips per sample times
+``2^64``) per unit of an error with 16 fraction bits. The host computes the gains from the noise
+bandwidth and the integration time, which is the dump interval, so a change of the dump interval
+needs new gains. The order of a loop is set by leaving its higher gains at zero.
+
+The aiding ratio is the code rate change per unit of carrier rate change. It is positive for a
+carrier and code that share one Doppler sign (1/1540 for GPS L1 C/A, 1/116.5 for E5).
+
+Loop Bank
+---------
+
+Each channel has 16 words of 64 bits in the loop bank at word ``16*chan + w``. Words 0 to 6 are the
+copy of the settings, and words 7 to 15 are the loop state, written by the datapath. The layout is
+given in the following table. Bits not named are written as zero.
+
+====  =======  =================  ===============================================================
+Word  Bits     Field              Contents
+====  =======  =================  ===============================================================
+0     31:0     ``carr_seed``      Configuration word 1
+0     63:32    ``code_seed``      Configuration word 3
+1     63:0                        Configuration words 9 (bits 63:32) and 8 (bits 31:0)
+2     63:0                        Configuration words 11 and 10
+3     63:0                        Configuration words 13 and 12
+4     63:0                        Configuration words 15 and 14
+5     63:0     ``sec_bits``       Secondary chips 63 to 0 of generator ``pilot_gen``
+6     35:0     ``sec_bits``       Secondary chips 99 to 64
+7     31:0     ``epoch``          Epoch of the last dump that wrote the state
+7     39:32    ``gen``            Generation of that dump
+7     40       ``valid``          The dump was in closed loop
+7     63:48    ``theta16``        Bits 31:16 of that dump's ``theta``
+8     63:0     ``W``              Carrier frequency integrator, signed
+9     63:0     ``A``              Carrier rate integrator, signed
+10    63:0     ``V``              Code rate integrator, signed
+11    63:0     ``PD``             Average of ``Dp``, signed
+12    63:0     ``PP``             Average of ``Pp``
+13    63:0     ``PN``             Average of ``Pn``
+14    31:0     ``Sve``            Sum of very-early powers for the BOC check
+14    63:32    ``Svl``            Sum of very-late powers
+15    31:0     ``Sp``             Sum of prompt powers
+15    39:32    ``boc_count``      Dumps in the sums
+15    40       ``holdoff``        The next dump skips the BOC check
+15    44:41    ``lock_count``     Code lock counter, 0 to 15
+15    45       ``code_lock``      Code lock
+15    52:46    ``sec_index``      Secondary index of the next dump
+15    59:53    ``sec_count``      Consecutive secondary matches
+15    60       ``sec_sync``       Secondary code synchronized
+15    61       ``sec_pol``        Polarity found at sync
+15    62       ``sign``           Sign bit of ``Ip`` of the dump that wrote the state
+====  =======  =================  ===============================================================
+
+Copies of the settings take priority on the loop port, one word per clock in round-robin order of
+the lanes, and the datapath waits for the port while copies are pending. The copy of one restore
+is finished within ``7 * NUM_LANES`` clocks of its last copied beat.
+
+Loop Arithmetic
+---------------
+
+The steps below run for a closed-loop dump k of a channel in this order. Values are two's
+complement, and 64-bit sums wrap modulo ``2^64``. A step that names an earlier step's result uses
+the value that step left.
+
+1. **Continuity.** The state continues when word 7 has ``valid`` set, its ``gen`` equals the dump's
+   ``gen``, its ``epoch`` equals ``k - 1`` modulo ``2^32``, and k is not 0. Otherwise the state is
+   initialized: ``W = carr_seed << 32`` (sign-extended), ``A = 0``,
+   ``V = code_seed << 32`` (zero-extended), ``PD = Dp``, ``PP = Pp``, ``PN = Pn``, the BOC sums,
+   ``boc_count`` and ``holdoff`` are 0, ``lock_count = 15``, ``code_lock = 1``, and the secondary
+   fields are 0 except ``sign``, which is set in step 6.
+
+2. **Averages.** When the state continues, ``X = X + ((x - X) >> s)`` for ``X, x`` of
+   ``PD, Dp``, ``PP, Pp`` and ``PN, Pn``, with s = ``avg_shift``. On initialization this step is
+   skipped.
+
+3. **Phase lock.** ``phase_lock`` is 1 when ``PD >> 16`` is greater than
+   ``(h(PP) * phase_thr) >> 16``, compared as signed numbers.
+
+4. **SNR.** With ``n = h(max(PP - PN, 0))`` and ``d = h(PN)``, the SNR is
+   ``snr = div(n, d)``, where ``div`` is the divider of the normalized early-minus-late
+   discriminator (records section): 0 when d is 0, ``2^31 - 1`` when ``(n * 2^16) >> 31 >= d``,
+   and ``floor(n * 2^16 / d)`` otherwise. ``snr`` has 16 fraction bits. The carrier-to-noise
+   density is ``C/N0 = snr / 2^16 / T`` with T the dump's ``sample_count`` divided by the band's
+   sample rate.
+
+5. **Code lock.** A dump is good when ``snr >> 8`` is at least ``snr_thr``. ``lock_count`` is
+   incremented up to 15 after a good dump and decremented down to 0 after a bad one, and
+   ``code_lock`` becomes 0 when ``lock_count`` reaches 0. It stays 0 until the state is
+   initialized again. When ``code_lock`` is 0 after this step, steps 6 to 11 are skipped and the
+   dump's update entry is null. This is the loss-of-lock action. The lane then keeps its last
+   rates, ``W``, ``A``, ``V``, the secondary fields and the BOC fields keep their values, and the
+   host must reopen the loop (one open-loop epoch, then closed loop) or stop the channel.
+
+6. **Secondary sync.** Let ``b`` be 1 when ``Ip < 0``, M = ``sec_length``, ``j`` = ``sec_index``
+   and ``sec_bits[i]`` be 0 for i of 100 or more. When M is below 2, the secondary fields other
+   than ``sign`` stay 0. Otherwise the dump is compared when the state continued in step 1 and
+   ``sec_sync`` is 0. Its expected transition is
+   ``t = sec_bits[j] XOR sec_bits[(j + M - 1) mod M]`` and its observed transition
+   ``o = b XOR sign``. The dump matches when j is 0 or ``o = t``. A match increments
+   ``sec_count``, and when ``sec_count`` reaches M, ``sec_sync`` becomes 1 and
+   ``sec_pol = b XOR sec_bits[j]``. A mismatch clears ``sec_count`` and sets a skip of one. Then
+   ``sec_index`` becomes ``(j + 1 + skip) mod M``, where skip is 0 unless the dump was compared
+   and mismatched. In every case ``sign`` becomes b. The exception at j = 0 lets a data bit change
+   at the secondary code boundary, and a mismatch moves the candidate index on by one, so that
+   every index is tried in turn.
+
+7. **Carrier discriminator.** When ``costas`` is 0 and either M is below 2 or ``sec_sync`` is 1,
+   the error is the pure PLL angle ``e = theta + w * 2^31`` (wrapping), with
+   ``w = sec_bits[j] XOR sec_pol`` when M is at least 2 and ``w = 0`` otherwise, and j the index of
+   step 6 before it advanced. In all other cases ``e = fold32(theta)``. The error used by the
+   filter is ``e16 = e >> 16``.
+
+8. **FLL discriminator.** When ``fll`` is 1 and the state continued in step 1,
+   ``fe16 = fold16(t1 - t0)`` with ``t1`` bits 31:16 of ``theta`` and ``t0`` the stored
+   ``theta16``, both as signed 16-bit numbers and their difference taken modulo ``2^16``.
+   Otherwise ``fe16 = 0``. It is the phase advance over one dump, so a data bit change between the
+   two dumps is folded away.
+
+9. **Carrier filter.** The phase error is applied only in phase lock when the FLL is enabled:
+   ``ep = e16`` when ``phase_lock`` is 1 or ``fll`` is 0, and ``ep = 0`` otherwise. Then, in this
+   order,
+
+   * ``A = A + c3.ep + f2.fe16``
+   * ``W = W + A + c2.ep + f1.fe16``
+   * ``R = W + c1.ep``
+   * ``carr_rate = (R + 2^31) >> 32``, the low 32 bits.
+
+10. **Code filter.** ``V = V - k2.D``. The aiding term is ``aid = r * aid_ratio``, a 64-bit
+    product of signed 32-bit values with ``r = carr_rate - carr_seed`` modulo ``2^32`` read as a
+    signed number. Then ``Rc = V - k1.D + aid`` and ``q = (Rc + 2^31) >> 32`` as a signed 32-bit
+    number, and ``code_rate`` is ``q`` when q is positive and 0 otherwise.
+
+11. **BOC ambiguity check.** When ``boc`` is 1: if ``holdoff`` is 1, it is cleared and nothing
+    else is done. Otherwise ``Sve = Sve + (Pve >> 24)``, ``Svl = Svl + (Pvl >> 24)``,
+    ``Sp = Sp + (Pp >> 24)`` (32 bits each) and ``boc_count`` is incremented. When ``boc_count``
+    reaches ``boc_window`` (0 acts as 1), a decision is made with
+    ``h = (Sp * boc_thr) >> 8``: the jump is -8 sixteenths when ``Sve > h``, +8 when ``Svl > h``
+    and not ``Sve > h``, and 0 otherwise. The sums and ``boc_count`` are then cleared, and
+    ``holdoff`` is set when the jump is not 0. When ``boc`` is 0 the jump is 0 and the BOC fields
+    stay as they are. A very-early peak means that the replica is late of the main peak by the
+    very-early offset, so the correction is a backward jump (a code hold).
+
+The entry of dump k applies at the start of epoch k + 2, so dump k + 1 was integrated before the
+jump and would fail the check in the same way. The check is therefore skipped for dump k + 1
+after an entry that carries a jump, and its sums restart from dump k + 2. Steps 9 and 10 run in
+the dump that carries the jump as in any other.
+
+12. **Write-back.** State words 7 to 15 are written with the results of the steps, word 7 with
+    the dump's epoch and generation, ``valid`` set and ``theta16`` = bits 31:16 of ``theta``.
 
 Update Entries
 --------------
 
-An update entry is written for every dump that passes the check, in both loop
-modes. ``update_chan_o`` names the channel, ``epoch`` and ``gen`` are copied
-from the dump, and the entry applies at the start of epoch ``epoch + 2``. The
-loop filters are not yet placed on the datapath, so every entry is null
-(``is_null`` set, rates and jump zero) and the record's ``update_null`` flag is
-set. The loop mode latched with the dump is carried into the record.
+An update entry is written for every dump that passes the check, in both loop modes.
+``update_chan_o`` names the channel, ``epoch`` and ``gen`` are copied from the dump, and the entry
+applies at the start of epoch ``epoch + 2``. The entry is null (``is_null`` set, rates and jump
+zero) for an open-loop dump and for a closed-loop dump without code lock after step 5. Otherwise
+it carries ``carr_rate``, ``code_rate`` and ``jump_sixteenths`` of steps 9 to 11 and ``is_null``
+is clear. The lane applies the entry as the lane section describes: at the start of epoch k + 2
+in closed loop it sets the carrier rate, the code rate (bits 30:0) and the pending jump, and a
+command for that epoch replaces them. A non-null entry whose jump is 0 still sets both rates.
 
-BOC Ambiguity Check
--------------------
+Mode Changes
+------------
 
-The check compares very-early and very-late power with prompt power and, when
-the channel sits on a side peak, puts a code jump of half a chip toward the main
-peak into the update entry of the dump. The entry of dump k applies at the start
-of epoch k + 2, so dump k + 1 was integrated before the correction and would
-fail the check in the same way. The check is therefore skipped for dump k + 1
-when the entry of dump k carries an ambiguity jump, and its averages and
-counters restart from dump k + 2. The check is not built yet, and this rule is
-part of its specification.
+The mode that the lane latched at the start of an epoch travels with its dump, and the processor
+acts on it alone, so a mode change needs no message to the processor. The cases are as follows.
+
+* Open to closed at epoch e. Dump e is the first closed-loop dump and finds the state word of
+  dump e - 1 invalid, so the state is initialized from the seeds. The entries of dumps e - 2 and
+  e - 1 are null, and the entry of dump e applies at e + 2. The host must write the seeds with its
+  current NCO rates before it commits the mode change.
+* Closed to open at epoch e. Dumps from e on write null entries and an invalid state word. The
+  lane ignores the entries of e - 2 and e - 1, so the host's NCO words win.
+* Start in closed loop. Epoch 0 always initializes the state, so nothing from an earlier run of
+  the channel is used, even with the same generation.
+* Loss of lock. Section `Loop Arithmetic`_ step 5 gives the action.
+* Stop, free and reallocation with dumps in flight. A dump whose generation is stale is dropped
+  at the fetch check and writes nothing. A loop bank write made with a generation that is stale
+  by the time the store takes it is dropped by the store. A new allocation has a new generation,
+  so its first closed-loop dump initializes the state.
+
+Every dump that passes the check writes exactly one update entry, so the entry of epoch e - 2 is
+always present for the job that starts epoch e.
 
 Reset
 -----
 
-Reset clears the occupancy flags, the holding registers, the queue pointers,
-the record and update outputs and the drop counters. Dumps in the mailbox or in
-flight are lost. Mailbox and queue RAM contents are not reset and are never
-read before they are written.
+Reset clears the occupancy flags, the holding registers, the queue pointers, the record and update
+outputs, the settings copies in progress and the drop counters. Dumps in the mailbox or in flight
+are lost. Mailbox, queue and loop bank contents are not reset. The loop bank is never trusted
+without the generation and epoch test of step 1, and the mailbox and queue RAMs are never read
+before they are written.
 
 Known Issues
 ------------
 
 The following limits apply to this version.
 
-* The loops, the BOC ambiguity check, FLL assist, the lock and C/N0 estimators
-  and secondary-code sync are not built. Closed-loop update entries are null.
-* The tap order is assumed to be very early, early, prompt, late, very late,
-  data prompt and noise (index 0 to 6 of ``acc``).
-* A stalled DMA queue of one partition leaves that partition's dumps in their
-  mailbox entries, so a lane that carries a channel of that partition can
-  stall on the channel's next dump of the same parity.
+* The tap order is assumed to be very early, early, prompt, late, very late, data prompt and noise
+  (index 0 to 6 of ``acc``).
+* A stalled DMA queue of one partition leaves that partition's dumps in their mailbox entries, so
+  a lane that carries a channel of that partition can stall on the channel's next dump of the same
+  parity.
+* After secondary sync the processor wipes the secondary code off its own phase discriminator,
+  but the lane still integrates one primary period per dump. Integration across primary periods
+  needs a secondary index correction that the update entry cannot carry.
+* Secondary sync works on the prompt of one generator, so a full AltBOC channel, whose pilot
+  replica combines two secondary codes, must be started in step with its secondary codes and uses
+  ``sec_length`` 0.
