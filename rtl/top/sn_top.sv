@@ -243,6 +243,7 @@ module sn_top
   logic               [NUM_LANES-1:0]              wb_beat_ready;
   sn_ctx_update_req_t                              update_req;
   logic                                            update_ready;
+  sn_ctx_loop_req_t                                loop_req;
   sn_ctx_loop_rsp_t                                loop_rsp;
   logic                                            loop_ready;
   logic               [NUM_CHANNELS-1:0]           busy;
@@ -284,7 +285,7 @@ module sn_top
       .wb_beat_ready_o   (wb_beat_ready),
       .update_i          (update_req),
       .update_ready_o    (update_ready),
-      .loop_req_i        ('0),
+      .loop_req_i        (loop_req),
       .loop_ready_o      (loop_ready),
       .loop_rsp_o        (loop_rsp),
       .busy_i            (busy),
@@ -382,6 +383,8 @@ module sn_top
   logic                                          trk_active;
   sn_events_t [NUM_PARTS-1:0]                    trk_events;
 
+  sn_trk_loop_req_t                              trk_loop;
+
   sn_trk u_trk (
       .clk_i          (clk_i),
       .rst_ni         (rst_n),
@@ -389,6 +392,12 @@ module sn_top
       .dump_ready_o   (dump_ready),
       .gen_i          (chan_gen),
       .lock_i         (lock_cfg),
+      .job_i          (job),
+      .restore_i      (restore),
+      .restore_ready_i(restore_ready),
+      .loop_o         (trk_loop),
+      .loop_ready_i   (loop_ready),
+      .loop_rdata_i   (loop_rsp.rdata),
       .update_o       (update),
       .update_chan_o  (update_chan),
       .update_ready_i (update_ready),
@@ -399,6 +408,18 @@ module sn_top
       .chan_busy_o    (trk_busy),
       .busy_o         (trk_active)
   );
+
+  // Loop bank accesses are counted to the channel's present owner when stale
+  always_comb begin
+    loop_req       = '0;
+    loop_req.valid = trk_loop.valid;
+    loop_req.write = trk_loop.write;
+    loop_req.part  = sn_part_e'(lock_cfg.chan_owner[trk_loop.chan[CHAN_SEL_W-1:0]]);
+    loop_req.chan  = trk_loop.chan;
+    loop_req.gen   = trk_loop.gen;
+    loop_req.word  = trk_loop.word;
+    loop_req.wdata = trk_loop.wdata;
+  end
 
   // Updates go to the channel's present owner, and the generation check drops stale ones
   always_comb begin
@@ -440,11 +461,11 @@ module sn_top
   // ---------------------------------------------------------------------------
   // Outputs of units whose consumers are not built
   // ---------------------------------------------------------------------------
-  // Snapshot capture, acquisition and the loop filters will read these. The
+  // Snapshot capture and acquisition will read these. The
   // tracking processor's own stale count and activity are diagnostic only.
   logic unused_outputs;
 
-  assign unused_outputs = ^{ring_snap_rsp, acq_code_rsp, loop_rsp, loop_ready, chan_live,
+  assign unused_outputs = ^{ring_snap_rsp, acq_code_rsp, loop_rsp.valid, chan_live,
                             trk_stale_count, trk_active};
 
   // ---------------------------------------------------------------------------

@@ -14,6 +14,12 @@ module sn_trk
     output logic         [   NUM_LANES-1:0]                    dump_ready_o,
     input  logic         [NUM_CHANNELS-1:0][        GEN_W-1:0] gen_i,
     input  sn_lock_cfg_t                                       lock_i,
+    input  sn_job_t      [   NUM_LANES-1:0]                    job_i,
+    input  sn_ctx_beat_t [   NUM_LANES-1:0]                    restore_i,
+    input  logic         [   NUM_LANES-1:0]                    restore_ready_i,
+    output sn_trk_loop_req_t                                   loop_o,
+    input  logic                                               loop_ready_i,
+    input  logic         [      WIDE_W-1:0]                    loop_rdata_i,
     output sn_update_t                                         update_o,
     output logic         [      CHAN_W-1:0]                    update_chan_o,
     input  logic                                               update_ready_i,
@@ -35,6 +41,8 @@ module sn_trk
   logic                       unused_lock;
   logic     [NUM_CHANNELS-1:0] mailbox_occupied;
   logic     [NUM_CHANNELS-1:0] core_chan_busy;
+  sn_trk_loop_req_t           core_loop;
+  logic                       core_loop_grant;
 
   // Only channel ownership is read from the lock page
   assign unused_lock = ^lock_i;
@@ -79,11 +87,36 @@ module sn_trk
       .update_chan_o  (update_chan_o),
       .update_ready_i (update_ready_i),
       .drop_o         (core_drop),
+      .loop_o         (core_loop),
+      .loop_grant_i   (core_loop_grant),
+      .loop_rdata_i   (loop_rdata_i),
       .chan_busy_o    (core_chan_busy),
       .busy_o         (busy_o)
   );
 
   assign chan_busy_o = mailbox_occupied | core_chan_busy;
+
+  // ---------------------------------------------------------------------------
+  // Loop bank port
+  // ---------------------------------------------------------------------------
+  // Settings copies go first. They come at most seven words per restore, so the
+  // datapath waits a few clocks at worst.
+  sn_trk_loop_req_t copy_loop;
+  logic             copy_ready;
+
+  sn_trk_copy u_copy (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .job_i          (job_i),
+      .restore_i      (restore_i),
+      .restore_ready_i(restore_ready_i),
+      .req_o          (copy_loop),
+      .ready_i        (copy_ready)
+  );
+
+  assign loop_o          = copy_loop.valid ? copy_loop : core_loop;
+  assign copy_ready      = loop_ready_i;
+  assign core_loop_grant = loop_ready_i && !copy_loop.valid;
 
   // ---------------------------------------------------------------------------
   // Stale drop counters

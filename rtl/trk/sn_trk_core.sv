@@ -24,6 +24,9 @@ module sn_trk_core
     output logic       [      CHAN_W-1:0]            update_chan_o,
     input  logic                                     update_ready_i,
     output logic       [             1:0]            drop_o,
+    output sn_trk_loop_req_t                         loop_o,
+    input  logic                                     loop_grant_i,
+    input  logic       [WIDE_W-1:0]                  loop_rdata_i,
     output logic       [NUM_CHANNELS-1:0]            chan_busy_o,
     output logic                                     busy_o
 );
@@ -34,6 +37,7 @@ module sn_trk_core
     CORE_CHECK,
     CORE_ISSUE,
     CORE_WAIT,
+    CORE_LOOP,
     CORE_EMIT
   } core_state_e;
 
@@ -155,17 +159,39 @@ module sn_trk_core
   logic                     div_done;
   logic signed [WORD_W-1:0] quotient;
 
+  logic                     looping;
+  logic                     loop_start;
+  logic                     loop_done;
+  logic                     loop_mul_valid;
+  logic signed [WORD_W-1:0] loop_mul_a;
+  logic signed [WORD_W-1:0] loop_mul_b;
+  logic                     loop_div_start;
+  logic signed [WORD_W-1:0] loop_div_a;
+  logic signed [WORD_W-1:0] loop_div_b;
+  logic signed [WORD_W-1:0] mul_a;
+  logic signed [WORD_W-1:0] mul_b;
+  logic signed [WORD_W-1:0] div_a;
+  logic signed [WORD_W-1:0] div_b;
+
+  // The loop engine borrows the multiplier and divider once the program has ended
   assign issue        = (state_q == CORE_ISSUE);
-  assign mul_start    = issue && (inst.op == UOP_MUL || inst.op == UOP_MAC);
+  assign looping      = (state_q == CORE_LOOP);
+  assign mul_start    = (issue && (inst.op == UOP_MUL || inst.op == UOP_MAC)) ||
+      (looping && loop_mul_valid);
   assign cordic_start = issue && (inst.op == UOP_CORDIC);
-  assign div_start    = issue && (inst.op == UOP_DIV);
+  assign div_start    = (issue && (inst.op == UOP_DIV)) || (looping && loop_div_start);
+  assign mul_a        = looping ? loop_mul_a : operand_a;
+  assign mul_b        = looping ? loop_mul_b : operand_b;
+  assign div_a        = looping ? loop_div_a : operand_a;
+  assign div_b        = looping ? loop_div_b : operand_b;
+  assign loop_start   = issue && (inst.op == UOP_END);
 
   sn_trk_mul u_mul (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .valid_i  (mul_start),
-      .a_i      (operand_a),
-      .b_i      (operand_b),
+      .a_i      (mul_a),
+      .b_i      (mul_b),
       .valid_o  (mul_done),
       .product_o(product)
   );
@@ -185,8 +211,8 @@ module sn_trk_core
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
       .start_i   (div_start),
-      .dividend_i(operand_a),
-      .divisor_i (operand_b),
+      .dividend_i(div_a),
+      .divisor_i (div_b),
       .done_o    (div_done),
       .quotient_o(quotient)
   );
@@ -275,7 +301,7 @@ module sn_trk_core
       CORE_ISSUE: begin
         case (inst.op)
           UOP_MUL, UOP_MAC, UOP_CORDIC, UOP_DIV: state_d = CORE_WAIT;
-          UOP_END:                               state_d = CORE_EMIT;
+          UOP_END:                               state_d = CORE_LOOP;
           default:                               pc_d = pc_q + 1'b1;
         endcase
       end
@@ -285,10 +311,46 @@ module sn_trk_core
           state_d = CORE_ISSUE;
         end
       end
+      CORE_LOOP:  if (loop_done) state_d = CORE_EMIT;
       CORE_EMIT:  state_d = CORE_IDLE;
       default:    state_d = CORE_IDLE;
     endcase
   end
+
+  // ---------------------------------------------------------------------------
+  // Loop engine
+  // ---------------------------------------------------------------------------
+  sn_trk_loop_result_t loop_result;
+
+  sn_trk_loop u_loop (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .start_i       (loop_start),
+      .closed_i      (dump_q.mode == MODE_CLOSED),
+      .taps_i        (dump_q.acc),
+      .chan_i        (dump_q.chan),
+      .gen_i         (dump_q.gen),
+      .epoch_i       (dump_q.epoch),
+      .theta_i       (temp_q[T_PHASE]),
+      .eml_i         (temp_q[T_EML]),
+      .prompt_power_i({temp_q[T_PROMPT_POWER+1], temp_q[T_PROMPT_POWER]}),
+      .noise_power_i ({temp_q[T_NOISE_POWER+1], temp_q[T_NOISE_POWER]}),
+      .mul_valid_o   (loop_mul_valid),
+      .mul_a_o       (loop_mul_a),
+      .mul_b_o       (loop_mul_b),
+      .mul_done_i    (mul_done),
+      .product_i     (product),
+      .div_start_o   (loop_div_start),
+      .div_a_o       (loop_div_a),
+      .div_b_o       (loop_div_b),
+      .div_done_i    (div_done),
+      .quotient_i    (quotient),
+      .loop_o        (loop_o),
+      .loop_grant_i  (loop_grant_i),
+      .loop_rdata_i  (loop_rdata_i),
+      .done_o        (loop_done),
+      .result_o      (loop_result)
+  );
 
   // ---------------------------------------------------------------------------
   // Record formation
@@ -307,7 +369,7 @@ module sn_trk_core
     words[REC_WORD_HEADER][27]    = dump_q.saturated;
     words[REC_WORD_HEADER][28]    = dump_q.deadline_miss;
     words[REC_WORD_HEADER][29]    = dump_q.overrun;
-    words[REC_WORD_HEADER][30]    = 1'b1;
+    words[REC_WORD_HEADER][30]    = loop_result.is_null;
     words[REC_WORD_HEADER][63:32] = dump_q.epoch;
 
     words[REC_WORD_END][47:0]     = dump_q.end_sample;
@@ -333,6 +395,24 @@ module sn_trk_core
     words[REC_WORD_NOISE]          = {temp_q[T_NOISE_POWER+1], temp_q[T_NOISE_POWER]};
     words[REC_WORD_PHASE]          = {temp_q[T_MAG_PROMPT], temp_q[T_PHASE]};
     words[REC_WORD_EML][31:0]      = temp_q[T_EML];
+
+    // Loop results replace the powers in closed loop
+    if (dump_q.mode == MODE_CLOSED) begin
+      words[REC_WORD_PROMPT]        = {loop_result.code_rate, loop_result.carr_rate};
+      words[REC_WORD_NOISE]         = '0;
+      words[REC_WORD_NOISE][31:0]   = loop_result.snr;
+      words[REC_WORD_NOISE][40:32]  = loop_result.jump;
+      words[REC_WORD_NOISE][48]     = loop_result.phase_lock;
+      words[REC_WORD_NOISE][49]     = loop_result.code_lock;
+      words[REC_WORD_NOISE][50]     = loop_result.pll;
+      words[REC_WORD_NOISE][51]     = loop_result.fll;
+      words[REC_WORD_NOISE][52]     = loop_result.sec_sync;
+      words[REC_WORD_NOISE][53]     = loop_result.init;
+      words[REC_WORD_NOISE][54]     = loop_result.boc_skip;
+      words[REC_WORD_NOISE][61:55]  = loop_result.sec_index;
+      words[REC_WORD_EML][47:32]    = loop_result.e16;
+      words[REC_WORD_EML][63:48]    = loop_result.fe16;
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -362,20 +442,18 @@ module sn_trk_core
   // ---------------------------------------------------------------------------
   // Update entry
   // ---------------------------------------------------------------------------
-  // Every dump gets an update entry. The loop filters are not yet placed on
-  // this datapath, so the entry is null in both modes.
   sn_update_t              update_q;
   logic       [CHAN_W-1:0] update_chan_q;
 
   always_ff @(posedge clk_i) begin
     if (emit) begin
       update_q.valid           <= 1'b1;
-      update_q.is_null         <= 1'b1;
+      update_q.is_null         <= loop_result.is_null;
       update_q.epoch           <= dump_q.epoch;
       update_q.gen             <= dump_q.gen;
-      update_q.carr_rate       <= '0;
-      update_q.code_rate       <= '0;
-      update_q.jump_sixteenths <= '0;
+      update_q.carr_rate       <= loop_result.carr_rate;
+      update_q.code_rate       <= loop_result.code_rate;
+      update_q.jump_sixteenths <= loop_result.jump;
       update_chan_q            <= dump_q.chan;
     end
   end
@@ -455,7 +533,7 @@ module sn_trk_core
   `SN_ASSERT(FetchedPartitionMatches, state_q == CORE_CHECK |-> dump_q.part == part_q)
   `SN_ASSERT(FetchedDumpValid, state_q == CORE_CHECK |-> dump_q.valid)
   `SN_ASSERT(OneUnitAtATime, $onehot0({mul_done, cordic_done, div_done}))
-  `SN_ASSERT(UnitDoneOnlyWhenWaiting, unit_done |-> state_q == CORE_WAIT)
+  `SN_ASSERT(UnitDoneOnlyWhenWaiting, unit_done |-> state_q == CORE_WAIT || state_q == CORE_LOOP)
   `SN_ASSERT_KNOWN(StateKnown, state_q)
 
 endmodule

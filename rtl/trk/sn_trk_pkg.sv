@@ -194,6 +194,110 @@ package sn_trk_pkg;
     endcase
   endfunction
 
+
+  // ---------------------------------------------------------------------------
+  // Loop bank
+  // ---------------------------------------------------------------------------
+  localparam int unsigned LOOP_WORD_COUNT = 16;
+  localparam int unsigned LOOP_SEL_W = 4;
+  localparam int unsigned COPY_WORDS = 7;
+  localparam int unsigned SEC_W = 7;
+
+  localparam int unsigned LW_SEEDS = 0;
+  localparam int unsigned LW_CTL = 1;
+  localparam int unsigned LW_GAIN_C = 2;
+  localparam int unsigned LW_GAIN_F = 3;
+  localparam int unsigned LW_GAIN_K = 4;
+  localparam int unsigned LW_SEC_LOW = 5;
+  localparam int unsigned LW_SEC_HIGH = 6;
+  localparam int unsigned LW_TAG = 7;
+  localparam int unsigned LW_FREQ = 8;
+  localparam int unsigned LW_RATE = 9;
+  localparam int unsigned LW_CODE = 10;
+  localparam int unsigned LW_PD = 11;
+  localparam int unsigned LW_PP = 12;
+  localparam int unsigned LW_PN = 13;
+  localparam int unsigned LW_BOC = 14;
+  localparam int unsigned LW_MISC = 15;
+
+  typedef struct packed {
+    logic                  valid;
+    logic                  write;
+    logic [CHAN_W-1:0]     chan;
+    logic [GEN_W-1:0]      gen;
+    logic [LOOP_SEL_W-1:0] word;
+    logic [WIDE_W-1:0]     wdata;
+  } sn_trk_loop_req_t;
+
+  // Word 7
+  typedef struct packed {
+    logic [15:0]        theta16;
+    logic [6:0]         reserved;
+    logic               valid;
+    logic [GEN_W-1:0]   gen;
+    logic [EPOCH_W-1:0] epoch;
+  } sn_trk_tag_t;
+
+  // Word 15
+  typedef struct packed {
+    logic              reserved;
+    logic              sign;
+    logic              sec_pol;
+    logic              sec_sync;
+    logic [SEC_W-1:0]  sec_count;
+    logic [SEC_W-1:0]  sec_index;
+    logic              code_lock;
+    logic [3:0]        lock_count;
+    logic              holdoff;
+    logic [7:0]        boc_count;
+    logic [WORD_W-1:0] sum_prompt;
+  } sn_trk_misc_t;
+
+  // Configuration word 8
+  typedef struct packed {
+    logic [7:0] boc_window;
+    logic [3:0] reserved_high;
+    logic [3:0] avg_shift;
+    logic       reserved_mid;
+    logic [6:0] sec_length;
+    logic [4:0] reserved_low;
+    logic       boc;
+    logic       fll;
+    logic       costas;
+  } sn_trk_ctl_t;
+
+  // Gain: mantissa in 10:0, exponent in 15:11
+  localparam int unsigned GAIN_MANT_W = 11;
+  localparam int unsigned GAIN_EXP_W = 5;
+
+  typedef struct packed {
+    logic                    is_null;
+    logic [WORD_W-1:0]       carr_rate;
+    logic [WORD_W-1:0]       code_rate;
+    logic signed [JUMP_W-1:0] jump;
+    logic [WORD_W-1:0]       snr;
+    logic                    phase_lock;
+    logic                    code_lock;
+    logic                    pll;
+    logic                    fll;
+    logic                    sec_sync;
+    logic                    init;
+    logic                    boc_skip;
+    logic [SEC_W-1:0]        sec_index;
+    logic [15:0]             e16;
+    logic [15:0]             fe16;
+  } sn_trk_loop_result_t;
+
+  // Beat of the restore stream that holds the sec_bits of a generator, and its half
+  function automatic logic [3:0] sec_beat(logic [1:0] generator);
+    case (generator)
+      2'd0:    return 4'd3;
+      2'd1:    return 4'd4;
+      2'd2:    return 4'd6;
+      default: return 4'd7;
+    endcase
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Dump record words
   // ---------------------------------------------------------------------------

@@ -99,28 +99,322 @@ package sn_trk_model_pkg;
     return int'($signed(dump.acc[tap][ACC_W-1:0]));
   endfunction
 
-  function automatic record_bits_t record(sn_dump_t dump);
+  // ---------------------------------------------------------------------------
+  // Loop steps, one closed-loop or open-loop dump
+  // ---------------------------------------------------------------------------
+  typedef longint unsigned loop_words_t[16];
+
+  typedef struct {
+    bit          is_null;
+    int unsigned carr_rate;
+    int unsigned code_rate;
+    int          jump;
+    int unsigned snr;
+    bit          phase_lock;
+    bit          code_lock;
+    bit          pll;
+    bit          fll;
+    bit          sec_sync;
+    bit          init;
+    bit          boc_skip;
+    int unsigned sec_index;
+    int          e16;
+    int          fe16;
+  } loop_result_t;
+
+  function automatic longint unsigned high_part(longint unsigned value);
+    longint unsigned shifted;
+    shifted = value >> 16;
+    return (shifted > 64'h7fff_ffff) ? 64'h7fff_ffff : shifted;
+  endfunction
+
+  // Gain in coefficient format times a signed error
+  function automatic longint gain_times(longint unsigned gain, longint error);
+    longint mantissa;
+    int     exponent;
+    mantissa = longint'(gain & 64'h7ff);
+    exponent = int'((gain >> 11) & 64'h1f);
+    return (mantissa * error) << exponent;
+  endfunction
+
+  function automatic longint quotient16(longint n, longint d);
+    if (d == 0) return 0;
+    if (((n * 65536) >> 31) >= d) return 64'h7fff_ffff;
+    return (n * 65536) / d;
+  endfunction
+
+  function automatic int fold32(int angle);
+    if (angle >= 32'sh4000_0000) return angle - 32'sh8000_0000;
+    if (angle < -32'sh4000_0000) return angle + 32'sh8000_0000;
+    return angle;
+  endfunction
+
+  function automatic int fold16(int angle);
+    if (angle >= 16384) return angle - 32768;
+    if (angle < -16384) return angle + 32768;
+    return angle;
+  endfunction
+
+  function automatic int signed16(longint unsigned value);
+    return int'(shortint'(value[15:0]));
+  endfunction
+
+  function automatic bit sec_chip(loop_words_t bank, int index);
+    if (index < 64) return bank[5][index];
+    if (index < 100) return bank[6][index-64];
+    return 0;
+  endfunction
+
+  function automatic loop_result_t loop_step(ref loop_words_t bank, input sn_dump_t dump,
+                                             input int unsigned theta, input int eml,
+                                             input longint unsigned prompt_power,
+                                             input longint unsigned noise_power);
+    loop_result_t    r;
+    longint unsigned ctl;
+    int              carr_seed;
+    longint unsigned code_seed;
+    int              aid_ratio;
+    longint unsigned c1, c2, c3, f1, f2, k1, k2, phase_thr, snr_thr, boc_thr;
+    longint unsigned tag;
+    bit              cont;
+    longint          dp, pve, pvl;
+    longint          w, a, v, pd, pp, pn;
+    longint unsigned sum_ve, sum_vl, sum_p;
+    int              boc_count, holdoff, lock_count, code_lock;
+    int              sec_index, sec_count, sec_sync, sec_pol, sign;
+    int              shift, m, j, b, skip;
+    longint          n, d;
+    int              e, e16, fe16, ep, prev16, now16, window;
+    longint          out, code_out, aid;
+    int              carr, q, rdiff;
+    bit              costas, fll, boc;
+    longint          ip, qp;
+
+    r         = '{default: 0};
+    r.is_null = 1;
+    ip        = tap_i(dump, 2);
+    qp        = tap_q(dump, 2);
+    now16     = signed16(longint'(theta) >> 16);
+
+    // Open loop: the tag is written with valid clear
+    if (dump.mode != MODE_CLOSED) begin
+      bank[7] = (longint'(theta >> 16) << 48) | (longint'(dump.gen) << 32) | longint'(dump.epoch);
+      return r;
+    end
+
+    ctl       = bank[1] & 64'hffff_ffff;
+    aid_ratio = int'(bank[1] >> 32);
+    carr_seed = int'(bank[0] & 64'hffff_ffff);
+    code_seed = bank[0] >> 32;
+    c1        = bank[2] & 16'hffff;
+    c2        = (bank[2] >> 16) & 16'hffff;
+    c3        = (bank[2] >> 32) & 16'hffff;
+    f1        = (bank[2] >> 48) & 16'hffff;
+    f2        = bank[3] & 16'hffff;
+    k1        = (bank[3] >> 16) & 16'hffff;
+    k2        = (bank[3] >> 32) & 16'hffff;
+    phase_thr = (bank[3] >> 48) & 16'hffff;
+    snr_thr   = bank[4] & 16'hffff;
+    boc_thr   = (bank[4] >> 16) & 16'hffff;
+    costas    = ctl[0];
+    fll       = ctl[1];
+    boc       = ctl[2];
+    m         = int'((ctl >> 8) & 64'h7f);
+    shift     = int'((ctl >> 16) & 64'hf);
+    window    = int'((ctl >> 24) & 64'hff);
+    if (window == 0) window = 1;
+
+    dp  = ip * ip - qp * qp;
+    pve = longint'(tap_i(dump, 0)) * tap_i(dump, 0) + longint'(tap_q(dump, 0)) * tap_q(dump, 0);
+    pvl = longint'(tap_i(dump, 4)) * tap_i(dump, 4) + longint'(tap_q(dump, 4)) * tap_q(dump, 4);
+
+    // 1. Continuity
+    tag    = bank[7];
+    prev16 = signed16(tag >> 48);
+    cont   = tag[40] && (tag[39:32] == dump.gen) && (tag[31:0] == 32'(dump.epoch - 1)) &&
+        (dump.epoch != 0);
+    if (cont) begin
+      w          = bank[8];
+      a          = bank[9];
+      v          = bank[10];
+      pd         = bank[11];
+      pp         = bank[12];
+      pn         = bank[13];
+      sum_ve     = bank[14] & 64'hffff_ffff;
+      sum_vl     = bank[14] >> 32;
+      sum_p      = bank[15] & 64'hffff_ffff;
+      boc_count  = int'((bank[15] >> 32) & 64'hff);
+      holdoff    = int'(bank[15][40]);
+      lock_count = int'((bank[15] >> 41) & 64'hf);
+      code_lock  = int'(bank[15][45]);
+      sec_index  = int'((bank[15] >> 46) & 64'h7f);
+      sec_count  = int'((bank[15] >> 53) & 64'h7f);
+      sec_sync   = int'(bank[15][60]);
+      sec_pol    = int'(bank[15][61]);
+      sign       = int'(bank[15][62]);
+    end else begin
+      w          = longint'(carr_seed) << 32;
+      a          = 0;
+      v          = longint'(code_seed) << 32;
+      pd         = dp;
+      pp         = longint'(prompt_power);
+      pn         = longint'(noise_power);
+      sum_ve     = 0;
+      sum_vl     = 0;
+      sum_p      = 0;
+      boc_count  = 0;
+      holdoff    = 0;
+      lock_count = 15;
+      code_lock  = 1;
+      sec_index  = 0;
+      sec_count  = 0;
+      sec_sync   = 0;
+      sec_pol    = 0;
+      sign       = 0;
+    end
+    r.init = !cont;
+
+    // 2. Averages
+    if (cont) begin
+      pd = pd + ((dp - pd) >>> shift);
+      pp = pp + ((longint'(prompt_power) - pp) >>> shift);
+      pn = pn + ((longint'(noise_power) - pn) >>> shift);
+    end
+
+    // 3. Phase lock
+    r.phase_lock = (pd >>> 16) > ((longint'(high_part(pp)) * longint'(phase_thr)) >>> 16);
+
+    // 4. SNR
+    n     = longint'(high_part((pp > pn) ? longint'(pp - pn) : 0));
+    d     = longint'(high_part(pn));
+    r.snr = int'(quotient16(n, d));
+
+    // 5. Code lock
+    if ((r.snr >> 8) >= snr_thr) begin
+      if (lock_count < 15) lock_count++;
+    end else begin
+      if (lock_count > 0) lock_count--;
+    end
+    code_lock   = code_lock && (lock_count != 0);
+    r.code_lock = code_lock;
+
+    if (code_lock) begin
+      // 6. Secondary sync
+      b    = (ip < 0);
+      j    = sec_index;
+      skip = 0;
+      if (m >= 2) begin
+        if (cont && !sec_sync) begin
+          if (j == 0 || ((b ^ sign) == (sec_chip(bank, j) ^ sec_chip(bank, (j + m - 1) % m)))) begin
+            sec_count++;
+            if (sec_count == m) begin
+              sec_sync = 1;
+              sec_pol  = b ^ sec_chip(bank, j);
+            end
+          end else begin
+            sec_count = 0;
+            skip      = 1;
+          end
+        end
+        sec_index = (j + 1 + skip) % m;
+      end
+      sign        = b;
+      r.sec_index = j;
+      r.sec_sync  = sec_sync;
+
+      // 7. Carrier discriminator
+      if (!costas && (m < 2 || sec_sync)) begin
+        e = int'(theta);
+        if (m >= 2 && (sec_chip(bank, j) ^ sec_pol)) e = e + 32'sh8000_0000;
+      end else begin
+        e = fold32(int'(theta));
+      end
+      e16   = e >>> 16;
+      r.e16 = e16;
+
+      // 8. FLL discriminator
+      fe16   = (fll && cont) ? fold16(signed16(longint'(now16 - prev16))) : 0;
+      r.fe16 = fe16;
+      r.fll  = fll && cont;
+
+      // 9. Carrier filter
+      r.pll = r.phase_lock || !fll;
+      ep    = r.pll ? e16 : 0;
+      a     = a + gain_times(c3, ep) + gain_times(f2, fe16);
+      w     = w + a + gain_times(c2, ep) + gain_times(f1, fe16);
+      out   = w + gain_times(c1, ep);
+      carr  = int'((out + 64'sh8000_0000) >>> 32);
+
+      // 10. Code filter
+      v        = v - gain_times(k2, eml);
+      rdiff    = carr - carr_seed;
+      aid      = longint'(rdiff) * longint'(aid_ratio);
+      code_out = v - gain_times(k1, eml) + aid;
+      q        = int'((code_out + 64'sh8000_0000) >>> 32);
+
+      r.is_null   = 0;
+      r.carr_rate = carr;
+      r.code_rate = (q > 0) ? q : 0;
+
+      // 11. BOC ambiguity check
+      if (boc) begin
+        if (holdoff) begin
+          holdoff    = 0;
+          r.boc_skip = 1;
+        end else begin
+          sum_ve = (sum_ve + (longint'(pve) >> 24)) & 64'hffff_ffff;
+          sum_vl = (sum_vl + (longint'(pvl) >> 24)) & 64'hffff_ffff;
+          sum_p  = (sum_p + (prompt_power >> 24)) & 64'hffff_ffff;
+          boc_count++;
+          if (boc_count == window) begin
+            longint unsigned limit;
+            limit = (sum_p * boc_thr) >> 8;
+            if (sum_ve > limit) r.jump = -8;
+            else if (sum_vl > limit) r.jump = 8;
+            sum_ve    = 0;
+            sum_vl    = 0;
+            sum_p     = 0;
+            boc_count = 0;
+            holdoff   = (r.jump != 0);
+          end
+        end
+      end
+    end
+
+    // 12. Write-back
+    bank[7]  = (longint'(theta >> 16) << 48) | (64'd1 << 40) | (longint'(dump.gen) << 32) |
+        longint'(dump.epoch);
+    bank[8]  = w;
+    bank[9]  = a;
+    bank[10] = v;
+    bank[11] = pd;
+    bank[12] = pp;
+    bank[13] = pn;
+    bank[14] = (sum_vl << 32) | sum_ve;
+    bank[15] = sum_p | (longint'(boc_count) << 32) | (longint'(holdoff) << 40) |
+        (longint'(lock_count) << 41) | (longint'(code_lock) << 45) |
+        (longint'(sec_index) << 46) | (longint'(sec_count) << 53) | (longint'(sec_sync) << 60) |
+        (longint'(sec_pol) << 61) | (longint'(sign) << 62);
+    return r;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Record and update entry of one dump
+  // ---------------------------------------------------------------------------
+  function automatic record_bits_t record(sn_dump_t dump, ref loop_words_t bank,
+                                          output sn_update_t entry);
     logic        [15:0][63:0] words;
     int unsigned              angle;
     int unsigned              unused_angle;
     int                       prompt_magnitude;
     int                       early;
     int                       late;
+    int                       eml;
     longint                   prompt_power;
     longint                   noise_power;
+    loop_result_t             r;
 
     words = '0;
-    words[0][3:0]   = 4'h1;
-    words[0][14:8]  = dump.chan;
-    words[0][15]    = dump.part;
-    words[0][23:16] = dump.gen;
-    words[0][25:24] = dump.lane;
-    words[0][26]    = dump.mode;
-    words[0][27]    = dump.saturated;
-    words[0][28]    = dump.deadline_miss;
-    words[0][29]    = dump.overrun;
-    words[0][30]    = 1'b1;
-    words[0][63:32] = dump.epoch;
     words[1][47:0]  = dump.end_sample;
     words[1][63:48] = dump.meas.seq;
     words[2][23:0]  = dump.sample_count;
@@ -145,20 +439,51 @@ package sn_trk_model_pkg;
     cordic(tap_i(dump, 2), tap_q(dump, 2), angle, prompt_magnitude);
     cordic(tap_i(dump, 1), tap_q(dump, 1), unused_angle, early);
     cordic(tap_i(dump, 3), tap_q(dump, 3), unused_angle, late);
+    eml              = normalized(early - late, early + late);
     words[14][31:0]  = angle;
     words[14][63:32] = prompt_magnitude;
-    words[15][31:0]  = normalized(early - late, early + late);
-    return words;
-  endfunction
+    words[15][31:0]  = eml;
 
-  function automatic sn_update_t update(sn_dump_t dump);
-    sn_update_t entry;
-    entry         = '0;
-    entry.valid   = 1'b1;
-    entry.is_null = 1'b1;
-    entry.epoch   = dump.epoch;
-    entry.gen     = dump.gen;
-    return entry;
+    r = loop_step(bank, dump, angle, eml, prompt_power, noise_power);
+    if (dump.mode == MODE_CLOSED) begin
+      words[12][31:0]  = r.carr_rate;
+      words[12][63:32] = r.code_rate;
+      words[13]        = '0;
+      words[13][31:0]  = r.snr;
+      words[13][40:32] = 9'(r.jump);
+      words[13][48]    = r.phase_lock;
+      words[13][49]    = r.code_lock;
+      words[13][50]    = r.pll;
+      words[13][51]    = r.fll;
+      words[13][52]    = r.sec_sync;
+      words[13][53]    = r.init;
+      words[13][54]    = r.boc_skip;
+      words[13][61:55] = 7'(r.sec_index);
+      words[15][47:32] = 16'(r.e16);
+      words[15][63:48] = 16'(r.fe16);
+    end
+
+    words[0][3:0]   = 4'h1;
+    words[0][14:8]  = dump.chan;
+    words[0][15]    = dump.part;
+    words[0][23:16] = dump.gen;
+    words[0][25:24] = dump.lane;
+    words[0][26]    = dump.mode;
+    words[0][27]    = dump.saturated;
+    words[0][28]    = dump.deadline_miss;
+    words[0][29]    = dump.overrun;
+    words[0][30]    = r.is_null;
+    words[0][63:32] = dump.epoch;
+
+    entry                 = '0;
+    entry.valid           = 1'b1;
+    entry.is_null         = r.is_null;
+    entry.epoch           = dump.epoch;
+    entry.gen             = dump.gen;
+    entry.carr_rate       = r.carr_rate;
+    entry.code_rate       = r.code_rate;
+    entry.jump_sixteenths = JUMP_W'(r.jump);
+    return words;
   endfunction
 
 endpackage

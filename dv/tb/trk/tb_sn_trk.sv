@@ -6,6 +6,7 @@ module tb_sn_trk;
   import sn_pkg::*;
   import sn_build_pkg::*;
   import sn_tb_pkg::*;
+  import sn_trk_pkg::sn_trk_loop_req_t;
   import sn_trk_model_pkg::*;
 
   localparam int unsigned WATCHDOG_LIMIT = 400000;
@@ -28,6 +29,13 @@ module tb_sn_trk;
   logic         [             1:0]            stale_drop;
   logic         [             1:0][     15:0] stale_count;
   logic                                       busy;
+  sn_job_t      [   NUM_LANES-1:0]            job;
+  sn_ctx_beat_t [   NUM_LANES-1:0]            restore;
+  logic         [   NUM_LANES-1:0]            restore_ready;
+  sn_trk_loop_req_t                           loop_req;
+  logic                                       loop_ready;
+  logic         [                 63:0]       loop_rdata;
+  logic         [NUM_CHANNELS-1:0]            chan_busy;
 
   initial begin
     clk = 1'b0;
@@ -41,6 +49,12 @@ module tb_sn_trk;
       .dump_ready_o  (lane_ready),
       .gen_i         (gen),
       .lock_i        (lock),
+      .job_i         (job),
+      .restore_i     (restore),
+      .restore_ready_i(restore_ready),
+      .loop_o        (loop_req),
+      .loop_ready_i  (loop_ready),
+      .loop_rdata_i  (loop_rdata),
       .update_o      (update),
       .update_chan_o (update_chan),
       .update_ready_i(update_ready),
@@ -48,8 +62,93 @@ module tb_sn_trk;
       .record_ready_i(record_ready),
       .stale_drop_o  (stale_drop),
       .stale_count_o (stale_count),
+      .chan_busy_o   (chan_busy),
       .busy_o        (busy)
   );
+
+  // ---------------------------------------------------------------------------
+  // Loop bank model
+  // ---------------------------------------------------------------------------
+  // The store takes an access every clock it offers ready, answers a read in
+  // the next clock and drops a write whose generation is stale.
+  loop_words_t bank      [NUM_CHANNELS];
+  loop_words_t model_bank[NUM_CHANNELS];
+  int unsigned loop_stall_percent;
+  int unsigned stale_loop_writes;
+  int          force_mode;
+
+  always @(posedge clk) begin
+    if (loop_req.valid && loop_ready) begin
+      if (loop_req.write) begin
+        if (loop_req.gen == gen[loop_req.chan]) begin
+          bank[loop_req.chan][loop_req.word] = loop_req.wdata;
+        end else begin
+          stale_loop_writes++;
+        end
+      end else begin
+        loop_rdata <= bank[loop_req.chan][loop_req.word];
+      end
+    end
+    loop_ready <= ($urandom_range(99) >= loop_stall_percent);
+  end
+
+  // Settings words 0 to 6 as the copy of a restore would leave them
+  task automatic set_settings(int unsigned chan, longint unsigned words[7]);
+    for (int w = 0; w < 7; w++) begin
+      bank[chan][w]       = words[w];
+      model_bank[chan][w] = words[w];
+    end
+  endtask
+
+  function automatic longint unsigned random_long();
+    return {$urandom, $urandom};
+  endfunction
+
+  // Random settings that still reach every loop step now and then
+  task automatic random_settings(int unsigned chan);
+    longint unsigned words[7];
+    longint unsigned ctl;
+    ctl = 0;
+    ctl[0] = $urandom_range(1);
+    ctl[1] = $urandom_range(1);
+    ctl[2] = $urandom_range(1);
+    case ($urandom_range(3))
+      0:       ctl[14:8] = 0;
+      1:       ctl[14:8] = 7'($urandom_range(2, 5));
+      2:       ctl[14:8] = 7'($urandom_range(2, 100));
+      default: ctl[14:8] = 7'($urandom_range(2, 127));
+    endcase
+    ctl[19:16] = 4'($urandom);
+    ctl[31:24] = 8'($urandom_range(3));
+    words[0] = random_long();
+    words[1] = {32'($urandom), ctl[31:0]};
+    words[2] = random_long();
+    words[3] = random_long();
+    words[4] = {32'($urandom), 16'($urandom_range(16'h0180)), 16'($urandom_range(16'h0400))};
+    words[5] = random_long();
+    words[6] = random_long() & 64'hf_ffff_ffff;
+    set_settings(chan, words);
+  endtask
+
+  task automatic clear_state();
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      for (int w = 7; w < 16; w++) begin
+        bank[c][w]       = 0;
+        model_bank[c][w] = 0;
+      end
+    end
+  endtask
+
+  // The loop state that the RTL left must be the state the model reached
+  task automatic check_bank();
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      for (int w = 7; w < 16; w++) begin
+        check(bank[c][w] == model_bank[c][w], $sformatf(
+              "channel %0d loop word %0d\n  got    %h\n  expect %h", c, w, bank[c][w],
+              model_bank[c][w]));
+      end
+    end
+  endtask
 
   // ---------------------------------------------------------------------------
   // Expected results
@@ -114,7 +213,7 @@ module tb_sn_trk;
     dump.part          = sn_part_e'(lock.chan_owner[chan]);
     dump.lane          = LANE_W'(chan % NUM_LANES);
     dump.epoch         = EPOCH_W'(epoch);
-    dump.mode          = sn_loop_mode_e'($urandom_range(1));
+    dump.mode          = sn_loop_mode_e'((force_mode < 0) ? $urandom_range(1) : force_mode);
     dump.saturated     = ($urandom_range(15) == 0);
     dump.deadline_miss = ($urandom_range(15) == 0);
     dump.overrun       = ($urandom_range(15) == 0);
@@ -146,12 +245,11 @@ module tb_sn_trk;
       end
       expect_drops[dump.part]++;
     end else begin
-      entry.data     = sn_trk_model_pkg::record(dump);
-      entry.entry    = sn_trk_model_pkg::update(dump);
+      entry.data     = sn_trk_model_pkg::record(dump, model_bank[chan], entry.entry);
       entry.part     = dump.part;
       entry.accepted = 0;
       expect_records[chan].push_back(entry);
-      expect_updates[chan].push_back(sn_trk_model_pkg::update(dump));
+      expect_updates[chan].push_back(entry.entry);
     end
     lane_queue[chan%NUM_LANES].push_back(dump);
   endtask
@@ -319,6 +417,8 @@ module tb_sn_trk;
   task automatic scenario_records();
     int unsigned epoch[NUM_CHANNELS];
     assign_channels(50);
+    for (int c = 0; c < NUM_CHANNELS; c++) random_settings(c);
+    loop_stall_percent = 20;
     reset_dut();
     record_stall_percent = '{30, 50};
     update_stall_percent = 20;
@@ -331,6 +431,7 @@ module tb_sn_trk;
     end
     drain();
     check_drops();
+    check_bank();
   endtask
 
   // A generation bump while dumps wait in the queue drops them at processing
@@ -338,6 +439,7 @@ module tb_sn_trk;
     int unsigned chan_a[3];
     int unsigned found;
     assign_channels(0);
+    for (int c = 0; c < NUM_CHANNELS; c++) random_settings(c);
     reset_dut();
     record_stall_percent = '{100, 0};
     update_stall_percent = 0;
@@ -377,7 +479,19 @@ module tb_sn_trk;
   task automatic scenario_burst();
     int unsigned clocks_per_dump;
     int unsigned dumps;
+    longint unsigned words[7];
     assign_channels(50);
+
+    // Every loop enabled, with lock kept so that no step is skipped
+    words[0] = {32'h0010_0000, 32'h0123_4567};
+    words[1] = {32'd2_788_999, 32'h01_0f_64_06};
+    words[2] = {16'h9fff, 16'h8fff, 16'h7fff, 16'h6fff};
+    words[3] = {16'hd999, 16'h4fff, 16'h3fff, 16'h2fff};
+    words[4] = {32'h0, 16'hffff, 16'h0000};
+    words[5] = 64'h0123_4567_89ab_cdef;
+    words[6] = 64'h5_a5a5_a5a5;
+    for (int c = 0; c < NUM_CHANNELS; c++) set_settings(c, words);
+    force_mode = MODE_CLOSED;
     reset_dut();
     record_stall_percent = '{0, 0};
     update_stall_percent = 0;
@@ -397,6 +511,7 @@ module tb_sn_trk;
     check(records_total == dumps, $sformatf("%0d records for %0d dumps", records_total, dumps));
     check(clocks_per_dump <= BUDGET_CLOCKS, $sformatf(
           "%0d clocks per dump over the budget of %0d", clocks_per_dump, BUDGET_CLOCKS));
+    check_bank();
   endtask
 
   // Partition B floods; A is served alternately and survives a stalled B
@@ -404,6 +519,7 @@ module tb_sn_trk;
     int unsigned a_chans[$];
     int unsigned b_chans[$];
     assign_channels(75);
+    for (int c = 0; c < NUM_CHANNELS; c++) random_settings(c);
     reset_dut();
     record_stall_percent = '{0, 0};
     update_stall_percent = 0;
@@ -442,11 +558,14 @@ module tb_sn_trk;
     end
     record_stall_percent = '{0, 0};
     drain();
+    check_bank();
   endtask
 
   // Reset in mid-traffic, then dumps from the first clock after reset
   task automatic scenario_reset();
     assign_channels(50);
+    for (int c = 0; c < NUM_CHANNELS; c++) random_settings(c);
+    loop_stall_percent = 10;
     reset_dut();
     record_stall_percent = '{20, 20};
     update_stall_percent = 10;
@@ -490,6 +609,13 @@ module tb_sn_trk;
     rst_n          = 1'b0;
     gen            = '0;
     lock           = '0;
+    job            = '0;
+    restore        = '0;
+    restore_ready  = '0;
+    force_mode     = -1;
+    loop_stall_percent = 0;
+    stale_loop_writes  = 0;
+    clear_state();
 
     case (scenario)
       "records":     scenario_records();
