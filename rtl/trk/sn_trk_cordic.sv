@@ -29,25 +29,47 @@ module sn_trk_cordic
   logic        [WORD_W-1:0] z_q;
   logic        [ITER_W-1:0] iter_d;
   logic        [ITER_W-1:0] iter_q;
+  logic                     load_q;
   logic                     busy_d;
   logic                     busy_q;
+  logic                     add_d;
+  logic                     add_q;
   logic                     done_d;
   logic                     done_q;
 
   // ---------------------------------------------------------------------------
+  // Input registers
+  // ---------------------------------------------------------------------------
+  // Inputs are registered before the half-plane step to keep the operand
+  // select of the datapath out of this path.
+  logic signed [WORD_W-1:0] x_in_q;
+  logic signed [WORD_W-1:0] y_in_q;
+
+  always_ff @(posedge clk_i) begin
+    if (start_i) begin
+      x_in_q <= x_i <<< CORDIC_PRESHIFT;
+      y_in_q <= y_i <<< CORDIC_PRESHIFT;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Rotation step
   // ---------------------------------------------------------------------------
-  logic signed [WORD_W-1:0] x_scaled;
-  logic signed [WORD_W-1:0] y_scaled;
-  logic signed [WORD_W-1:0] x_shifted;
-  logic signed [WORD_W-1:0] y_shifted;
-  logic        [WORD_W-1:0] atan_step;
+  // Each iteration takes two clocks: the shifts by the iteration count are
+  // registered first, and the additions use them in the next clock.
+  logic signed [WORD_W-1:0] x_shifted_q;
+  logic signed [WORD_W-1:0] y_shifted_q;
+  logic        [WORD_W-1:0] atan_q;
+  logic                     upper_q;
 
-  assign x_scaled  = x_i <<< CORDIC_PRESHIFT;
-  assign y_scaled  = y_i <<< CORDIC_PRESHIFT;
-  assign x_shifted = x_q >>> iter_q;
-  assign y_shifted = y_q >>> iter_q;
-  assign atan_step = CORDIC_ATAN[iter_q];
+  always_ff @(posedge clk_i) begin
+    if (busy_q && !add_q) begin
+      x_shifted_q <= x_q >>> iter_q;
+      y_shifted_q <= y_q >>> iter_q;
+      atan_q      <= CORDIC_ATAN[iter_q];
+      upper_q     <= !y_q[WORD_W-1];
+    end
+  end
 
   always_comb begin
     x_d    = x_q;
@@ -55,30 +77,33 @@ module sn_trk_cordic
     z_d    = z_q;
     iter_d = iter_q;
     busy_d = busy_q;
+    add_d  = 1'b0;
     done_d = 1'b0;
 
-    if (start_i) begin
+    if (load_q) begin
       // Start in the right half plane
       busy_d = 1'b1;
       iter_d = '0;
-      if (x_scaled < 0) begin
-        x_d = -x_scaled;
-        y_d = -y_scaled;
+      if (x_in_q < 0) begin
+        x_d = -x_in_q;
+        y_d = -y_in_q;
         z_d = 32'h8000_0000;
       end else begin
-        x_d = x_scaled;
-        y_d = y_scaled;
+        x_d = x_in_q;
+        y_d = y_in_q;
         z_d = '0;
       end
+    end else if (busy_q && !add_q) begin
+      add_d = 1'b1;
     end else if (busy_q) begin
-      if (y_q >= 0) begin
-        x_d = x_q + y_shifted;
-        y_d = y_q - x_shifted;
-        z_d = z_q + atan_step;
+      if (upper_q) begin
+        x_d = x_q + y_shifted_q;
+        y_d = y_q - x_shifted_q;
+        z_d = z_q + atan_q;
       end else begin
-        x_d = x_q - y_shifted;
-        y_d = y_q + x_shifted;
-        z_d = z_q - atan_step;
+        x_d = x_q - y_shifted_q;
+        y_d = y_q + x_shifted_q;
+        z_d = z_q - atan_q;
       end
       iter_d = iter_q + 1'b1;
       if (iter_q == ITER_W'(CORDIC_ITER - 1)) begin
@@ -99,11 +124,15 @@ module sn_trk_cordic
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       iter_q <= '0;
+      load_q <= 1'b0;
       busy_q <= 1'b0;
+      add_q  <= 1'b0;
       done_q <= 1'b0;
     end else begin
       iter_q <= iter_d;
+      load_q <= start_i;
       busy_q <= busy_d;
+      add_q  <= add_d;
       done_q <= done_d;
     end
   end
@@ -115,7 +144,7 @@ module sn_trk_cordic
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
-  `SN_ASSERT(StartWhenIdle, start_i |-> !busy_q)
+  `SN_ASSERT(StartWhenIdle, start_i |-> !busy_q && !load_q)
   `SN_ASSERT(
       InputInRange,
       start_i |-> (x_i < INPUT_LIMIT && x_i > -INPUT_LIMIT && y_i < INPUT_LIMIT && y_i > -INPUT_LIMIT))

@@ -15,8 +15,6 @@ module sn_trk_mul
     output logic signed [WIDE_W-1:0] product_o
 );
 
-  localparam int unsigned HALF_W = WORD_W / 2;
-
   // ---------------------------------------------------------------------------
   // Stage 1: operands
   // ---------------------------------------------------------------------------
@@ -33,47 +31,53 @@ module sn_trk_mul
   // ---------------------------------------------------------------------------
   // Stage 2: partial products
   // ---------------------------------------------------------------------------
-  // The high halves are signed and the low halves unsigned, so each partial
-  // product takes a 17-bit signed form of its low half.
-  logic signed [  HALF_W:0] a_low;
-  logic signed [  HALF_W:0] b_low;
-  logic signed [HALF_W-1:0] a_high;
-  logic signed [HALF_W-1:0] b_high;
-  logic signed [WORD_W+1:0] low_low_d;
-  logic signed [WORD_W+1:0] low_high_d;
-  logic signed [WORD_W+1:0] high_low_d;
-  logic signed [WORD_W+1:0] high_high_d;
-  logic signed [WORD_W+1:0] low_low_q;
-  logic signed [WORD_W+1:0] low_high_q;
-  logic signed [WORD_W+1:0] high_low_q;
-  logic signed [WORD_W+1:0] high_high_q;
+  // b is split into bytes, the low three unsigned and the top one signed, so
+  // each product has only nine rows.
+  localparam int unsigned BYTES = WORD_W / 8;
+  localparam int unsigned PART_W = WORD_W + 9;
 
-  assign a_low       = $signed({1'b0, a_q[HALF_W-1:0]});
-  assign b_low       = $signed({1'b0, b_q[HALF_W-1:0]});
-  assign a_high      = a_q[WORD_W-1:HALF_W];
-  assign b_high      = b_q[WORD_W-1:HALF_W];
-  assign low_low_d   = (WORD_W + 2)'(a_low * b_low);
-  assign low_high_d  = (WORD_W + 2)'(a_low * b_high);
-  assign high_low_d  = (WORD_W + 2)'(a_high * b_low);
-  assign high_high_d = (WORD_W + 2)'(a_high * b_high);
+  logic signed [BYTES-1:0][8:0]        b_byte;
+  logic signed [BYTES-1:0][PART_W-1:0] part_d;
+  logic signed [BYTES-1:0][PART_W-1:0] part_q;
+
+  always_comb begin
+    for (int k = 0; k < BYTES; k++) begin
+      if (k == BYTES - 1) begin
+        b_byte[k] = {b_q[8*k+7], b_q[8*k+:8]};
+      end else begin
+        b_byte[k] = {1'b0, b_q[8*k+:8]};
+      end
+      part_d[k] = PART_W'(a_q) * PART_W'($signed(b_byte[k]));
+    end
+  end
 
   always_ff @(posedge clk_i) begin
-    low_low_q   <= low_low_d;
-    low_high_q  <= low_high_d;
-    high_low_q  <= high_low_d;
-    high_high_q <= high_high_d;
+    part_q <= part_d;
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 3: sum
+  // Stage 3: pair sums
+  // ---------------------------------------------------------------------------
+  logic signed [WIDE_W-1:0] low_pair_d;
+  logic signed [WIDE_W-1:0] high_pair_d;
+  logic signed [WIDE_W-1:0] low_pair_q;
+  logic signed [WIDE_W-1:0] high_pair_q;
+
+  assign low_pair_d  = WIDE_W'($signed(part_q[0])) + (WIDE_W'($signed(part_q[1])) <<< 8);
+  assign high_pair_d = WIDE_W'($signed(part_q[2])) + (WIDE_W'($signed(part_q[3])) <<< 8);
+
+  always_ff @(posedge clk_i) begin
+    low_pair_q  <= low_pair_d;
+    high_pair_q <= high_pair_d;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 4: sum
   // ---------------------------------------------------------------------------
   logic signed [WIDE_W-1:0] product_d;
   logic signed [WIDE_W-1:0] product_q;
 
-  assign product_d = WIDE_W'(low_low_q)
-                   + (WIDE_W'(low_high_q) <<< HALF_W)
-                   + (WIDE_W'(high_low_q) <<< HALF_W)
-                   + (WIDE_W'(high_high_q) <<< WORD_W);
+  assign product_d = low_pair_q + (high_pair_q <<< 16);
 
   always_ff @(posedge clk_i) begin
     product_q <= product_d;
@@ -99,7 +103,7 @@ module sn_trk_mul
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
-  `SN_STATIC_ASSERT(LatencyMatchesStages, MUL_LATENCY == 3)
+  `SN_STATIC_ASSERT(LatencyMatchesStages, MUL_LATENCY == 4)
 
   `SN_ASSERT_KNOWN(ValidKnown, valid_o)
   `SN_ASSERT(OperandsKnown, valid_i |-> !$isunknown({a_i, b_i}))
