@@ -92,6 +92,11 @@ module tb_sn_trk;
     loop_ready <= ($urandom_range(99) >= loop_stall_percent);
   end
 
+  // Lane readiness changes between edges, so the restore driver sees what the DUT sampled
+  always @(negedge clk) begin
+    for (int l = 0; l < NUM_LANES; l++) restore_ready[l] <= ($urandom_range(3) != 0);
+  end
+
   // Settings words 0 to 6 as the copy of a restore would leave them
   task automatic set_settings(int unsigned chan, longint unsigned words[7]);
     for (int w = 0; w < 7; w++) begin
@@ -160,7 +165,9 @@ module tb_sn_trk;
     int unsigned  accepted;
   } expect_t;
 
-  expect_t     expect_records       [NUM_CHANNELS] [$];
+  expect_t      expect_records      [NUM_CHANNELS] [$];
+  record_bits_t seen_records        [NUM_CHANNELS] [$];
+  sn_update_t   seen_updates        [NUM_CHANNELS] [$];
   sn_update_t  expect_updates       [NUM_CHANNELS] [$];
   sn_dump_t    lane_queue           [   NUM_LANES] [$];
   int unsigned checks;
@@ -231,6 +238,17 @@ module tb_sn_trk;
     dump.meas.carr_frac   = $urandom;
     return dump;
   endfunction
+
+  // Queue a prepared current dump and record what it must produce
+  task automatic send_dump(sn_dump_t dump);
+    expect_t entry;
+    entry.data     = sn_trk_model_pkg::record(dump, model_bank[dump.chan], entry.entry);
+    entry.part     = dump.part;
+    entry.accepted = 0;
+    expect_records[dump.chan].push_back(entry);
+    expect_updates[dump.chan].push_back(entry.entry);
+    lane_queue[dump.chan%NUM_LANES].push_back(dump);
+  endtask
 
   // Queue a dump on its channel's lane and record what it must produce
   task automatic send(int unsigned chan, int unsigned epoch, bit stale);
@@ -322,6 +340,7 @@ module tb_sn_trk;
                   "channel %0d record on partition %0d", chan, p));
             check(record[p].cls == CLASS_DUMP, "record class");
             check(record[p].gen == entry.entry.gen, $sformatf("channel %0d record gen", chan));
+            seen_records[chan].push_back(record[p].data);
             check(record[p].data == entry.data, $sformatf(
                   "channel %0d record\n  got    %h\n  expect %h", chan, record[p].data, entry.data
                   ));
@@ -348,6 +367,7 @@ module tb_sn_trk;
         if (expect_updates[update_chan].size() == 0) begin
           check(0, $sformatf("unexpected update for channel %0d", update_chan));
         end else begin
+          seen_updates[update_chan].push_back(update);
           check(update == expect_updates[update_chan].pop_front(), $sformatf(
                 "channel %0d update entry", update_chan));
         end
@@ -593,6 +613,312 @@ module tb_sn_trk;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Directed loop cases
+  // ---------------------------------------------------------------------------
+  function automatic logic [2*ACC_W-1:0] phasor(real amplitude, real turns);
+    int in_phase;
+    int quadrature;
+    in_phase   = int'(amplitude * $cos(2.0 * PI * turns));
+    quadrature = int'(amplitude * $sin(2.0 * PI * turns));
+    return {ACC_W'(in_phase), ACC_W'(quadrature)};
+  endfunction
+
+  typedef struct {
+    real prompt;
+    real phase;
+    real early;
+    real late;
+    real very_early;
+    real very_late;
+    real noise;
+    real noise_phase;
+  } tap_plan_t;
+
+  function automatic sn_dump_t planned_dump(int unsigned chan, int unsigned epoch,
+                                            sn_loop_mode_e mode, tap_plan_t plan);
+    sn_dump_t dump;
+    dump              = '0;
+    dump.valid        = 1'b1;
+    dump.chan         = CHAN_W'(chan);
+    dump.gen          = gen[chan];
+    dump.part         = sn_part_e'(lock.chan_owner[chan]);
+    dump.lane         = LANE_W'(chan % NUM_LANES);
+    dump.epoch        = EPOCH_W'(epoch);
+    dump.mode         = mode;
+    dump.sample_count = SCOUNT_W'(24552);
+    dump.acc[0]       = phasor(plan.very_early, plan.phase);
+    dump.acc[1]       = phasor(plan.early, plan.phase);
+    dump.acc[2]       = phasor(plan.prompt, plan.phase);
+    dump.acc[3]       = phasor(plan.late, plan.phase);
+    dump.acc[4]       = phasor(plan.very_late, plan.phase);
+    dump.acc[5]       = phasor(plan.prompt, plan.phase);
+    dump.acc[6]       = phasor(plan.noise, plan.noise_phase);
+    return dump;
+  endfunction
+
+  function automatic longint unsigned record_word(record_bits_t data, int w);
+    return data[64*w+:64];
+  endfunction
+
+  function automatic int field(longint unsigned word, int low, int width);
+    return int'((word >> low) & ((64'd1 << width) - 1));
+  endfunction
+
+  function automatic int signed_field(longint unsigned word, int low, int width);
+    int value;
+    value = field(word, low, width);
+    return (value >= (1 << (width - 1))) ? value - (1 << width) : value;
+  endfunction
+
+  // Pilot with a five-chip secondary code at offset 3, a slow phase ramp, a side-peak episode,
+  // loss of signal and a reopened loop. Expected fields follow from the plan itself.
+  task automatic scenario_loops();
+    localparam int unsigned CHAN = 5;
+    localparam int unsigned OFFSET = 3;
+    localparam int unsigned CODE_LENGTH = 5;
+    localparam logic [4:0] CODE = 5'b10110;
+    localparam real AMPLITUDE = 1048576.0;
+    localparam real STEP = 0.001;
+    longint unsigned words[7];
+    int              sync_dump;
+    int              carr_seed;
+    int              code_seed;
+    tap_plan_t       plan;
+
+    assign_channels(0);
+    carr_seed = 32'h0123_4567;
+    code_seed = 32'h0aaa_aaab;
+    words[0]  = {32'(code_seed), 32'(carr_seed)};
+    words[1]  = {32'd0, 32'h0200_0506};
+    words[2]  = {16'h3c00, 16'h2d00, 16'h4e00, 16'h5700};
+    words[3]  = {16'h8000, 16'h4800, 16'h3e00, 16'h3400};
+    words[4]  = {32'h0100_0100};
+    words[5]  = 64'(CODE);
+    words[6]  = 0;
+    set_settings(CHAN, words);
+    reset_dut();
+    record_stall_percent = '{10, 10};
+    update_stall_percent = 10;
+    loop_stall_percent   = 10;
+    lane_gap             = 3;
+
+    for (int k = 0; k < 62; k++) begin
+      automatic bit chip = CODE[(k+OFFSET)%CODE_LENGTH];
+      plan.prompt      = chip ? AMPLITUDE : -AMPLITUDE;
+      plan.phase       = 0.01 + STEP * k;
+      plan.early       = 0.6 * plan.prompt;
+      plan.late        = 0.4 * plan.prompt;
+      plan.very_early  = (k == 30 || k == 31) ? 1.5 * plan.prompt : 0.2 * plan.prompt;
+      plan.very_late   = 0.2 * plan.prompt;
+      plan.noise       = 4096.0;
+      plan.noise_phase = 0.37 * k;
+      if (k >= 40) begin
+        plan.prompt      = 4096.0;
+        plan.phase       = plan.noise_phase;
+        plan.early       = 4096.0;
+        plan.late        = 4096.0;
+        plan.very_early  = 0.0;
+        plan.very_late   = 0.0;
+      end
+      if (k == 61) begin
+        plan.prompt = AMPLITUDE;
+        plan.phase  = 0.0;
+      end
+      send_dump(planned_dump(CHAN, k, (k == 60) ? MODE_OPEN : MODE_CLOSED, plan));
+    end
+    drain();
+    check_bank();
+
+    check(seen_records[CHAN].size() == 62 && seen_updates[CHAN].size() == 62,
+          "an update entry and a record for every dump");
+    if (seen_records[CHAN].size() != 62 || seen_updates[CHAN].size() != 62) return;
+
+    // Secondary sync at the index the plan used
+    sync_dump = -1;
+    for (int k = 0; k < 40; k++) begin
+      automatic longint unsigned state = record_word(seen_records[CHAN][k], 13);
+      if (sync_dump < 0 && field(state, 52, 1) == 1) sync_dump = k;
+    end
+    $display("loops: secondary sync at dump %0d", sync_dump);
+    check(sync_dump > 0 && sync_dump < CODE_LENGTH * (CODE_LENGTH + 1), "secondary sync reached");
+    for (int k = (sync_dump < 0) ? 40 : sync_dump; k < 40; k++) begin
+      automatic longint unsigned state = record_word(seen_records[CHAN][k], 13);
+      check(field(state, 52, 1) == 1 && field(state, 55, 7) == (k + OFFSET) % CODE_LENGTH,
+            $sformatf("dump %0d secondary index %0d", k, field(state, 55, 7)));
+    end
+
+    // Phase and frequency errors against the plan, PLL and FLL in use
+    for (int k = 1; k < 40; k++) begin
+      automatic longint unsigned state = record_word(seen_records[CHAN][k], 13);
+      automatic longint unsigned dll = record_word(seen_records[CHAN][k], 15);
+      automatic int expect_phase = int'((0.01 + STEP * k) * 65536.0);
+      automatic int expect_step = int'(STEP * 65536.0);
+      check(signed_field(dll, 32, 16) - expect_phase <= 2 &&
+            expect_phase - signed_field(dll, 32, 16) <= 2, $sformatf(
+            "dump %0d phase error %0d, plan %0d", k, signed_field(dll, 32, 16), expect_phase));
+      check(signed_field(dll, 48, 16) - expect_step <= 2 &&
+            expect_step - signed_field(dll, 48, 16) <= 2, $sformatf(
+            "dump %0d frequency error %0d, plan %0d", k, signed_field(dll, 48, 16), expect_step));
+      check(field(state, 48, 1) == 1 && field(state, 50, 1) == 1 && field(state, 51, 1) == 1,
+            $sformatf("dump %0d phase lock, PLL and FLL", k));
+    end
+    check(field(record_word(seen_records[CHAN][0], 13), 53, 1) == 1, "first dump initializes");
+    check(field(record_word(seen_records[CHAN][1], 13), 53, 1) == 0, "second dump continues");
+
+    // A rising phase raises the carrier rate, and early ahead of late lowers the code rate
+    check($signed(seen_updates[CHAN][39].carr_rate) > carr_seed, "carrier rate follows the phase");
+    check(seen_updates[CHAN][39].code_rate < 32'(code_seed), "code rate follows early minus late");
+
+    // Side peak in dumps 30 and 31: jump with the entry of 31, skip 32, restart at 33
+    for (int k = 0; k < 40; k++) begin
+      automatic longint unsigned state = record_word(seen_records[CHAN][k], 13);
+      automatic int jump = signed_field(state, 32, 9);
+      check(jump == ((k == 31) ? -8 : 0), $sformatf("dump %0d jump %0d", k, jump));
+      check(int'(seen_updates[CHAN][k].jump_sixteenths) == ((k == 31) ? -8 : 0) ||
+            (k == 31 && seen_updates[CHAN][k].jump_sixteenths == 9'h1f8), $sformatf(
+            "dump %0d entry jump", k));
+      check(field(state, 54, 1) == ((k == 32) ? 1 : 0), $sformatf("dump %0d BOC skip", k));
+    end
+
+    // Signal gone from dump 40: the 15th bad dump loses code lock and nulls the entries
+    for (int k = 40; k < 60; k++) begin
+      automatic longint unsigned state = record_word(seen_records[CHAN][k], 13);
+      automatic bit locked = (k < 54);
+      check(field(state, 49, 1) == locked && seen_updates[CHAN][k].is_null == !locked,
+            $sformatf("dump %0d code lock %0d, null %0d", k, field(state, 49, 1),
+                      seen_updates[CHAN][k].is_null));
+      check(field(record_word(seen_records[CHAN][k], 0), 30, 1) == !locked, $sformatf(
+            "dump %0d record null flag", k));
+    end
+
+    // One open-loop epoch reopens the loop
+    check(seen_updates[CHAN][60].is_null, "open-loop entry is null");
+    check(field(record_word(seen_records[CHAN][61], 13), 53, 1) == 1 &&
+          field(record_word(seen_records[CHAN][61], 13), 49, 1) == 1, "reopened loop initializes");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Settings copy from restore beats
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    bit           is_job;
+    sn_job_t      job;
+    sn_ctx_beat_t beat;
+  } restore_item_t;
+
+  restore_item_t restore_queue[NUM_LANES][$];
+
+  // A job header takes one clock, and beats leave one per accepted transfer with random gaps
+  for (genvar l = 0; l < NUM_LANES; l++) begin : g_restore_driver
+    always @(posedge clk) begin
+      job[l].valid <= 1'b0;
+      if (!restore[l].valid || restore_ready[l]) begin
+        restore[l] <= '0;
+        if (restore_queue[l].size() != 0 && $urandom_range(2) != 0) begin
+          if (restore_queue[l][0].is_job) begin
+            job[l] <= restore_queue[l].pop_front().job;
+          end else begin
+            restore[l] <= restore_queue[l].pop_front().beat;
+          end
+        end
+      end
+    end
+  end
+
+  task automatic restore_lane(int unsigned lane, int unsigned chan, logic [GEN_W-1:0] job_gen,
+                              logic [63:0][31:0] config_words);
+    restore_item_t item;
+    item           = '{default: '0};
+    item.is_job    = 1'b1;
+    item.job.valid = 1'b1;
+    item.job.chan  = CHAN_W'(chan);
+    item.job.gen   = job_gen;
+    restore_queue[lane].push_back(item);
+    for (int b = 0; b < 14; b++) begin
+      item            = '{default: '0};
+      item.beat.valid = 1'b1;
+      item.beat.last  = (b == 13);
+      if (b < 8) begin
+        item.beat.kind  = BEAT_CFG;
+        item.beat.index = 4'(b);
+        item.beat.data  = config_words[8*b+:8];
+      end else begin
+        item.beat.kind  = (b < 13) ? BEAT_LANE : BEAT_CMD;
+        item.beat.index = (b < 13) ? 4'(b - 8) : 4'd0;
+        item.beat.data  = {8{$urandom}};
+      end
+      restore_queue[lane].push_back(item);
+    end
+    @(posedge clk);
+    while (restore_queue[lane].size() != 0 || restore[lane].valid) @(posedge clk);
+  endtask
+
+  // Bank words 0 to 6 as the settings copy rule places them
+  function automatic void expected_copy(logic [63:0][31:0] config_words, output longint unsigned words[7]);
+    int unsigned pilot;
+    int unsigned first;
+    pilot    = config_words[0][9:8];
+    first    = 24 + 12 * pilot;
+    words[0] = {config_words[3], config_words[1]};
+    for (int w = 0; w < 4; w++) words[1+w] = {config_words[9+2*w], config_words[8+2*w]};
+    words[5] = {config_words[first+1], config_words[first]};
+    words[6] = {28'd0, config_words[first+3][3:0], config_words[first+2]};
+  endfunction
+
+  task automatic scenario_copy();
+    int unsigned     copies;
+    assign_channels(50);
+    for (int c = 0; c < NUM_CHANNELS; c++) random_settings(c);
+    loop_stall_percent = 10;
+    reset_dut();
+    record_stall_percent = '{10, 10};
+    update_stall_percent = 10;
+    lane_gap             = 2;
+
+    // Dump traffic on channels 0 to 63 while channels 64 and up get their settings copied
+    for (int n = 0; n < 200; n++) send($urandom_range(63), 1000 + n, 0);
+    copies = 0;
+    for (int round = 0; round < 6; round++) begin
+      logic [NUM_LANES-1:0][63:0][31:0] config_words;
+      int unsigned                      target[NUM_LANES];
+      bit                               stale[NUM_LANES];
+      longint unsigned                  previous_words[NUM_LANES][7];
+      for (int l = 0; l < NUM_LANES; l++) begin
+        for (int w = 0; w < 64; w++) config_words[l][w] = $urandom;
+        target[l] = 64 + 4 * round + l;
+        if (target[l] >= NUM_CHANNELS) target[l] = NUM_CHANNELS - 1 - l;
+        stale[l] = (round == 5 && l == 0);
+        for (int w = 0; w < 7; w++) previous_words[l][w] = bank[target[l]][w];
+      end
+      for (int l = 0; l < NUM_LANES; l++) begin
+        automatic int unsigned lane = l;
+        automatic logic [GEN_W-1:0] job_gen = stale[lane] ? gen[target[lane]] + 8'd1 : gen[target[lane]];
+        fork
+          restore_lane(lane, target[lane], job_gen, config_words[lane]);
+        join_none
+      end
+      wait fork;
+      repeat (4 * 7 * NUM_LANES + 10) @(posedge clk);
+      for (int l = 0; l < NUM_LANES; l++) begin
+        longint unsigned expect_words[7];
+        expected_copy(config_words[l], expect_words);
+        for (int w = 0; w < 7; w++) begin
+          automatic longint unsigned want = stale[l] ? previous_words[l][w] : expect_words[w];
+          check(bank[target[l]][w] == want, $sformatf(
+                "lane %0d channel %0d settings word %0d\n  got    %h\n  expect %h", l, target[l], w,
+                bank[target[l]][w], want));
+        end
+        copies++;
+      end
+    end
+    $display("copy: %0d restores checked, %0d stale loop writes dropped", copies, stale_loop_writes);
+    check(stale_loop_writes > 0, "a restore with a stale generation was tried");
+    drain();
+    check_drops();
+    check_bank();
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
   initial begin
@@ -611,7 +937,6 @@ module tb_sn_trk;
     lock           = '0;
     job            = '0;
     restore        = '0;
-    restore_ready  = '0;
     force_mode     = -1;
     loop_stall_percent = 0;
     stale_loop_writes  = 0;
@@ -623,6 +948,8 @@ module tb_sn_trk;
       "burst":       scenario_burst();
       "alternate":   scenario_alternate();
       "reset":       scenario_reset();
+      "loops":       scenario_loops();
+      "copy":        scenario_copy();
       default:       $fatal(1, "unknown scenario %s", scenario);
     endcase
 
