@@ -30,7 +30,7 @@ The first review produced the following findings.
      - High
      - Every dump produces an update entry, a null entry in open loop. Start presets the entries
        of epochs -2 and -1 as null. The mode latched at the epoch start travels with the dump.
-     - ``ctx_start_null`` (closed-loop start on null entries), ``sched_hold``, ``cluster_jumps`` (open and closed loop with entries). A switch under traffic with real loop updates is not built, because the loops are not built.
+     - ``ctx_start_null`` (closed-loop start on null entries), ``sched_hold``, ``cluster_jumps`` (open and closed loop with entries), ``trk_loops`` (an entry for every dump through closed, lost-lock, open and reopened loop, at the tracking processor alone). A switch under traffic with real loop updates through ``sn_top`` is not built.
    * - 2
      - On an idle lane the update of dump 41 lands before epoch 42 starts and overwrites the update
        of dump 40 that epoch 42 needs, so the applied update depends on queue depth.

@@ -31,7 +31,10 @@ Prefix             Scope
 ``cluster_``       Code unit and lanes against the reference model for every signal type
 ``sched_``         Admission, EDF order, hold, resume from hold, busy under churn
 ``ctx_``           Commit race, start checks, null entries, free and reallocate, lock change
-``trk_``           Records, stale drops, aligned bursts, alternate service, reset
+``trk_``           Records and loop state against the testbench model, stale drops, aligned
+                   bursts with every loop enabled, alternate service, reset, directed loop
+                   cases (secondary sync, BOC hold-off, loss of lock, reopened loop), settings
+                   copy from restore beats
 ``dma_``           Dump rings under backpressure, errors, slow memory and soft reset
 ``reg_``           Register map, ownership, code window, C header against the RTL package
 ``top_``           Sample path, registers, resets and isolation through ``sn_top``

@@ -47,18 +47,19 @@ loop bank drops a write with a stale generation.
 Dump Intake
 -----------
 
-A lane's dump is accepted when ``dump_ready_o`` is high. Ready is low while the mailbox entry of
-the dump's channel and epoch parity (bit 0 of ``epoch``) is still occupied. It is also low while
-the lane's holding register still waits for the mailbox write port, which takes at most
-``NUM_LANES + 2`` clocks after the lane's previous dump. Ready is low during reset and in the first
-clock after it.
+A lane's dump is accepted when ``dump_ready_o`` is high. Ready depends only on the lane's holding
+register. It is low while that register holds a dump, during reset and in the first clock after
+it.
 
 An accepted dump is checked at once. If its ``gen`` differs from ``gen_i[chan]``, if the channel
 is not assigned, or if ``chan_owner`` names a partition other than the dump's ``part``, the dump is
-dropped and counted to the partition in its ``part`` field. It then occupies no mailbox entry. A
-current dump marks its mailbox entry occupied and waits in the lane's holding register. The
-holding registers are written to the mailbox one per clock in round-robin order of the lanes. The
-same write appends the pair (channel, parity) to the arrival queue of the dump's partition.
+dropped and counted to the partition in its ``part`` field, and the holding register stays empty.
+A current dump waits in the lane's holding register until the mailbox entry of its channel and
+epoch parity (bit 0 of ``epoch``) is free. Of the holding registers whose entry is free, one per
+clock is written to the mailbox in round-robin order of the lanes. The write marks the entry
+occupied and appends the pair (channel, parity) to the arrival queue of the dump's partition.
+When the entry is free, the write takes at most ``NUM_LANES + 2`` clocks after the dump was
+accepted.
 
 Mailbox and Arrival Queues
 --------------------------
@@ -101,9 +102,10 @@ the state back and then writes the update entry and the record. Everything for o
 finished before the next dump is fetched, so the loop state of a channel is read and written in
 epoch order.
 
-The datapath takes at most 400 clocks per dump, from the start of one record to the start of the
-next, when the queues are backlogged and every loop is enabled. This keeps 128 dumps within
-0.52 ms. The measured figure is given in the test plan (``make test-trk_burst``).
+The datapath must take at most 400 clocks per dump, from the start of one record to the start of
+the next, when the queues are backlogged and every loop is enabled. This keeps 128 dumps within
+0.52 ms. With every loop enabled and no step skipped, one dump takes 348 clocks in the large build
+(``make test-trk_burst``).
 
 Discriminator Terms
 -------------------

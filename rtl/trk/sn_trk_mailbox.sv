@@ -61,12 +61,12 @@ module sn_trk_mailbox
 
   for (genvar l = 0; l < NUM_LANES; l++) begin : g_lane
     logic [CHAN_IDX_W-1:0] chan;
-    logic                  parity;
 
     assign chan = dump_i[l].chan[CHAN_IDX_W-1:0];
-    assign parity = dump_i[l].epoch[0];
 
-    assign dump_ready_o[l] = active_q && !hold_valid_q[l] && !occupied_q[chan][parity];
+    // Ready comes from flops alone. A dump whose entry is still occupied waits in
+    // the holding register, which keeps the offered channel out of this path.
+    assign dump_ready_o[l] = active_q && !hold_valid_q[l];
     assign accept[l] = dump_i[l].valid && dump_ready_o[l];
 
     // Generation and owner at arrival
@@ -96,6 +96,14 @@ module sn_trk_mailbox
   // Fetch reads use both RAMs, so the writer waits during those clocks
   assign ram_taken = (fetch_state_q == FETCH_IDLE && fetch_req_i) || (fetch_state_q == FETCH_QUEUE);
 
+  // A held dump can be written once the entry of its channel and parity is free
+  logic [NUM_LANES-1:0] hold_free;
+
+  for (genvar l = 0; l < NUM_LANES; l++) begin : g_hold_free
+    assign hold_free[l] = hold_valid_q[l] &&
+        !occupied_q[hold_q[l].chan[CHAN_IDX_W-1:0]][hold_q[l].epoch[0]];
+  end
+
   // Round robin over the holding registers
   always_comb begin
     write_any  = 1'b0;
@@ -106,7 +114,7 @@ module sn_trk_mailbox
       if (lane >= NUM_LANES) begin
         lane = lane - NUM_LANES;
       end
-      if (hold_valid_q[lane]) begin
+      if (hold_free[lane]) begin
         write_any  = 1'b1;
         write_lane = LANE_SEL_W'(lane);
       end
@@ -240,10 +248,8 @@ module sn_trk_mailbox
     if (mail_read) begin
       occupied_d[queue_rdata.chan[CHAN_IDX_W-1:0]][queue_rdata.parity] = 1'b0;
     end
-    for (int l = 0; l < NUM_LANES; l++) begin
-      if (accept[l] && current[l]) begin
-        occupied_d[dump_i[l].chan[CHAN_IDX_W-1:0]][dump_i[l].epoch[0]] = 1'b1;
-      end
+    if (write_any) begin
+      occupied_d[write_dump.chan[CHAN_IDX_W-1:0]][write_dump.epoch[0]] = 1'b1;
     end
   end
 
@@ -251,9 +257,15 @@ module sn_trk_mailbox
   assign fetch_dump_o  = mail_rdata;
   assign drop_o        = drop_q;
 
+  // A channel is busy while a dump of it is held or in the mailbox
   always_comb begin
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       occupied_o[c] = |occupied_q[c];
+      for (int l = 0; l < NUM_LANES; l++) begin
+        if (hold_valid_q[l] && hold_q[l].chan == CHAN_W'(c)) begin
+          occupied_o[c] = 1'b1;
+        end
+      end
     end
   end
 
@@ -302,6 +314,8 @@ module sn_trk_mailbox
   `SN_ASSERT(
       QueueNeverOverflows,
       count_q[PART_A] <= QUEUE_COUNT_W'(QUEUE_DEPTH) && count_q[PART_B] <= QUEUE_COUNT_W'(QUEUE_DEPTH))
+  `SN_ASSERT(WriteToFreeEntry,
+             write_any |-> !occupied_q[write_dump.chan[CHAN_IDX_W-1:0]][write_dump.epoch[0]])
   `SN_ASSERT(FetchedEntryOccupied,
              mail_read |-> occupied_q[queue_rdata.chan[CHAN_IDX_W-1:0]][queue_rdata.parity])
   `SN_ASSERT(FetchedEntryMatches,
