@@ -691,7 +691,7 @@ module tb_sn_trk;
     words[0]  = {32'(code_seed), 32'(carr_seed)};
     words[1]  = {32'd0, 32'h0200_0506};
     words[2]  = {16'h3c00, 16'h2d00, 16'h4e00, 16'h5700};
-    words[3]  = {16'h8000, 16'h4800, 16'h3e00, 16'h3400};
+    words[3]  = {16'h8000, 16'h4a00, 16'h3e00, 16'h3400};
     words[4]  = {32'h0100_0100};
     words[5]  = 64'(CODE);
     words[6]  = 0;
