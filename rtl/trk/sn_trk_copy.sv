@@ -8,13 +8,13 @@ module sn_trk_copy
   import sn_build_pkg::*;
   import sn_trk_pkg::*;
 (
-    input  logic                                clk_i,
-    input  logic                                rst_ni,
-    input  sn_job_t          [NUM_LANES-1:0]    job_i,
-    input  sn_ctx_beat_t     [NUM_LANES-1:0]    restore_i,
-    input  logic             [NUM_LANES-1:0]    restore_ready_i,
-    output sn_trk_loop_req_t                    req_o,
-    input  logic                                ready_i
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
+    input  sn_job_t          [NUM_LANES-1:0] job_i,
+    input  sn_ctx_beat_t     [NUM_LANES-1:0] restore_i,
+    input  logic             [NUM_LANES-1:0] restore_ready_i,
+    output sn_trk_loop_req_t                 req_o,
+    input  logic                             ready_i
 );
 
   localparam int unsigned LANE_SEL_W = (NUM_LANES > 1) ? $clog2(NUM_LANES) : 1;
@@ -23,26 +23,26 @@ module sn_trk_copy
   // ---------------------------------------------------------------------------
   // Capture per lane
   // ---------------------------------------------------------------------------
-  logic [NUM_LANES-1:0][CHAN_W-1:0]                  chan_q;
-  logic [NUM_LANES-1:0][GEN_W-1:0]                   gen_q;
-  logic [NUM_LANES-1:0][1:0]                         pilot_gen_q;
-  logic [NUM_LANES-1:0][COPY_WORDS-1:0][WIDE_W-1:0]  data_q;
-  logic [NUM_LANES-1:0][COPY_WORDS-1:0]              pending_q;
-  logic [NUM_LANES-1:0][COPY_WORDS-1:0]              pending_set;
-  logic [NUM_LANES-1:0][COPY_WORDS-1:0]              pending_clear;
+  logic [NUM_LANES-1:0][    CHAN_W-1:0]             chan_q;
+  logic [NUM_LANES-1:0][     GEN_W-1:0]             gen_q;
+  logic [NUM_LANES-1:0][           1:0]             pilot_gen_q;
+  logic [NUM_LANES-1:0][COPY_WORDS-1:0][WIDE_W-1:0] data_q;
+  logic [NUM_LANES-1:0][COPY_WORDS-1:0]             pending_q;
+  logic [NUM_LANES-1:0][COPY_WORDS-1:0]             pending_set;
+  logic [NUM_LANES-1:0][COPY_WORDS-1:0]             pending_clear;
 
   for (genvar l = 0; l < NUM_LANES; l++) begin : g_lane
-    logic              beat_taken;
-    logic [3:0]        beat_index;
-    logic [3:0]        wanted_sec_beat;
-    logic [1:0]        beat_pilot_gen;
+    logic                  beat_taken;
+    logic [           3:0] beat_index;
+    logic [           3:0] wanted_sec_beat;
+    logic [           1:0] beat_pilot_gen;
     logic [CTX_BEAT_W-1:0] beat;
     logic [SEC_W_BITS-1:0] sec_half;
 
     assign beat_taken = restore_i[l].valid && restore_ready_i[l] && restore_i[l].kind == BEAT_CFG;
     assign beat_index = restore_i[l].index;
-    assign beat       = restore_i[l].data;
-    assign beat_pilot_gen  = beat[9:8];
+    assign beat = restore_i[l].data;
+    assign beat_pilot_gen = beat[9:8];
     assign wanted_sec_beat = sec_beat(pilot_gen_q[l]);
 
     // Generators 0 and 2 keep their sec_bits in the low half of the beat, 1 and 3 in the high half
@@ -69,18 +69,18 @@ module sn_trk_copy
         gen_q[l]  <= job_i[l].gen;
       end
       if (beat_taken && beat_index == 4'd0) begin
-        pilot_gen_q[l]           <= beat_pilot_gen;
-        data_q[l][LW_SEEDS]      <= {beat[3*32+:32], beat[1*32+:32]};
+        pilot_gen_q[l]      <= beat_pilot_gen;
+        data_q[l][LW_SEEDS] <= {beat[3*32+:32], beat[1*32+:32]};
       end
       if (beat_taken && beat_index == 4'd1) begin
-        data_q[l][LW_CTL]        <= beat[63:0];
-        data_q[l][LW_GAIN_C]     <= beat[127:64];
-        data_q[l][LW_GAIN_F]     <= beat[191:128];
-        data_q[l][LW_GAIN_K]     <= beat[255:192];
+        data_q[l][LW_CTL]    <= beat[63:0];
+        data_q[l][LW_GAIN_C] <= beat[127:64];
+        data_q[l][LW_GAIN_F] <= beat[191:128];
+        data_q[l][LW_GAIN_K] <= beat[255:192];
       end
       if (pending_set[l][LW_SEC_LOW]) begin
-        data_q[l][LW_SEC_LOW]    <= sec_half[63:0];
-        data_q[l][LW_SEC_HIGH]   <= WIDE_W'(sec_half[SEC_W_BITS-1:64]);
+        data_q[l][LW_SEC_LOW]  <= sec_half[63:0];
+        data_q[l][LW_SEC_HIGH] <= WIDE_W'(sec_half[SEC_W_BITS-1:64]);
       end
     end
 
@@ -100,18 +100,18 @@ module sn_trk_copy
   // ---------------------------------------------------------------------------
   // Lane counts are powers of two, so the lane index wraps by its width
   function automatic logic [LANE_SEL_W-1:0] lane_after(logic [LANE_SEL_W-1:0] lane,
-                                                        logic [LANE_SEL_W-1:0] n);
+                                                       logic [LANE_SEL_W-1:0] n);
     if (NUM_LANES == 1) begin
       return '0;
     end
     return lane + n;
   endfunction
 
-  logic [NUM_LANES-1:0]      lane_pending;
-  logic [LANE_SEL_W-1:0]     turn_q;
-  logic [LANE_SEL_W-1:0]     pick;
-  logic                      pick_valid;
-  logic [LOOP_SEL_W-1:0]     pick_word;
+  logic [ NUM_LANES-1:0] lane_pending;
+  logic [LANE_SEL_W-1:0] turn_q;
+  logic [LANE_SEL_W-1:0] pick;
+  logic                  pick_valid;
+  logic [LOOP_SEL_W-1:0] pick_word;
 
   for (genvar l = 0; l < NUM_LANES; l++) begin : g_pending
     assign lane_pending[l] = |pending_q[l];

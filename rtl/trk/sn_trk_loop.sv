@@ -8,33 +8,33 @@ module sn_trk_loop
   import sn_build_pkg::*;
   import sn_trk_pkg::*;
 (
-    input  logic                            clk_i,
-    input  logic                            rst_ni,
-    input  logic                            start_i,
-    input  logic                            closed_i,
-    input  logic [NUM_TAPS-1:0][2*ACC_W-1:0] taps_i,
-    input  logic                [CHAN_W-1:0] chan_i,
-    input  logic                 [GEN_W-1:0] gen_i,
-    input  logic               [EPOCH_W-1:0] epoch_i,
-    input  logic                [WORD_W-1:0] theta_i,
-    input  logic signed         [WORD_W-1:0] eml_i,
-    input  logic                [WIDE_W-1:0] prompt_power_i,
-    input  logic                [WIDE_W-1:0] noise_power_i,
-    output logic                            mul_valid_o,
-    output logic signed         [WORD_W-1:0] mul_a_o,
-    output logic signed         [WORD_W-1:0] mul_b_o,
-    input  logic                            mul_done_i,
-    input  logic signed         [WIDE_W-1:0] product_i,
-    output logic                            div_start_o,
-    output logic signed         [WORD_W-1:0] div_a_o,
-    output logic signed         [WORD_W-1:0] div_b_o,
-    input  logic                            div_done_i,
-    input  logic signed         [WORD_W-1:0] quotient_i,
-    output sn_trk_loop_req_t                loop_o,
-    input  logic                            loop_grant_i,
-    input  logic                [WIDE_W-1:0] loop_rdata_i,
-    output logic                            done_o,
-    output sn_trk_loop_result_t             result_o
+    input  logic                                            clk_i,
+    input  logic                                            rst_ni,
+    input  logic                                            start_i,
+    input  logic                                            closed_i,
+    input  logic                [NUM_TAPS-1:0][2*ACC_W-1:0] taps_i,
+    input  logic                [  CHAN_W-1:0]              chan_i,
+    input  logic                [   GEN_W-1:0]              gen_i,
+    input  logic                [ EPOCH_W-1:0]              epoch_i,
+    input  logic                [  WORD_W-1:0]              theta_i,
+    input  logic signed         [  WORD_W-1:0]              eml_i,
+    input  logic                [  WIDE_W-1:0]              prompt_power_i,
+    input  logic                [  WIDE_W-1:0]              noise_power_i,
+    output logic                                            mul_valid_o,
+    output logic signed         [  WORD_W-1:0]              mul_a_o,
+    output logic signed         [  WORD_W-1:0]              mul_b_o,
+    input  logic                                            mul_done_i,
+    input  logic signed         [  WIDE_W-1:0]              product_i,
+    output logic                                            div_start_o,
+    output logic signed         [  WORD_W-1:0]              div_a_o,
+    output logic signed         [  WORD_W-1:0]              div_b_o,
+    input  logic                                            div_done_i,
+    input  logic signed         [  WORD_W-1:0]              quotient_i,
+    output sn_trk_loop_req_t                                loop_o,
+    input  logic                                            loop_grant_i,
+    input  logic                [  WIDE_W-1:0]              loop_rdata_i,
+    output logic                                            done_o,
+    output sn_trk_loop_result_t                             result_o
 );
 
   typedef enum logic [4:0] {
@@ -65,14 +65,14 @@ module sn_trk_loop
   localparam logic [WIDE_W-1:0] HALF_UNIT = 64'h8000_0000;
   localparam logic [WORD_W-1:0] WORD_MAX = 32'h7fff_ffff;
 
-  loop_state_e state_q;
-  loop_state_e state_d;
+  loop_state_e              state_q;
+  loop_state_e              state_d;
 
   // ---------------------------------------------------------------------------
   // Dump fields
   // ---------------------------------------------------------------------------
-  logic                    closed;
-  logic [CHAN_W-1:0]       chan;
+  logic                     closed;
+  logic        [CHAN_W-1:0] chan;
   logic signed [WORD_W-1:0] prompt_i;
 
   function automatic logic signed [WORD_W-1:0] tap(logic [NUM_TAPS-1:0][2*ACC_W-1:0] taps,
@@ -89,72 +89,72 @@ module sn_trk_loop
   // ---------------------------------------------------------------------------
   // Loop bank words
   // ---------------------------------------------------------------------------
-  logic [LOOP_WORD_COUNT-1:0][WIDE_W-1:0] word_q;
-  logic [LOOP_SEL_W:0]                    read_issue_q;
-  logic                                   read_back_q;
-  logic [LOOP_SEL_W-1:0]                  read_back_word_q;
-  logic [LOOP_SEL_W:0]                    read_count_q;
-  logic [LOOP_SEL_W:0]                    write_issue_q;
+  logic         [LOOP_WORD_COUNT-1:0][WIDE_W-1:0] word_q;
+  logic         [       LOOP_SEL_W:0]             read_issue_q;
+  logic                                           read_back_q;
+  logic         [     LOOP_SEL_W-1:0]             read_back_word_q;
+  logic         [       LOOP_SEL_W:0]             read_count_q;
+  logic         [       LOOP_SEL_W:0]             write_issue_q;
 
   // Settings
-  sn_trk_ctl_t              ctl;
-  logic signed [WORD_W-1:0] carr_seed;
-  logic        [WORD_W-1:0] code_seed;
-  logic signed [WORD_W-1:0] aid_ratio;
-  logic        [15:0]       gain_c1;
-  logic        [15:0]       gain_c2;
-  logic        [15:0]       gain_c3;
-  logic        [15:0]       gain_f1;
-  logic        [15:0]       gain_f2;
-  logic        [15:0]       gain_k1;
-  logic        [15:0]       gain_k2;
-  logic        [15:0]       phase_thr;
-  logic        [15:0]       snr_thr;
-  logic        [15:0]       boc_thr;
-  logic        [127:0]      sec_bits;
-  sn_trk_tag_t              tag;
-  sn_trk_misc_t             stored_misc;
+  sn_trk_ctl_t                                    ctl;
+  logic signed  [         WORD_W-1:0]             carr_seed;
+  logic         [         WORD_W-1:0]             code_seed;
+  logic signed  [         WORD_W-1:0]             aid_ratio;
+  logic         [               15:0]             gain_c1;
+  logic         [               15:0]             gain_c2;
+  logic         [               15:0]             gain_c3;
+  logic         [               15:0]             gain_f1;
+  logic         [               15:0]             gain_f2;
+  logic         [               15:0]             gain_k1;
+  logic         [               15:0]             gain_k2;
+  logic         [               15:0]             phase_thr;
+  logic         [               15:0]             snr_thr;
+  logic         [               15:0]             boc_thr;
+  logic         [              127:0]             sec_bits;
+  sn_trk_tag_t                                    tag;
+  sn_trk_misc_t                                   stored_misc;
 
-  assign carr_seed = word_q[LW_SEEDS][31:0];
-  assign code_seed = word_q[LW_SEEDS][63:32];
-  assign ctl       = word_q[LW_CTL][31:0];
-  assign aid_ratio = word_q[LW_CTL][63:32];
-  assign gain_c1   = word_q[LW_GAIN_C][15:0];
-  assign gain_c2   = word_q[LW_GAIN_C][31:16];
-  assign gain_c3   = word_q[LW_GAIN_C][47:32];
-  assign gain_f1   = word_q[LW_GAIN_C][63:48];
-  assign gain_f2   = word_q[LW_GAIN_F][15:0];
-  assign gain_k1   = word_q[LW_GAIN_F][31:16];
-  assign gain_k2   = word_q[LW_GAIN_F][47:32];
-  assign phase_thr = word_q[LW_GAIN_F][63:48];
-  assign snr_thr   = word_q[LW_GAIN_K][15:0];
-  assign boc_thr   = word_q[LW_GAIN_K][31:16];
-  assign sec_bits  = {28'd0, word_q[LW_SEC_HIGH][35:0], word_q[LW_SEC_LOW]};
-  assign tag       = word_q[LW_TAG];
+  assign carr_seed   = word_q[LW_SEEDS][31:0];
+  assign code_seed   = word_q[LW_SEEDS][63:32];
+  assign ctl         = word_q[LW_CTL][31:0];
+  assign aid_ratio   = word_q[LW_CTL][63:32];
+  assign gain_c1     = word_q[LW_GAIN_C][15:0];
+  assign gain_c2     = word_q[LW_GAIN_C][31:16];
+  assign gain_c3     = word_q[LW_GAIN_C][47:32];
+  assign gain_f1     = word_q[LW_GAIN_C][63:48];
+  assign gain_f2     = word_q[LW_GAIN_F][15:0];
+  assign gain_k1     = word_q[LW_GAIN_F][31:16];
+  assign gain_k2     = word_q[LW_GAIN_F][47:32];
+  assign phase_thr   = word_q[LW_GAIN_F][63:48];
+  assign snr_thr     = word_q[LW_GAIN_K][15:0];
+  assign boc_thr     = word_q[LW_GAIN_K][31:16];
+  assign sec_bits    = {28'd0, word_q[LW_SEC_HIGH][35:0], word_q[LW_SEC_LOW]};
+  assign tag         = word_q[LW_TAG];
   assign stored_misc = word_q[LW_MISC];
 
   // ---------------------------------------------------------------------------
   // State of the dump in progress
   // ---------------------------------------------------------------------------
-  logic                      cont_q;
-  logic signed [WIDE_W-1:0]  freq_q;
-  logic signed [WIDE_W-1:0]  rate_q;
-  logic signed [WIDE_W-1:0]  code_q;
-  logic signed [WIDE_W-1:0]  pd_q;
-  logic signed [WIDE_W-1:0]  pp_q;
-  logic signed [WIDE_W-1:0]  pn_q;
-  logic signed [WIDE_W-1:0]  pd_diff_q;
-  logic signed [WIDE_W-1:0]  pp_diff_q;
-  logic signed [WIDE_W-1:0]  pn_diff_q;
-  logic signed [WIDE_W-1:0]  dp_q;
-  logic        [WIDE_W-1:0]  pve_q;
-  logic        [WIDE_W-1:0]  pvl_q;
-  logic        [WORD_W-1:0]  sum_ve_q;
-  logic        [WORD_W-1:0]  sum_vl_q;
-  sn_trk_misc_t              misc_q;
-  logic signed [WIDE_W-1:0]  out_q;
-  logic signed [WIDE_W-1:0]  aid_q;
-  sn_trk_loop_result_t       result_q;
+  logic                             cont_q;
+  logic signed         [WIDE_W-1:0] freq_q;
+  logic signed         [WIDE_W-1:0] rate_q;
+  logic signed         [WIDE_W-1:0] code_q;
+  logic signed         [WIDE_W-1:0] pd_q;
+  logic signed         [WIDE_W-1:0] pp_q;
+  logic signed         [WIDE_W-1:0] pn_q;
+  logic signed         [WIDE_W-1:0] pd_diff_q;
+  logic signed         [WIDE_W-1:0] pp_diff_q;
+  logic signed         [WIDE_W-1:0] pn_diff_q;
+  logic signed         [WIDE_W-1:0] dp_q;
+  logic                [WIDE_W-1:0] pve_q;
+  logic                [WIDE_W-1:0] pvl_q;
+  logic                [WORD_W-1:0] sum_ve_q;
+  logic                [WORD_W-1:0] sum_vl_q;
+  sn_trk_misc_t                     misc_q;
+  logic signed         [WIDE_W-1:0] out_q;
+  logic signed         [WIDE_W-1:0] aid_q;
+  sn_trk_loop_result_t              result_q;
 
   // ---------------------------------------------------------------------------
   // Multiplier issue and capture
@@ -164,8 +164,8 @@ module sn_trk_loop
 
   logic [PROD_SEL_W-1:0]                 mul_issue_q;
   logic [PROD_SEL_W-1:0]                 mul_capture_q;
-  logic [PRODUCTS-1:0][WIDE_W-1:0]       product_q;
-  logic [PRODUCTS-1:0][GAIN_EXP_W-1:0]   product_shift;
+  logic [  PRODUCTS-1:0][    WIDE_W-1:0] product_q;
+  logic [  PRODUCTS-1:0][GAIN_EXP_W-1:0] product_shift;
   logic [PROD_SEL_W-1:0]                 batch_size;
   logic                                  batch_issued;
   logic                                  batch_done;
@@ -187,24 +187,27 @@ module sn_trk_loop
   logic signed [15:0] ep_q;
 
   always_comb begin
-    batch_size  = '0;
-    mul_a_o     = '0;
-    mul_b_o     = '0;
+    batch_size    = '0;
+    mul_a_o       = '0;
+    mul_b_o       = '0;
     product_shift = '0;
     case (state_q)
       LOOP_POWERS: begin
         batch_size = PROD_SEL_W'(5);
         case (mul_issue_q)
-          3'd0:    begin mul_a_o = prompt_i; mul_b_o = prompt_i; end
-          3'd1:    begin
+          3'd0: begin
+            mul_a_o = prompt_i;
+            mul_b_o = prompt_i;
+          end
+          3'd1: begin
             mul_a_o = tap(taps_i, TAP_VERY_EARLY, 1'b0);
             mul_b_o = tap(taps_i, TAP_VERY_EARLY, 1'b0);
           end
-          3'd2:    begin
+          3'd2: begin
             mul_a_o = tap(taps_i, TAP_VERY_EARLY, 1'b1);
             mul_b_o = tap(taps_i, TAP_VERY_EARLY, 1'b1);
           end
-          3'd3:    begin
+          3'd3: begin
             mul_a_o = tap(taps_i, TAP_VERY_LATE, 1'b0);
             mul_b_o = tap(taps_i, TAP_VERY_LATE, 1'b0);
           end
@@ -222,13 +225,34 @@ module sn_trk_loop
       LOOP_GAINS: begin
         batch_size = PROD_SEL_W'(PRODUCTS);
         case (mul_issue_q)
-          3'd0:    begin mul_a_o = mantissa(gain_c3[GAIN_MANT_W-1:0]); mul_b_o = WORD_W'(ep_q); end
-          3'd1:    begin mul_a_o = mantissa(gain_f2[GAIN_MANT_W-1:0]); mul_b_o = WORD_W'(fe16_q); end
-          3'd2:    begin mul_a_o = mantissa(gain_c2[GAIN_MANT_W-1:0]); mul_b_o = WORD_W'(ep_q); end
-          3'd3:    begin mul_a_o = mantissa(gain_f1[GAIN_MANT_W-1:0]); mul_b_o = WORD_W'(fe16_q); end
-          3'd4:    begin mul_a_o = mantissa(gain_c1[GAIN_MANT_W-1:0]); mul_b_o = WORD_W'(ep_q); end
-          3'd5:    begin mul_a_o = mantissa(gain_k2[GAIN_MANT_W-1:0]); mul_b_o = eml_i; end
-          default: begin mul_a_o = mantissa(gain_k1[GAIN_MANT_W-1:0]); mul_b_o = eml_i; end
+          3'd0: begin
+            mul_a_o = mantissa(gain_c3[GAIN_MANT_W-1:0]);
+            mul_b_o = WORD_W'(ep_q);
+          end
+          3'd1: begin
+            mul_a_o = mantissa(gain_f2[GAIN_MANT_W-1:0]);
+            mul_b_o = WORD_W'(fe16_q);
+          end
+          3'd2: begin
+            mul_a_o = mantissa(gain_c2[GAIN_MANT_W-1:0]);
+            mul_b_o = WORD_W'(ep_q);
+          end
+          3'd3: begin
+            mul_a_o = mantissa(gain_f1[GAIN_MANT_W-1:0]);
+            mul_b_o = WORD_W'(fe16_q);
+          end
+          3'd4: begin
+            mul_a_o = mantissa(gain_c1[GAIN_MANT_W-1:0]);
+            mul_b_o = WORD_W'(ep_q);
+          end
+          3'd5: begin
+            mul_a_o = mantissa(gain_k2[GAIN_MANT_W-1:0]);
+            mul_b_o = eml_i;
+          end
+          default: begin
+            mul_a_o = mantissa(gain_k1[GAIN_MANT_W-1:0]);
+            mul_b_o = eml_i;
+          end
         endcase
         product_shift[0] = gain_c3[15:11];
         product_shift[1] = gain_f2[15:11];
@@ -288,24 +312,24 @@ module sn_trk_loop
   // ---------------------------------------------------------------------------
   // Secondary code and discriminator selection
   // ---------------------------------------------------------------------------
-  logic [SEC_W-1:0] sec_length;
-  logic             sec_active;
-  logic [SEC_W-1:0] sec_j;
-  logic [SEC_W-1:0] sec_previous;
-  logic             sec_chip;
-  logic             sec_chip_previous;
-  logic             sign_now;
-  logic             sec_compare;
-  logic             sec_match;
-  sn_trk_misc_t     sec_misc;
-  logic [SEC_W:0]   sec_next;
-  logic             wipe;
-  logic             pure_pll;
-  logic [WORD_W-1:0] phase_error;
-  logic [15:0]      theta_high;
-  logic [15:0]      frequency_step;
-  logic signed [15:0] fe16_d;
-  logic             phase_lock_q;
+  logic         [ SEC_W-1:0] sec_length;
+  logic                      sec_active;
+  logic         [ SEC_W-1:0] sec_j;
+  logic         [ SEC_W-1:0] sec_previous;
+  logic                      sec_chip;
+  logic                      sec_chip_previous;
+  logic                      sign_now;
+  logic                      sec_compare;
+  logic                      sec_match;
+  sn_trk_misc_t              sec_misc;
+  logic         [   SEC_W:0] sec_next;
+  logic                      wipe;
+  logic                      pure_pll;
+  logic         [WORD_W-1:0] phase_error;
+  logic         [      15:0] theta_high;
+  logic         [      15:0] frequency_step;
+  logic signed  [      15:0] fe16_d;
+  logic                      phase_lock_q;
 
   function automatic logic [WORD_W-1:0] fold32(logic [WORD_W-1:0] angle);
     if (!angle[31] && angle[30]) return angle - 32'h8000_0000;
@@ -319,15 +343,15 @@ module sn_trk_loop
     return angle;
   endfunction
 
-  assign sec_length        = ctl.sec_length;
-  assign sec_active        = (sec_length >= SEC_W'(2));
-  assign sec_j             = misc_q.sec_index;
-  assign sec_previous      = (sec_j == '0) ? sec_length - 1'b1 : sec_j - 1'b1;
-  assign sec_chip          = sec_bits[sec_j];
+  assign sec_length = ctl.sec_length;
+  assign sec_active = (sec_length >= SEC_W'(2));
+  assign sec_j = misc_q.sec_index;
+  assign sec_previous = (sec_j == '0) ? sec_length - 1'b1 : sec_j - 1'b1;
+  assign sec_chip = sec_bits[sec_j];
   assign sec_chip_previous = sec_bits[sec_previous];
-  assign sign_now          = prompt_i[WORD_W-1];
-  assign sec_compare       = sec_active && cont_q && !misc_q.sec_sync;
-  assign sec_match         = (sec_j == '0) || ((sign_now ^ misc_q.sign) == (sec_chip ^ sec_chip_previous));
+  assign sign_now = prompt_i[WORD_W-1];
+  assign sec_compare = sec_active && cont_q && !misc_q.sec_sync;
+  assign sec_match = (sec_j == '0) || ((sign_now ^ misc_q.sign) == (sec_chip ^ sec_chip_previous));
 
   always_comb begin
     sec_misc      = misc_q;
@@ -351,9 +375,9 @@ module sn_trk_loop
     sec_misc.sec_index = sec_active ? sec_next[SEC_W-1:0] : '0;
   end
 
-  assign pure_pll    = !ctl.costas && (!sec_active || sec_misc.sec_sync);
-  assign wipe        = sec_active && (sec_chip ^ sec_misc.sec_pol);
-  assign phase_error = pure_pll ? theta_i + {wipe, 31'd0} : fold32(theta_i);
+  assign pure_pll       = !ctl.costas && (!sec_active || sec_misc.sec_sync);
+  assign wipe           = sec_active && (sec_chip ^ sec_misc.sec_pol);
+  assign phase_error    = pure_pll ? theta_i + {wipe, 31'd0} : fold32(theta_i);
 
   assign theta_high     = theta_i[31:16];
   assign frequency_step = fold16(theta_high - tag.theta16);
@@ -362,17 +386,17 @@ module sn_trk_loop
   // ---------------------------------------------------------------------------
   // Loop bank port
   // ---------------------------------------------------------------------------
-  logic [WIDE_W-1:0] write_data;
-  logic [LOOP_SEL_W-1:0] write_word;
-  logic              write_last;
-  sn_trk_tag_t       new_tag;
+  logic        [    WIDE_W-1:0] write_data;
+  logic        [LOOP_SEL_W-1:0] write_word;
+  logic                         write_last;
+  sn_trk_tag_t                  new_tag;
 
   always_comb begin
-    new_tag          = '0;
-    new_tag.epoch    = epoch_i;
-    new_tag.gen      = gen_i;
-    new_tag.valid    = closed;
-    new_tag.theta16  = theta_high;
+    new_tag         = '0;
+    new_tag.epoch   = epoch_i;
+    new_tag.gen     = gen_i;
+    new_tag.valid   = closed;
+    new_tag.theta16 = theta_high;
   end
 
   // Open-loop dumps write the tag word alone
@@ -394,9 +418,9 @@ module sn_trk_loop
   end
 
   always_comb begin
-    loop_o       = '0;
-    loop_o.chan  = chan;
-    loop_o.gen   = gen_i;
+    loop_o      = '0;
+    loop_o.chan = chan;
+    loop_o.gen  = gen_i;
     if (state_q == LOOP_READ && read_issue_q != (LOOP_SEL_W + 1)'(LOOP_WORD_COUNT)) begin
       loop_o.valid = 1'b1;
       loop_o.word  = read_issue_q[LOOP_SEL_W-1:0];
@@ -450,16 +474,16 @@ module sn_trk_loop
   logic signed [WIDE_W-1:0] pvl_d;
   logic signed [WIDE_W-1:0] dp_d;
   logic                     cont_d;
-  logic [3:0]               lock_count_d;
+  logic        [       3:0] lock_count_d;
   logic                     good;
-  logic [7:0]               boc_window;
-  logic [7:0]               boc_count_next;
-  logic [WIDE_W-1:0]        boc_limit;
+  logic        [       7:0] boc_window;
+  logic        [       7:0] boc_count_next;
+  logic        [WIDE_W-1:0] boc_limit;
   logic signed [WIDE_W-1:0] rounded;
   logic signed [WIDE_W-1:0] signal_power;
   logic                     unused_bits;
 
-  assign dp_d  = (product_q[0] << 1) - prompt_power_i;
+  assign dp_d = (product_q[0] << 1) - prompt_power_i;
   assign pve_d = product_q[1] + product_q[2];
   assign pvl_d = product_q[3] + product_q[4];
   assign cont_d = tag.valid && (tag.gen == gen_i) && (tag.epoch == epoch_i - 1'b1) &&
@@ -475,10 +499,10 @@ module sn_trk_loop
     end
   end
 
-  assign boc_window     = (ctl.boc_window == '0) ? 8'd1 : ctl.boc_window;
+  assign boc_window = (ctl.boc_window == '0) ? 8'd1 : ctl.boc_window;
   assign boc_count_next = misc_q.boc_count + 1'b1;
-  assign boc_limit      = product_q[0] >> 8;
-  assign rounded        = out_q + HALF_UNIT;
+  assign boc_limit = product_q[0] >> 8;
+  assign rounded = out_q + HALF_UNIT;
 
   // Reserved setting fields and the bits below a rounding or a shift
   assign unused_bits = ^{ctl.reserved_high, ctl.reserved_mid, ctl.reserved_low, tag.reserved,
@@ -518,7 +542,7 @@ module sn_trk_loop
     endcase
   end
 
-  assign div_start_o = (state_q == LOOP_PHASE) && batch_done;
+  assign div_start_o  = (state_q == LOOP_PHASE) && batch_done;
   assign signal_power = (pp_q > pn_q) ? pp_q - pn_q : '0;
   assign div_a_o      = high_part(signal_power[WIDE_W-1:16]);
   assign div_b_o      = high_part(pn_q[WIDE_W-1:16]);
@@ -532,11 +556,11 @@ module sn_trk_loop
 
       // Continuity and initial state
       LOOP_INIT: begin
-        cont_q          <= cont_d;
-        dp_q            <= dp_d;
-        pve_q           <= pve_d;
-        pvl_q           <= pvl_d;
-        result_q.init   <= !cont_d;
+        cont_q        <= cont_d;
+        dp_q          <= dp_d;
+        pve_q         <= pve_d;
+        pvl_q         <= pvl_d;
+        result_q.init <= !cont_d;
         if (cont_d) begin
           freq_q   <= word_q[LW_FREQ];
           rate_q   <= word_q[LW_RATE];
@@ -589,7 +613,7 @@ module sn_trk_loop
         if (div_done_i) begin
           result_q.snr <= quotient_i;
           misc_q.lock_count <= lock_count_d;
-          misc_q.code_lock  <= misc_q.code_lock && (lock_count_d != '0);
+          misc_q.code_lock <= misc_q.code_lock && (lock_count_d != '0);
           result_q.code_lock <= misc_q.code_lock && (lock_count_d != '0);
         end
       end

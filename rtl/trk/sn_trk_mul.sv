@@ -36,7 +36,7 @@ module sn_trk_mul
   localparam int unsigned BYTES = WORD_W / 8;
   localparam int unsigned PART_W = WORD_W + 9;
 
-  logic signed [BYTES-1:0][8:0]        b_byte;
+  logic signed [BYTES-1:0][       8:0] b_byte;
   logic signed [BYTES-1:0][PART_W-1:0] part_d;
   logic signed [BYTES-1:0][PART_W-1:0] part_q;
 
