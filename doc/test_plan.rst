@@ -71,7 +71,8 @@ The following tests wait for features that are not built or for runs that are no
    * - BOC ambiguity check
      - A channel started half a chip off the main peak of an E1 pilot. The first failed check
        issues one half-chip jump, the next dump is not checked, and the channel stays on the main
-       peak.
+       peak. The jump and hold-off of the tracking processor alone are covered by ``trk_loops``
+       with planned taps, not with a lane.
    * - Loop accuracy
      - 1,000 epochs at 45 dB-Hz on the E1 pilot and on E5 AltBOC against a double-precision model
        of the same loops: code within 0.002 chip and carrier within 2 degrees rms.

@@ -280,7 +280,8 @@ the value that step left.
    ``sec_index`` becomes ``(j + 1 + skip) mod M``, where skip is 0 unless the dump was compared
    and mismatched. In every case ``sign`` becomes b. The exception at j = 0 lets a data bit change
    at the secondary code boundary, and a mismatch moves the candidate index on by one, so that
-   every index is tried in turn.
+   every index is tried in turn. Because the settings do not change in closed loop, ``sec_index``
+   is always below M.
 
 7. **Carrier discriminator.** When ``costas`` is 0 and either M is below 2 or ``sec_sync`` is 1,
    the error is the pure PLL angle ``e = theta + w * 2^31`` (wrapping), with
