@@ -90,6 +90,10 @@ cs     small  169,819      3.665       4      1,159     -0.466     -0.466  done
 ctx    small   92,864      2.760      14      4,443     -4.722     -2.577  done
 =====  =====  =======  =========  ======  =========  =========  =========  =======
 
+The trk row and its failing paths were measured before the tracking loops were added, with the
+single-clock partial products and CORDIC iterations that have since been pipelined. The unit has
+not been timed again since then, so its figures do not describe the present RTL.
+
 Sizing is skipped for a unit that is short by more than one clock period, because sizing cannot
 close it. Without sizing, nets with fanouts in the hundreds or thousands are left unbuffered, so
 most of the slack of such a unit is fanout that placement will buffer. The depth of its paths is
