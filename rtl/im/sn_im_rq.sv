@@ -10,7 +10,7 @@ module sn_im_rq
 (
     input  logic                               clk_i,
     input  logic                               rst_ni,
-    input  sn_im_raw_t                         stream_i,
+    input  sn_im_code_t                        stream_i,
     input  logic                               adaptive_i,
     input  logic          [RQ_THRESHOLD_W-1:0] threshold_i,
     input  logic          [              15:0] target_i,

@@ -27,28 +27,44 @@ module sn_meas_epoch
   // ---------------------------------------------------------------------------
   // Schedule
   // ---------------------------------------------------------------------------
+  // The first tick is registered before its subtraction, so the schedule is
+  // loaded from the setting of the previous clock.
+  logic [TICK_W-1:0] first_tick_q;
   logic [TICK_W-1:0] next_tick_q;
   logic [TICK_W-1:0] trigger_tick_q;
   logic [      15:0] seq_q;
   logic [      31:0] interval;
   logic              trigger;
 
-  assign interval = (interval_i < INTERVAL_MIN) ? INTERVAL_MIN : interval_i;
   assign trigger  = enable_i && (tick_i >= trigger_tick_q);
+
+  // The interval is registered after its clamp, so the step uses the setting
+  // of the previous clock.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      interval <= INTERVAL_MIN;
+    end else begin
+      interval <= (interval_i < INTERVAL_MIN) ? INTERVAL_MIN : interval_i;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      first_tick_q   <= '0;
       next_tick_q    <= '0;
       trigger_tick_q <= '0 - TICK_W'(LEAD + PIPE);
       seq_q          <= '0;
-    end else if (!enable_i) begin
-      next_tick_q    <= first_tick_i;
-      trigger_tick_q <= first_tick_i - TICK_W'(LEAD + PIPE);
-      seq_q          <= '0;
-    end else if (trigger) begin
-      next_tick_q    <= next_tick_q + TICK_W'(interval);
-      trigger_tick_q <= trigger_tick_q + TICK_W'(interval);
-      seq_q          <= seq_q + 16'd1;
+    end else begin
+      first_tick_q <= first_tick_i;
+      if (!enable_i) begin
+        next_tick_q    <= first_tick_q;
+        trigger_tick_q <= first_tick_q - TICK_W'(LEAD + PIPE);
+        seq_q          <= '0;
+      end else if (trigger) begin
+        next_tick_q    <= next_tick_q + TICK_W'(interval);
+        trigger_tick_q <= trigger_tick_q + TICK_W'(interval);
+        seq_q          <= seq_q + 16'd1;
+      end
     end
   end
 
