@@ -92,6 +92,10 @@ ctx    small   92,864      2.760      14      4,443     -4.722     -2.577  done
 acq    full   268,169     10.997      21          0      0.013      0.013  done
 =====  =====  =======  =========  ======  =========  =========  =========  =======
 
+The trk row and its failing paths were measured before the tracking loops were added, with the
+single-clock partial products and CORDIC iterations that have since been pipelined. The unit has
+not been timed again since then, so its figures do not describe the present RTL.
+
 Sizing is skipped for a unit that is short by more than one clock period, because sizing cannot
 close it. Without sizing, nets with fanouts in the hundreds or thousands are left unbuffered, so
 most of the slack of such a unit is fanout that placement will buffer. The depth of its paths is

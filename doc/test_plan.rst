@@ -32,7 +32,10 @@ Prefix             Scope
 ``cluster_``       Code unit and lanes against the reference model for every signal type
 ``sched_``         Admission, EDF order, hold, resume from hold, busy under churn
 ``ctx_``           Commit race, start checks, null entries, free and reallocate, lock change
-``trk_``           Records, stale drops, aligned bursts, alternate service, reset
+``trk_``           Records and loop state against the testbench model, stale drops, aligned
+                   bursts with every loop enabled, alternate service, reset, directed loop
+                   cases (secondary sync, BOC hold-off, loss of lock, reopened loop), settings
+                   copy from restore beats
 ``acq_``           FFT bit-exact at every size, E1 CBOC acquisition, weighted sharing
 ``dma_``           Dump rings under backpressure, errors, slow memory and soft reset
 ``reg_``           Register map, ownership, code window, C header against the RTL package
@@ -155,7 +158,8 @@ The following tests wait for features that are not built or for runs that are no
    * - BOC ambiguity check
      - A channel started half a chip off the main peak of an E1 pilot. The first failed check
        issues one half-chip jump, the next dump is not checked, and the channel stays on the main
-       peak.
+       peak. The jump and hold-off of the tracking processor alone are covered by ``trk_loops``
+       with planned taps, not with a lane.
    * - Loop accuracy
      - 1,000 epochs at 45 dB-Hz on the E1 pilot and on E5 AltBOC against a double-precision model
        of the same loops: code within 0.002 chip and carrier within 2 degrees rms.
