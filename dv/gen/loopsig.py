@@ -1,0 +1,277 @@
+#!/usr/bin/env python3
+# =============================================================================
+# loopsig.py : two-bit band samples for the loop benches
+# =============================================================================
+"""Write the 2-bit samples and channel plan of one tracked signal.
+
+samples.q2 holds one byte per sample with the sn_q2_sample_t bits
+(i_sign, i_mag, q_sign, q_mag from bit 3 down). loopsig.json holds the
+signal truth, and plan.txt the channel plan for the bench: configuration
+words, code SRAM words, the band and the start sample. Samples are written in
+chunks so that a 4 s run fits in memory.
+"""
+
+import argparse
+import hashlib
+import json
+import os
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import codes  # noqa: E402
+
+# =============================================================================
+# Constants
+# =============================================================================
+CORE_HZ = 98.208e6
+UNITS = 2**32
+CHUNK = 1 << 20
+
+MOD_CBOC_DATA = 2
+MOD_CBOC_PILOT = 3
+MOD_ALTBOC = 4
+
+CBOC_P = np.sqrt(10.0 / 11.0)
+CBOC_Q = np.sqrt(1.0 / 11.0)
+
+# Two-bit magnitude threshold in noise sigmas
+Q2_THRESHOLD = 1.0
+
+SIGNALS = {
+    "e1": dict(band=0, rate_div=4, carrier_hz=1575.42e6, chip_rate=1.023e6, length=4092,
+               components=["e1b", "e1c"], pilot_mod=MOD_CBOC_PILOT, data_mod=MOD_CBOC_DATA,
+               pilot_gen=1, data_gen=0, epoch_gen=1),
+    "e5": dict(band=2, rate_div=2, carrier_hz=1191.795e6, chip_rate=10.23e6, length=10230,
+               components=["e5ai", "e5aq", "e5bi", "e5bq"], pilot_mod=MOD_ALTBOC,
+               data_mod=MOD_ALTBOC, pilot_gen=1, data_gen=0, epoch_gen=1),
+}
+
+# Data symbols last this many primary periods on each data component
+SYMBOL_PERIODS = {"e1b": 1, "e5ai": 20, "e5bi": 4}
+
+# Tap offsets: early and late at 0.0625 chip, very early and very late at 0.25 chip
+EARLY_OFFSET = 0x1000
+VERY_OFFSET = 0x4000
+
+
+# =============================================================================
+# Seeds
+# =============================================================================
+def seed_of(name):
+    """Integer seed of a readable seed name."""
+    return int.from_bytes(hashlib.sha256(name.encode()).digest()[:8], "little")
+
+
+# =============================================================================
+# Signal truth
+# =============================================================================
+class Truth:
+    """Carrier and code of the signal as functions of the sample index."""
+
+    def __init__(self, spec, args, start):
+        self.fs = CORE_HZ / spec["rate_div"]
+        self.carrier_hz = spec["carrier_hz"]
+        self.chip_rate = spec["chip_rate"]
+        self.doppler = args.doppler
+        self.doppler_rate = args.doppler_rate
+        self.carrier_phase = args.carrier_phase
+        self.start = start
+        offset = max(EARLY_OFFSET, VERY_OFFSET) / 2.0**16
+        self.code_at_start = offset + args.code_error
+        self.code_zero = 0.0
+        self.code_zero = self.code_at_start - self.chips(np.array([start]))[0]
+
+    def seconds(self, n):
+        return np.asarray(n, dtype=np.float64) / self.fs
+
+    def doppler_cycles(self, n):
+        t = self.seconds(n)
+        return self.doppler * t + 0.5 * self.doppler_rate * t * t
+
+    def carrier_cycles(self, n):
+        return self.doppler_cycles(n) + self.carrier_phase / (2.0 * np.pi)
+
+    def chips(self, n):
+        t = self.seconds(n)
+        return self.code_zero + self.chip_rate * (t + self.doppler_cycles(n) / self.carrier_hz)
+
+    def frequency(self, n):
+        return self.doppler + self.doppler_rate * self.seconds(n)
+
+
+def amplitude_profile(args, fs):
+    """List of (first sample, amplitude) from the C/N0 profile."""
+    steps = [(0, args.cn0)]
+    for text in args.cn0_step:
+        ms, value = text.split(":")
+        steps.append((int(round(float(ms) * 1e-3 * fs)), None if value == "off" else float(value)))
+    n0 = 2.0 / fs
+    return [(first, 0.0 if cn0 is None else np.sqrt(10.0 ** (cn0 / 10.0) * n0))
+            for first, cn0 in sorted(steps)]
+
+
+# =============================================================================
+# Waveforms
+# =============================================================================
+def square(cycles):
+    return np.where(np.mod(cycles, 1.0) < 0.5, 1.0, -1.0)
+
+
+class Components:
+    """Tiered chips of every component, with data symbols drawn up front."""
+
+    def __init__(self, spec, prn, periods, rng):
+        self.length = spec["length"]
+        self.primary = {}
+        self.secondary = {}
+        self.symbols = {}
+        for name in spec["components"]:
+            self.primary[name] = codes.get_code(name, prn).astype(np.float64)
+            self.secondary[name] = codes.get_secondary(name).astype(np.float64)
+            if name in SYMBOL_PERIODS:
+                count = periods // SYMBOL_PERIODS[name] + 2
+                self.symbols[name] = rng.choice([-1.0, 1.0], size=count)
+
+    def chips(self, name, chip_pos):
+        whole = np.floor(chip_pos).astype(np.int64)
+        period = np.floor_divide(whole, self.length)
+        value = self.primary[name][np.mod(whole, self.length)]
+        value = value * self.secondary[name][np.mod(period, self.secondary[name].size)]
+        if name in self.symbols:
+            symbols = self.symbols[name]
+            value = value * symbols[np.mod(np.floor_divide(period, SYMBOL_PERIODS[name]),
+                                           symbols.size)]
+        return value
+
+
+def envelope(kind, parts, chip_pos):
+    """Unit-power complex envelope at the given chip positions."""
+    if kind == "e1":
+        boc1 = square(chip_pos)
+        boc6 = square(6.0 * chip_pos)
+        data = parts.chips("e1b", chip_pos)
+        pilot = parts.chips("e1c", chip_pos)
+        value = (data * (CBOC_P * boc1 + CBOC_Q * boc6)
+                 - pilot * (CBOC_P * boc1 - CBOC_Q * boc6)) / np.sqrt(2.0)
+        return value.astype(np.complex128)
+
+    a_i = parts.chips("e5ai", chip_pos)
+    a_q = parts.chips("e5aq", chip_pos)
+    b_i = parts.chips("e5bi", chip_pos)
+    b_q = parts.chips("e5bq", chip_pos)
+    step = np.floor(8.0 * np.mod(1.5 * chip_pos, 1.0)) + 0.5
+    rotor = np.exp(2j * np.pi * step / 8.0)
+    return ((a_i + 1j * a_q) * np.conj(rotor) + (b_i + 1j * b_q) * rotor) / 2.0
+
+
+def quantize(samples):
+    """sn_q2_sample_t codes of complex samples in noise sigmas."""
+    i_sign = (samples.real < 0).astype(np.uint8)
+    q_sign = (samples.imag < 0).astype(np.uint8)
+    i_mag = (np.abs(samples.real) >= Q2_THRESHOLD).astype(np.uint8)
+    q_mag = (np.abs(samples.imag) >= Q2_THRESHOLD).astype(np.uint8)
+    return (i_sign << 3) | (i_mag << 2) | (q_sign << 1) | q_mag
+
+
+# =============================================================================
+# Channel plan
+# =============================================================================
+def channel_plan(spec, args, truth):
+    pilot_base, data_base = 256, 0
+    fs = truth.fs
+    words = [0] * 16
+    words[0] = (spec["pilot_mod"] | (spec["data_mod"] << 4) | (spec["pilot_gen"] << 8)
+                | (spec["data_gen"] << 10) | (spec["epoch_gen"] << 12))
+    nco_hz = truth.frequency(args.start) + args.carrier_error
+    words[1] = int(round(nco_hz / fs * UNITS)) & 0xFFFFFFFF
+    words[3] = int(spec["chip_rate"] * UNITS // fs)
+    words[5] = EARLY_OFFSET | (VERY_OFFSET << 16)
+    words[6] = 1
+    words[7] = seed_of(args.seed_name + "/noise") & 0xFFFFF
+
+    generators = []
+    memory = []
+    for g, name in enumerate(spec["components"]):
+        if codes.SIGNALS[name].kind == "memory":
+            base = data_base if g == 0 else pilot_base
+            generators.append((name, args.prn, base))
+            memory += [(g, base + k, value)
+                       for k, value in enumerate(codes.memory_words(name, args.prn))]
+        else:
+            generators.append((name, args.prn))
+    words += codes.code_config_words(generators)
+    return dict(cfg=words, code=memory, start=args.start, band=spec["band"])
+
+
+# =============================================================================
+# Main
+# =============================================================================
+def parse_args(argv):
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--seed-name", required=True)
+    parser.add_argument("--signal", choices=sorted(SIGNALS), required=True)
+    parser.add_argument("--prn", type=int, default=11)
+    parser.add_argument("--epochs", type=int, required=True,
+                        help="primary code periods of signal after the start")
+    parser.add_argument("--start", type=int, default=4096, help="start sample of the channel")
+    parser.add_argument("--cn0", type=float, default=45.0)
+    parser.add_argument("--cn0-step", action="append", default=[],
+                        help="MS:CN0 from MS on, CN0 'off' for a signal loss")
+    parser.add_argument("--doppler", type=float, default=-800.0)
+    parser.add_argument("--doppler-rate", type=float, default=0.0, help="Hz/s")
+    parser.add_argument("--carrier-phase", type=float, default=0.7, help="radians at sample 0")
+    parser.add_argument("--carrier-error", type=float, default=0.0,
+                        help="initial NCO frequency minus the signal's, Hz")
+    parser.add_argument("--code-error", type=float, default=0.0,
+                        help="signal code minus the prompt at the start, chips")
+    return parser.parse_args(argv)
+
+
+def main(argv):
+    args = parse_args(argv)
+    spec = SIGNALS[args.signal]
+    os.makedirs(args.out, exist_ok=True)
+    truth = Truth(spec, args, args.start)
+    fs = truth.fs
+    period_samples = spec["length"] / spec["chip_rate"] * fs
+    count = args.start + int(np.ceil((args.epochs + 2) * period_samples))
+    rng = np.random.default_rng(seed_of(args.seed_name))
+    parts = Components(spec, args.prn, args.epochs + 4, rng)
+    profile = amplitude_profile(args, fs)
+
+    with open(os.path.join(args.out, "samples.q2"), "wb") as handle:
+        for first in range(0, count, CHUNK):
+            n = np.arange(first, min(first + CHUNK, count), dtype=np.int64)
+            amplitude = np.zeros(n.size)
+            for step_first, value in profile:
+                amplitude[n >= step_first] = value
+            carrier = np.exp(2j * np.pi * truth.carrier_cycles(n))
+            samples = amplitude * envelope(args.signal, parts, truth.chips(n)) * carrier
+            samples += rng.standard_normal(n.size) + 1j * rng.standard_normal(n.size)
+            handle.write(quantize(samples).tobytes())
+
+    plan = channel_plan(spec, args, truth)
+    lines = [f"cfg {w} {value:08x}" for w, value in enumerate(plan["cfg"])]
+    lines += [f"code {pilot} {addr} {value:016x}" for pilot, addr, value in plan["code"]]
+    lines += [f"band {plan['band']}", f"start {plan['start']}"]
+    with open(os.path.join(args.out, "plan.txt"), "w", encoding="ascii") as handle:
+        handle.write("\n".join(lines) + "\n")
+
+    info = dict(signal=args.signal, seed_name=args.seed_name, seed=seed_of(args.seed_name),
+                samples=count, fs=fs, epochs=args.epochs, cn0=args.cn0,
+                cn0_step=args.cn0_step, doppler=args.doppler, doppler_rate=args.doppler_rate,
+                carrier_phase=args.carrier_phase, carrier_error=args.carrier_error,
+                code_error=args.code_error, carrier_hz=spec["carrier_hz"],
+                chip_rate=spec["chip_rate"], length=spec["length"], code_zero=truth.code_zero,
+                q2_threshold=Q2_THRESHOLD, prn=args.prn,
+                plan=plan)
+    with open(os.path.join(args.out, "loopsig.json"), "w", encoding="ascii") as handle:
+        json.dump(info, handle, indent=1)
+    print(f"loopsig: {args.signal} {count} samples at {fs / 1e6:.3f} Msps, seed {args.seed_name}")
+
+
+if __name__ == "__main__":
+    main(sys.argv[1:])

@@ -1,0 +1,590 @@
+// =============================================================================
+// tb_loops.sv : tracking loops closed through the lane model
+// =============================================================================
+`timescale 1ns / 1ps
+
+module tb_loops;
+
+  import sn_build_pkg::*;
+  import sn_pkg::*;
+  import sn_sched_pkg::*;
+  import sn_ctx_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // Bench settings
+  // ---------------------------------------------------------------------------
+  localparam int unsigned CHAN = 5;
+  localparam int unsigned LANE = 0;
+  localparam sn_part_e PART = PART_A;
+  localparam int unsigned STALL_LIMIT = 20000;
+  localparam longint NO_DEADLINE = 64'h7FFF_FFFF_FFFF_FFFF;
+
+  localparam int unsigned W_CFG = 'h00;
+  localparam int unsigned W_ALLOC = 'h80;
+  localparam int unsigned W_START_LO = 'h81;
+  localparam int unsigned W_START = 'h82;
+  localparam int unsigned W_RESULT = 'h89;
+
+  // Code, carrier and C/N0 limits of the loop accuracy requirement
+  localparam real CODE_RMS_LIMIT = 0.002;
+  localparam real CARRIER_RMS_LIMIT = 2.0;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = ~clk;
+
+  logic [TICK_W-1:0] tick;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) tick <= '0;
+    else tick <= tick + 1;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Model imports
+  // ---------------------------------------------------------------------------
+  import "DPI-C" function longint sn_loop_open(input string path, input int code_words);
+  import "DPI-C" function void sn_loop_code(input int pilot, input int addr, input longint data);
+  import "DPI-C" function void sn_loop_cfg(input int word, input int value);
+  import "DPI-C" function void sn_loop_start();
+  import "DPI-C" function int sn_loop_job(
+    input int chan, input int gen, input int part, input int band, input longint start,
+    input int epoch_start, input int epoch, input int cmd_valid, input int cmd_flags,
+    input int cmd_carr_rate, input int cmd_code_rate, input int cmd_carr_phase,
+    input int cmd_jump, input int cmd_slew, input int update_valid, input int update_null,
+    input int update_gen, input int update_carr_rate, input int update_code_rate,
+    input int update_jump);
+  import "DPI-C" function void sn_loop_wb(
+    output longint next_start, output int next_epoch_start, output int next_epoch,
+    output int overrun, output int stopped);
+  import "DPI-C" function void sn_loop_dump(
+    output int epoch, output int mode, output int saturated, output int overrun,
+    output int sample_count, output longint end_sample);
+  import "DPI-C" function void sn_loop_dump_acc(input int tap, output int acc_i, output int acc_q);
+  import "DPI-C" function int sn_loop_compare(
+    input string path, input int first, input int count, output real code_rms,
+    output real carr_rms, output real code_max, output real carr_max);
+  import "DPI-C" function void sn_loop_record(input int index, output bit [RECORD_W-1:0] words);
+  import "DPI-C" function int sn_loop_record_count();
+
+  // ---------------------------------------------------------------------------
+  // Checks
+  // ---------------------------------------------------------------------------
+  int checks = 0;
+  int errors = 0;
+
+  function automatic void check(input bit condition, input string what);
+    checks++;
+    if (!condition) begin
+      errors++;
+      if (errors <= 20) $display("MISMATCH tb_loops @%0t: %s", $time, what);
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Design under test
+  // ---------------------------------------------------------------------------
+  sn_lock_cfg_t                                lock;
+  sn_chan_req_t                                chan_req;
+  sn_chan_rsp_t                                chan_rsp;
+  sn_job_t            [NUM_LANES-1:0]          job;
+  logic               [NUM_LANES-1:0]          job_ready;
+  sn_ctx_beat_t       [NUM_LANES-1:0]          restore;
+  logic               [NUM_LANES-1:0]          restore_ready;
+  sn_wb_t             [NUM_LANES-1:0]          wb;
+  logic               [NUM_LANES-1:0]          wb_ready;
+  sn_ctx_beat_t       [NUM_LANES-1:0]          wb_beat;
+  logic               [NUM_LANES-1:0]          wb_beat_ready;
+  sn_ctx_update_req_t                          ctx_update;
+  logic                                        ctx_update_ready;
+  sn_ctx_loop_req_t                            loop_req;
+  logic                                        loop_ready;
+  sn_ctx_loop_rsp_t                            loop_rsp;
+  logic               [NUM_CHANNELS-1:0]       busy;
+  logic               [NUM_CHANNELS-1:0]       trk_busy;
+  sn_sched_ctl_t                               sched_ctl;
+  sn_sched_update_t                            sched_update;
+  sn_sched_wb_t                                sched_wb;
+  logic               [1:0]                    part_stop;
+  logic               [NUM_CHANNELS-1:0][GEN_W-1:0] chan_gen;
+  logic               [NUM_CHANNELS-1:0]       chan_run;
+  logic               [NUM_CHANNELS-1:0]       chan_live;
+  sn_events_t         [1:0]                    events;
+  logic               [1:0]                    soft_reset_idle;
+
+  sn_dump_t           [NUM_LANES-1:0]          dump;
+  logic               [NUM_LANES-1:0]          dump_ready;
+  sn_update_t                                  trk_update;
+  logic               [CHAN_W-1:0]             trk_update_chan;
+  sn_record_t         [1:0]                    record;
+  logic               [1:0]                    stale_drop;
+  logic               [1:0][15:0]              stale_count;
+  logic                                        trk_idle_n;
+
+  sn_ctx u_ctx (
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .soft_reset_i     (2'b00),
+      .soft_reset_idle_o(soft_reset_idle),
+      .lock_cfg_i       (lock),
+      .tick_i           (tick),
+      .ring_widx_i      ('0),
+      .chan_req_i       (chan_req),
+      .chan_rsp_o       (chan_rsp),
+      .job_i            (job),
+      .job_ready_o      (job_ready),
+      .restore_o        (restore),
+      .restore_ready_i  (restore_ready),
+      .wb_i             (wb),
+      .wb_ready_o       (wb_ready),
+      .wb_beat_i        (wb_beat),
+      .wb_beat_ready_o  (wb_beat_ready),
+      .update_i         (ctx_update),
+      .update_ready_o   (ctx_update_ready),
+      .loop_req_i       (loop_req),
+      .loop_ready_o     (loop_ready),
+      .loop_rsp_o       (loop_rsp),
+      .busy_i           (busy),
+      .trk_busy_i       (trk_busy),
+      .dma_busy_i       ('0),
+      .miss_i           ('0),
+      .sched_ctl_o      (sched_ctl),
+      .sched_update_o   (sched_update),
+      .sched_wb_o       (sched_wb),
+      .part_stop_o      (part_stop),
+      .chan_gen_o       (chan_gen),
+      .chan_run_o       (chan_run),
+      .chan_live_o      (chan_live),
+      .events_o         (events)
+  );
+
+  sn_trk u_trk (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .dump_i        (dump),
+      .dump_ready_o  (dump_ready),
+      .gen_i         (chan_gen),
+      .lock_i        (lock),
+      .update_o      (trk_update),
+      .update_chan_o (trk_update_chan),
+      .update_ready_i(ctx_update_ready),
+      .record_o      (record),
+      .record_ready_i(2'b11),
+      .stale_drop_o  (stale_drop),
+      .stale_count_o (stale_count),
+      .chan_busy_o   (trk_busy),
+      .busy_o        (trk_idle_n)
+  );
+
+  assign loop_req = '0;
+
+  // The store takes the entry with the partition that owns the channel
+  always_comb begin
+    ctx_update        = '0;
+    ctx_update.valid  = trk_update.valid;
+    ctx_update.part   = sn_part_e'(lock.chan_owner[trk_update_chan]);
+    ctx_update.chan   = trk_update_chan;
+    ctx_update.update = trk_update;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Channel plan from the generator
+  // ---------------------------------------------------------------------------
+  string       out_dir;
+  string       seed_name;
+  logic [31:0] plan_cfg[CHAN_CFG_WORDS];
+  longint      plan_start;
+  int          plan_band;
+  int          epochs_wanted;
+  int          compare_first;
+  bit          closed_loop;
+  bit          check_accuracy;
+
+  task automatic read_plan();
+    int     fd;
+    int     code_count = 0;
+    string  kind;
+    int     a;
+    int     b;
+    longint data;
+    fd = $fopen({out_dir, "/plan.txt"}, "r");
+    if (fd == 0) $fatal(1, "tb_loops: no plan.txt in %s", out_dir);
+    while ($fscanf(fd, "%s", kind) == 1) begin
+      case (kind)
+        "cfg": begin
+          void'($fscanf(fd, "%d %h", a, data));
+          plan_cfg[a] = data[31:0];
+          sn_loop_cfg(a, int'(data[31:0]));
+        end
+        "code": begin
+          void'($fscanf(fd, "%d %d %h", a, b, data));
+          sn_loop_code(a, b, data);
+          code_count++;
+        end
+        "start": void'($fscanf(fd, "%d", plan_start));
+        "band": void'($fscanf(fd, "%d", plan_band));
+        default: $fatal(1, "tb_loops: unparsed plan line starting '%s'", kind);
+      endcase
+    end
+    $fclose(fd);
+    $display("plan: band %0d, start %0d, %0d code words", plan_band, plan_start, code_count);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Host requests to the channel block
+  // ---------------------------------------------------------------------------
+  task automatic access(input int addr, input bit write, input logic [31:0] data,
+                        output bit error, output logic [31:0] rdata);
+    int unsigned waited = 0;
+    chan_req       <= '0;
+    chan_req.valid <= 1'b1;
+    chan_req.write <= write;
+    chan_req.part  <= PART;
+    chan_req.chan  <= CHAN_W'(CHAN);
+    chan_req.addr  <= CHAN_REG_W'(addr);
+    chan_req.wdata <= data;
+    do begin
+      @(posedge clk);
+      waited++;
+      if (waited > STALL_LIMIT) $fatal(1, "watchdog: channel request not taken");
+    end while (!chan_rsp.ready);
+    chan_req.valid <= 1'b0;
+    do @(posedge clk); while (!chan_rsp.valid);
+    error = chan_rsp.error;
+    rdata = chan_rsp.rdata;
+  endtask
+
+  task automatic write_ok(input int addr, input logic [31:0] data);
+    bit          error;
+    logic [31:0] rdata;
+    access(addr, 1'b1, data, error, rdata);
+    if (error) begin
+      access(W_RESULT, 1'b0, '0, error, rdata);
+      check(1'b0, $sformatf("write of word 0x%02x refused, RESULT 0x%08x", addr, rdata));
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Update entries present, as the scheduler would see them
+  // ---------------------------------------------------------------------------
+  bit present[2];
+  int entries_written = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && sched_update.valid && (sched_update.chan == CHAN_W'(CHAN))) begin
+      present[sched_update.parity] = 1'b1;
+      entries_written++;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Records, checked against the record model
+  // ---------------------------------------------------------------------------
+  int records_seen = 0;
+  int records_checked = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && record[PART].valid) begin
+      bit [RECORD_W-1:0] want;
+      if (sn_loop_record_count() > records_seen) begin
+        sn_loop_record(records_seen, want);
+        for (int w = 0; w < RECORD_BEATS; w++) begin
+          check(record[PART].data[64*w+:64] == want[64*w+:64],
+                $sformatf("record %0d word %0d = 0x%016x, model 0x%016x", records_seen, w,
+                          record[PART].data[64*w+:64], want[64*w+:64]));
+        end
+        records_checked++;
+      end else begin
+        check(1'b0, $sformatf("record %0d arrived before its dump was predicted", records_seen));
+      end
+      records_seen++;
+    end
+    if (rst_n) begin
+      check(!record[1-PART].valid, "record offered to the other partition");
+      check(stale_drop == 2'b00, "tracking processor dropped a dump as stale");
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Lane stand-in
+  // ---------------------------------------------------------------------------
+  // The lane's context stays in the model. The beats written back carry a
+  // pattern of the job, and the next restore must return it.
+  function automatic logic [CTX_BEAT_W-1:0] pattern_beat(longint start, int k);
+    return {8{32'(start) ^ 32'(k * 32'h9E37_79B9)}};
+  endfunction
+
+  task automatic wait_ready(ref logic [NUM_LANES-1:0] ready, input string what);
+    int unsigned waited = 0;
+    do begin
+      @(posedge clk);
+      waited++;
+      if (waited > STALL_LIMIT) $fatal(1, "watchdog: %s", what);
+    end while (!ready[LANE]);
+  endtask
+
+  longint prev_start = -1;
+
+  task automatic run_job(input longint start, input bit epoch_start, input int epoch,
+                         output longint next_start, output bit next_epoch_start,
+                         output int next_epoch, output bit stopped);
+    sn_ctx_beat_t     beats[$];
+    sn_ctx_cmd_beat_t cmd_beat;
+    sn_dump_t         next_dump;
+    int               gen;
+    int               has_dump;
+    int               overrun;
+    int               stop_flag;
+    int unsigned      waited;
+    longint           wb_start;
+    int               wb_epoch_start;
+    int               wb_epoch;
+
+    // Issue
+    gen = int'(chan_gen[CHAN]);
+    job[LANE]             <= '0;
+    job[LANE].valid       <= 1'b1;
+    job[LANE].chan        <= CHAN_W'(CHAN);
+    job[LANE].gen         <= GEN_W'(gen);
+    job[LANE].part        <= PART;
+    job[LANE].band        <= BAND_W'(plan_band);
+    job[LANE].start       <= SIDX_W'(start);
+    job[LANE].deadline    <= TICK_W'(NO_DEADLINE);
+    job[LANE].epoch_start <= epoch_start;
+    job[LANE].epoch       <= EPOCH_W'(epoch);
+    busy[CHAN]            <= 1'b1;
+    if (epoch_start) present[epoch % 2] = 1'b0;
+    @(posedge clk);
+    job[LANE].valid <= 1'b0;
+
+    // Restore
+    waited = 0;
+    restore_ready[LANE] <= 1'b1;
+    do begin
+      @(posedge clk);
+      if (restore[LANE].valid) beats.push_back(restore[LANE]);
+      waited++;
+      if (waited > STALL_LIMIT) $fatal(1, "watchdog: restore of epoch %0d", epoch);
+    end while (!(restore[LANE].valid && restore[LANE].last));
+    restore_ready[LANE] <= 1'b0;
+
+    check(beats.size() == CHAN_CFG_BEATS + LANE_CTX_BEATS + 1,
+          $sformatf("restore of %0d beats", beats.size()));
+    for (int k = 0; k < CHAN_CFG_BEATS; k++) begin
+      for (int w = 0; w < 8; w++) begin
+        check(beats[k].data[32*w+:32] == plan_cfg[8*k+w],
+              $sformatf("restored configuration word %0d", 8 * k + w));
+      end
+    end
+    for (int k = 0; k < LANE_CTX_BEATS; k++) begin
+      logic [CTX_BEAT_W-1:0] want;
+      want = (prev_start < 0) ? '0 : pattern_beat(prev_start, k);
+      check(beats[CHAN_CFG_BEATS+k].data == want,
+            $sformatf("restored lane beat %0d differs from the one written back", k));
+    end
+    cmd_beat = sn_ctx_cmd_beat_t'(beats[CHAN_CFG_BEATS+LANE_CTX_BEATS].data);
+
+    has_dump = sn_loop_job(
+        CHAN, gen, PART, plan_band, start, epoch_start, epoch, cmd_beat.cmd.valid,
+        {23'd0, cmd_beat.cmd.mode, 1'b0, cmd_beat.cmd.stop, cmd_beat.cmd.slew,
+         cmd_beat.cmd.jump, cmd_beat.cmd.set_mode, cmd_beat.cmd.set_carr_phase,
+         cmd_beat.cmd.set_code_rate, cmd_beat.cmd.set_carr_rate},
+        int'(cmd_beat.cmd.carr_rate), int'(cmd_beat.cmd.code_rate),
+        int'(cmd_beat.cmd.carr_phase), int'(cmd_beat.cmd.jump_sixteenths),
+        int'(cmd_beat.cmd.slew_samples), cmd_beat.update.valid, cmd_beat.update.is_null,
+        int'(cmd_beat.update.gen), int'(cmd_beat.update.carr_rate),
+        int'(cmd_beat.update.code_rate), int'(cmd_beat.update.jump_sixteenths));
+    check(has_dump >= 0, "lane model not started");
+    sn_loop_wb(wb_start, wb_epoch_start, wb_epoch, overrun, stop_flag);
+
+    // Dump to the tracking processor
+    if (has_dump == 1) begin
+      int     d_epoch;
+      int     d_mode;
+      int     d_saturated;
+      int     d_overrun;
+      int     d_count;
+      longint d_end;
+      sn_loop_dump(d_epoch, d_mode, d_saturated, d_overrun, d_count, d_end);
+      next_dump               = '0;
+      next_dump.valid         = 1'b1;
+      next_dump.chan          = CHAN_W'(CHAN);
+      next_dump.gen           = GEN_W'(gen);
+      next_dump.part          = PART;
+      next_dump.lane          = LANE_W'(LANE);
+      next_dump.epoch         = EPOCH_W'(d_epoch);
+      next_dump.mode          = sn_loop_mode_e'(d_mode);
+      next_dump.saturated     = d_saturated[0];
+      next_dump.overrun       = d_overrun[0];
+      next_dump.sample_count  = SCOUNT_W'(d_count);
+      next_dump.end_sample    = SIDX_W'(d_end);
+      for (int t = 0; t < NUM_TAPS; t++) begin
+        int acc_i;
+        int acc_q;
+        sn_loop_dump_acc(t, acc_i, acc_q);
+        next_dump.acc[t] = {ACC_W'(acc_i), ACC_W'(acc_q)};
+      end
+      dump[LANE] <= next_dump;
+      wait_ready(dump_ready, "dump not taken");
+      dump[LANE].valid <= 1'b0;
+    end
+
+    // Write-back
+    wb[LANE]                  <= '0;
+    wb[LANE].valid            <= 1'b1;
+    wb[LANE].chan             <= CHAN_W'(CHAN);
+    wb[LANE].gen              <= GEN_W'(gen);
+    wb[LANE].lane             <= LANE_W'(LANE);
+    wb[LANE].next_start       <= SIDX_W'(wb_start);
+    wb[LANE].next_epoch_start <= wb_epoch_start[0];
+    wb[LANE].next_epoch       <= EPOCH_W'(wb_epoch);
+    wb[LANE].overrun          <= overrun[0];
+    wb[LANE].stopped          <= stop_flag[0];
+    wait_ready(wb_ready, "write-back header");
+    wb[LANE].valid <= 1'b0;
+    for (int k = 0; k < LANE_CTX_BEATS; k++) begin
+      wb_beat[LANE]       <= '0;
+      wb_beat[LANE].valid <= 1'b1;
+      wb_beat[LANE].last  <= (k == LANE_CTX_BEATS - 1);
+      wb_beat[LANE].kind  <= BEAT_LANE;
+      wb_beat[LANE].index <= 4'(k);
+      wb_beat[LANE].data  <= pattern_beat(start, k);
+      wait_ready(wb_beat_ready, "write-back beat");
+    end
+    wb_beat[LANE].valid <= 1'b0;
+    prev_start = start;
+
+    // The store passes the write-back on, which ends the job
+    waited = 0;
+    do begin
+      @(posedge clk);
+      waited++;
+      if (waited > STALL_LIMIT) $fatal(1, "watchdog: write-back of epoch %0d not passed on", epoch);
+    end while (!(sched_wb.valid && sched_wb.chan == CHAN_W'(CHAN)));
+    busy[CHAN]       <= 1'b0;
+    check(!sched_wb.dropped, "write-back dropped");
+    next_start       = longint'(sched_wb.next_start);
+    next_epoch_start = sched_wb.next_epoch_start;
+    next_epoch       = int'(sched_wb.next_epoch);
+    stopped          = sched_wb.stopped;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Run
+  // ---------------------------------------------------------------------------
+  initial begin
+    longint samples;
+    longint start;
+    bit     epoch_start;
+    int     epoch;
+    bit     stopped;
+    int     epochs_done = 0;
+    int     used;
+    real    code_rms;
+    real    carr_rms;
+    real    code_max;
+    real    carr_max;
+    int unsigned waited;
+
+    if (!$value$plusargs("out=%s", out_dir)) out_dir = ".";
+    if (!$value$plusargs("seed_name=%s", seed_name)) seed_name = "none";
+    if (!$value$plusargs("epochs=%d", epochs_wanted)) epochs_wanted = 100;
+    if (!$value$plusargs("compare_first=%d", compare_first)) compare_first = 0;
+    closed_loop    = !$test$plusargs("open_loop");
+    check_accuracy = !$test$plusargs("no_accuracy");
+    $display("seed %s, %0d epochs, %s loop", seed_name, epochs_wanted,
+             closed_loop ? "closed" : "open");
+
+    samples = sn_loop_open({out_dir, "/samples.q2"}, CODE_WORDS);
+    if (samples <= 0) $fatal(1, "tb_loops: no samples");
+    read_plan();
+
+    chan_req      = '0;
+    job           = '0;
+    restore_ready = '0;
+    wb            = '0;
+    wb_beat       = '0;
+    dump          = '0;
+    busy          = '0;
+    lock                      = '0;
+    lock.locked               = 1'b1;
+    lock.chan_assigned[CHAN]  = 1'b1;
+    lock.chan_owner[CHAN]     = PART;
+    for (int l = 0; l < NUM_LANES; l++) lock.lane_owner[l] = LANE_OWNER_A;
+    lock.code_split_data      = CODE_ADDR_W'(CODE_WORDS);
+    lock.code_split_pilot     = CODE_ADDR_W'(CODE_WORDS);
+    repeat (5) @(posedge clk);
+    rst_n = 1'b1;
+    repeat (5) @(posedge clk);
+
+    // Allocate, configure and start
+    write_ok(W_ALLOC, 32'(LANE) | (32'(plan_band) << 4));
+    for (int w = 0; w < CHAN_CFG_WORDS; w++) write_ok(W_CFG + w, plan_cfg[w]);
+    write_ok(W_START_LO, 32'(plan_start));
+    write_ok(W_START, 32'(plan_start >> 32) | (32'(closed_loop) << 16));
+    sn_loop_start();
+
+    // Jobs until the wanted epochs have dumped
+    start       = plan_start;
+    epoch_start = 1'b1;
+    epoch       = 0;
+    present     = '{1'b1, 1'b1};
+    while (epochs_done < epochs_wanted) begin
+      longint next_start;
+      bit     next_epoch_start;
+      int     next_epoch;
+      if (start + 2 * JOB_MAX_SAMPLES > samples) begin
+        check(1'b0, $sformatf("samples end at epoch %0d", epoch));
+        break;
+      end
+      if (epoch_start) begin
+        waited = 0;
+        while (!present[epoch % 2]) begin
+          @(posedge clk);
+          waited++;
+          if (waited > STALL_LIMIT) $fatal(1, "watchdog: no update entry for epoch %0d", epoch);
+        end
+      end
+      waited = 0;
+      while (!job_ready[LANE]) begin
+        @(posedge clk);
+        waited++;
+        if (waited > STALL_LIMIT) $fatal(1, "watchdog: store not ready for a job");
+      end
+      run_job(start, epoch_start, epoch, next_start, next_epoch_start, next_epoch, stopped);
+      if (next_epoch != epoch) epochs_done++;
+      check(!stopped, $sformatf("channel stopped in epoch %0d", epoch));
+      if (stopped) break;
+      start       = next_start;
+      epoch_start = next_epoch_start;
+      epoch       = next_epoch;
+    end
+
+    // Drain the tracking processor
+    waited = 0;
+    while ((records_seen < epochs_done) && (waited < STALL_LIMIT)) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(records_seen == epochs_done,
+          $sformatf("%0d records for %0d dumps", records_seen, epochs_done));
+
+    // Estimates against the double-precision model
+    if (check_accuracy) begin
+      used = sn_loop_compare({out_dir, "/trajectory.txt"}, compare_first, epochs_wanted,
+                             code_rms, carr_rms, code_max, carr_max);
+      check(used >= epochs_wanted - compare_first - 2,
+            $sformatf("%0d epochs compared", used));
+      $display("accuracy: %0d epochs, code %.5f chip rms (max %.5f), carrier %.3f deg rms (max %.3f)",
+               used, code_rms, code_max, carr_rms, carr_max);
+      check(code_rms <= CODE_RMS_LIMIT, $sformatf("code %.5f chip rms", code_rms));
+      check(carr_rms <= CARRIER_RMS_LIMIT, $sformatf("carrier %.3f deg rms", carr_rms));
+    end
+
+    $display("%0d epochs, %0d records checked, %0d entries written, %0d checks",
+             epochs_done, records_checked, entries_written, checks);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED %0d errors", errors);
+    $finish;
+  end
+
+endmodule
