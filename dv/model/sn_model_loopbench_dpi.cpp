@@ -8,7 +8,7 @@
 #include <string>
 #include <vector>
 
-#include "sn_model_record.h"
+#include "sn_model_loop.h"
 #include "svdpi.h"
 
 using namespace sn_model;
@@ -45,6 +45,10 @@ ChannelState               state;
 JobResult                  last;
 std::vector<Estimate>      estimates;
 std::vector<std::vector<uint64_t>> records;
+std::vector<Update>        updates;
+LoopSettings               settings;
+LoopState                  loop;
+uint32_t                   lane_index = 0;
 
 double signed_phase(uint64_t phase) { return static_cast<double>(static_cast<int64_t>(phase)); }
 
@@ -71,6 +75,7 @@ long long sn_loop_open(const char* path, int code_words) {
   sram.resize(static_cast<uint32_t>(code_words));
   estimates.clear();
   records.clear();
+  updates.clear();
   return static_cast<long long>(size);
 }
 
@@ -82,11 +87,15 @@ void sn_loop_cfg(int word, int value) {
   if (word >= 0 && word < kCfgWords) cfg[word] = static_cast<uint32_t>(value);
 }
 
-void sn_loop_start() {
+void sn_loop_start(int lane_number) {
   lane.reset(new LaneModel(cfg, sram));
-  state = ChannelState();
+  state      = ChannelState();
+  settings   = decode_loop_settings(cfg);
+  loop       = LoopState();
+  lane_index = static_cast<uint32_t>(lane_number);
   estimates.clear();
   records.clear();
+  updates.clear();
 }
 
 // -----------------------------------------------------------------------------
@@ -152,20 +161,32 @@ int sn_loop_job(int chan, int gen, int part, int band_index, long long start, in
   }
 
   if (last.has_dump) {
-    RecordContext context;
-    context.lane        = 0;
-    context.update_null = true;
+    const LoopOutcome     outcome = run_loop(loop, settings, last.dump);
     std::vector<uint64_t> words(kRecordWords);
-    form_record(last.dump, context, words.data());
+    form_loop_record(last.dump, lane_index, outcome, words.data());
     records.push_back(words);
+    updates.push_back(outcome.update);
   }
   return last.has_dump ? 1 : 0;
 }
 
 // -----------------------------------------------------------------------------
-// Expected records
+// Expected records and update entries
 // -----------------------------------------------------------------------------
 int sn_loop_record_count() { return static_cast<int>(records.size()); }
+
+int sn_loop_update(int index, int* epoch, int* gen, int* is_null, int* carr_rate,
+                   int* code_rate, int* jump) {
+  if (index < 0 || index >= static_cast<int>(updates.size())) return 0;
+  const Update& u = updates[static_cast<size_t>(index)];
+  *epoch     = static_cast<int>(u.epoch);
+  *gen       = static_cast<int>(u.gen);
+  *is_null   = u.is_null;
+  *carr_rate = static_cast<int>(u.carr_rate);
+  *code_rate = static_cast<int>(u.code_rate);
+  *jump      = u.jump_sixteenths;
+  return 1;
+}
 
 void sn_loop_record(int index, svBitVecVal* words) {
   for (int w = 0; w < kRecordWords; w++) {

@@ -45,7 +45,7 @@ module tb_loops;
   import "DPI-C" function longint sn_loop_open(input string path, input int code_words);
   import "DPI-C" function void sn_loop_code(input int pilot, input int addr, input longint data);
   import "DPI-C" function void sn_loop_cfg(input int word, input int value);
-  import "DPI-C" function void sn_loop_start();
+  import "DPI-C" function void sn_loop_start(input int lane);
   import "DPI-C" function int sn_loop_job(
     input int chan, input int gen, input int part, input int band, input longint start,
     input int epoch_start, input int epoch, input int cmd_valid, input int cmd_flags,
@@ -65,6 +65,9 @@ module tb_loops;
     output real carr_rms, output real code_max, output real carr_max);
   import "DPI-C" function void sn_loop_record(input int index, output bit [RECORD_W-1:0] words);
   import "DPI-C" function int sn_loop_record_count();
+  import "DPI-C" function int sn_loop_update(
+    input int index, output int epoch, output int gen, output int is_null, output int carr_rate,
+    output int code_rate, output int jump);
 
   // ---------------------------------------------------------------------------
   // Checks
@@ -305,6 +308,42 @@ module tb_loops;
   end
 
   // ---------------------------------------------------------------------------
+  // Update entries, checked against the loop model
+  // ---------------------------------------------------------------------------
+  int updates_seen = 0;
+  int updates_closed = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && trk_update.valid && ctx_update_ready) begin
+      int epoch;
+      int gen;
+      int is_null;
+      int carr_rate;
+      int code_rate;
+      int jump;
+      if (sn_loop_update(updates_seen, epoch, gen, is_null, carr_rate, code_rate, jump) == 0) begin
+        check(1'b0, $sformatf("update entry %0d arrived before its dump was predicted",
+                              updates_seen));
+      end else begin
+        check(trk_update_chan == CHAN_W'(CHAN), $sformatf("update entry for channel %0d",
+                                                          trk_update_chan));
+        check(trk_update.epoch == EPOCH_W'(epoch) && trk_update.gen == GEN_W'(gen) &&
+              trk_update.is_null == is_null[0],
+              $sformatf("update entry %0d: epoch %0d gen %0d null %0d, model %0d %0d %0d",
+                        updates_seen, trk_update.epoch, trk_update.gen, trk_update.is_null,
+                        epoch, gen, is_null));
+        check(trk_update.carr_rate == carr_rate && trk_update.code_rate == code_rate &&
+              int'(trk_update.jump_sixteenths) == jump,
+              $sformatf("update entry %0d: rates 0x%08x 0x%08x jump %0d, model 0x%08x 0x%08x %0d",
+                        updates_seen, trk_update.carr_rate, trk_update.code_rate,
+                        int'(trk_update.jump_sixteenths), carr_rate, code_rate, jump));
+        if (!is_null) updates_closed++;
+      end
+      updates_seen++;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Lane stand-in
   // ---------------------------------------------------------------------------
   // The lane's context stays in the model. The beats written back carry a
@@ -521,7 +560,7 @@ module tb_loops;
     for (int w = 0; w < CHAN_CFG_WORDS; w++) write_ok(W_CFG + w, plan_cfg[w]);
     write_ok(W_START_LO, 32'(plan_start));
     write_ok(W_START, 32'(plan_start >> 32) | (32'(closed_loop) << 16));
-    sn_loop_start();
+    sn_loop_start(LANE);
 
     // Jobs until the wanted epochs have dumped
     start       = plan_start;
@@ -580,8 +619,8 @@ module tb_loops;
       check(carr_rms <= CARRIER_RMS_LIMIT, $sformatf("carrier %.3f deg rms", carr_rms));
     end
 
-    $display("%0d epochs, %0d records checked, %0d entries written, %0d checks",
-             epochs_done, records_checked, entries_written, checks);
+    $display("%0d epochs, %0d records checked, %0d update entries checked (%0d not null), %0d checks",
+             epochs_done, records_checked, updates_seen, updates_closed, checks);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED %0d errors", errors);
     $finish;
