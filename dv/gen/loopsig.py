@@ -51,9 +51,17 @@ SIGNALS = {
 # Data symbols last this many primary periods on each data component
 SYMBOL_PERIODS = {"e1b": 1, "e5ai": 20, "e5bi": 4}
 
-# Tap offsets: early and late at 0.0625 chip, very early and very late at 0.25 chip
+# Early and late taps at 1/16 chip. The very-early and very-late taps sit on the
+# side peaks (1/2 chip) of the BOC check, because at 1/4 chip their powers are
+# equal on either side peak and the check cannot tell the jump direction.
 EARLY_OFFSET = 0x1000
-VERY_OFFSET = 0x4000
+VERY_OFFSET = 0x8000
+
+# Loop settings not derived from bandwidths
+AVG_SHIFT = 4
+PHASE_THRESHOLD = 0.4
+SNR_THRESHOLD = 0.5
+BOC_THRESHOLD = 1.0
 
 
 # =============================================================================
@@ -166,6 +174,79 @@ def envelope(kind, parts, chip_pos):
     return ((a_i + 1j * a_q) * np.conj(rotor) + (b_i + 1j * b_q) * rotor) / 2.0
 
 
+def dll_slope(kind):
+    """Slope of the normalized early-minus-late discriminator per chip of code error."""
+    rng = np.random.default_rng(seed_of("loopsig/dll_slope"))
+    chips = 4000
+    step = 1.0 / 384.0
+    y = np.arange(0.0, chips - 4.0, step)
+    names = ["p", "q"]
+    code = {name: rng.choice([-1.0, 1.0], size=chips) for name in names}
+
+    def replica(phase):
+        whole = np.floor(phase).astype(np.int64)
+        frac = phase - whole
+        if kind == "e1":
+            s1 = np.where(frac < 0.5, 1.0, -1.0)
+            s6 = np.where(np.mod(np.floor(12.0 * frac), 2) == 0, 1.0, -1.0)
+            return code["p"][whole] * (CBOC_P * s1 - CBOC_Q * s6)
+        k = np.mod(np.floor(12.0 * frac) + 4 * np.mod(whole, 2), 8)
+        angle = np.pi / 8.0 + k * np.pi / 4.0
+        p, q = code["p"][whole], code["q"][whole]
+        return (p - q) * np.sin(angle) + 1j * (p + q) * np.cos(angle)
+
+    signal = replica(y + 1.0)
+    offset = EARLY_OFFSET / 65536.0
+    tau = 0.01
+
+    def discriminator(error):
+        early = abs(np.mean(signal * np.conj(replica(y + 1.0 + error - offset))))
+        late = abs(np.mean(signal * np.conj(replica(y + 1.0 + error + offset))))
+        return (early - late) / (early + late)
+
+    return (discriminator(tau) - discriminator(-tau)) / (2.0 * tau)
+
+
+def coefficient(gain):
+    """Coefficient-format word (mantissa 10:0, exponent 15:11) of a gain in rate units."""
+    value = gain * 2.0**48
+    if value <= 0.0:
+        return 0
+    exponent = max(0, int(np.ceil(np.log2(value / 2047.0))))
+    mantissa = int(round(value / 2.0**exponent))
+    if mantissa > 2047:
+        mantissa //= 2
+        exponent += 1
+    if exponent > 31:
+        raise SystemExit(f"loopsig: gain {gain} out of range")
+    return mantissa | (exponent << 11)
+
+
+def loop_words(spec, args, fs):
+    """Configuration words 8 to 15 from the loop bandwidths."""
+    period = spec["length"] / spec["chip_rate"]
+    words = [0] * 8
+    words[0] = ((1 if args.fll_bw > 0 else 0) << 1 | (1 if args.boc else 0) << 2
+                | (args.sec_length << 8) | (AVG_SHIFT << 16) | (1 << 24))
+    words[1] = int(round(spec["chip_rate"] / spec["carrier_hz"] * UNITS))
+
+    # Carrier loop, phase error in turns, rates in cycles per sample
+    if args.pll_order == 3:
+        w0 = args.pll_bw / 0.7845
+        c1, c2, c3 = 2.4 * w0 / fs, 1.1 * w0**2 * period / fs, w0**3 * period**2 / fs
+    else:
+        w0 = args.pll_bw / 0.53
+        c1, c2, c3 = np.sqrt(2.0) * w0 / fs, w0**2 * period / fs, 0.0
+    f1 = 4.0 * args.fll_bw / fs
+    k1 = 4.0 * args.dll_bw / (fs * dll_slope(args.signal))
+    words[2] = coefficient(c1) | (coefficient(c2) << 16)
+    words[3] = coefficient(c3) | (coefficient(f1) << 16)
+    words[4] = coefficient(k1) << 16
+    words[5] = int(round(PHASE_THRESHOLD * 65536)) << 16
+    words[6] = int(round(SNR_THRESHOLD * 256)) | (int(round(BOC_THRESHOLD * 256)) << 16)
+    return words
+
+
 def quantize(samples):
     """sn_q2_sample_t codes of complex samples in noise sigmas."""
     i_sign = (samples.real < 0).astype(np.uint8)
@@ -181,15 +262,17 @@ def quantize(samples):
 def channel_plan(spec, args, truth):
     pilot_base, data_base = 256, 0
     fs = truth.fs
-    words = [0] * 16
+    words = [0] * 8
     words[0] = (spec["pilot_mod"] | (spec["data_mod"] << 4) | (spec["pilot_gen"] << 8)
                 | (spec["data_gen"] << 10) | (spec["epoch_gen"] << 12))
     nco_hz = truth.frequency(args.start) + args.carrier_error
     words[1] = int(round(nco_hz / fs * UNITS)) & 0xFFFFFFFF
-    words[3] = int(spec["chip_rate"] * UNITS // fs)
+    code_hz = spec["chip_rate"] * (1.0 + truth.frequency(args.start) / spec["carrier_hz"])
+    words[3] = int(code_hz / fs * UNITS)
     words[5] = EARLY_OFFSET | (VERY_OFFSET << 16)
     words[6] = 1
     words[7] = seed_of(args.seed_name + "/noise") & 0xFFFFF
+    words += loop_words(spec, args, fs)
 
     generators = []
     memory = []
@@ -201,8 +284,17 @@ def channel_plan(spec, args, truth):
                        for k, value in enumerate(codes.memory_words(name, args.prn))]
         else:
             generators.append((name, args.prn))
-    words += codes.code_config_words(generators)
-    return dict(cfg=words, code=memory, start=args.start, band=spec["band"])
+    code_words = codes.code_config_words(generators)
+
+    # For sync the pilot generator keeps its chips but runs without its secondary code
+    if args.sec_length:
+        first = 12 * spec["pilot_gen"]
+        if (code_words[first] >> 8) & 0x7F != args.sec_length:
+            raise SystemExit(f"loopsig: the pilot secondary code is not {args.sec_length} chips")
+        code_words[first] &= ~(0x7F << 8)
+    words += code_words
+    return dict(cfg=words, code=memory, start=args.start, band=spec["band"],
+                closed=not args.open_loop)
 
 
 # =============================================================================
@@ -227,6 +319,14 @@ def parse_args(argv):
                         help="initial NCO frequency minus the signal's, Hz")
     parser.add_argument("--code-error", type=float, default=0.0,
                         help="signal code minus the prompt at the start, chips")
+    parser.add_argument("--open-loop", action="store_true", help="start in open loop")
+    parser.add_argument("--pll-bw", type=float, default=10.0, help="PLL noise bandwidth, Hz")
+    parser.add_argument("--pll-order", type=int, choices=(2, 3), default=2)
+    parser.add_argument("--fll-bw", type=float, default=0.0, help="FLL assist bandwidth, 0 off")
+    parser.add_argument("--dll-bw", type=float, default=1.0, help="code loop bandwidth, Hz")
+    parser.add_argument("--boc", action="store_true", help="enable the BOC ambiguity check")
+    parser.add_argument("--sec-length", type=int, default=0,
+                        help="secondary code length for sync; the lane then runs without it")
     return parser.parse_args(argv)
 
 
@@ -256,7 +356,7 @@ def main(argv):
     plan = channel_plan(spec, args, truth)
     lines = [f"cfg {w} {value:08x}" for w, value in enumerate(plan["cfg"])]
     lines += [f"code {pilot} {addr} {value:016x}" for pilot, addr, value in plan["code"]]
-    lines += [f"band {plan['band']}", f"start {plan['start']}"]
+    lines += [f"band {plan['band']}", f"start {plan['start']}", f"closed {int(plan['closed'])}"]
     with open(os.path.join(args.out, "plan.txt"), "w", encoding="ascii") as handle:
         handle.write("\n".join(lines) + "\n")
 
@@ -266,7 +366,7 @@ def main(argv):
                 carrier_phase=args.carrier_phase, carrier_error=args.carrier_error,
                 code_error=args.code_error, carrier_hz=spec["carrier_hz"],
                 chip_rate=spec["chip_rate"], length=spec["length"], code_zero=truth.code_zero,
-                q2_threshold=Q2_THRESHOLD, prn=args.prn,
+                q2_threshold=Q2_THRESHOLD, prn=args.prn, components=spec["components"],
                 plan=plan)
     with open(os.path.join(args.out, "loopsig.json"), "w", encoding="ascii") as handle:
         json.dump(info, handle, indent=1)

@@ -21,6 +21,10 @@ struct Channel {
   Job                        next;
   bool                       stopped = false;
   uint32_t                   lane_index = 0;
+  bool                       closed = false;
+  LoopSettings               settings;
+  LoopState                  loop;
+  std::vector<Update>        updates;
   std::vector<Dump>          dumps;
   std::vector<std::vector<uint64_t>> records;
 };
@@ -82,8 +86,16 @@ void sn_e2e_start(int slot, int chan, int gen, int part, int lane, int band, lon
   c.next.epoch       = 0;
   c.lane_index       = static_cast<uint32_t>(lane);
   c.stopped          = false;
+  c.settings         = decode_loop_settings(c.cfg);
+  c.loop             = LoopState();
+  c.updates.clear();
   c.dumps.clear();
   c.records.clear();
+}
+
+// START with bit 16 set: the job that starts epoch 0 sets closed loop
+void sn_e2e_closed(int slot, int closed) {
+  if (valid_slot(slot)) channels[slot].closed = closed != 0;
 }
 
 // -----------------------------------------------------------------------------
@@ -96,25 +108,32 @@ int sn_e2e_predict(int slot) {
 
   while (!c.stopped &&
          c.next.start + kJobMax <= ring.write_index / kWordSamples * kWordSamples) {
-    const Command   cmd;
+    Command         cmd;
     Update          update;
     const MeasEpoch meas;
     if (c.next.epoch_start) {
-      update.valid   = true;
-      update.is_null = true;
-      update.epoch   = c.next.epoch - 2;
-      update.gen     = c.next.gen;
+      const uint32_t e = c.next.epoch;
+      update.valid     = true;
+      update.is_null   = true;
+      update.epoch     = e - 2;
+      update.gen       = c.next.gen;
+      if (e >= 2 && e - 2 < c.updates.size()) update = c.updates[e - 2];
+      if (e == 0 && c.closed) {
+        cmd.valid    = true;
+        cmd.epoch    = 0;
+        cmd.set_mode = true;
+        cmd.mode     = true;
+      }
     }
     const JobResult result = c.lane->run_job(c.state, c.next, cmd, update, meas, ring);
 
     if (result.has_dump) {
-      RecordContext context;
-      context.lane        = c.lane_index;
-      context.update_null = true;
+      const LoopOutcome     outcome = run_loop(c.loop, c.settings, result.dump);
       std::vector<uint64_t> words(kRecordWords);
-      form_record(result.dump, context, words.data());
+      form_loop_record(result.dump, c.lane_index, outcome, words.data());
       c.dumps.push_back(result.dump);
       c.records.push_back(words);
+      c.updates.push_back(outcome.update);
     }
     if (result.wb.stopped || result.wb.overrun) c.stopped = true;
     c.next.start       = result.wb.next_start;

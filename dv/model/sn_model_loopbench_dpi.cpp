@@ -8,7 +8,7 @@
 #include <string>
 #include <vector>
 
-#include "sn_model_loop.h"
+#include "sn_model_record.h"
 #include "svdpi.h"
 
 using namespace sn_model;
@@ -168,6 +168,41 @@ int sn_loop_job(int chan, int gen, int part, int band_index, long long start, in
     updates.push_back(outcome.update);
   }
   return last.has_dump ? 1 : 0;
+}
+
+// -----------------------------------------------------------------------------
+// Loops closed in the models alone, for the self-check of the fixed-point model
+// -----------------------------------------------------------------------------
+int sn_loop_model_run(int epochs, int closed, long long start, int band_index) {
+  if (!lane) return -1;
+  std::vector<Update> own;
+  int  chan_epochs = 0;
+  int  jobs        = 0;
+  long long next   = start;
+  bool epoch_start = true;
+  int  epoch       = 0;
+  while (chan_epochs < epochs) {
+    if (static_cast<uint64_t>(next) + 2 * kJobMax > band.write_index) return -2;
+    int cmd_flags = 0;
+    if (epoch == 0 && epoch_start && closed) cmd_flags = (1 << 3) | (1 << 8);
+    int upd_null = 1, upd_carr = 0, upd_code = 0, upd_jump = 0;
+    if (epoch_start && epoch >= 2) {
+      const Update& u = updates[static_cast<size_t>(epoch - 2)];
+      upd_null = u.is_null;
+      upd_carr = static_cast<int>(u.carr_rate);
+      upd_code = static_cast<int>(u.code_rate);
+      upd_jump = u.jump_sixteenths;
+    }
+    sn_loop_job(0, 1, 0, band_index, next, epoch_start, epoch, cmd_flags != 0, cmd_flags, 0, 0, 0,
+                0, 0, epoch_start, upd_null, 1, upd_carr, upd_code, upd_jump);
+    jobs++;
+    if (last.wb.stopped) return -3;
+    if (last.wb.next_epoch != static_cast<uint32_t>(epoch)) chan_epochs++;
+    next        = static_cast<long long>(last.wb.next_start);
+    epoch_start = last.wb.next_epoch_start;
+    epoch       = static_cast<int>(last.wb.next_epoch);
+  }
+  return jobs;
 }
 
 // -----------------------------------------------------------------------------

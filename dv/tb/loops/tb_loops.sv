@@ -65,6 +65,8 @@ module tb_loops;
     output real carr_rms, output real code_max, output real carr_max);
   import "DPI-C" function void sn_loop_record(input int index, output bit [RECORD_W-1:0] words);
   import "DPI-C" function int sn_loop_record_count();
+  import "DPI-C" function int sn_loop_model_run(input int epochs, input int closed,
+                                                input longint start, input int band);
   import "DPI-C" function int sn_loop_update(
     input int index, output int epoch, output int gen, output int is_null, output int carr_rate,
     output int code_rate, output int jump);
@@ -200,7 +202,9 @@ module tb_loops;
   int          epochs_wanted;
   int          compare_first;
   bit          closed_loop;
+  bit          plan_closed;
   bit          check_accuracy;
+  longint      samples;
 
   task automatic read_plan();
     int     fd;
@@ -225,6 +229,10 @@ module tb_loops;
         end
         "start": void'($fscanf(fd, "%d", plan_start));
         "band": void'($fscanf(fd, "%d", plan_band));
+        "closed": begin
+          void'($fscanf(fd, "%d", a));
+          plan_closed = a[0];
+        end
         default: $fatal(1, "tb_loops: unparsed plan line starting '%s'", kind);
       endcase
     end
@@ -508,52 +516,15 @@ module tb_loops;
   endtask
 
   // ---------------------------------------------------------------------------
-  // Run
+  // Channel run through the store and the tracking processor
   // ---------------------------------------------------------------------------
-  initial begin
-    longint samples;
-    longint start;
-    bit     epoch_start;
-    int     epoch;
-    bit     stopped;
-    int     epochs_done = 0;
-    int     used;
-    real    code_rms;
-    real    carr_rms;
-    real    code_max;
-    real    carr_max;
+  task automatic run_design(output int epochs_done);
+    longint      start;
+    bit          epoch_start;
+    int          epoch;
+    bit          stopped;
     int unsigned waited;
-
-    if (!$value$plusargs("out=%s", out_dir)) out_dir = ".";
-    if (!$value$plusargs("seed_name=%s", seed_name)) seed_name = "none";
-    if (!$value$plusargs("epochs=%d", epochs_wanted)) epochs_wanted = 100;
-    if (!$value$plusargs("compare_first=%d", compare_first)) compare_first = 0;
-    closed_loop    = !$test$plusargs("open_loop");
-    check_accuracy = !$test$plusargs("no_accuracy");
-    $display("seed %s, %0d epochs, %s loop", seed_name, epochs_wanted,
-             closed_loop ? "closed" : "open");
-
-    samples = sn_loop_open({out_dir, "/samples.q2"}, CODE_WORDS);
-    if (samples <= 0) $fatal(1, "tb_loops: no samples");
-    read_plan();
-
-    chan_req      = '0;
-    job           = '0;
-    restore_ready = '0;
-    wb            = '0;
-    wb_beat       = '0;
-    dump          = '0;
-    busy          = '0;
-    lock                      = '0;
-    lock.locked               = 1'b1;
-    lock.chan_assigned[CHAN]  = 1'b1;
-    lock.chan_owner[CHAN]     = PART;
-    for (int l = 0; l < NUM_LANES; l++) lock.lane_owner[l] = LANE_OWNER_A;
-    lock.code_split_data      = CODE_ADDR_W'(CODE_WORDS);
-    lock.code_split_pilot     = CODE_ADDR_W'(CODE_WORDS);
-    repeat (5) @(posedge clk);
-    rst_n = 1'b1;
-    repeat (5) @(posedge clk);
+    epochs_done = 0;
 
     // Allocate, configure and start
     write_ok(W_ALLOC, 32'(LANE) | (32'(plan_band) << 4));
@@ -596,6 +567,61 @@ module tb_loops;
       start       = next_start;
       epoch_start = next_epoch_start;
       epoch       = next_epoch;
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Run
+  // ---------------------------------------------------------------------------
+  initial begin
+    int     epochs_done = 0;
+    int     used;
+    real    code_rms;
+    real    carr_rms;
+    real    code_max;
+    real    carr_max;
+    int unsigned waited;
+
+    if (!$value$plusargs("out=%s", out_dir)) out_dir = ".";
+    if (!$value$plusargs("seed_name=%s", seed_name)) seed_name = "none";
+    if (!$value$plusargs("epochs=%d", epochs_wanted)) epochs_wanted = 100;
+    if (!$value$plusargs("compare_first=%d", compare_first)) compare_first = 0;
+    check_accuracy = !$test$plusargs("no_accuracy");
+
+    samples = sn_loop_open({out_dir, "/samples.q2"}, CODE_WORDS);
+    if (samples <= 0) $fatal(1, "tb_loops: no samples");
+    read_plan();
+    closed_loop = plan_closed;
+    $display("seed %s, %0d epochs, %s loop", seed_name, epochs_wanted,
+             closed_loop ? "closed" : "open");
+
+    chan_req      = '0;
+    job           = '0;
+    restore_ready = '0;
+    wb            = '0;
+    wb_beat       = '0;
+    dump          = '0;
+    busy          = '0;
+    lock                      = '0;
+    lock.locked               = 1'b1;
+    lock.chan_assigned[CHAN]  = 1'b1;
+    lock.chan_owner[CHAN]     = PART;
+    for (int l = 0; l < NUM_LANES; l++) lock.lane_owner[l] = LANE_OWNER_A;
+    lock.code_split_data      = CODE_ADDR_W'(CODE_WORDS);
+    lock.code_split_pilot     = CODE_ADDR_W'(CODE_WORDS);
+    repeat (5) @(posedge clk);
+    rst_n = 1'b1;
+    repeat (5) @(posedge clk);
+
+    // The fixed-point model closes its own loops, with no design in the loop
+    if ($test$plusargs("model_only")) begin
+      sn_loop_start(LANE);
+      used = sn_loop_model_run(epochs_wanted, closed_loop, plan_start, plan_band);
+      check(used > 0, $sformatf("fixed-point model run ended with code %0d", used));
+      epochs_done = epochs_wanted;
+      records_seen = epochs_done;
+    end else begin
+      run_design(epochs_done);
     end
 
     // Drain the tracking processor

@@ -1,0 +1,415 @@
+#!/usr/bin/env python3
+# =============================================================================
+# sn_loop_model.py : tracking loops in double precision
+# =============================================================================
+"""Close the tracking loops of one channel on the bench's 2-bit samples.
+
+The correlator, discriminators, filters and update rule follow the lane and
+tracking processor sections of the interface specification, in double
+precision: carrier wipe-off by exact phasors, exact CBOC weights and AltBOC
+sideband phasors, no accumulator limits, and unrounded rates. The entry of
+dump k applies at the start of epoch k + 2, as in the hardware.
+
+trajectory.txt gets one line per epoch: first sample, code phase (chips)
+after any jump, code rate (chips per sample), carrier phase (cycles) and
+carrier rate (cycles per sample). model.txt gets the loop results of every
+dump.
+"""
+
+import argparse
+import json
+import os
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "gen"))
+import codes  # noqa: E402
+
+# =============================================================================
+# Constants
+# =============================================================================
+UNITS = 2.0**32
+GAIN_SCALE = 2.0**-48
+MOD_BPSK, MOD_BOC11, MOD_CBOC_DATA, MOD_CBOC_PILOT, MOD_ALTBOC = range(5)
+CBOC_P = np.sqrt(10.0 / 11.0)
+CBOC_Q = np.sqrt(1.0 / 11.0)
+JOB_MAX = 2048
+SEC_MAX = 100
+
+
+def signed32(word):
+    word &= 0xFFFFFFFF
+    return word - (1 << 32) if word & 0x80000000 else word
+
+
+def coefficient(gain):
+    """Coefficient-format gain as rate (cycles per sample) per turn or per unit."""
+    return (gain & 0x7FF) * 2.0 ** (gain >> 11) * GAIN_SCALE
+
+
+def fold(turns):
+    """Angle in turns folded into a half turn, [-1/4, 1/4)."""
+    return np.mod(turns + 0.25, 0.5) - 0.25
+
+
+def wrap(turns):
+    return np.mod(turns + 0.5, 1.0) - 0.5
+
+
+# =============================================================================
+# Channel configuration
+# =============================================================================
+class Lane:
+    """Lane words 0 to 7 and the codes of the four generators."""
+
+    def __init__(self, cfg):
+        w0 = cfg[0]
+        self.pilot_mod = w0 & 7
+        self.data_mod = (w0 >> 4) & 7
+        self.pilot_gen = (w0 >> 8) & 3
+        self.data_gen = (w0 >> 10) & 3
+        self.epoch_gen = (w0 >> 12) & 3
+        self.carr_rate = signed32(cfg[1]) / UNITS
+        self.carr_phase = cfg[2] / UNITS
+        self.code_rate = (cfg[3] & 0x7FFFFFFF) / UNITS
+        early = cfg[5] & 0xFFFF
+        very = (cfg[5] >> 16) & 0xFFFF
+        self.early = early / 65536.0
+        self.very = very / 65536.0
+        self.code_phase = max(early, very) / 65536.0 + cfg[4] / UNITS
+        self.periods = (cfg[6] & 0xFFF) or 1
+
+        # Generators: primary chips and secondary chips as +1/-1
+        self.primary = []
+        self.secondary = []
+        for g in range(4):
+            words = cfg[16 + 12 * g:28 + 12 * g]
+            mode = words[0] & 3
+            sec_length = (words[0] >> 8) & 0x7F
+            length = words[1] & 0xFFFFF
+            if mode == 0 or length == 0:
+                self.primary.append(None)
+                self.secondary.append(None)
+                continue
+            self.primary.append(length)
+            bits = [(words[8 + k // 32] >> (k % 32)) & 1 for k in range(max(sec_length, 1))]
+            self.secondary.append(1.0 - 2.0 * np.array(bits if sec_length > 1 else [0],
+                                                      dtype=np.float64))
+        self.length = self.primary[self.epoch_gen]
+        self.tables = [None] * 4
+
+    def attach_codes(self, tables):
+        """Primary chip tables (+1/-1) by generator, from the project code set."""
+        self.tables = tables
+
+    def chips(self, g, index):
+        table = self.tables[g]
+        if table is None:
+            return np.zeros(index.shape)
+        length = table.size
+        period = np.floor_divide(index, length)
+        sec = self.secondary[g]
+        return table[np.mod(index, length)] * sec[np.mod(period, sec.size)]
+
+    def replica(self, pilot, y):
+        """Complex replica of one tap kind at code phases y (chips)."""
+        i = np.floor(y).astype(np.int64)
+        f = y - i
+        mod = self.pilot_mod if pilot else self.data_mod
+        if mod == MOD_ALTBOC:
+            k = np.mod(np.floor(12.0 * f) + 4 * np.mod(i, 2), 8)
+            angle = np.pi / 8.0 + k * np.pi / 4.0
+            c, s = np.cos(angle), np.sin(angle)
+            if pilot:
+                p, q = self.chips(1, i), self.chips(3, i)
+                return (p - q) * s + 1j * (p + q) * c
+            a, b = self.chips(0, i), self.chips(2, i)
+            return (a + b) * c + 1j * (b - a) * s
+        c = self.chips(self.pilot_gen if pilot else self.data_gen, i)
+        s1 = np.where(f < 0.5, 1.0, -1.0)
+        s6 = np.where(np.mod(np.floor(12.0 * f), 2) == 0, 1.0, -1.0)
+        if mod == MOD_BOC11:
+            return c * s1
+        if mod == MOD_CBOC_DATA:
+            return c * (CBOC_P * s1 + CBOC_Q * s6)
+        if mod == MOD_CBOC_PILOT:
+            return c * (CBOC_P * s1 - CBOC_Q * s6)
+        return c.astype(np.complex128)
+
+
+class Settings:
+    """Loop settings of configuration words 8 to 14."""
+
+    def __init__(self, cfg, lane):
+        w8 = cfg[8]
+        self.carr_seed = signed32(cfg[1]) / UNITS
+        self.code_seed = cfg[3] / UNITS
+        self.costas = bool(w8 & 1)
+        self.fll = bool(w8 & 2)
+        self.boc = bool(w8 & 4)
+        self.sec_length = (w8 >> 8) & 0x7F
+        self.avg = 2.0 ** -((w8 >> 16) & 0xF)
+        self.boc_window = ((w8 >> 24) & 0xFF) or 1
+        self.aid_ratio = signed32(cfg[9]) / UNITS
+        self.c1, self.c2 = coefficient(cfg[10] & 0xFFFF), coefficient(cfg[10] >> 16)
+        self.c3, self.f1 = coefficient(cfg[11] & 0xFFFF), coefficient(cfg[11] >> 16)
+        self.f2, self.k1 = coefficient(cfg[12] & 0xFFFF), coefficient(cfg[12] >> 16)
+        self.k2 = coefficient(cfg[13] & 0xFFFF)
+        self.phase_thr = (cfg[13] >> 16) / 65536.0
+        self.snr_thr = (cfg[14] & 0xFFFF) / 256.0
+        self.boc_thr = (cfg[14] >> 16) / 256.0
+        words = cfg[16 + 12 * lane.pilot_gen + 8:16 + 12 * lane.pilot_gen + 12]
+        self.sec_bits = [(words[k // 32] >> (k % 32)) & 1 for k in range(SEC_MAX)]
+
+
+# =============================================================================
+# Loops
+# =============================================================================
+class Loops:
+    """Loop state and the steps of one closed-loop dump."""
+
+    def __init__(self, settings):
+        self.cfg = settings
+        self.valid = False
+        self.epoch = -1
+
+    def initialize(self, dp, pp, pn):
+        cfg = self.cfg
+        self.W = cfg.carr_seed
+        self.A = 0.0
+        self.V = cfg.code_seed
+        self.PD, self.PP, self.PN = dp, pp, pn
+        self.Sve = self.Svl = self.Sp = 0.0
+        self.boc_count = 0
+        self.holdoff = False
+        self.lock_count = 15
+        self.code_lock = True
+        self.sec_index = self.sec_count = 0
+        self.sec_sync = self.sec_pol = False
+        self.sign = False
+        self.theta = 0.0
+
+    def open_loop(self, epoch):
+        self.valid = False
+        self.epoch = epoch
+
+    def step(self, epoch, taps):
+        """One closed-loop dump. Returns the entry (carr, code, jump) or None, and results."""
+        cfg = self.cfg
+        ve, e, p, l, vl, _, n = taps
+        pp, pn = abs(p) ** 2, abs(n) ** 2
+        dp = p.real ** 2 - p.imag ** 2
+        pve, pvl = abs(ve) ** 2, abs(vl) ** 2
+        theta = np.angle(p) / (2.0 * np.pi)
+        mag_e, mag_l = abs(e), abs(l)
+        d = (mag_e - mag_l) / (mag_e + mag_l) if mag_e + mag_l > 0 else 0.0
+
+        continued = self.valid and self.epoch == epoch - 1 and epoch != 0
+        result = dict(init=not continued)
+        if not continued:
+            self.initialize(dp, pp, pn)
+        else:
+            self.PD += (dp - self.PD) * cfg.avg
+            self.PP += (pp - self.PP) * cfg.avg
+            self.PN += (pn - self.PN) * cfg.avg
+
+        phase_lock = self.PD > self.PP * cfg.phase_thr
+        snr = max(self.PP - self.PN, 0.0) / self.PN if self.PN > 0 else 0.0
+        if snr >= cfg.snr_thr:
+            self.lock_count = min(self.lock_count + 1, 15)
+        else:
+            self.lock_count = max(self.lock_count - 1, 0)
+        if self.lock_count == 0:
+            self.code_lock = False
+        result.update(snr=snr, phase_lock=phase_lock, code_lock=self.code_lock)
+
+        entry = None
+        if self.code_lock:
+            # Secondary sync
+            b = p.real < 0
+            m = cfg.sec_length
+            j = self.sec_index
+            bits = cfg.sec_bits
+            if m >= 2:
+                skip = 0
+                if continued and not self.sec_sync:
+                    t = bits[j] != bits[(j + m - 1) % m]
+                    o = b != self.sign
+                    if j == 0 or o == t:
+                        self.sec_count += 1
+                        if self.sec_count >= m:
+                            self.sec_sync = True
+                            self.sec_pol = b != bool(bits[j])
+                    else:
+                        self.sec_count = 0
+                        skip = 1
+                self.sec_index = (j + 1 + skip) % m
+            self.sign = b
+
+            # Carrier and FLL discriminators
+            if not cfg.costas and (m < 2 or self.sec_sync):
+                flip = (bool(bits[j]) != self.sec_pol) if m >= 2 else False
+                err = wrap(theta + (0.5 if flip else 0.0))
+            else:
+                err = fold(theta)
+            ferr = fold(theta - self.theta) if (cfg.fll and continued) else 0.0
+
+            # Filters
+            ep = err if (phase_lock or not cfg.fll) else 0.0
+            self.A += cfg.c3 * ep + cfg.f2 * ferr
+            self.W += self.A + cfg.c2 * ep + cfg.f1 * ferr
+            carr = self.W + cfg.c1 * ep
+            self.V -= cfg.k2 * d
+            code = max(self.V - cfg.k1 * d + (carr - cfg.carr_seed) * cfg.aid_ratio, 0.0)
+
+            # BOC ambiguity check
+            jump = 0
+            if cfg.boc:
+                if self.holdoff:
+                    self.holdoff = False
+                else:
+                    self.Sve += pve
+                    self.Svl += pvl
+                    self.Sp += pp
+                    self.boc_count += 1
+                    if self.boc_count >= cfg.boc_window:
+                        limit = self.Sp * cfg.boc_thr
+                        jump = -8 if self.Sve > limit else (8 if self.Svl > limit else 0)
+                        self.Sve = self.Svl = self.Sp = 0.0
+                        self.boc_count = 0
+                        self.holdoff = jump != 0
+            entry = (carr, code, jump)
+            result.update(err=err, ferr=ferr, d=d, jump=jump, sec_sync=self.sec_sync)
+
+        self.valid = True
+        self.epoch = epoch
+        self.theta = theta
+        return entry, result
+
+
+# =============================================================================
+# Channel
+# =============================================================================
+class Channel:
+    """NCOs, correlator and loops of one channel, epoch by epoch."""
+
+    def __init__(self, lane, settings, samples, start, noise_seed):
+        self.lane = lane
+        self.loops = Loops(settings)
+        self.x = samples
+        self.b = start
+        self.psi = lane.code_phase
+        self.code_rate = lane.code_rate
+        self.phi = lane.carr_phase
+        self.carr_rate = lane.carr_rate
+        self.mode = False
+        self.entries = {}
+        self.noise = np.random.default_rng(noise_seed)
+
+    def epoch_samples(self, hold):
+        """Samples of the epoch from b, with the held count at its start."""
+        lane = self.lane
+        held = int(np.ceil(hold / self.code_rate)) if hold > 0 else 0
+        first = self.psi + held * self.code_rate
+        target = (np.floor(first / lane.length) + 1.0) * lane.length
+        end = held + max(int(np.ceil((target - self.psi) / self.code_rate)), held + 1)
+        return held, end
+
+    def correlate(self, held, end):
+        lane = self.lane
+        n = np.arange(held, end, dtype=np.float64)
+        raw = self.x[self.b + held:self.b + end]
+        i = (1.0 - 2.0 * ((raw >> 3) & 1)) * (1.0 + 2.0 * ((raw >> 2) & 1))
+        q = (1.0 - 2.0 * ((raw >> 1) & 1)) * (1.0 + 2.0 * (raw & 1))
+        u = (i + 1j * q) * np.exp(-2j * np.pi * (self.phi + n * self.carr_rate))
+        psi = self.psi + n * self.code_rate
+        taps = []
+        for offset in (-lane.very, -lane.early, 0.0, lane.early, lane.very):
+            taps.append(np.sum(u * np.conj(lane.replica(True, psi + offset))))
+        prompt = lane.replica(True, psi)
+        taps.append(np.sum(u * np.conj(lane.replica(False, psi))))
+        signs = self.noise.choice([-1.0, 1.0], size=n.size)
+        taps.append(np.sum(u * np.conj(prompt) * signs))
+        return taps
+
+    def run_epoch(self, k, mode, command=None):
+        """Epoch k: apply the entry of k - 2 and any command, correlate, dump."""
+        self.mode = mode
+        jump = 0
+        entry = self.entries.pop(k - 2, None)
+        if self.mode and entry is not None:
+            self.carr_rate, self.code_rate, jump = entry
+        if command:
+            self.carr_rate = command.get("carr_rate", self.carr_rate)
+            self.code_rate = command.get("code_rate", self.code_rate)
+            jump = command.get("jump", jump)
+        hold = 0.0
+        if jump > 0:
+            self.psi += jump / 16.0
+        elif jump < 0:
+            hold = min(-jump / 16.0, (JOB_MAX - 1) * self.code_rate)
+            self.psi -= hold
+        start = (self.b, self.psi, self.code_rate, self.phi, self.carr_rate)
+
+        held, end = self.epoch_samples(hold)
+        taps = self.correlate(held, end)
+        if self.mode:
+            next_entry, result = self.loops.step(k, taps)
+        else:
+            self.loops.open_loop(k)
+            next_entry, result = None, dict(open=True)
+        if next_entry is not None:
+            self.entries[k] = next_entry
+
+        self.phi += end * self.carr_rate
+        self.psi += end * self.code_rate
+        self.b += end
+        result["samples"] = end - held
+        return start, result
+
+
+# =============================================================================
+# Main
+# =============================================================================
+def parse_args(argv):
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("--dir", required=True, help="folder of loopsig.json and samples.q2")
+    parser.add_argument("--epochs", type=int, required=True)
+    parser.add_argument("--open-loop", action="store_true")
+    return parser.parse_args(argv)
+
+
+def main(argv):
+    args = parse_args(argv)
+    with open(os.path.join(args.dir, "loopsig.json"), encoding="ascii") as handle:
+        info = json.load(handle)
+    plan = info["plan"]
+    cfg = [int(w) for w in plan["cfg"]]
+    lane = Lane(cfg)
+    names = info["components"]
+    tables = [None] * 4
+    for g, name in enumerate(names):
+        tables[g] = codes.get_code(name, info["prn"]).astype(np.float64)
+    lane.attach_codes(tables)
+    settings = Settings(cfg, lane)
+    samples = np.fromfile(os.path.join(args.dir, "samples.q2"), dtype=np.uint8)
+    channel = Channel(lane, settings, samples, plan["start"], info["seed"] ^ 0x5EED)
+    schedule = {int(k): v for k, v in info.get("schedule", {}).items()}
+
+    mode = not args.open_loop and plan.get("closed", True)
+    with open(os.path.join(args.dir, "trajectory.txt"), "w", encoding="ascii") as trajectory, \
+            open(os.path.join(args.dir, "model.txt"), "w", encoding="ascii") as results:
+        for k in range(args.epochs):
+            command = schedule.get(k)
+            if command and "mode" in command:
+                mode = bool(command["mode"])
+            start, result = channel.run_epoch(k, mode, command)
+            trajectory.write("%d %.12f %.15e %.12f %.15e\n" % start)
+            results.write(f"{k} " + " ".join(f"{key}={value}" for key, value in
+                                              sorted(result.items())) + "\n")
+    print(f"sn_loop_model: {args.epochs} epochs -> {args.dir}/trajectory.txt")
+
+
+if __name__ == "__main__":
+    main(sys.argv[1:])
