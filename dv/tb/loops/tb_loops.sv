@@ -201,6 +201,9 @@ module tb_loops;
   int          plan_band;
   int          epochs_wanted;
   int          compare_first;
+  int          compare_count;
+  int          jumps_wanted;
+  int          sync_by;
   bit          closed_loop;
   bit          plan_closed;
   bit          check_accuracy;
@@ -288,6 +291,49 @@ module tb_loops;
   end
 
   // ---------------------------------------------------------------------------
+  // Loop results seen in the design's records
+  // ---------------------------------------------------------------------------
+  real cn0_set;
+  int  cn0_first;
+  int  cn0_count;
+  real cn0_sum = 0.0;
+  int  cn0_used = 0;
+  int  loss_epoch;
+  int  first_unlocked = -1;
+  int  unlocked_before_loss = 0;
+  int  jumps = 0;
+  int  first_sync = -1;
+
+  function automatic real band_rate(int band);
+    return 98.208e6 / real'(BAND_RATE_DIV[band]);
+  endfunction
+
+  function automatic void observe_record(input logic [RECORD_W-1:0] data);
+    int          epoch;
+    bit          closed;
+    logic [63:0] loop_word;
+    int          count;
+    epoch     = int'(data[63:32]);
+    closed    = data[26];
+    loop_word = data[64*13+:64];
+    count     = int'(data[64*2+:24]);
+    if (!closed) return;
+
+    // C/N0 = snr / 2^16 / T, averaged over the window as a linear ratio
+    if (epoch >= cn0_first && epoch < cn0_first + cn0_count && count > 0) begin
+      cn0_sum += real'(loop_word[31:0]) / 65536.0 * band_rate(plan_band) / real'(count);
+      cn0_used++;
+    end
+
+    if (!loop_word[49]) begin
+      if (first_unlocked < 0) first_unlocked = epoch;
+      if (epoch < loss_epoch) unlocked_before_loss++;
+    end
+    if (loop_word[40:32] != 0) jumps++;
+    if (loop_word[52] && first_sync < 0) first_sync = epoch;
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Records, checked against the record model
   // ---------------------------------------------------------------------------
   int records_seen = 0;
@@ -304,6 +350,7 @@ module tb_loops;
                           record[PART].data[64*w+:64], want[64*w+:64]));
         end
         records_checked++;
+        observe_record(record[PART].data);
       end else begin
         check(1'b0, $sformatf("record %0d arrived before its dump was predicted", records_seen));
       end
@@ -586,13 +633,20 @@ module tb_loops;
     if (!$value$plusargs("seed_name=%s", seed_name)) seed_name = "none";
     if (!$value$plusargs("epochs=%d", epochs_wanted)) epochs_wanted = 100;
     if (!$value$plusargs("compare_first=%d", compare_first)) compare_first = 0;
+    if (!$value$plusargs("compare_count=%d", compare_count)) compare_count = epochs_wanted;
+    if (!$value$plusargs("cn0_set=%f", cn0_set)) cn0_set = 0.0;
+    if (!$value$plusargs("cn0_first=%d", cn0_first)) cn0_first = 20;
+    if (!$value$plusargs("cn0_count=%d", cn0_count)) cn0_count = 100;
+    if (!$value$plusargs("loss_epoch=%d", loss_epoch)) loss_epoch = -1;
+    if (!$value$plusargs("jumps=%d", jumps_wanted)) jumps_wanted = -1;
+    if (!$value$plusargs("sync_by=%d", sync_by)) sync_by = -1;
     check_accuracy = !$test$plusargs("no_accuracy");
 
     samples = sn_loop_open({out_dir, "/samples.q2"}, CODE_WORDS);
     if (samples <= 0) $fatal(1, "tb_loops: no samples");
     read_plan();
     closed_loop = plan_closed;
-    $display("seed %s, %0d epochs, %s loop", seed_name, epochs_wanted,
+    $display("seed %s, %0d epochs, %0s loop", seed_name, epochs_wanted,
              closed_loop ? "closed" : "open");
 
     chan_req      = '0;
@@ -635,14 +689,39 @@ module tb_loops;
 
     // Estimates against the double-precision model
     if (check_accuracy) begin
-      used = sn_loop_compare({out_dir, "/trajectory.txt"}, compare_first, epochs_wanted,
+      used = sn_loop_compare({out_dir, "/trajectory.txt"}, compare_first, compare_count,
                              code_rms, carr_rms, code_max, carr_max);
-      check(used >= epochs_wanted - compare_first - 2,
-            $sformatf("%0d epochs compared", used));
+      check(used >= compare_count - 2, $sformatf("%0d epochs compared", used));
       $display("accuracy: %0d epochs, code %.5f chip rms (max %.5f), carrier %.3f deg rms (max %.3f)",
                used, code_rms, code_max, carr_rms, carr_max);
       check(code_rms <= CODE_RMS_LIMIT, $sformatf("code %.5f chip rms", code_rms));
       check(carr_rms <= CARRIER_RMS_LIMIT, $sformatf("carrier %.3f deg rms", carr_rms));
+    end
+
+    // Loop results of the design's records
+    if (cn0_set > 0.0) begin
+      real cn0;
+      check(cn0_used == cn0_count, $sformatf("%0d records in the C/N0 window", cn0_used));
+      cn0 = 10.0 * $log10(cn0_sum / real'((cn0_used > 0) ? cn0_used : 1));
+      $display("C/N0: %.2f dB-Hz over %0d dumps from epoch %0d, set %.2f dB-Hz", cn0, cn0_used,
+               cn0_first, cn0_set);
+      check(cn0 >= cn0_set - 1.0 && cn0 <= cn0_set + 1.0,
+            $sformatf("C/N0 %.2f dB-Hz against %.2f set", cn0, cn0_set));
+    end
+    if (loss_epoch >= 0) begin
+      $display("code lock lost at epoch %0d, signal lost at epoch %0d", first_unlocked, loss_epoch);
+      check(unlocked_before_loss == 0,
+            $sformatf("%0d records without code lock before the loss", unlocked_before_loss));
+      check(first_unlocked >= loss_epoch, "code lock never dropped after the signal loss");
+    end
+    if (jumps_wanted >= 0) begin
+      $display("%0d BOC jumps", jumps);
+      check(jumps == jumps_wanted, $sformatf("%0d BOC jumps, %0d wanted", jumps, jumps_wanted));
+    end
+    if (sync_by >= 0) begin
+      $display("secondary sync at epoch %0d", first_sync);
+      check(first_sync >= 0 && first_sync <= sync_by,
+            $sformatf("secondary sync at epoch %0d, wanted by %0d", first_sync, sync_by));
     end
 
     $display("%0d epochs, %0d records checked, %0d update entries checked (%0d not null), %0d checks",
