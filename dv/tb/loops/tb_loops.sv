@@ -9,6 +9,7 @@ module tb_loops;
   import sn_pkg::*;
   import sn_sched_pkg::*;
   import sn_ctx_pkg::*;
+  import sn_trk_pkg::*;
 
   // ---------------------------------------------------------------------------
   // Bench settings
@@ -102,6 +103,7 @@ module tb_loops;
   sn_ctx_update_req_t                          ctx_update;
   logic                                        ctx_update_ready;
   sn_ctx_loop_req_t                            loop_req;
+  sn_trk_loop_req_t                            trk_loop;
   logic                                        loop_ready;
   sn_ctx_loop_rsp_t                            loop_rsp;
   logic               [NUM_CHANNELS-1:0]       busy;
@@ -169,6 +171,12 @@ module tb_loops;
       .dump_ready_o  (dump_ready),
       .gen_i         (chan_gen),
       .lock_i        (lock),
+      .job_i         (job),
+      .restore_i     (restore),
+      .restore_ready_i(restore_ready),
+      .loop_o        (trk_loop),
+      .loop_ready_i  (loop_ready),
+      .loop_rdata_i  (loop_rsp.rdata),
       .update_o      (trk_update),
       .update_chan_o (trk_update_chan),
       .update_ready_i(ctx_update_ready),
@@ -180,9 +188,18 @@ module tb_loops;
       .busy_o        (trk_idle_n)
   );
 
-  assign loop_req = '0;
+  // The store takes the entry and the loop bank access with the partition that owns the channel
+  always_comb begin
+    loop_req       = '0;
+    loop_req.valid = trk_loop.valid;
+    loop_req.write = trk_loop.write;
+    loop_req.part  = sn_part_e'(lock.chan_owner[trk_loop.chan]);
+    loop_req.chan  = trk_loop.chan;
+    loop_req.gen   = trk_loop.gen;
+    loop_req.word  = trk_loop.word;
+    loop_req.wdata = trk_loop.wdata;
+  end
 
-  // The store takes the entry with the partition that owns the channel
   always_comb begin
     ctx_update        = '0;
     ctx_update.valid  = trk_update.valid;
