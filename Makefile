@@ -14,7 +14,7 @@ TOP_FILE     := rtl/top/sn_top.sv
 JOBS         ?= $(shell nproc)
 TEST_NAMES   := $(sort $(patsubst dv/tests/%.test,%,$(wildcard dv/tests/*.test)))
 
-.PHONY: ci lint elab test mutants synth clean top-present
+.PHONY: ci lint elab test mutants synth clean top-present loops-long
 
 ci: lint elab test mutants
 
@@ -62,6 +62,19 @@ suite-%:
 
 test-%:
 	dv/run_test.sh dv/tests/$*.test
+
+# -----------------------------------------------------------------------------
+# Long loop runs, outside the per-landing suite
+# -----------------------------------------------------------------------------
+LONG_NAMES   := $(sort $(patsubst dv/tests/long/%.test,%,$(wildcard dv/tests/long/*.test)))
+
+loops-long:
+	@rm -f $(foreach t,$(LONG_NAMES),build/tests/$(t)/status)
+	@$(MAKE) --no-print-directory -k -j2 $(addprefix long-,$(LONG_NAMES)); true
+	@dv/summary.sh $(LONG_NAMES)
+
+long-%:
+	dv/run_test.sh dv/tests/long/$*.test
 
 # -----------------------------------------------------------------------------
 # Mutants

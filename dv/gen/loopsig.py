@@ -110,13 +110,18 @@ class Truth:
 
 
 def amplitude_profile(args, fs):
-    """List of (first sample, amplitude) from the C/N0 profile."""
+    """List of (first sample, amplitude) from the C/N0 profile.
+
+    With --pilot-cn0 the figures are those of the pilot component, which
+    carries half the power of either signal.
+    """
     steps = [(0, args.cn0)]
     for text in args.cn0_step:
         ms, value = text.split(":")
         steps.append((int(round(float(ms) * 1e-3 * fs)), None if value == "off" else float(value)))
     n0 = 2.0 / fs
-    return [(first, 0.0 if cn0 is None else np.sqrt(10.0 ** (cn0 / 10.0) * n0))
+    share = 2.0 if args.pilot_cn0 else 1.0
+    return [(first, 0.0 if cn0 is None else np.sqrt(share * 10.0 ** (cn0 / 10.0) * n0))
             for first, cn0 in sorted(steps)]
 
 
@@ -310,6 +315,8 @@ def parse_args(argv):
                         help="primary code periods of signal after the start")
     parser.add_argument("--start", type=int, default=4096, help="start sample of the channel")
     parser.add_argument("--cn0", type=float, default=45.0)
+    parser.add_argument("--pilot-cn0", action="store_true",
+                        help="C/N0 figures are those of the pilot component")
     parser.add_argument("--cn0-step", action="append", default=[],
                         help="MS:CN0 from MS on, CN0 'off' for a signal loss")
     parser.add_argument("--doppler", type=float, default=-800.0)

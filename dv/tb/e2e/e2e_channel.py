@@ -7,15 +7,18 @@
 Each channel gets its lane configuration words (0..15), its code words
 (16..63) from the project code set, and the code SRAM words of its memory
 codes. The bench writes these through the registers and hands the same words
-to the reference model.
+to the reference model. A channel with the closed field set also gets the
+loop settings of the loop benches and is started in closed loop.
 """
 
 import argparse
 import os
 import sys
+from types import SimpleNamespace
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "gen"))
 import codes  # noqa: E402
+import loopsig  # noqa: E402
 
 # =============================================================================
 # Signals
@@ -26,6 +29,7 @@ UNITS = 2**32
 MOD_BPSK = 0
 MOD_CBOC_DATA = 2
 MOD_CBOC_PILOT = 3
+MOD_ALTBOC = 4
 
 RATE_DIV = {
     "large": [4, 4, 2, 4],
@@ -42,7 +46,13 @@ PLANS = {
                      generators=["l5i", "l5q"]),
     "e5a":      dict(pilot_mod=MOD_BPSK, data_mod=MOD_BPSK, chip_rate=10.23e6,
                      generators=["e5ai", "e5aq"]),
+    "e5":       dict(pilot_mod=MOD_ALTBOC, data_mod=MOD_ALTBOC, chip_rate=10.23e6,
+                     generators=["e5ai", "e5aq", "e5bi", "e5bq"]),
 }
+
+# Loop settings of closed-loop channels, by the loop benches' signal names
+LOOP_SIGNAL = {"e1_pilot": "e1", "e5": "e5"}
+LOOP_BANDWIDTHS = {"e1": dict(pll_bw=10.0, dll_bw=1.0), "e5": dict(pll_bw=15.0, dll_bw=2.0)}
 
 
 def signed_word(value):
@@ -61,6 +71,16 @@ def lane_words(plan, fs, doppler_hz, lobe_hz, offsets, seed):
     return words
 
 
+def loop_words(kind, fs):
+    """Loop settings (words 8 to 15) of a closed-loop channel."""
+    if kind not in LOOP_SIGNAL:
+        raise SystemExit(f"e2e_channel: no loop settings for {kind}")
+    signal = LOOP_SIGNAL[kind]
+    args = SimpleNamespace(signal=signal, fll_bw=0.0, boc=False, sec_length=0, pll_order=2,
+                           **LOOP_BANDWIDTHS[signal])
+    return loopsig.loop_words(loopsig.SIGNALS[signal], args, fs)
+
+
 # =============================================================================
 # Main
 # =============================================================================
@@ -69,7 +89,8 @@ def parse_args(argv):
     parser.add_argument("--out", required=True)
     parser.add_argument("--build", choices=sorted(RATE_DIV), default="large")
     parser.add_argument("--channel", action="append", required=True,
-                        help="SIGNAL:PRN:CHAN:LANE:BAND:PART:DOPPLER_HZ:DATA_BASE:PILOT_BASE")
+                        help="SIGNAL:PRN:CHAN:LANE:BAND:PART:DOPPLER_HZ:DATA_BASE:PILOT_BASE"
+                             "[:closed]")
     return parser.parse_args(argv)
 
 
@@ -79,8 +100,9 @@ def main(argv):
     lines = []
     for slot, text in enumerate(args.channel):
         fields = text.split(":")
-        if len(fields) != 9:
-            raise SystemExit(f"e2e_channel: '{text}' needs 9 fields")
+        closed = len(fields) == 10 and fields[9] == "closed"
+        if len(fields) != 9 and not closed:
+            raise SystemExit(f"e2e_channel: '{text}' needs 9 fields and an optional 'closed'")
         kind = fields[0]
         prn, chan, lane, band, part = (int(x) for x in fields[1:6])
         doppler = float(fields[6])
@@ -89,14 +111,19 @@ def main(argv):
         fs = CORE_HZ / RATE_DIV[args.build][band]
         lobe = E5A_LOBE_HZ if kind == "e5a" else 0.0
 
-        data_name, pilot_name = plan["generators"]
-        entries = []
-        for name, base in ((data_name, data_base), (pilot_name, pilot_base)):
-            entries.append((name, prn, base))
+        data_name, pilot_name = plan["generators"][:2]
+        entries = [(data_name, prn, data_base), (pilot_name, prn, pilot_base)]
+        entries += [(name, prn) for name in plan["generators"][2:]]
         words = lane_words(plan, fs, doppler, lobe, (0x1000, 0x4000), 0x5A5A5 + 977 * slot)
+        if closed:
+            words[8:16] = loop_words(kind, fs)
+            spec = loopsig.SIGNALS[LOOP_SIGNAL[kind]]
+            words[3] = int(spec["chip_rate"] * (1.0 + doppler / spec["carrier_hz"]) / fs * UNITS)
         words += codes.code_config_words(entries)
 
         lines.append(f"chan {slot} {chan} {lane} {band} {part}")
+        if closed:
+            lines.append(f"closed {slot}")
         for w, value in enumerate(words):
             lines.append(f"cfg {slot} {w} {value:08x}")
         for pilot, (name, base) in enumerate(((data_name, data_base), (pilot_name, pilot_base))):

@@ -194,6 +194,7 @@ module tb_e2e
   import "DPI-C" function void sn_e2e_start(int slot, int chan, int gen, int part, int lane,
                                             int band, longint start);
   import "DPI-C" function int sn_e2e_predict(int slot);
+  import "DPI-C" function void sn_e2e_closed(int slot, int closed);
   import "DPI-C" function longint sn_e2e_record_word(int slot, int record, int word);
   import "DPI-C" function longint sn_e2e_record_end(int slot, int record);
 
@@ -206,6 +207,7 @@ module tb_e2e
     int unsigned lane;
     int unsigned band;
     int unsigned part;
+    bit          closed;
     logic [31:0] cfg[64];
   } sn_plan_t;
 
@@ -218,6 +220,7 @@ module tb_e2e
   sn_plan_t      plan[SLOTS];
   sn_code_word_t code_words[SLOTS][$];
   int unsigned   want_records;
+  longint        start_sample;
   int unsigned   errors;
   int unsigned   checks;
 
@@ -259,6 +262,8 @@ module tb_e2e
       end else if (key == "code") begin
         if ($fscanf(fd, "%d %d %h", a, b, value) != 3) $fatal(1, "%s: code line", path);
         code_words[slot].push_back('{pilot: a, addr: b, data: value});
+      end else if (key == "closed") begin
+        plan[slot].closed = 1'b1;
       end else begin
         $fatal(1, "%s: unknown line '%s'", path, key);
       end
@@ -554,13 +559,22 @@ module tb_e2e
     page_read(plan[slot].part, PAGE_BAND + 18'(plan[slot].band * 'h100) + BLOCK_WIDX_HI, high);
     widx  = {high[15:0], low};
     first = widx + margin;
+
+    // A fixed start sample lets the signal's code phase be placed on the channel's first chip
+    if (start_sample != 0) begin
+      check(start_sample >= widx, $sformatf("start sample %0d is behind the write index %0d",
+                                            start_sample, widx));
+      first = start_sample;
+    end
     page_write(plan[slot].part, chan_reg(plan[slot].chan, CHAN_START_LO), first[31:0]);
-    page_write(plan[slot].part, chan_reg(plan[slot].chan, CHAN_START), {16'd0, first[47:32]});
+    page_write(plan[slot].part, chan_reg(plan[slot].chan, CHAN_START),
+               {15'd0, plan[slot].closed, first[47:32]});
     page_read(plan[slot].part, chan_reg(plan[slot].chan, CHAN_RESULT), result);
     check(result[3:0] == 4'd0, $sformatf("START of channel %0d answered result %0d",
                                          plan[slot].chan, result[3:0]));
     sn_e2e_start(slot, plan[slot].chan, GEN_AFTER_ALLOC, plan[slot].part, plan[slot].lane,
                  plan[slot].band, first);
+    sn_e2e_closed(slot, plan[slot].closed);
     $display("channel %0d started at sample %0d (write index %0d)", plan[slot].chan, first,
              widx);
   endtask
@@ -577,6 +591,7 @@ module tb_e2e
     seed = seed_name("e2e");
     if (!$value$plusargs("records=%d", want_records)) want_records = 5;
     if (!$value$plusargs("start_margin=%d", margin)) margin = 2048;
+    if (!$value$plusargs("start_sample=%d", start_sample)) start_sample = 0;
     read_plan("channel.txt");
     sn_e2e_reset(CODE_WORDS, NB);
     u_mem.slow_mode(1'b1);
