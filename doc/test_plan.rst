@@ -36,7 +36,94 @@ Prefix             Scope
 ``reg_``           Register map, ownership, code window, C header against the RTL package
 ``top_``           Sample path, registers, resets and isolation through ``sn_top``
 ``e2e_``           Channels from band port to memory, records bit-exact within 2.0 ms
+``loops_``         Tracking processor and store with the lane model: loops, records, C/N0
 =================  ==========================================================================
+
+Loop Tests
+==========
+
+The loop bench (``dv/tb/loops/tb_loops.sv``) holds the RTL ``sn_trk`` and ``sn_ctx`` of the large
+build and runs one channel through them. The bench takes the place of the scheduler and the lane.
+It issues every job, takes the restore, runs the job in the C++ lane model
+(``dv/model/sn_model_lane.cpp``, which the ``cluster_`` tests hold bit-exact against the RTL lane),
+hands the dump to the tracking processor and writes the context back. The lane model applies the
+update entry that the store restores, so the loops are closed through the RTL. Every record and
+update entry is compared bit for bit with the fixed-point record and loop model
+(``dv/model/sn_model_record.cpp``), and the lane context beats written back must come back
+unchanged in the next restore.
+
+The samples are 2-bit samples of one E1 or E5 signal, written by ``dv/gen/loopsig.py`` into the
+test folder at test time. The double-precision model (``dv/model/sn_loop_model.py``) closes the
+same loops on the same samples with its own correlator, which uses exact carrier phasors, exact
+CBOC weights and AltBOC sideband phasors and no accumulator limits. Its update of dump k is applied
+at the start of epoch k + 2, as in the design. The bench compares the code phase (chips) and
+carrier phase of the two at each epoch start of the RTL run, with the double-precision model's
+NCOs extrapolated from its own epoch start to the same sample. With ``+model_only`` the bench
+closes the loops in the fixed-point model alone, which checks the two models against each other
+with no RTL in the loop.
+
+The loop settings of the tests are derived from the bandwidths in the following table. Gains
+follow the usual second- and third-order loop filters for the dump interval T, and the code loop
+gain uses the slope of the normalized early-minus-late discriminator of the signal's replica.
+
+==================  ==========  ==========  ============================================
+Setting             E1 pilot    E5 AltBOC   Notes
+==================  ==========  ==========  ============================================
+Dump interval T     4 ms        1 ms        One period of the pilot code
+PLL                 10 Hz       15 Hz       Second order, third order in the ramp test
+Code loop           1 Hz        2 Hz        First order, carrier aided
+FLL assist          off         off         5 Hz, first order, in the FLL test
+Early, late         1/16 chip   1/16 chip
+Very early, late    1/2 chip    1/2 chip    On the side peaks of the BOC check
+``avg_shift``       4           4
+Phase lock          0.4         0.4         Threshold on cos 2 phi
+Code lock           0.5         0.5         Threshold on the SNR of one dump
+BOC check           1.0         off         Ratio of very-early or very-late to prompt
+==================  ==========  ==========  ============================================
+
+The set C/N0 of the C/N0 tests is that of the pilot component, because the pilot taps correlate
+the pilot alone and it carries half the signal power. The estimate is the mean of
+``snr / 2^16 / T`` over 100 dumps from epoch 20, converted to dB-Hz, and it includes the loss of
+the 2-bit samples.
+
+The loop tests are listed in the following table. Tests in ``dv/tests/long/`` run longer than the
+per-landing suite allows and are run by ``make loops-long``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Case and checks
+   * - ``loops_e1_open``
+     - E1 pilot in open loop for 10 epochs. Records and null update entries bit-exact.
+   * - ``loops_model_e1``, ``loops_model_e5``
+     - 100 epochs with the loops closed in the fixed-point model alone, against the
+       double-precision model.
+   * - ``loops_e1_closed``, ``loops_e5_closed``
+     - 60 closed-loop epochs at 45 dB-Hz. Records and update entries bit-exact, estimates within
+       0.002 chip and 2 degrees rms of the double-precision model.
+   * - ``loops_accuracy_e1``, ``loops_accuracy_e5`` (long)
+     - The same over 1,000 epochs.
+   * - ``loops_cn0_e1_45``, ``loops_cn0_e1_35``, ``loops_cn0_e5_45``, ``loops_cn0_e5_35``
+     - C/N0 estimate within 1 dB of the set value. The 35 dB-Hz runs skip the accuracy comparison.
+   * - ``loops_boc_late_e1``, ``loops_boc_early_e1``
+     - E1 pilot started half a chip late or early, on a side peak, with the BOC check on. Exactly
+       one jump in 60 epochs.
+   * - ``loops_ramp_e5``
+     - Doppler ramp of 100 Hz/s for 500 epochs on the third-order PLL.
+   * - ``loops_fll_e5``
+     - Carrier error of 250 Hz at the start, FLL assist on, 300 epochs.
+   * - ``loops_step_e1``
+     - C/N0 step from 45 to 30 dB-Hz at epoch 100 and signal loss at epoch 200. Code lock holds
+       before the loss and drops after it, and from then on every entry is null. Estimates are
+       compared over the first 200 epochs.
+   * - ``loops_sec_e1``
+     - E1 pilot with the lane running without its secondary code and the loops syncing to the
+       25-chip code. Sync by epoch 60.
+   * - ``loops_switch_e5``
+     - Open and closed loop switched by commands at eight seeded epochs over 300 epochs. Before
+       each switch to closed loop the bench writes the current NCO rates as the seeds.
 
 Planned Tests
 =============

@@ -302,6 +302,21 @@ def channel_plan(spec, args, truth):
                 closed=not args.open_loop)
 
 
+def mode_schedule(args):
+    """Epochs at which the loop mode changes, alternating from closed loop."""
+    rng = np.random.default_rng(seed_of(args.seed_name + "/switches"))
+    schedule = {}
+    epoch = 0
+    mode = 0
+    for _ in range(args.switches):
+        epoch += int(rng.integers(8, 40))
+        if epoch >= args.epochs - 8:
+            break
+        schedule[epoch] = mode
+        mode ^= 1
+    return schedule
+
+
 # =============================================================================
 # Main
 # =============================================================================
@@ -332,6 +347,8 @@ def parse_args(argv):
     parser.add_argument("--fll-bw", type=float, default=0.0, help="FLL assist bandwidth, 0 off")
     parser.add_argument("--dll-bw", type=float, default=1.0, help="code loop bandwidth, Hz")
     parser.add_argument("--boc", action="store_true", help="enable the BOC ambiguity check")
+    parser.add_argument("--switches", type=int, default=0,
+                        help="loop mode changes at random epochs, the first to open loop")
     parser.add_argument("--sec-length", type=int, default=0,
                         help="secondary code length for sync; the lane then runs without it")
     return parser.parse_args(argv)
@@ -361,7 +378,9 @@ def main(argv):
             handle.write(quantize(samples).tobytes())
 
     plan = channel_plan(spec, args, truth)
+    schedule = mode_schedule(args)
     lines = [f"cfg {w} {value:08x}" for w, value in enumerate(plan["cfg"])]
+    lines += [f"mode {epoch} {mode}" for epoch, mode in sorted(schedule.items())]
     lines += [f"code {pilot} {addr} {value:016x}" for pilot, addr, value in plan["code"]]
     lines += [f"band {plan['band']}", f"start {plan['start']}", f"closed {int(plan['closed'])}"]
     with open(os.path.join(args.out, "plan.txt"), "w", encoding="ascii") as handle:
@@ -374,7 +393,7 @@ def main(argv):
                 code_error=args.code_error, carrier_hz=spec["carrier_hz"],
                 chip_rate=spec["chip_rate"], length=spec["length"], code_zero=truth.code_zero,
                 q2_threshold=Q2_THRESHOLD, prn=args.prn, components=spec["components"],
-                plan=plan)
+                plan=plan, schedule={str(k): dict(mode=v) for k, v in schedule.items()})
     with open(os.path.join(args.out, "loopsig.json"), "w", encoding="ascii") as handle:
         json.dump(info, handle, indent=1)
     print(f"loopsig: {args.signal} {count} samples at {fs / 1e6:.3f} Msps, seed {args.seed_name}")

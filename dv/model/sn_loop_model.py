@@ -333,17 +333,17 @@ class Channel:
         taps.append(np.sum(u * np.conj(prompt) * signs))
         return taps
 
-    def run_epoch(self, k, mode, command=None):
-        """Epoch k: apply the entry of k - 2 and any command, correlate, dump."""
+    def run_epoch(self, k, mode):
+        """Epoch k: apply the entry of k - 2, correlate and dump."""
+        # The host seeds the loops with the current rates before it closes them
+        if mode and not self.mode:
+            self.loops.cfg.carr_seed = self.carr_rate
+            self.loops.cfg.code_seed = self.code_rate
         self.mode = mode
         jump = 0
         entry = self.entries.pop(k - 2, None)
         if self.mode and entry is not None:
             self.carr_rate, self.code_rate, jump = entry
-        if command:
-            self.carr_rate = command.get("carr_rate", self.carr_rate)
-            self.code_rate = command.get("code_rate", self.code_rate)
-            jump = command.get("jump", jump)
         hold = 0.0
         if jump > 0:
             self.psi += jump / 16.0
@@ -401,10 +401,10 @@ def main(argv):
     with open(os.path.join(args.dir, "trajectory.txt"), "w", encoding="ascii") as trajectory, \
             open(os.path.join(args.dir, "model.txt"), "w", encoding="ascii") as results:
         for k in range(args.epochs):
-            command = schedule.get(k)
-            if command and "mode" in command:
-                mode = bool(command["mode"])
-            start, result = channel.run_epoch(k, mode, command)
+            if k in schedule:
+                mode = bool(schedule[k]["mode"])
+            start, result = channel.run_epoch(k, mode)
+            result["mode"] = int(mode)
             trajectory.write("%d %.12f %.15e %.12f %.15e\n" % start)
             results.write(f"{k} " + " ".join(f"{key}={value}" for key, value in
                                               sorted(result.items())) + "\n")

@@ -85,6 +85,13 @@ void sn_loop_code(int pilot, int addr, long long data) {
 
 void sn_loop_cfg(int word, int value) {
   if (word >= 0 && word < kCfgWords) cfg[word] = static_cast<uint32_t>(value);
+  if (lane) settings = decode_loop_settings(cfg);
+}
+
+// Current NCO rates of the lane model, which the host writes as seeds before it closes the loops
+void sn_loop_rates(int* carr_rate, int* code_rate) {
+  *carr_rate = static_cast<int>(state.carr_rate);
+  *code_rate = static_cast<int>(state.code_rate);
 }
 
 void sn_loop_start(int lane_number) {

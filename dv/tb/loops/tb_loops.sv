@@ -25,6 +25,10 @@ module tb_loops;
   localparam int unsigned W_START_LO = 'h81;
   localparam int unsigned W_START = 'h82;
   localparam int unsigned W_RESULT = 'h89;
+  localparam int unsigned W_CMD_FLAGS = 'h40;
+  localparam int unsigned W_CMD_COMMIT = 'h7F;
+  localparam int unsigned FLAG_SET_MODE = 3;
+  localparam int unsigned FLAG_MODE = 8;
 
   // Code, carrier and C/N0 limits of the loop accuracy requirement
   localparam real CODE_RMS_LIMIT = 0.002;
@@ -46,6 +50,7 @@ module tb_loops;
   import "DPI-C" function longint sn_loop_open(input string path, input int code_words);
   import "DPI-C" function void sn_loop_code(input int pilot, input int addr, input longint data);
   import "DPI-C" function void sn_loop_cfg(input int word, input int value);
+  import "DPI-C" function void sn_loop_rates(output int carr_rate, output int code_rate);
   import "DPI-C" function void sn_loop_start(input int lane);
   import "DPI-C" function int sn_loop_job(
     input int chan, input int gen, input int part, input int band, input longint start,
@@ -223,6 +228,7 @@ module tb_loops;
   int          sync_by;
   bit          closed_loop;
   bit          plan_closed;
+  bit          mode_change[int];
   bit          check_accuracy;
   longint      samples;
 
@@ -252,6 +258,10 @@ module tb_loops;
         "closed": begin
           void'($fscanf(fd, "%d", a));
           plan_closed = a[0];
+        end
+        "mode": begin
+          void'($fscanf(fd, "%d %d", a, b));
+          mode_change[a] = b[0];
         end
         default: $fatal(1, "tb_loops: unparsed plan line starting '%s'", kind);
       endcase
@@ -292,6 +302,25 @@ module tb_loops;
       access(W_RESULT, 1'b0, '0, error, rdata);
       check(1'b0, $sformatf("write of word 0x%02x refused, RESULT 0x%08x", addr, rdata));
     end
+  endtask
+
+  // Loop mode change committed for epoch e. Before closing the loops the host
+  // writes its current NCO rates as the seeds.
+  task automatic change_mode(input int epoch, input bit closed);
+    int carr_rate;
+    int code_rate;
+    if (closed) begin
+      sn_loop_rates(carr_rate, code_rate);
+      plan_cfg[1] = carr_rate;
+      plan_cfg[3] = code_rate;
+      write_ok(W_CFG + 1, plan_cfg[1]);
+      write_ok(W_CFG + 3, plan_cfg[3]);
+      sn_loop_cfg(1, carr_rate);
+      sn_loop_cfg(3, code_rate);
+    end
+    write_ok(W_CMD_FLAGS, (32'(closed) << FLAG_MODE) | (32'd1 << FLAG_SET_MODE));
+    write_ok(W_CMD_COMMIT, 32'(epoch));
+    $display("epoch %0d: %0s loop", epoch, closed ? "closed" : "open");
   endtask
 
   // ---------------------------------------------------------------------------
@@ -609,6 +638,10 @@ module tb_loops;
       if (start + 2 * JOB_MAX_SAMPLES > samples) begin
         check(1'b0, $sformatf("samples end at epoch %0d", epoch));
         break;
+      end
+      if (epoch_start && mode_change.exists(epoch)) begin
+        change_mode(epoch, mode_change[epoch]);
+        mode_change.delete(epoch);
       end
       if (epoch_start) begin
         waited = 0;
