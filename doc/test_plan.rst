@@ -120,7 +120,7 @@ per-landing suite allows and are run by ``make loops-long``.
        compared over the first 200 epochs.
    * - ``loops_sec_e1``
      - E1 pilot with the lane running without its secondary code and the loops syncing to the
-       25-chip code. Sync by epoch 60.
+       25-chip code, which the signal leads by seven chips. Sync by epoch 90.
    * - ``loops_switch_e5``
      - Open and closed loop switched by commands at eight seeded epochs over 300 epochs. Before
        each switch to closed loop the bench writes the current NCO rates as the seeds.

@@ -135,8 +135,9 @@ def square(cycles):
 class Components:
     """Tiered chips of every component, with data symbols drawn up front."""
 
-    def __init__(self, spec, prn, periods, rng):
+    def __init__(self, spec, prn, periods, rng, secondary_offset=0):
         self.length = spec["length"]
+        self.secondary_offset = secondary_offset
         self.primary = {}
         self.secondary = {}
         self.symbols = {}
@@ -151,7 +152,8 @@ class Components:
         whole = np.floor(chip_pos).astype(np.int64)
         period = np.floor_divide(whole, self.length)
         value = self.primary[name][np.mod(whole, self.length)]
-        value = value * self.secondary[name][np.mod(period, self.secondary[name].size)]
+        value = value * self.secondary[name][np.mod(period + self.secondary_offset,
+                                                    self.secondary[name].size)]
         if name in self.symbols:
             symbols = self.symbols[name]
             value = value * symbols[np.mod(np.floor_divide(period, SYMBOL_PERIODS[name]),
@@ -349,6 +351,8 @@ def parse_args(argv):
     parser.add_argument("--boc", action="store_true", help="enable the BOC ambiguity check")
     parser.add_argument("--switches", type=int, default=0,
                         help="loop mode changes at random epochs, the first to open loop")
+    parser.add_argument("--secondary-offset", type=int, default=0,
+                        help="secondary chips by which the signal leads the channel's count")
     parser.add_argument("--sec-length", type=int, default=0,
                         help="secondary code length for sync; the lane then runs without it")
     return parser.parse_args(argv)
@@ -363,7 +367,7 @@ def main(argv):
     period_samples = spec["length"] / spec["chip_rate"] * fs
     count = args.start + int(np.ceil((args.epochs + 2) * period_samples))
     rng = np.random.default_rng(seed_of(args.seed_name))
-    parts = Components(spec, args.prn, args.epochs + 4, rng)
+    parts = Components(spec, args.prn, args.epochs + 4, rng, args.secondary_offset)
     profile = amplitude_profile(args, fs)
 
     with open(os.path.join(args.out, "samples.q2"), "wb") as handle:
@@ -390,7 +394,8 @@ def main(argv):
                 samples=count, fs=fs, epochs=args.epochs, cn0=args.cn0,
                 cn0_step=args.cn0_step, doppler=args.doppler, doppler_rate=args.doppler_rate,
                 carrier_phase=args.carrier_phase, carrier_error=args.carrier_error,
-                code_error=args.code_error, carrier_hz=spec["carrier_hz"],
+                code_error=args.code_error, secondary_offset=args.secondary_offset,
+                carrier_hz=spec["carrier_hz"],
                 chip_rate=spec["chip_rate"], length=spec["length"], code_zero=truth.code_zero,
                 q2_threshold=Q2_THRESHOLD, prn=args.prn, components=spec["components"],
                 plan=plan, schedule={str(k): dict(mode=v) for k, v in schedule.items()})
