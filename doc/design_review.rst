@@ -112,7 +112,7 @@ The first review produced the following findings.
        the E5b half has the wrong sign on about half of the epochs.
      - High
      - Each of the four code generators has its own secondary code of up to 100 chips.
-     - ``cluster_signals`` (AltBOC with four distinct secondary codes, bit-exact), ``cs_lfsr``. The AltBOC loop accuracy run is not built.
+     - ``cluster_signals`` (AltBOC with four distinct secondary codes, bit-exact), ``cs_lfsr``, ``loops_accuracy_e5`` (1,000 closed-loop epochs of E5 AltBOC with the four distinct secondary codes, ``make loops-long``)
    * - 13
      - At every measurement tick 128 channels end a job and send a record through tracking,
        leaving 22 clocks per record in its share of the latency.
@@ -146,7 +146,7 @@ A second review of the plan produced the following cases.
      - High
      - After an entry that carries an ambiguity jump, the check is suppressed for the next dump and
        its averages restart two dumps later.
-     - Not built, because the ambiguity check is not built. The rule is specified with the tracking processor.
+     - ``loops_boc_late_e1``, ``loops_boc_early_e1`` (E1 pilot started on either side peak, exactly one jump in 60 epochs)
    * - 16
      - The measurement epoch and DMA regulator settings have no owner, so partition B can change
        the interval under A's records or slow A's dump class.
