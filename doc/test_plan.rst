@@ -112,8 +112,8 @@ per-landing suite allows and are run by ``make loops-long``.
        one jump in 60 epochs.
    * - ``loops_ramp_e5``
      - Doppler ramp of 100 Hz/s for 500 epochs on the third-order PLL.
-   * - ``loops_fll_e5``
-     - Carrier error of 250 Hz at the start, FLL assist on, 300 epochs.
+   * - ``loops_fll_e5``, ``loops_fll150_e5``
+     - Carrier error of 250 Hz or 150 Hz at the start, FLL assist on, 300 epochs.
    * - ``loops_step_e1``
      - C/N0 step from 45 to 30 dB-Hz at epoch 100 and signal loss at epoch 200. Code lock holds
        before the loss and drops after it, and from then on every entry is null. Estimates are
@@ -121,9 +121,48 @@ per-landing suite allows and are run by ``make loops-long``.
    * - ``loops_sec_e1``
      - E1 pilot with the lane running without its secondary code and the loops syncing to the
        25-chip code, which the signal leads by seven chips. Sync by epoch 90.
+   * - ``e2e_e5_altboc_closed_large``
+     - E5 AltBOC started in closed loop through ``sn_top``, 6 records bit-exact. The signal's
+       code is placed on the channel's first chip at a fixed start sample.
+   * - ``e2e_e5_altboc_closed_long``, ``e2e_e1_pilot_closed_long`` (long)
+     - The same for 50 closed-loop epochs of each signal.
    * - ``loops_switch_e5``
      - Open and closed loop switched by commands at eight seeded epochs over 300 epochs. Before
        each switch to closed loop the bench writes the current NCO rates as the seeds.
+
+Loop Results
+============
+
+The figures below were measured on the large build. The code and carrier figures are the rms
+differences between the RTL closed loop and the double-precision model at 45 dB-Hz, over every
+epoch of the run. Each row names the make target that measured it.
+
+==================================  ========================  ====================  ===========================
+Run                                 Measured                  Target                Make target
+==================================  ========================  ====================  ===========================
+E1 pilot, 1,000 epochs              0.00009 chip, 0.25 deg    0.002 chip, 2 deg     ``make loops-long``
+E5 AltBOC, 1,000 epochs             0.00016 chip, 0.23 deg    0.002 chip, 2 deg     ``make loops-long``
+E1 pilot, 60 epochs                 0.00006 chip, 0.14 deg    0.002 chip, 2 deg     ``make test-loops_e1_closed``
+E5 AltBOC, 60 epochs                0.00012 chip, 0.12 deg    0.002 chip, 2 deg     ``make test-loops_e5_closed``
+Doppler ramp 100 Hz/s, 500 epochs   0.00021 chip, 0.28 deg    0.002 chip, 2 deg     ``make test-loops_ramp_e5``
+C/N0 step, first 200 epochs         0.00061 chip, 1.57 deg    0.002 chip, 2 deg     ``make test-loops_step_e1``
+C/N0 E1 pilot at 45 dB-Hz           43.96 dB-Hz               45 +- 1 dB-Hz         ``make test-loops_cn0_e1_45``
+C/N0 E1 pilot at 35 dB-Hz           35.02 dB-Hz               35 +- 1 dB-Hz         ``make test-loops_cn0_e1_35``
+C/N0 E5 AltBOC at 45 dB-Hz          44.78 dB-Hz               45 +- 1 dB-Hz         ``make test-loops_cn0_e5_45``
+C/N0 E5 AltBOC at 35 dB-Hz          34.15 dB-Hz               35 +- 1 dB-Hz         ``make test-loops_cn0_e5_35``
+FLL pull-in from 250 Hz             no pull-in                pull-in               ``make test-loops_fll_e5``
+==================================  ========================  ====================  ===========================
+
+The 1,000-epoch runs took 19 minutes (E1 pilot) and 26 minutes (E5 AltBOC) of wall time on a
+shared machine under heavy load, most of it in the signal generator and the double-precision
+model. Every record and update entry of every run listed was bit-exact with the fixed-point model,
+including the runs that miss a target.
+
+Two rows miss their target. The E1 C/N0 estimate at 45 dB-Hz is 1.04 dB low, and the
+double-precision model reads 44.08 dB-Hz on the same samples, so the shortfall comes from the
+2-bit samples (about 0.5 dB) and the spread of a noise-tap estimate over 100 dumps rather than from
+the RTL. No pull-in from 250 Hz is possible with the specified FLL discriminator, whose range is
+a quarter turn per dump, 250 Hz at a 1 ms dump. ``loops_fll150_e5`` shows pull-in from 150 Hz.
 
 Planned Tests
 =============
@@ -149,15 +188,15 @@ The following tests wait for features that are not built or for runs that are no
    * - Core reset with channels running
      - Core reset in the middle of channel traffic, then an access on every port in the first
        clock after reset ends.
-   * - Closed loop switch
-     - Open to closed loop and back under traffic, with the update entries of the loops applied
-       two epochs later, on an idle lane and on a lane at 80% load.
-   * - BOC ambiguity check
-     - A channel started half a chip off the main peak of an E1 pilot. The first failed check
-       issues one half-chip jump, the next dump is not checked, and the channel stays on the main
-       peak.
-   * - Loop accuracy
-     - 1,000 epochs at 45 dB-Hz on the E1 pilot and on E5 AltBOC against a double-precision model
-       of the same loops: code within 0.002 chip and carrier within 2 degrees rms.
+   * - Closed loop switch under traffic
+     - Open to closed loop and back with other channels running, on a lane at 80% load. The loop
+       bench switches one channel alone (``loops_switch_e5``).
+   * - Top-level closed loop, E1 pilot
+     - 50 closed-loop epochs of the E1 pilot through ``sn_top`` (``e2e_e1_pilot_closed_long``).
+       The manifest exists, but 200 ms of signal through ``sn_top`` takes hours in Verilator and
+       it has not been run.
+   * - Secondary sync on every code length
+     - Sync on the 4, 10, 20 and 100-chip codes. The loop bench generates only E1 and E5 AltBOC
+       signals, and AltBOC runs without sync.
    * - Cold acquisition
      - 50 seeded E1 CBOC trials against the float model's detection rate.

@@ -353,6 +353,8 @@ def parse_args(argv):
                         help="loop mode changes at random epochs, the first to open loop")
     parser.add_argument("--secondary-offset", type=int, default=0,
                         help="secondary chips by which the signal leads the channel's count")
+    parser.add_argument("--keep-seeds", action="store_true",
+                        help="the host closes the loops again without writing new seeds")
     parser.add_argument("--sec-length", type=int, default=0,
                         help="secondary code length for sync; the lane then runs without it")
     return parser.parse_args(argv)
@@ -385,6 +387,7 @@ def main(argv):
     schedule = mode_schedule(args)
     lines = [f"cfg {w} {value:08x}" for w, value in enumerate(plan["cfg"])]
     lines += [f"mode {epoch} {mode}" for epoch, mode in sorted(schedule.items())]
+    lines += ["keep_seeds 1"] if args.keep_seeds else []
     lines += [f"code {pilot} {addr} {value:016x}" for pilot, addr, value in plan["code"]]
     lines += [f"band {plan['band']}", f"start {plan['start']}", f"closed {int(plan['closed'])}"]
     with open(os.path.join(args.out, "plan.txt"), "w", encoding="ascii") as handle:
@@ -398,7 +401,8 @@ def main(argv):
                 carrier_hz=spec["carrier_hz"],
                 chip_rate=spec["chip_rate"], length=spec["length"], code_zero=truth.code_zero,
                 q2_threshold=Q2_THRESHOLD, prn=args.prn, components=spec["components"],
-                plan=plan, schedule={str(k): dict(mode=v) for k, v in schedule.items()})
+                plan=plan, keep_seeds=args.keep_seeds,
+                schedule={str(k): dict(mode=v) for k, v in schedule.items()})
     with open(os.path.join(args.out, "loopsig.json"), "w", encoding="ascii") as handle:
         json.dump(info, handle, indent=1)
     print(f"loopsig: {args.signal} {count} samples at {fs / 1e6:.3f} Msps, seed {args.seed_name}")

@@ -294,7 +294,7 @@ class Loops:
 class Channel:
     """NCOs, correlator and loops of one channel, epoch by epoch."""
 
-    def __init__(self, lane, settings, samples, start, noise_seed):
+    def __init__(self, lane, settings, samples, start, noise_seed, keep_seeds=False):
         self.lane = lane
         self.loops = Loops(settings)
         self.x = samples
@@ -305,6 +305,7 @@ class Channel:
         self.carr_rate = lane.carr_rate
         self.mode = False
         self.entries = {}
+        self.keep_seeds = keep_seeds
         self.noise = np.random.default_rng(noise_seed)
 
     def epoch_samples(self, hold):
@@ -336,7 +337,7 @@ class Channel:
     def run_epoch(self, k, mode):
         """Epoch k: apply the entry of k - 2, correlate and dump."""
         # The host seeds the loops with the current rates before it closes them
-        if mode and not self.mode:
+        if mode and not self.mode and not self.keep_seeds:
             self.loops.cfg.carr_seed = self.carr_rate
             self.loops.cfg.code_seed = self.code_rate
         self.mode = mode
@@ -394,7 +395,8 @@ def main(argv):
     lane.attach_codes(tables)
     settings = Settings(cfg, lane)
     samples = np.fromfile(os.path.join(args.dir, "samples.q2"), dtype=np.uint8)
-    channel = Channel(lane, settings, samples, plan["start"], info["seed"] ^ 0x5EED)
+    channel = Channel(lane, settings, samples, plan["start"], info["seed"] ^ 0x5EED,
+                      info.get("keep_seeds", False))
     schedule = {int(k): v for k, v in info.get("schedule", {}).items()}
 
     mode = not args.open_loop and plan.get("closed", True)

@@ -229,6 +229,7 @@ module tb_loops;
   bit          closed_loop;
   bit          plan_closed;
   bit          mode_change[int];
+  bit          keep_seeds;
   bit          check_accuracy;
   longint      samples;
 
@@ -258,6 +259,10 @@ module tb_loops;
         "closed": begin
           void'($fscanf(fd, "%d", a));
           plan_closed = a[0];
+        end
+        "keep_seeds": begin
+          void'($fscanf(fd, "%d", a));
+          keep_seeds = a[0];
         end
         "mode": begin
           void'($fscanf(fd, "%d %d", a, b));
@@ -309,7 +314,7 @@ module tb_loops;
   task automatic change_mode(input int epoch, input bit closed);
     int carr_rate;
     int code_rate;
-    if (closed) begin
+    if (closed && !keep_seeds) begin
       sn_loop_rates(carr_rate, code_rate);
       plan_cfg[1] = carr_rate;
       plan_cfg[3] = code_rate;
@@ -374,6 +379,10 @@ module tb_loops;
     if (!loop_word[49]) begin
       if (first_unlocked < 0) first_unlocked = epoch;
       if (epoch < loss_epoch) unlocked_before_loss++;
+    end
+    if (first_unlocked >= 0) begin
+      check(data[30] && !loop_word[49], $sformatf("epoch %0d after the loss of code lock: entry %0s, lock %0d",
+                                                  epoch, data[30] ? "null" : "not null", loop_word[49]));
     end
     if (loop_word[40:32] != 0) jumps++;
     if (loop_word[52] && first_sync < 0) first_sync = epoch;
