@@ -30,13 +30,13 @@ The first review produced the following findings.
      - High
      - Every dump produces an update entry, a null entry in open loop. Start presets the entries
        of epochs -2 and -1 as null. The mode latched at the epoch start travels with the dump.
-     - ``ctx_start_null`` (closed-loop start on null entries), ``sched_hold``, ``cluster_jumps`` (open and closed loop with entries). A switch under traffic with real loop updates is not built, because the loops are not built.
+     - ``ctx_start_null`` (closed-loop start on null entries), ``sched_hold``, ``cluster_jumps`` (open and closed loop with entries), ``loops_e1_closed`` and ``loops_e5_closed`` (closed-loop start with loop updates), ``loops_switch_seeds_e5`` (eight switches by command on one channel, bit-exact). A switch under traffic is not built.
    * - 2
      - On an idle lane the update of dump 41 lands before epoch 42 starts and overwrites the update
        of dump 40 that epoch 42 needs, so the applied update depends on queue depth.
      - High
      - Two update entries per channel, selected by epoch parity.
-     - ``sched_hold`` (each restore carries the entry of its parity with 1.5 ms tracking latency). Bit-exact closed-loop runs on an idle and an 80% lane are not built.
+     - ``sched_hold`` (each restore carries the entry of its parity with 1.5 ms tracking latency), ``loops_e1_closed`` and ``loops_e5_closed`` (bit-exact closed loop with the next job issued as soon as its entry is present). A closed-loop run on a lane at 80% is not built.
    * - 3
      - A slew applied at the restore of an already released job makes the lane read samples the
        writer has not reached, which come from one ring period earlier.

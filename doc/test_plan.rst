@@ -129,6 +129,8 @@ per-landing suite allows and are run by ``make loops-long``.
    * - ``loops_switch_e5``
      - Open and closed loop switched by commands at eight seeded epochs over 300 epochs. Before
        each switch to closed loop the bench writes the current NCO rates as the seeds.
+   * - ``loops_switch_seeds_e5``
+     - The same switches with the loops closed again on the seeds written before the start.
 
 Loop Results
 ============
@@ -137,9 +139,9 @@ The figures below were measured on the large build. The code and carrier figures
 differences between the RTL closed loop and the double-precision model at 45 dB-Hz, over every
 epoch of the run. Each row names the make target that measured it.
 
-==================================  ========================  ====================  ===========================
+==================================  ========================  ====================  ====================================
 Run                                 Measured                  Target                Make target
-==================================  ========================  ====================  ===========================
+==================================  ========================  ====================  ====================================
 E1 pilot, 1,000 epochs              0.00009 chip, 0.25 deg    0.002 chip, 2 deg     ``make loops-long``
 E5 AltBOC, 1,000 epochs             0.00016 chip, 0.23 deg    0.002 chip, 2 deg     ``make loops-long``
 E1 pilot, 60 epochs                 0.00006 chip, 0.14 deg    0.002 chip, 2 deg     ``make test-loops_e1_closed``
@@ -151,7 +153,8 @@ C/N0 E1 pilot at 35 dB-Hz           35.02 dB-Hz               35 +- 1 dB-Hz     
 C/N0 E5 AltBOC at 45 dB-Hz          44.78 dB-Hz               45 +- 1 dB-Hz         ``make test-loops_cn0_e5_45``
 C/N0 E5 AltBOC at 35 dB-Hz          34.15 dB-Hz               35 +- 1 dB-Hz         ``make test-loops_cn0_e5_35``
 FLL pull-in from 250 Hz             no pull-in                pull-in               ``make test-loops_fll_e5``
-==================================  ========================  ====================  ===========================
+Mode switches, first seeds          0.00045 chip, 1.35 deg    0.002 chip, 2 deg     ``make test-loops_switch_seeds_e5``
+==================================  ========================  ====================  ====================================
 
 The 1,000-epoch runs took 19 minutes (E1 pilot) and 26 minutes (E5 AltBOC) of wall time on a
 shared machine under heavy load, most of it in the signal generator and the double-precision
@@ -162,7 +165,11 @@ Two rows miss their target. The E1 C/N0 estimate at 45 dB-Hz is 1.04 dB low, and
 double-precision model reads 44.08 dB-Hz on the same samples, so the shortfall comes from the
 2-bit samples (about 0.5 dB) and the spread of a noise-tap estimate over 100 dumps rather than from
 the RTL. No pull-in from 250 Hz is possible with the specified FLL discriminator, whose range is
-a quarter turn per dump, 250 Hz at a 1 ms dump. ``loops_fll150_e5`` shows pull-in from 150 Hz.
+a quarter turn per dump, 250 Hz at a 1 ms dump.
+
+``loops_switch_e5`` is a known issue. The store refuses writes to configuration words 1 and 3 on a
+running channel with result STATE, so the seeds that the tracking section has the host write
+before it closes the loops never reach the loop bank.
 
 Planned Tests
 =============

@@ -274,7 +274,9 @@ def channel_plan(spec, args, truth):
                 | (spec["data_gen"] << 10) | (spec["epoch_gen"] << 12))
     nco_hz = truth.frequency(args.start) + args.carrier_error
     words[1] = int(round(nco_hz / fs * UNITS)) & 0xFFFFFFFF
-    code_hz = spec["chip_rate"] * (1.0 + truth.frequency(args.start) / spec["carrier_hz"])
+    # The code seed carries the same Doppler as the carrier seed, because the code loop's
+    # aiding counts carrier rate changes from the carrier seed.
+    code_hz = spec["chip_rate"] * (1.0 + nco_hz / spec["carrier_hz"])
     words[3] = int(code_hz / fs * UNITS)
     words[5] = EARLY_OFFSET | (VERY_OFFSET << 16)
     words[6] = 1
