@@ -165,7 +165,11 @@ Two rows miss their target. The E1 C/N0 estimate at 45 dB-Hz is 1.04 dB low, and
 double-precision model reads 44.08 dB-Hz on the same samples, so the shortfall comes from the
 2-bit samples (about 0.5 dB) and the spread of a noise-tap estimate over 100 dumps rather than from
 the RTL. No pull-in from 250 Hz is possible with the specified FLL discriminator, whose range is
-a quarter turn per dump, 250 Hz at a 1 ms dump.
+a quarter turn per dump, 250 Hz at a 1 ms dump. From 150 Hz (``loops_fll150_e5``) the FLL pulls
+the error to within 2 Hz in both models, but the phase error is applied only in phase lock, which
+a frequency-locked loop whose phase stands away from the lock point does not reach. Neither model
+holds phase lock within 300 epochs, so their free carrier phases drift apart (5.3 degrees rms) and
+that test is a known issue too.
 
 ``loops_switch_e5`` is a known issue. The store refuses writes to configuration words 1 and 3 on a
 running channel with result STATE, so the seeds that the tracking section has the host write
