@@ -14,9 +14,10 @@ TOP_FILE     := rtl/top/sn_top.sv
 JOBS         ?= $(shell nproc)
 TEST_NAMES   := $(sort $(patsubst dv/tests/%.test,%,$(wildcard dv/tests/*.test)))
 
-.PHONY: ci lint elab test mutants synth clean top-present loops-long
+.PHONY: ci lint elab test coverage coverage-report formal mutants synth clean top-present \
+        loops-long
 
-ci: lint elab test mutants
+ci: lint elab test formal mutants
 
 # -----------------------------------------------------------------------------
 # Lint
@@ -80,6 +81,36 @@ long-%:
 	dv/run_test.sh dv/tests/long/$*.test
 
 # -----------------------------------------------------------------------------
+# Coverage
+# -----------------------------------------------------------------------------
+export COVERAGE
+COVERAGE_DIR := build/coverage
+
+coverage:
+	$(MAKE) --no-print-directory test COVERAGE=1
+	$(MAKE) --no-print-directory coverage-report
+
+coverage-report:
+	@rm -rf $(COVERAGE_DIR) && mkdir -p $(COVERAGE_DIR)
+	@missing=0; for t in $(TEST_NAMES); do \
+	  [ -f build/tests/$$t/coverage.dat ] || { echo "coverage: no data from $$t"; missing=1; }; \
+	done; [ $$missing -eq 0 ]
+	verilator_coverage --write $(COVERAGE_DIR)/merged.dat \
+	  $(foreach t,$(TEST_NAMES),build/tests/$(t)/coverage.dat) > /dev/null
+	verilator_coverage --annotate $(COVERAGE_DIR)/annotated $(COVERAGE_DIR)/merged.dat > /dev/null
+	@dv/coverage/report.py $(COVERAGE_DIR)/annotated --rtl rtl --exclusions dv/coverage/exclusions.txt \
+	  --uncovered $(COVERAGE_DIR)/uncovered.txt | tee $(COVERAGE_DIR)/summary.txt; rc=$$?; \
+	if [ $$rc -eq 3 ] && [ -s dv/coverage/known_issue.txt ]; then \
+	  echo "coverage: KNOWN, below the goal: $$(cat dv/coverage/known_issue.txt)"; \
+	else exit $$rc; fi
+
+# -----------------------------------------------------------------------------
+# Proofs
+# -----------------------------------------------------------------------------
+formal:
+	dv/formal/run.sh
+
+# -----------------------------------------------------------------------------
 # Mutants
 # -----------------------------------------------------------------------------
 mutants:
@@ -88,7 +119,7 @@ mutants:
 # -----------------------------------------------------------------------------
 # Synthesis
 # -----------------------------------------------------------------------------
-SYNTH_UNITS     := fe im ring meas reg dma trk cs lane sched ctx
+SYNTH_UNITS     := fe im ring meas reg dma trk cs lane sched ctx acq
 SYNTH_PERIOD_NS := 10.183
 SYNTH_BUILD     ?= large
 SYNTH_DIR       := build/synth/$(SYNTH_BUILD)
@@ -106,6 +137,7 @@ SYNTH_SOURCES_lane  := $(SYNTH_BASE) rtl/sched/sn_sched_pkg.sv rtl/ctx/sn_ctx_pk
                        rtl/cs/sn_cs_pkg.sv -f rtl/lane/lane.f
 SYNTH_SOURCES_sched := $(SYNTH_BASE) rtl/cs/sn_cs_pkg.sv -f rtl/sched/sched.f
 SYNTH_SOURCES_ctx   := $(SYNTH_BASE) rtl/cs/sn_cs_pkg.sv -f rtl/sched/sched.f -f rtl/ctx/ctx.f
+SYNTH_SOURCES_acq   := $(SYNTH_BASE) rtl/cs/sn_cs_pkg.sv -f rtl/acq/acq.f
 
 synth:
 	@rm -f $(foreach u,$(SYNTH_UNITS),$(SYNTH_DIR)/$(u)/row.txt)

@@ -35,6 +35,7 @@ cs     sn_cs        ``rtl/cs/cs.f``
 lane   sn_lane      scheduler, context and code packages, ``rtl/lane/lane.f``
 sched  sn_sched     ``rtl/cs/sn_cs_pkg.sv``, ``rtl/sched/sched.f``
 ctx    sn_ctx       ``rtl/cs/sn_cs_pkg.sv``, ``rtl/sched/sched.f``, ``rtl/ctx/ctx.f``
+acq    sn_acq       ``rtl/cs/sn_cs_pkg.sv``, ``rtl/acq/acq.f``
 =====  ===========  ==============================================================================
 
 ``SYNTH_BUILD=small`` selects the small build package instead, with results in
@@ -77,10 +78,10 @@ Unit   Size   Cells    Area       SRAM    Failing    Worst      Register   Sizin
                        (mm²)      macros  endpoints  slack      slack
                                                      (ns)       (ns)
 =====  =====  =======  =========  ======  =========  =========  =========  =======
-fe     full    91,014      1.183       0         68     -1.236      1.425  done
-im     full     1,246      0.019       0          0      1.933      5.339  done
+fe     full    94,533      1.216       0          0      0.722      0.860  done
+im     full    41,227      0.472       0          0      0.895      0.895  done
 ring   full     4,502      4.498       9          0      0.528      0.528  done
-meas   full    19,784      0.286       0          8     -0.251      3.901  done
+meas   full    21,666      0.376       0          0      0.847      4.144  done
 reg    full    28,697      0.514       0          0      0.883      6.201  done
 dma    full    20,006      0.717       4          2     -1.841      3.981  done
 trk    full    85,322      2.064      11         29     -1.534     -1.422  done
@@ -88,6 +89,7 @@ sched  full   252,022      3.067       0      7,719    -46.572    -45.572  skipp
 lane   full   537,619      5.932       0      5,834    -25.721    -25.721  skipped
 cs     small  169,819      3.665       4      1,159     -0.466     -0.466  done
 ctx    small   92,864      2.760      14      4,443     -4.722     -2.577  done
+acq    full   268,169     10.997      21          0      0.013      0.013  done
 =====  =====  =======  =========  ======  =========  =========  =========  =======
 
 Sizing is skipped for a unit that is short by more than one clock period, because sizing cannot
@@ -95,8 +97,16 @@ close it. Without sizing, nets with fanouts in the hundreds or thousands are lef
 most of the slack of such a unit is fanout that placement will buffer. The depth of its paths is
 the better measure, and section 4 gives it.
 
+The im row is one band. The large build places four ``sn_im``, about 165,000 cells, and the
+small build two.
+
 The SRAM macros account for 4.420 mm² of ring (nine 2048x64), 0.373 mm² of dma (four),
-0.958 mm² of trk (eleven), 1.970 mm² of cs (four 2048x64) and 1.574 mm² of ctx (fourteen).
+0.958 mm² of trk (eleven), 1.970 mm² of cs (four 2048x64), 1.574 mm² of ctx (fourteen) and
+8.071 mm² of acq (fifteen 2048x64 and six smaller).
+
+The worst path of acq is a twiddle partial product of the FFT (16 x 8 bits, 76 cells deep), which
+meets the clock by 0.013 ns before any wire delay. About half of its cells are buffers that Yosys
+leaves in the netlist, and the twiddle tables of the six rotators are logic.
 
 The SG13G2 2048x64 macro needs 9.0 ns from clock to read data at the slow corner, and the
 1024x64 macro 7.3 ns, so read data must be registered with at most a few gates in front of the
@@ -117,36 +127,6 @@ failing register group. Depth counts the combinational cells on the path, buffer
      - Slack (ns)
      - Depth
      - Cause
-   * - fe
-     - ``band_valid_i`` to the sample index counter
-     - -1.236
-     - 45
-     - 48-bit increment behind a chip input port
-   * - fe
-     - sample index counter to ``last_index_o``
-     - -1.111
-     - 46
-     - 48-bit decrement in front of an output port
-   * - fe
-     - ``cfg_i`` (AGC shift) to the pending gain
-     - -0.207
-     - 47
-     - arithmetic shift, subtract and clamp in one clock
-   * - meas
-     - ``tick_i`` to the time-mark stamp
-     - -0.251
-     - 36
-     - 64-bit decrement behind an input port
-   * - meas
-     - ``cfg_i`` (PPS tick) to the PPS threshold
-     - -0.183
-     - 34
-     - 64-bit decrement behind an input port
-   * - meas
-     - ``tick_i`` to the band index delta
-     - -0.060
-     - 32
-     - decrement feeding a three-operand add
    * - dma
      - ``ring_cfg_i`` (ring size) to ``events_o``
      - -1.841
