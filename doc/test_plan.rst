@@ -37,6 +37,47 @@ Prefix             Scope
 ``dma_``           Dump rings under backpressure, errors, slow memory and soft reset
 ``reg_``           Register map, ownership, code window, C header against the RTL package
 ``top_``           Sample path, registers, resets and isolation through ``sn_top``
+``e2e_``           Channels from band port to memory, records bit-exact within 2.0 ms, pulse
+                   pairs with the blanker, a CW jammer with the notch on and off
+``loops_``         Tracking processor and store with the lane model: loops, records, C/N0
+=================  ==========================================================================
+
+Acquisition Tests
+=================
+
+The acquisition tests take their expected values from two Python models written from the
+acquisition specification: the FFT model (``dv/model/acq/acq_fft_model.py``), a radix-2^2
+recursion with the specified rounding and frame scaling, and the job model
+(``dv/model/acq/acq_model.py``), which predicts the peak list and noise sum of a job. Stimulus is
+generated at test time into the test's build folder. The tests are listed in the following
+table.
+
+========================  ==========================================================================
+Test                      Case and check
+========================  ==========================================================================
+``acq_fft_model``         The FFT model against the double-precision DFT at every size and three
+                          scales, both directions, within a stated rounding bound.
+``acq_fft``               85 frames, 17 at each size from 1,024 to 16,384 points, in random
+                          direction: full scale, zero, tiny, impulse, tone and one random frame at
+                          every scale from 2 to 13, so every stage is seen scaled and unscaled. Input
+                          stalls and flush gaps are random. Every output point, index, exponent and
+                          frame tag is compared with the model.
+``acq_e1``                One E1 CBOC pilot snapshot at 48 dB-Hz, 16,384 points, 17 bins. The record
+                          is compared word for word with the job model, the largest peak must lie
+                          within half a point of the generated delay and within one bin of the
+                          generated Doppler, and the clocks per bin and per job must meet the limits
+                          of the specification. The memory model applies random backpressure and gaps.
+``acq_share``             Partitions A and B with weights 3 and 1 and two queued jobs each. Every
+                          record is compared with the job model, and the bins served while both have
+                          work must meet the sharing bound of the specification.
+``acq_reset``             B is soft reset while its first job is in its Doppler bins and a second
+                          waits, then gets a new job. A has a job running, a job whose reads are
+                          answered with errors and a job whose snapshot is too short. The abandoned
+                          jobs must write nothing, the others must match the job model, and the error
+                          records must carry status 1 and 2 with no peaks.
+``acq_reset_prologue``    The same with the soft reset of B in the signal part of its first
+                          prologue, while snapshot bursts are outstanding.
+========================  ==========================================================================
 
 Loop Tests
 ==========
@@ -173,49 +214,6 @@ that test is a known issue too.
 ``loops_switch_e5`` is a known issue. The store refuses writes to configuration words 1 and 3 on a
 running channel with result STATE, so the seeds that the tracking section has the host write
 before it closes the loops never reach the loop bank.
-=======
-``e2e_``           Channels from band port to memory, records bit-exact within 2.0 ms, pulse
-                   pairs with the blanker, a CW jammer with the notch on and off
-``loops_``         Tracking processor and store with the lane model: loops, records, C/N0
-=================  ==========================================================================
-
-Acquisition Tests
-=================
-
-The acquisition tests take their expected values from two Python models written from the
-acquisition specification: the FFT model (``dv/model/acq/acq_fft_model.py``), a radix-2^2
-recursion with the specified rounding and frame scaling, and the job model
-(``dv/model/acq/acq_model.py``), which predicts the peak list and noise sum of a job. Stimulus is
-generated at test time into the test's build folder. The tests are listed in the following
-table.
-
-========================  ==========================================================================
-Test                      Case and check
-========================  ==========================================================================
-``acq_fft_model``         The FFT model against the double-precision DFT at every size and three
-                          scales, both directions, within a stated rounding bound.
-``acq_fft``               85 frames, 17 at each size from 1,024 to 16,384 points, in random
-                          direction: full scale, zero, tiny, impulse, tone and one random frame at
-                          every scale from 2 to 13, so every stage is seen scaled and unscaled. Input
-                          stalls and flush gaps are random. Every output point, index, exponent and
-                          frame tag is compared with the model.
-``acq_e1``                One E1 CBOC pilot snapshot at 48 dB-Hz, 16,384 points, 17 bins. The record
-                          is compared word for word with the job model, the largest peak must lie
-                          within half a point of the generated delay and within one bin of the
-                          generated Doppler, and the clocks per bin and per job must meet the limits
-                          of the specification. The memory model applies random backpressure and gaps.
-``acq_share``             Partitions A and B with weights 3 and 1 and two queued jobs each. Every
-                          record is compared with the job model, and the bins served while both have
-                          work must meet the sharing bound of the specification.
-``acq_reset``             B is soft reset while its first job is in its Doppler bins and a second
-                          waits, then gets a new job. A has a job running, a job whose reads are
-                          answered with errors and a job whose snapshot is too short. The abandoned
-                          jobs must write nothing, the others must match the job model, and the error
-                          records must carry status 1 and 2 with no peaks.
-``acq_reset_prologue``    The same with the soft reset of B in the signal part of its first
-                          prologue, while snapshot bursts are outstanding.
-========================  ==========================================================================
-
 
 Planned Tests
 =============

@@ -142,7 +142,8 @@ processor section, as given in the following table. Words 14 and 15 bits 31:0
 are as in open loop. The fields of steps 6 to 11 are zero when code lock was
 lost in step 5, and the rates are then zero because the update entry is null.
 
-====  =======  ==============  =========================================
+====  =======  ==============  ================================================
+Word  Bits     Field           Description
 ====  =======  ==============  ================================================
 12    31:0     carr_rate       Carrier rate of the update entry
 12    63:32    code_rate       Code rate of the update entry
@@ -161,8 +162,6 @@ lost in step 5, and the rates are then zero because the update entry is null.
 ====  =======  ==============  ================================================
 
 Bits not named are zero.
-=======
-``d`` and ``s`` differ in sign. Bits 63:32 are reserved.
 
 Peak Records
 ============
