@@ -194,11 +194,15 @@ C/N0 E5 AltBOC at 45 dB-Hz          44.78 dB-Hz               45 +- 1 dB-Hz     
 C/N0 E5 AltBOC at 35 dB-Hz          34.15 dB-Hz               35 +- 1 dB-Hz         ``make test-loops_cn0_e5_35``
 FLL pull-in from 250 Hz             no pull-in                pull-in               ``make test-loops_fll_e5``
 Mode switches, first seeds          0.00045 chip, 1.35 deg    0.002 chip, 2 deg     ``make test-loops_switch_seeds_e5``
+E5 AltBOC in sn_top, 50 epochs      50 records bit-exact      bit-exact, 2.0 ms     ``make loops-long``
 ==================================  ========================  ====================  ====================================
 
 The 1,000-epoch runs took 19 minutes (E1 pilot) and 26 minutes (E5 AltBOC) of wall time on a
 shared machine under heavy load, most of it in the signal generator and the double-precision
-model. Every record and update entry of every run listed was bit-exact with the fixed-point model,
+model. The 50 closed-loop epochs of E5 AltBOC through ``sn_top`` (``e2e_e5_altboc_closed_long``)
+took 51 minutes, with a worst record latency of 966 clocks, and every record held code and phase
+lock. That run and the loop bench use different sample streams, so their estimates agree through
+the fixed-point model that both match bit for bit, not sample for sample. Every record and update entry of every run listed was bit-exact with the fixed-point model,
 including the runs that miss a target.
 
 Two rows miss their target. The E1 C/N0 estimate at 45 dB-Hz is 1.04 dB low, and the
