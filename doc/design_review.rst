@@ -30,13 +30,13 @@ The first review produced the following findings.
      - High
      - Every dump produces an update entry, a null entry in open loop. Start presets the entries
        of epochs -2 and -1 as null. The mode latched at the epoch start travels with the dump.
-     - ``ctx_start_null`` (closed-loop start on null entries), ``sched_hold``, ``cluster_jumps`` (open and closed loop with entries), ``trk_loops`` (an entry for every dump through closed, lost-lock, open and reopened loop, at the tracking processor alone). A switch under traffic with real loop updates through ``sn_top`` is not built.
+     - ``ctx_start_null`` (closed-loop start on null entries), ``sched_hold``, ``cluster_jumps`` (open and closed loop with entries), ``trk_loops`` (an entry for every dump through closed, lost-lock, open and reopened loop, at the tracking processor alone), ``loops_e1_closed`` and ``loops_e5_closed`` (closed-loop start with loop updates), ``loops_switch_seeds_e5`` (eight switches by command on one channel, bit-exact). A switch under traffic is not built.
    * - 2
      - On an idle lane the update of dump 41 lands before epoch 42 starts and overwrites the update
        of dump 40 that epoch 42 needs, so the applied update depends on queue depth.
      - High
      - Two update entries per channel, selected by epoch parity.
-     - ``sched_hold`` (each restore carries the entry of its parity with 1.5 ms tracking latency). Bit-exact closed-loop runs on an idle and an 80% lane are not built.
+     - ``sched_hold`` (each restore carries the entry of its parity with 1.5 ms tracking latency), ``loops_e1_closed`` and ``loops_e5_closed`` (bit-exact closed loop with the next job issued as soon as its entry is present). A closed-loop run on a lane at 80% is not built.
    * - 3
      - A slew applied at the restore of an already released job makes the lane read samples the
        writer has not reached, which come from one ring period earlier.
@@ -112,7 +112,7 @@ The first review produced the following findings.
        the E5b half has the wrong sign on about half of the epochs.
      - High
      - Each of the four code generators has its own secondary code of up to 100 chips.
-     - ``cluster_signals`` (AltBOC with four distinct secondary codes, bit-exact), ``cs_lfsr``. The AltBOC loop accuracy run is not built.
+     - ``cluster_signals`` (AltBOC with four distinct secondary codes, bit-exact), ``cs_lfsr``, ``loops_accuracy_e5`` (1,000 closed-loop epochs of E5 AltBOC with the four distinct secondary codes, ``make loops-long``)
    * - 13
      - At every measurement tick 128 channels end a job and send a record through tracking,
        leaving 22 clocks per record in its share of the latency.
@@ -146,7 +146,7 @@ A second review of the plan produced the following cases.
      - High
      - After an entry that carries an ambiguity jump, the check is suppressed for the next dump and
        its averages restart two dumps later.
-     - Not built, because the ambiguity check is not built. The rule is specified with the tracking processor.
+     - ``loops_boc_late_e1``, ``loops_boc_early_e1`` (E1 pilot started on either side peak, exactly one jump in 60 epochs)
    * - 16
      - The measurement epoch and DMA regulator settings have no owner, so partition B can change
        the interval under A's records or slow A's dump class.
