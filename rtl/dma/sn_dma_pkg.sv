@@ -19,6 +19,10 @@ package sn_dma_pkg;
   localparam int unsigned WORD_W = $clog2(RECORD_WORDS);
   localparam int unsigned QUEUE_RAM_WORDS = QUEUE_SLOTS * RECORD_WORDS;
   localparam int unsigned WDATA_DEPTH = 4;
+  localparam int unsigned READS_MAX = 4;
+  localparam int unsigned READS_W = $clog2(READS_MAX + 1);
+  localparam int unsigned CHAN_RECORDS_MAX = 63;
+  localparam int unsigned CHAN_COUNT_W = $clog2(CHAN_RECORDS_MAX + 1);
 
   localparam logic [7:0] AXI_LEN_RECORD = 8'(RECORD_BEATS - 1);
   localparam logic [2:0] AXI_SIZE_8_BYTES = 3'd3;
@@ -34,8 +38,16 @@ package sn_dma_pkg;
   // One burst whose address has been accepted and whose data is still due
   typedef struct packed {
     sn_part_e          part;
+    sn_class_e         cls;
     logic [SLOT_W-1:0] slot;
   } sn_dma_order_t;
+
+  // Channel and generation of a queued record, for the stale check
+  typedef struct packed {
+    logic              chan_record;
+    logic [CHAN_W-1:0] chan;
+    logic [GEN_W-1:0]  gen;
+  } sn_dma_tag_t;
 
   // AXI ID: bit 0 partition, bits 2:1 traffic class, bit 3 zero
   function automatic logic [AXI_ID_W-1:0] axi_id(sn_part_e part, sn_class_e cls);

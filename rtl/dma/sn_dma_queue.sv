@@ -9,7 +9,8 @@ module sn_dma_queue
   import sn_reg_pkg::*;
   import sn_dma_pkg::*;
 #(
-    parameter sn_part_e PART = PART_A
+    parameter sn_part_e  PART = PART_A,
+    parameter sn_class_e CLASS = CLASS_DUMP
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -26,6 +27,7 @@ module sn_dma_queue
     // Head of the queue
     output logic              head_valid_o,
     output logic [SLOT_W-1:0] head_slot_o,
+    output sn_dma_tag_t       head_tag_o,
     input  logic              head_issue_i,
     input  logic              head_drop_i,
 
@@ -70,6 +72,8 @@ module sn_dma_queue
   logic          [ SLOT_PTR_W-1:0] issue_ptr_q;
   logic          [ SLOT_PTR_W-1:0] free_ptr_q;
   logic          [QUEUE_SLOTS-1:0] done_q;
+  sn_dma_tag_t                     staged_tag_q;
+  sn_dma_tag_t   [QUEUE_SLOTS-1:0] tag_q;
 
   logic          [ SLOT_PTR_W-1:0] occupancy;
   logic                            space;
@@ -82,7 +86,8 @@ module sn_dma_queue
 
   assign occupancy      = commit_ptr_q - free_ptr_q;
   assign space          = 32'(occupancy) < QUEUE_SLOTS;
-  assign take_mark      = run_q && !soft_reset_i && tm_pending_q && !staged_q && space;
+  assign take_mark      = run_q && !soft_reset_i && tm_pending_q && !staged_q && space
+                       && (CLASS == CLASS_DUMP);
   assign take_record    = record_i.valid && record_ready_o && !soft_reset_i;
   assign ram_write      = staged_q && write_slot_i;
   assign commit         = ram_write && (staged_word_q == WORD_W'(RECORD_WORDS - 1));
@@ -129,8 +134,15 @@ module sn_dma_queue
   always_ff @(posedge clk_i) begin
     if (take_mark) begin
       staged_data_q <= time_mark_record(tm_q);
+      staged_tag_q  <= '0;
     end else if (take_record) begin
-      staged_data_q <= record_i.data;
+      staged_data_q            <= record_i.data;
+      staged_tag_q.chan_record <= (CLASS == CLASS_DUMP);
+      staged_tag_q.chan        <= record_i.chan;
+      staged_tag_q.gen         <= record_i.gen;
+    end
+    if (commit) begin
+      tag_q[commit_ptr_q[SLOT_W-1:0]] <= staged_tag_q;
     end
     if (time_mark_i.valid && !tm_pending_q) begin
       tm_q <= time_mark_i;
@@ -174,6 +186,7 @@ module sn_dma_queue
 
   assign head_valid_o = (issue_ptr_q != commit_ptr_q);
   assign head_slot_o  = issue_ptr_q[SLOT_W-1:0];
+  assign head_tag_o   = tag_q[issue_ptr_q[SLOT_W-1:0]];
   assign idle_o       = !staged_q && !tm_pending_q && (free_ptr_q == commit_ptr_q);
 
   // ---------------------------------------------------------------------------
@@ -199,10 +212,10 @@ module sn_dma_queue
       .rdata_o(read_data_o)
   );
 
-  // The class and channel fields travel inside the record data.
+  // Partition and class are fixed by the port.
   logic unused_fields;
 
-  assign unused_fields = ^{record_i.part, record_i.cls, record_i.chan, record_i.gen};
+  assign unused_fields = ^{record_i.part, record_i.cls};
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -220,7 +233,10 @@ module sn_dma_queue
   `SN_ASSERT(TakeOnlyHead, head_take |-> head_valid_o)
   `SN_ASSERT(IssueOrDrop, !(head_issue_i && head_drop_i))
   `SN_ASSERT(RecordOfPartition, (record_i.valid && !soft_reset_i) |-> (record_i.part == PART))
-  `SN_ASSERT(RecordOfDumpClass, (record_i.valid && !soft_reset_i) |-> (record_i.cls == CLASS_DUMP))
+  `SN_ASSERT(RecordOfClass, (record_i.valid && !soft_reset_i) |-> (record_i.cls == CLASS))
+  if (CLASS != CLASS_DUMP) begin : g_no_marks
+    `SN_ASSERT(MarksOnlyInDumpQueue, !tm_pending_q)
+  end
   `SN_ASSERT_HANDSHAKE(RecordHeld, record_i.valid, record_ready_o, record_i.data)
   `SN_ASSERT_KNOWN(ReadyKnown, record_ready_o)
 

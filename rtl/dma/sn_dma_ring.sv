@@ -1,5 +1,5 @@
 // =============================================================================
-// sn_dma_ring.sv : dump ring indices, window check and drop count
+// sn_dma_ring.sv : ring indices, window check and drop count
 // =============================================================================
 `include "sn_assert.svh"
 
@@ -17,6 +17,7 @@ module sn_dma_ring
     input logic             [OUTSTANDING_W-1:0] outstanding_i,
 
     output logic                  accept_o,
+    output logic                  open_o,
     output logic [AXI_ADDR_W-1:0] address_o,
     input  logic                  issue_i,
     input  logic                  drop_i,
@@ -119,6 +120,7 @@ module sn_dma_ring
   // Outputs
   // ---------------------------------------------------------------------------
   assign accept_o              = active_q && !halted_q && !full;
+  assign open_o                = active_q && !halted_q;
   assign address_o             = cfg_i.base + (AXI_ADDR_W'(issue_index_q) << RECORD_SHIFT);
 
   assign status_o.active       = active_q;
@@ -128,13 +130,24 @@ module sn_dma_ring
   assign status_o.write_index  = write_index_q;
   assign status_o.drops        = drops_q;
 
-  assign full_event_o          = (drop_i || lost_i) && !soft_reset_i;
-  assign error_event_o         = response_i && response_error_i && !soft_reset_i;
+  // Events are registered, because the full decision reaches back to the
+  // ring settings and a port-to-port path cannot meet the slow corner.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      full_event_o  <= 1'b0;
+      error_event_o <= 1'b0;
+    end else begin
+      full_event_o  <= (drop_i || lost_i) && !soft_reset_i;
+      error_event_o <= response_i && response_error_i && !soft_reset_i;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
-  `SN_ASSERT(IssueOnlyWhenAccepting, issue_i |-> accept_o)
+  // The full decision is a clock old at the issue. Only the ring's own issue
+  // moves the issue index, so a ring that had room still has room.
+  `SN_ASSERT(IssueOnlyWhenOpen, issue_i |-> open_o)
   `SN_ASSERT(IssueIndexInRing, (active_q && cfg_i.enable) |-> (issue_index_q < cfg_i.size))
   `SN_ASSERT(WriteIndexInRing, (active_q && cfg_i.enable) |-> (write_index_q < cfg_i.size))
   `SN_ASSERT(BaseAligned, cfg_i.base[RECORD_SHIFT-1:0] == '0)

@@ -51,7 +51,15 @@ module sn_reg
     // Dump rings
     output sn_dma_ring_cfg_t    [NUM_PARTS-1:0] dma_cfg_o,
     input  sn_dma_ring_status_t [NUM_PARTS-1:0] dma_status_i,
-    output logic                [NUM_PARTS-1:0] tm_enable_o
+    output logic                [NUM_PARTS-1:0] tm_enable_o,
+
+    // Peak and snapshot rings, capture and regulators
+    output sn_dma_ring_cfg_t       [NUM_PARTS-1:0][1:0]              class_cfg_o,
+    input  sn_dma_ring_status_t    [NUM_PARTS-1:0][1:0]              class_status_i,
+    output sn_dma_capture_req_t    [NUM_PARTS-1:0]                   capture_req_o,
+    input  sn_dma_capture_status_t [NUM_PARTS-1:0]                   capture_status_i,
+    input  logic                   [NUM_PARTS-1:0][DROP_COUNT_W-1:0] stale_drops_i,
+    output sn_regulator_t          [NUM_PARTS-1:0][NUM_CLASSES-1:0]  regulator_o
 );
 
   // ---------------------------------------------------------------------------
@@ -71,11 +79,14 @@ module sn_reg
       .bus_rsp_i (lock_bus_rsp)
   );
 
+  sn_reg_block_rsp_t lock_block;
+
   sn_reg_lock u_lock (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
       .bus_req_i (lock_bus_req),
       .bus_rsp_o (lock_bus_rsp),
+      .block_i   (lock_block),
       .lock_cfg_o(lock_cfg)
   );
 
@@ -133,10 +144,11 @@ module sn_reg
   sn_reg_code_rsp_t [NUM_PARTS-1:0] page_code_rsp;
 
   for (genvar p = 0; p < NUM_PARTS; p++) begin : g_page
-    sn_reg_req_t bus_req;
-    sn_reg_rsp_t bus_rsp;
-    logic        hold;
-    sn_events_t  events;
+    sn_reg_req_t       bus_req;
+    sn_reg_rsp_t       bus_rsp;
+    logic              hold;
+    sn_events_t        events;
+    sn_reg_block_rsp_t dma_block;
 
     always_comb begin
       events               = events_i[p];
@@ -180,8 +192,41 @@ module sn_reg
         .chan_req_o       (page_chan_req[p]),
         .chan_rsp_i       (page_chan_rsp[p]),
         .code_req_o       (page_code_req[p]),
-        .code_rsp_i       (page_code_rsp[p])
+        .code_rsp_i       (page_code_rsp[p]),
+        .dma_block_i      (dma_block)
     );
+
+    sn_reg_dma u_dma (
+        .clk_i           (clk_i),
+        .rst_ni          (rst_ni),
+        .bus_req_i       (bus_req),
+        .block_o         (dma_block),
+        .soft_reset_i    (soft_reset_o[p]),
+        .ring_cfg_o      (class_cfg_o[p]),
+        .ring_status_i   (class_status_i[p]),
+        .capture_req_o   (capture_req_o[p]),
+        .capture_status_i(capture_status_i[p]),
+        .stale_drops_i   (stale_drops_i[p])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Regulators of both partitions
+  // ---------------------------------------------------------------------------
+  sn_regulator_t [NUM_CLASSES-1:0] regulator_b;
+
+  sn_reg_lock_dma u_lock_dma (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .bus_req_i  (lock_bus_req),
+      .locked_i   (lock_cfg.locked),
+      .block_o    (lock_block),
+      .regulator_o(regulator_b)
+  );
+
+  for (genvar k = 0; k < NUM_CLASSES; k++) begin : g_regulator
+    assign regulator_o[PART_A][k] = lock_cfg.regulator[k];
+    assign regulator_o[PART_B][k] = regulator_b[k];
   end
 
   // ---------------------------------------------------------------------------

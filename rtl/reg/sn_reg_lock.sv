@@ -12,6 +12,7 @@ module sn_reg_lock
     input  logic         rst_ni,
     input  sn_reg_req_t  bus_req_i,
     output sn_reg_rsp_t  bus_rsp_o,
+    input  sn_reg_block_rsp_t block_i,
     output sn_lock_cfg_t lock_cfg_o
 );
 
@@ -95,6 +96,9 @@ module sn_reg_lock
       endcase
     end else if (in_regulator) begin
       rdata = cfg_q.regulator[regulator_class];
+    end else if (block_i.hit) begin
+      mapped = block_i.mapped;
+      rdata  = block_i.rdata;
     end else begin
       case (addr)
         LOCK_CTRL:         rdata = 32'(cfg_q.locked);

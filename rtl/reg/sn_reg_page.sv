@@ -35,7 +35,8 @@ module sn_reg_page
     output sn_chan_req_t                        chan_req_o,
     input  sn_reg_chan_rsp_t                    chan_rsp_i,
     output sn_cs_host_req_t                     code_req_o,
-    input  sn_reg_code_rsp_t                    code_rsp_i
+    input  sn_reg_code_rsp_t                    code_rsp_i,
+    input  sn_reg_block_rsp_t                   dma_block_i
 );
 
   localparam int unsigned BAND_IDX_W = (NUM_BANDS > 1) ? $clog2(NUM_BANDS) : 1;
@@ -263,7 +264,9 @@ module sn_reg_page
 
     end else if (in_peek_data) begin
       rdata = peek_data_q[32*peek_index+:32];
-
+    end else if (dma_block_i.hit) begin
+      mapped = dma_block_i.mapped;
+      rdata  = dma_block_i.rdata;
     end else begin
       case (addr)
         REG_ID:        rdata = ID_VALUE;

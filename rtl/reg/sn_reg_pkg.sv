@@ -222,5 +222,67 @@ package sn_reg_pkg;
     logic [AXIL_DATA_W-1:0] rdata;
   } sn_reg_chan_rsp_t;
 
+  // ---------------------------------------------------------------------------
+  // Peak and snapshot rings, capture and regulators of partition B
+  // ---------------------------------------------------------------------------
+  // Partition page block of the DMA engine, one ring block per class
+  localparam sn_reg_addr_t REG_DMA_BLOCK = 18'h0_0600;
+  localparam int unsigned DMA_RING_STRIDE = 'h20;
+
+  localparam sn_reg_addr_t REG_PEAK_BASE_LO = 18'h0_0600;
+  localparam sn_reg_addr_t REG_PEAK_BASE_HI = 18'h0_0604;
+  localparam sn_reg_addr_t REG_PEAK_SIZE = 18'h0_0608;
+  localparam sn_reg_addr_t REG_PEAK_CTRL = 18'h0_060C;
+  localparam sn_reg_addr_t REG_PEAK_WIDX = 18'h0_0610;
+  localparam sn_reg_addr_t REG_PEAK_RIDX = 18'h0_0614;
+  localparam sn_reg_addr_t REG_PEAK_DROPS = 18'h0_0618;
+  localparam sn_reg_addr_t REG_PEAK_STATUS = 18'h0_061C;
+
+  localparam sn_reg_addr_t REG_SNAP_BASE_LO = 18'h0_0620;
+  localparam sn_reg_addr_t REG_SNAP_BASE_HI = 18'h0_0624;
+  localparam sn_reg_addr_t REG_SNAP_SIZE = 18'h0_0628;
+  localparam sn_reg_addr_t REG_SNAP_CTRL = 18'h0_062C;
+  localparam sn_reg_addr_t REG_SNAP_WIDX = 18'h0_0630;
+  localparam sn_reg_addr_t REG_SNAP_RIDX = 18'h0_0634;
+  localparam sn_reg_addr_t REG_SNAP_DROPS = 18'h0_0638;
+  localparam sn_reg_addr_t REG_SNAP_STATUS = 18'h0_063C;
+
+  localparam sn_reg_addr_t REG_CAPTURE_CTRL = 18'h0_0640;
+  localparam sn_reg_addr_t REG_CAPTURE_START_LO = 18'h0_0644;
+  localparam sn_reg_addr_t REG_CAPTURE_START_HI = 18'h0_0648;
+  localparam sn_reg_addr_t REG_CAPTURE_LENGTH = 18'h0_064C;
+  localparam sn_reg_addr_t REG_CAPTURE_STATUS = 18'h0_0650;
+  localparam sn_reg_addr_t REG_CAPTURE_COUNT = 18'h0_0654;
+
+  localparam sn_reg_addr_t REG_DMA_STALE = 18'h0_0660;
+
+  // Lock page: partition A uses LOCK_REGULATOR, partition B these
+  localparam sn_reg_addr_t LOCK_REGULATOR_B = 18'h0_0060;
+
+  // Snapshot capture request from a page, one clock wide
+  typedef struct packed {
+    logic                   valid;
+    logic                   next;
+    logic [BAND_W-1:0]      band;
+    logic [RING_WIDX_W-1:0] start_word;
+    logic [RING_IDX_W-1:0]  length;
+  } sn_dma_capture_req_t;
+
+  typedef struct packed {
+    logic                  busy;
+    logic                  done;
+    logic                  truncated;
+    logic                  refused;
+    logic [15:0]           seq;
+    logic [RING_IDX_W-1:0] count;
+  } sn_dma_capture_status_t;
+
+  // Decode hook of a register block kept outside the page decoder
+  typedef struct packed {
+    logic                   hit;
+    logic                   mapped;
+    logic [AXIL_DATA_W-1:0] rdata;
+  } sn_reg_block_rsp_t;
+
 endpackage
 // verilator lint_on UNUSEDPARAM

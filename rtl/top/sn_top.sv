@@ -81,6 +81,12 @@ module sn_top
   logic                [NUM_PARTS-1:0] record_ready;
   sn_events_t          [NUM_PARTS-1:0] dma_events;
   logic                [NUM_PARTS-1:0] dma_idle;
+  sn_dma_ring_cfg_t       [NUM_PARTS-1:0][1:0]              class_cfg;
+  sn_dma_ring_status_t    [NUM_PARTS-1:0][1:0]              class_status;
+  sn_dma_capture_req_t    [NUM_PARTS-1:0]                   capture_req;
+  sn_dma_capture_status_t [NUM_PARTS-1:0]                   capture_status;
+  logic                   [NUM_PARTS-1:0][DROP_COUNT_W-1:0] stale_drops;
+  sn_regulator_t          [NUM_PARTS-1:0][NUM_CLASSES-1:0]  regulator;
 
   assign page_req[PART_A] = host_a_req_i;
   assign page_req[PART_B] = host_b_req_i;
@@ -115,7 +121,13 @@ module sn_top
       .dma_status_i      (dma_status),
       .tm_enable_o       (mark_enable),
       .code_req_o        (code_req),
-      .code_rsp_i        (code_rsp)
+      .code_rsp_i        (code_rsp),
+      .class_cfg_o       (class_cfg),
+      .class_status_i    (class_status),
+      .capture_req_o     (capture_req),
+      .capture_status_i  (capture_status),
+      .stale_drops_i     (stale_drops),
+      .regulator_o       (regulator)
   );
 
   // ---------------------------------------------------------------------------
@@ -157,9 +169,6 @@ module sn_top
   sn_ring_rd_rsp_t [NUM_BANDS-1:0][NUM_LANES-1:0] ring_lane_rsp;
   sn_ring_rd_req_t [NUM_BANDS-1:0]                ring_snap_req;
   sn_ring_rd_rsp_t [NUM_BANDS-1:0]                ring_snap_rsp;
-
-  // Snapshot capture is not built, so the snapshot slot stays idle
-  assign ring_snap_req = '0;
 
   for (genvar b = 0; b < NUM_BANDS; b++) begin : g_band
     sn_im u_im (
@@ -258,11 +267,6 @@ module sn_top
   logic               [NUM_CHANNELS-1:0]           chan_live;
   logic               [NUM_PARTS-1:0]              ctx_idle;
   sn_events_t         [NUM_PARTS-1:0]              ctx_events;
-
-  // A channel's records are counted in flight until its partition's DMA queue drains
-  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_dma_busy
-    assign dma_busy[c] = !dma_idle[lock_cfg.chan_owner[c]];
-  end
 
   sn_ctx u_ctx (
       .clk_i             (clk_i),
@@ -419,17 +423,46 @@ module sn_top
   // ---------------------------------------------------------------------------
   // DMA engine
   // ---------------------------------------------------------------------------
+  sn_dma_ring_cfg_t    [NUM_PARTS-1:0][NUM_CLASSES-1:0] ring_cfg;
+  sn_dma_ring_status_t [NUM_PARTS-1:0][NUM_CLASSES-1:0] ring_status;
+  logic                [NUM_PARTS-1:0]                  peak_ready;
+  logic                                                 acq_rd_ready;
+  sn_acq_rd_rsp_t                                       acq_rd_rsp;
 
+  for (genvar p = 0; p < NUM_PARTS; p++) begin : g_dma_rings
+    assign ring_cfg[p][CLASS_DUMP]     = dma_cfg[p];
+    assign ring_cfg[p][CLASS_PEAK]     = class_cfg[p][0];
+    assign ring_cfg[p][CLASS_SNAPSHOT] = class_cfg[p][1];
+    assign dma_status[p]               = ring_status[p][CLASS_DUMP];
+    assign class_status[p][0]          = ring_status[p][CLASS_PEAK];
+    assign class_status[p][1]          = ring_status[p][CLASS_SNAPSHOT];
+  end
+
+  // The acquisition side is tied off until sn_acq is in the top level.
   sn_dma u_dma (
       .clk_i             (clk_i),
       .rst_ni            (rst_n),
       .record_i          (records),
       .record_ready_o    (record_ready),
+      .peak_i            ('0),
+      .peak_ready_o      (peak_ready),
       .time_mark_i       (mark_stamp),
       .tm_enable_i       (mark_enable),
+      .acq_rd_req_i      ('0),
+      .acq_rd_ready_o    (acq_rd_ready),
+      .acq_rd_rsp_o      (acq_rd_rsp),
+      .capture_req_i     (capture_req),
+      .capture_status_o  (capture_status),
+      .ring_widx_i       (ring_write_index),
+      .snap_req_o        (ring_snap_req),
+      .snap_rsp_i        (ring_snap_rsp),
+      .chan_gen_i        (chan_gen),
+      .chan_busy_o       (dma_busy),
       .lock_cfg_i        (lock_cfg),
-      .ring_cfg_i        (dma_cfg),
-      .ring_status_o     (dma_status),
+      .regulator_i       (regulator),
+      .ring_cfg_i        (ring_cfg),
+      .ring_status_o     (ring_status),
+      .stale_drops_o     (stale_drops),
       .soft_reset_i      (soft_reset),
       .soft_reset_idle_o (dma_idle),
       .events_o          (dma_events),
@@ -440,12 +473,12 @@ module sn_top
   // ---------------------------------------------------------------------------
   // Outputs of units whose consumers are not built
   // ---------------------------------------------------------------------------
-  // Snapshot capture, acquisition and the loop filters will read these. The
-  // tracking processor's own stale count and activity are diagnostic only.
+  // Acquisition and the loop filters will read these. The tracking
+  // processor's own stale count and activity are diagnostic only.
   logic unused_outputs;
 
-  assign unused_outputs = ^{ring_snap_rsp, acq_code_rsp, loop_rsp, loop_ready, chan_live,
-                            trk_stale_count, trk_active};
+  assign unused_outputs = ^{acq_code_rsp, loop_rsp, loop_ready, chan_live, trk_stale_count,
+                            trk_active, peak_ready, acq_rd_ready, acq_rd_rsp};
 
   // ---------------------------------------------------------------------------
   // Events and soft reset

@@ -66,6 +66,35 @@
 #define SN_REG_PEEK_DATA(k)         (0x00440u + 4u * (unsigned)(k))
 
 /* -----------------------------------------------------------------------------
+ * Partition page: peak and snapshot rings, snapshot capture
+ * ----------------------------------------------------------------------------- */
+#define SN_REG_PEAK_BASE_LO         0x00600u
+#define SN_REG_PEAK_BASE_HI         0x00604u
+#define SN_REG_PEAK_SIZE            0x00608u
+#define SN_REG_PEAK_CTRL            0x0060Cu
+#define SN_REG_PEAK_WIDX            0x00610u
+#define SN_REG_PEAK_RIDX            0x00614u
+#define SN_REG_PEAK_DROPS           0x00618u
+#define SN_REG_PEAK_STATUS          0x0061Cu
+
+#define SN_REG_SNAP_BASE_LO         0x00620u
+#define SN_REG_SNAP_BASE_HI         0x00624u
+#define SN_REG_SNAP_SIZE            0x00628u
+#define SN_REG_SNAP_CTRL            0x0062Cu
+#define SN_REG_SNAP_WIDX            0x00630u
+#define SN_REG_SNAP_RIDX            0x00634u
+#define SN_REG_SNAP_DROPS           0x00638u
+#define SN_REG_SNAP_STATUS          0x0063Cu
+
+#define SN_REG_CAPTURE_CTRL         0x00640u
+#define SN_REG_CAPTURE_START_LO     0x00644u
+#define SN_REG_CAPTURE_START_HI     0x00648u
+#define SN_REG_CAPTURE_LENGTH       0x0064Cu
+#define SN_REG_CAPTURE_STATUS       0x00650u
+#define SN_REG_CAPTURE_COUNT        0x00654u
+#define SN_REG_DMA_STALE            0x00660u
+
+/* -----------------------------------------------------------------------------
  * Partition page: code memory window
  * ----------------------------------------------------------------------------- */
 #define SN_REG_CODE_ADDR            0x00500u
@@ -134,6 +163,7 @@
 #define SN_LOCK_WINDOW_SIZE_LO(p)   (0x00038u + 0x10u * (unsigned)(p))
 #define SN_LOCK_WINDOW_SIZE_HI(p)   (0x0003Cu + 0x10u * (unsigned)(p))
 #define SN_LOCK_REGULATOR(c)        (0x00050u + 4u * (unsigned)(c))
+#define SN_LOCK_REGULATOR_B(c)      (0x00060u + 4u * (unsigned)(c))
 #define SN_LOCK_LANE_OWNER(l)       (0x00100u + 4u * (unsigned)(l))
 #define SN_LOCK_LANE_SHARE(l)       (0x00140u + 4u * (unsigned)(l))
 #define SN_LOCK_CHAN_ASSIGN(c)      (0x00400u + 4u * (unsigned)(c))
@@ -161,6 +191,15 @@
 #define SN_DUMP_STATUS_HALTED       (1u << 1)
 #define SN_DUMP_STATUS_WINDOW_ERROR (1u << 2)
 #define SN_DUMP_STATUS_BUSY         (1u << 3)
+
+#define SN_CAPTURE_START            (1u << 0)
+#define SN_CAPTURE_NEXT             (1u << 1)
+#define SN_CAPTURE_BAND(b)          ((unsigned)(b) << 4)
+
+#define SN_CAPTURE_STATUS_BUSY      (1u << 0)
+#define SN_CAPTURE_STATUS_DONE      (1u << 1)
+#define SN_CAPTURE_STATUS_TRUNCATED (1u << 2)
+#define SN_CAPTURE_STATUS_REFUSED   (1u << 3)
 
 #define SN_PEEK_STATUS_BUSY         (1u << 0)
 #define SN_PEEK_STATUS_VALID        (1u << 1)

@@ -1,5 +1,5 @@
 // =============================================================================
-// sn_dma_mem.sv : AXI4 write memory with backpressure and errors
+// sn_dma_mem.sv : AXI4 memory with backpressure and errors
 // =============================================================================
 module sn_dma_mem
   import sn_pkg::*;
@@ -19,6 +19,10 @@ module sn_dma_mem
   int unsigned b_latency_max = 30;
   int unsigned error_bursts = 0;
   int          error_id = -1;
+  int unsigned ar_ready_pct = 60;
+  int unsigned r_ready_pct = 70;
+  int unsigned r_latency_max = 20;
+  int unsigned read_error_bursts = 0;
 
   // One write beat accepted in four clocks on average
   function automatic void slow_mode(bit enable);
@@ -39,6 +43,10 @@ module sn_dma_mem
   int unsigned        aw_wait_max = 0;
   int unsigned        w_gap_max = 0;
   int unsigned        b_latency_seen = 0;
+  int unsigned        reads = 0;
+  int unsigned        read_beats = 0;
+  int unsigned        open_reads          [2];
+  int unsigned        class_bursts        [2][3];
 
   typedef struct {
     logic [AXI_ID_W-1:0]   id;
@@ -55,8 +63,18 @@ module sn_dma_mem
     longint              last_beat;
   } response_t;
 
+  typedef struct {
+    logic [AXI_ID_W-1:0]   id;
+    logic [AXI_ADDR_W-1:0] addr;
+    int unsigned           len;
+    int unsigned           beat;
+    bit                    error;
+    longint                due;
+  } read_t;
+
   burst_t    address_queue[$];
   response_t response_queue[$];
+  read_t     read_queue[$];
 
   function automatic void protocol(bit ok, string text);
     if (!ok) begin
@@ -77,6 +95,13 @@ module sn_dma_mem
   int unsigned       w_gap = 0;
   response_t         current;
 
+  logic              arready = 1'b0;
+  logic              rvalid = 1'b0;
+  logic        [3:0] rid = '0;
+  logic       [63:0] rdata = '0;
+  logic        [1:0] rresp = '0;
+  logic              rlast = 1'b0;
+
   always_comb begin
     rsp_o         = '0;
     rsp_o.awready = awready;
@@ -84,6 +109,12 @@ module sn_dma_mem
     rsp_o.bvalid  = bvalid;
     rsp_o.bid     = bid;
     rsp_o.bresp   = bresp;
+    rsp_o.arready = arready;
+    rsp_o.rvalid  = rvalid;
+    rsp_o.rid     = rid;
+    rsp_o.rdata   = rdata;
+    rsp_o.rresp   = rresp;
+    rsp_o.rlast   = rlast;
   end
 
   sn_axi_req_t previous;
@@ -95,10 +126,15 @@ module sn_dma_mem
       awready <= 1'b0;
       wready  <= 1'b0;
       bvalid  <= 1'b0;
+      arready <= 1'b0;
+      rvalid  <= 1'b0;
       address_queue.delete();
       response_queue.delete();
+      read_queue.delete();
       open_bursts[0] = 0;
       open_bursts[1] = 0;
+      open_reads[0] = 0;
+      open_reads[1] = 0;
       aw_wait = 0;
       w_gap = 0;
       previous = '0;
@@ -133,8 +169,9 @@ module sn_dma_mem
                  ));
         protocol(req_i.awaddr[11:0] + 12'd127 >= req_i.awaddr[11:0] && req_i.awaddr[6:0] == 0,
                  $sformatf("burst at 0x%010x crosses 4 KB or is unaligned", req_i.awaddr));
-        protocol(req_i.awid[3] == 1'b0 && req_i.awid[2:1] == 2'd0, $sformatf(
-                 "AW id 0x%0x is not a dump write", req_i.awid));
+        protocol(req_i.awid[3] == 1'b0 && req_i.awid[2:1] != 2'd3, $sformatf(
+                 "AW id 0x%0x is not a record write", req_i.awid));
+        class_bursts[req_i.awid[0]][req_i.awid[2:1]]++;
         address_queue.push_back(burst);
         open_bursts[req_i.awid[0]]++;
         aw_wait_max = (aw_wait > aw_wait_max) ? aw_wait : aw_wait_max;
@@ -210,7 +247,55 @@ module sn_dma_mem
         end
       end
 
+      // Read address channel
+      if (req_i.arvalid && arready) begin
+        read_t rd;
+        rd.id    = req_i.arid;
+        rd.addr  = req_i.araddr;
+        rd.len   = req_i.arlen;
+        rd.beat  = 0;
+        rd.error = read_error_bursts > 0;
+        rd.due   = cycle + $urandom_range(r_latency_max, 1);
+        if (rd.error) read_error_bursts--;
+        protocol(req_i.arid[3] == 1'b0 && req_i.arid[2:1] == 2'd3, $sformatf(
+                 "AR id 0x%0x is not a read", req_i.arid));
+        protocol(req_i.arsize == 3'd3 && req_i.arburst == 2'b01 && req_i.araddr[2:0] == 0,
+                 "read burst form");
+        protocol(32'(req_i.araddr[11:0]) + 8 * (32'(req_i.arlen) + 1) <= 4096,
+                 $sformatf("read at 0x%010x crosses 4 KB", req_i.araddr));
+        read_queue.push_back(rd);
+        open_reads[req_i.arid[0]]++;
+        reads++;
+      end
+
+      // Read data, in request order, held until rready
+      if (rvalid && req_i.rready) begin
+        read_beats++;
+        if (rlast) begin
+          open_reads[rid[0]]--;
+          void'(read_queue.pop_front());
+        end else begin
+          read_queue[0].beat++;
+        end
+      end
+      if (!rvalid || req_i.rready) begin
+        rvalid <= 1'b0;
+        if (read_queue.size() > 0 && read_queue[0].due <= cycle
+            && $urandom_range(99) < r_ready_pct) begin
+          read_t rd;
+          rd = read_queue[0];
+          begin
+            rvalid <= 1'b1;
+            rid    <= rd.id;
+            rdata  <= read_beat(rd.addr + AXI_ADDR_W'(8 * rd.beat));
+            rresp  <= rd.error ? RESP_SLVERR : RESP_OKAY;
+            rlast  <= (rd.beat == rd.len);
+          end
+        end
+      end
+
       awready <= ($urandom_range(99) < aw_ready_pct);
+      arready <= ($urandom_range(99) < ar_ready_pct);
       wready  <= ($urandom_range(99) < w_ready_pct);
     end
   end
@@ -222,6 +307,10 @@ module sn_dma_mem
     longint unsigned key;
     key = longint'(addr) >> 3;
     return memory.exists(key) ? memory[key] : 64'hDEAD_DEAD_DEAD_DEAD;
+  endfunction
+
+  function automatic void write_beat(logic [AXI_ADDR_W-1:0] addr, logic [63:0] data);
+    memory[longint'(addr) >> 3] = data;
   endfunction
 
   function automatic void clear();

@@ -1,5 +1,5 @@
 // =============================================================================
-// tb_sn_dma.sv : dump rings under backpressure, errors and resets
+// tb_sn_dma.sv : record rings, reads and capture under stress
 // =============================================================================
 `timescale 1ns / 1ps
 
@@ -13,6 +13,7 @@ module tb_sn_dma;
   localparam int unsigned WATCHDOG_LIMIT = 600000;
   localparam int unsigned PHASE_LIMIT = 150000;
   localparam int unsigned PA = 0;
+  localparam int unsigned HALF = NUM_CHANNELS / 2;
   localparam int unsigned PB = 1;
 
   // Fence bound: bursts in flight, beats per burst and pipeline allowance
@@ -38,34 +39,85 @@ module tb_sn_dma;
   // ---------------------------------------------------------------------------
   // Device under test and memory
   // ---------------------------------------------------------------------------
-  sn_record_t          [1:0] record = '0;
-  logic                [1:0] record_ready;
-  sn_time_mark_t             time_mark = '0;
-  logic                [1:0] tm_enable = '0;
-  sn_lock_cfg_t              lock_cfg = '0;
-  sn_dma_ring_cfg_t    [1:0] ring_cfg = '0;
-  sn_dma_ring_status_t [1:0] ring_status;
-  logic                [1:0] soft_reset = '0;
-  logic                [1:0] soft_reset_idle;
-  sn_events_t          [1:0] events;
-  sn_axi_req_t               mem_req;
-  sn_axi_rsp_t               mem_rsp;
+  sn_record_t             [1:0]                         record = '0;
+  logic                   [1:0]                         record_ready;
+  sn_record_t             [1:0]                         peak = '0;
+  logic                   [1:0]                         peak_ready;
+  sn_time_mark_t                                        time_mark = '0;
+  logic                   [1:0]                         tm_enable = '0;
+  sn_acq_rd_req_t                                       rd_req = '0;
+  logic                                                 rd_ready;
+  sn_acq_rd_rsp_t                                       rd_rsp;
+  sn_dma_capture_req_t    [1:0]                         capture_req = '0;
+  sn_dma_capture_status_t [1:0]                         capture_status;
+  logic                   [NUM_BANDS-1:0][SIDX_W-1:0]    ring_widx;
+  sn_ring_rd_req_t        [NUM_BANDS-1:0]               snap_req;
+  sn_ring_rd_rsp_t        [NUM_BANDS-1:0]               snap_rsp;
+  logic                   [NUM_CHANNELS-1:0][GEN_W-1:0] chan_gen = '0;
+  logic                   [NUM_CHANNELS-1:0]            chan_busy;
+  sn_lock_cfg_t                                         lock_cfg = '0;
+  logic                   [1:0][2:0][31:0]              regulator_setting;
+  sn_regulator_t          [1:0][2:0]                    regulator;
+  sn_dma_ring_cfg_t       [1:0]                         ring_cfg = '0;
+  sn_dma_ring_cfg_t       [1:0]                         peak_cfg = '0;
+  sn_dma_ring_cfg_t       [1:0]                         snap_cfg = '0;
+  sn_dma_ring_cfg_t       [1:0][2:0]                    ring_cfgs;
+  sn_dma_ring_status_t    [1:0][2:0]                    ring_statuses;
+  sn_dma_ring_status_t    [1:0]                         ring_status;
+  logic                   [1:0][DROP_COUNT_W-1:0]       stale_drops;
+  logic                   [1:0]                         soft_reset = '0;
+  logic                   [1:0]                         soft_reset_idle;
+  sn_events_t             [1:0]                         events;
+  sn_axi_req_t                                          mem_req;
+  sn_axi_rsp_t                                          mem_rsp;
+
+  always_comb begin
+    for (int p = 0; p < 2; p++) begin
+      ring_cfgs[p][CLASS_DUMP]     = ring_cfg[p];
+      ring_cfgs[p][CLASS_PEAK]     = peak_cfg[p];
+      ring_cfgs[p][CLASS_SNAPSHOT] = snap_cfg[p];
+      ring_status[p]               = ring_statuses[p][CLASS_DUMP];
+      for (int k = 0; k < 3; k++) regulator[p][k] = regulator_setting[p][k];
+    end
+  end
 
   sn_dma dut (
       .clk_i            (clk),
       .rst_ni           (rst_n),
       .record_i         (record),
       .record_ready_o   (record_ready),
+      .peak_i           (peak),
+      .peak_ready_o     (peak_ready),
       .time_mark_i      (time_mark),
       .tm_enable_i      (tm_enable),
+      .acq_rd_req_i     (rd_req),
+      .acq_rd_ready_o   (rd_ready),
+      .acq_rd_rsp_o     (rd_rsp),
+      .capture_req_i    (capture_req),
+      .capture_status_o (capture_status),
+      .ring_widx_i      (ring_widx),
+      .snap_req_o       (snap_req),
+      .snap_rsp_i       (snap_rsp),
+      .chan_gen_i       (chan_gen),
+      .chan_busy_o      (chan_busy),
       .lock_cfg_i       (lock_cfg),
-      .ring_cfg_i       (ring_cfg),
-      .ring_status_o    (ring_status),
+      .regulator_i      (regulator),
+      .ring_cfg_i       (ring_cfgs),
+      .ring_status_o    (ring_statuses),
+      .stale_drops_o    (stale_drops),
       .soft_reset_i     (soft_reset),
       .soft_reset_idle_o(soft_reset_idle),
       .events_o         (events),
       .mem_req_o        (mem_req),
       .mem_rsp_i        (mem_rsp)
+  );
+
+  sn_dma_ring_model rings (
+      .clk_i (clk),
+      .rst_ni(rst_n),
+      .widx_o(ring_widx),
+      .req_i (snap_req),
+      .rsp_o (snap_rsp)
   );
 
   sn_dma_mem mem (
@@ -84,6 +136,12 @@ module tb_sn_dma;
     input events;
     input mem_req;
     input mem_rsp;
+    input chan_busy;
+    input rd_ready;
+    input rd_rsp;
+    input ring_statuses;
+    input capture_status;
+    input peak_ready;
   endclocking
 
   // ---------------------------------------------------------------------------
@@ -136,9 +194,13 @@ module tb_sn_dma;
   int unsigned accepted_seq[2] [$];
   int unsigned discarded   [2];
   int unsigned gap_max = 6;
+  int          chan_pin    [2];
+  int unsigned record_chan [2] [int unsigned];
 
   for (genvar p = 0; p < 2; p++) begin : g_producer
     initial begin
+      int unsigned chan;
+      chan_pin[p]  = -1;
       to_send[p]   = 0;
       seq_next[p]  = 1;
       discarded[p] = 0;
@@ -149,9 +211,11 @@ module tb_sn_dma;
           record[p].valid <= 1'b1;
           record[p].part  <= sn_part_e'(p);
           record[p].cls   <= CLASS_DUMP;
-          record[p].chan  <= CHAN_W'(seq_next[p] % 97);
-          record[p].gen   <= GEN_W'(seq_next[p]);
+          chan = (chan_pin[p] >= 0) ? chan_pin[p] : (p * HALF + seq_next[p] % (HALF - 4));
+          record[p].chan  <= CHAN_W'(chan);
+          record[p].gen   <= chan_gen[chan];
           record[p].data  <= dump_data(p, seq_next[p]);
+          record_chan[p][seq_next[p]] = chan;
           do @(cb); while (!cb.record_ready[p] && rst_n);
           if (rst_n) begin
             if (cb.soft_reset[p]) begin
@@ -260,6 +324,7 @@ module tb_sn_dma;
   longint      aw_first     [2];
   longint      aw_last      [2];
   int unsigned aw_order     [$];
+  logic [3:0]  aw_ids       [$];
 
   initial begin
     expected_widx = '{0, 0};
@@ -286,7 +351,7 @@ module tb_sn_dma;
           full_events[p] += cb.events[p].dma_ring_full;
           error_events[p] += cb.events[p].dma_error;
         end
-        if (cb.mem_rsp.bvalid && cb.mem_req.bready) begin
+        if (cb.mem_rsp.bvalid && cb.mem_req.bready && cb.mem_rsp.bid[2:1] == CLASS_DUMP) begin
           int p;
           p = cb.mem_rsp.bid[0];
           if (!cb.soft_reset[p]) begin
@@ -299,6 +364,9 @@ module tb_sn_dma;
           end
         end
         if (cb.mem_req.awvalid && cb.mem_rsp.awready) begin
+          aw_ids.push_back(cb.mem_req.awid);
+        end
+        if (cb.mem_req.awvalid && cb.mem_rsp.awready && cb.mem_req.awid[2:1] == CLASS_DUMP) begin
           int p;
           p = cb.mem_req.awid[0];
           if (aw_count[p] == 0) aw_first[p] = cycle;
@@ -397,24 +465,41 @@ module tb_sn_dma;
           position[p],
           accepted_seq[p].size()
           ));
-    check(skipped[p] + marks_lost[p] == ring_status[p].drops, $sformatf(
+    check(skipped[p] + marks_lost[p] == ring_status[p].drops + stale_drops[p], $sformatf(
           "%s: partition %0d skipped %0d records, lost %0d marks, drop count %0d",
           phase,
           p,
           skipped[p],
           marks_lost[p],
-          ring_status[p].drops
+          ring_status[p].drops + stale_drops[p]
           ));
     check(marks_expected[p].size() == 0, $sformatf(
           "%s: partition %0d has %0d time marks undelivered", phase, p, marks_expected[p].size()));
   endtask
 
+  // Generation change of a range of channels, written as one vector
+  task automatic bump_generations(int unsigned first, int unsigned count);
+    logic [NUM_CHANNELS-1:0][GEN_W-1:0] next;
+    next = chan_gen;
+    for (int unsigned c = first; c < first + count; c++) next[c] = next[c] + 1'b1;
+    chan_gen <= next;
+  endtask
+
   // Soft reset as the register unit runs it: settings held cleared until idle
   task automatic run_soft_reset(int p, output int unsigned clocks);
     sn_dma_ring_cfg_t saved;
-    saved = ring_cfg[p];
+    sn_dma_ring_cfg_t saved_peak;
+    sn_dma_ring_cfg_t saved_snap;
+    saved      = ring_cfg[p];
+    saved_peak = peak_cfg[p];
+    saved_snap = snap_cfg[p];
     soft_reset[p] <= 1'b1;
     ring_cfg[p]   <= '0;
+    peak_cfg[p]   <= '0;
+    snap_cfg[p]   <= '0;
+
+    // The channel store gives every channel of the partition a new generation
+    bump_generations(HALF * p, HALF);
     tm_enable[p]  <= 1'b0;
     clocks = 0;
     repeat (2) begin
@@ -431,10 +516,15 @@ module tb_sn_dma;
     check(ring_status[p].write_index == 0 && ring_status[p].drops == 0 && !ring_status[p].halted,
           $sformatf("partition %0d ring state not cleared by soft reset", p));
     restart_accounting(p);
+    restart_peaks(p);
     soft_reset[p] <= 1'b0;
     @(posedge clk);
     ring_cfg[p] <= saved;
     ring_cfg[p].read_index <= '0;
+    peak_cfg[p] <= saved_peak;
+    peak_cfg[p].read_index <= '0;
+    snap_cfg[p] <= saved_snap;
+    snap_cfg[p].read_index <= '0;
     @(posedge clk);
   endtask
 
@@ -644,7 +734,7 @@ module tb_sn_dma;
   task automatic phase_regulator();
     longint span;
     int unsigned records;
-    lock_cfg.regulator[CLASS_DUMP] = {16'h0100, 16'd2};
+    regulator_setting[PA][CLASS_DUMP] = {16'h0100, 16'd2};
     gap_max = 0;
     aw_count = '{0, 0};
     records = 24;
@@ -657,7 +747,7 @@ module tb_sn_dma;
     check(span <= longint'((records + 2) * 256), $sformatf(
           "regulated issue too slow: %0d clocks", span));
     account(PA, "regulator");
-    lock_cfg.regulator[CLASS_DUMP] = 32'h1000_0008;
+    regulator_setting[PA][CLASS_DUMP] = REGULATOR_RESET;
     gap_max = 6;
     $display("regulator: %0d records in %0d clocks", records, span);
   endtask
@@ -720,10 +810,710 @@ module tb_sn_dma;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Peak records
+  // ---------------------------------------------------------------------------
+  function automatic logic [RECORD_W-1:0] peak_data(int unsigned p, int unsigned seq);
+    logic [15:0][63:0] beats;
+    beats[0] = {32'(seq), 16'hBEEF, 8'h00, 4'(p), REC_PEAK};
+    for (int k = 1; k < 16; k++) beats[k] = mix(p + 2, seq, k);
+    return beats;
+  endfunction
+
+  int unsigned peaks_to_send [2];
+  int unsigned peak_seq      [2];
+  int unsigned peak_accepted [2] [$];
+  int unsigned peak_read     [2];
+  int unsigned peak_position [2];
+  int unsigned peak_skipped  [2];
+  int unsigned peaks_seen    [2];
+  bit          peak_reader_on[2];
+
+  for (genvar p = 0; p < 2; p++) begin : g_peak_producer
+    initial begin
+      peaks_to_send[p] = 0;
+      peak_seq[p]      = 1;
+      forever begin
+        @(cb);
+        if (rst_n && peaks_to_send[p] > 0) begin
+          repeat ($urandom_range(gap_max)) @(cb);
+          peak[p].valid <= 1'b1;
+          peak[p].part  <= sn_part_e'(p);
+          peak[p].cls   <= CLASS_PEAK;
+          peak[p].data  <= peak_data(p, peak_seq[p]);
+          do @(cb); while (!cb.peak_ready[p] && rst_n);
+          if (rst_n) begin
+            if (!cb.soft_reset[p]) peak_accepted[p].push_back(peak_seq[p]);
+            peak_seq[p]++;
+            peaks_to_send[p]--;
+          end
+          peak[p].valid <= 1'b0;
+        end
+      end
+    end
+  end
+
+  task automatic restart_peaks(int p);
+    peak_read[p]     = 0;
+    peak_position[p] = peak_accepted[p].size();
+    peak_skipped[p]  = 0;
+  endtask
+
+  task automatic consume_peaks(int p);
+    sn_dma_ring_status_t status;
+    status = ring_statuses[p][CLASS_PEAK];
+    while (peak_read[p] != status.write_index) begin
+      logic [15:0][63:0] beats;
+      int unsigned seq;
+      int found;
+      for (int k = 0; k < 16; k++) begin
+        beats[k] = mem.read_beat(peak_cfg[p].base + AXI_ADDR_W'(128 * peak_read[p] + 8 * k));
+      end
+      seq   = beats[0][63:32];
+      found = -1;
+      for (int i = peak_position[p]; i < peak_accepted[p].size(); i++) begin
+        if (peak_accepted[p][i] == seq) begin
+          found = i;
+          break;
+        end
+      end
+      check(found >= 0, $sformatf("partition %0d: peak %0d out of order or unknown", p, seq));
+      if (found >= 0) begin
+        peak_skipped[p] += found - peak_position[p];
+        peak_position[p] = found + 1;
+        check(beats == peak_data(p, seq), $sformatf("partition %0d: peak %0d differs", p, seq));
+        peaks_seen[p]++;
+      end
+      peak_read[p] = (peak_read[p] + 1 == peak_cfg[p].size) ? 0 : peak_read[p] + 1;
+      peak_cfg[p].read_index <= RING_IDX_W'(peak_read[p]);
+    end
+  endtask
+
+  for (genvar p = 0; p < 2; p++) begin : g_peak_reader
+    initial begin
+      peak_reader_on[p] = 1'b1;
+      forever begin
+        repeat ($urandom_range(20, 120)) @(posedge clk);
+        if (peak_reader_on[p] && rst_n && !soft_reset[p] && ring_statuses[p][CLASS_PEAK].active)
+          consume_peaks(p);
+      end
+    end
+  end
+
+  task automatic account_peaks(int p, string phase);
+    consume_peaks(p);
+    check(peak_position[p] == peak_accepted[p].size(), $sformatf(
+          "%s: partition %0d delivered peaks up to %0d of %0d", phase, p, peak_position[p],
+          peak_accepted[p].size()));
+    check(peak_skipped[p] == ring_statuses[p][CLASS_PEAK].drops, $sformatf(
+          "%s: partition %0d skipped %0d peaks, drop count %0d", phase, p, peak_skipped[p],
+          ring_statuses[p][CLASS_PEAK].drops));
+  endtask
+
+  task automatic configure_class(int p, int k, logic [39:0] base, int unsigned size);
+    sn_dma_ring_cfg_t cfg;
+    cfg.base       = base;
+    cfg.size       = RING_IDX_W'(size);
+    cfg.read_index = '0;
+    cfg.enable     = 1'b1;
+    if (k == CLASS_PEAK) peak_cfg[p] <= cfg;
+    else snap_cfg[p] <= cfg;
+    repeat (3) @(posedge clk);
+    check(ring_statuses[p][k].active, $sformatf("partition %0d class %0d ring not active", p, k));
+  endtask
+
+  // No channel counts as occupied once everything has drained
+  task automatic check_no_busy(string phase);
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      if (chan_busy[c]) $display("%s: channel %0d busy, generation %0d", phase, c, chan_gen[c]);
+    end
+    check(chan_busy == '0, $sformatf("%s: channels busy after the drain: %0d", phase,
+          $countones(chan_busy)));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Test: peak and snapshot classes, dumps first, buckets per class
+  // ---------------------------------------------------------------------------
+  task automatic test_classes();
+    int unsigned first_peak;
+    int unsigned last_dump;
+    longint      span_slow;
+    longint      start;
+
+    // Peaks and dumps of both partitions side by side
+    to_send       = '{120, 120};
+    peaks_to_send = '{100, 100};
+    settle("classes");
+    wait_peaks("classes");
+    account(PA, "classes");
+    account(PB, "classes");
+    account_peaks(PA, "classes");
+    account_peaks(PB, "classes");
+    check(peaks_seen[PA] == 100 && peaks_seen[PB] == 100, $sformatf(
+          "peaks delivered A %0d, B %0d", peaks_seen[PA], peaks_seen[PB]));
+    check_no_busy("classes");
+    $display("classes: dumps A %0d B %0d, peaks A %0d B %0d", delivered[PA], delivered[PB],
+             peaks_seen[PA], peaks_seen[PB]);
+
+    // Dumps first: queue both classes behind a stalled address channel
+    regulator_setting[PA][CLASS_DUMP] = {16'hFFFF, 16'd32};
+    regulator_setting[PB][CLASS_DUMP] = {16'hFFFF, 16'd32};
+    repeat (200) @(posedge clk);
+    mem.aw_ready_pct = 0;
+    gap_max = 0;
+    repeat (20) @(posedge clk);
+    aw_ids.delete();
+    to_send       = '{20, 20};
+    peaks_to_send = '{20, 20};
+    repeat (1200) @(posedge clk);
+    mem.aw_ready_pct = 60;
+    settle("dumps first");
+    wait_peaks("dumps first");
+    first_peak = aw_ids.size();
+    last_dump  = 0;
+    for (int i = 1; i < aw_ids.size(); i++) begin
+      if (aw_ids[i][2:1] == CLASS_PEAK && first_peak == aw_ids.size()) first_peak = i;
+      if (aw_ids[i][2:1] == CLASS_DUMP) last_dump = i;
+    end
+    // The burst that waited in the address register through the stall is skipped
+    check(last_dump < first_peak, $sformatf(
+          "dumps first: last dump at issue %0d, first peak at %0d", last_dump, first_peak));
+    check(aw_ids.size() >= 80, $sformatf("dumps first: %0d bursts", aw_ids.size()));
+    account(PA, "dumps first");
+    account(PB, "dumps first");
+    account_peaks(PA, "dumps first");
+    account_peaks(PB, "dumps first");
+    regulator_setting = {6{REGULATOR_RESET}};
+    $display("dumps first: last dump burst %0d, first peak burst %0d of %0d", last_dump,
+             first_peak, aw_ids.size());
+
+    // Bucket of one class and partition: B's peaks slowed, A's peaks and B's dumps not
+    regulator_setting[PB][CLASS_PEAK] = {16'h0100, 16'd1};
+    repeat (300) @(posedge clk);
+    aw_ids.delete();
+    start = cycle;
+    to_send       = '{0, 24};
+    peaks_to_send = '{24, 24};
+    settle("bucket");
+    wait_peaks("bucket");
+    span_slow = 0;
+    begin
+      longint first_b;
+      longint last_b;
+      int unsigned issued_b;
+      int unsigned issued_a;
+      first_b  = -1;
+      issued_a = 0;
+      issued_b = 0;
+      foreach (aw_times[i]) begin
+        if (aw_times[i].id == axi_id_of(PB, CLASS_PEAK) && aw_times[i].at >= start) begin
+          if (first_b < 0) first_b = aw_times[i].at;
+          last_b = aw_times[i].at;
+          issued_b++;
+        end
+        if (aw_times[i].id == axi_id_of(PA, CLASS_PEAK) && aw_times[i].at >= start) issued_a++;
+      end
+      span_slow = last_b - first_b;
+      check(issued_b == 24 && issued_a == 24, $sformatf("bucket: peaks issued A %0d, B %0d",
+            issued_a, issued_b));
+      check(span_slow >= longint'(21 * 256) && span_slow <= longint'(26 * 256), $sformatf(
+            "bucket: 24 peaks of B at 1/256 record per clock took %0d clocks", span_slow));
+      check(last_peak_a - start <= 24 * 120, $sformatf(
+            "bucket: peaks of A slowed by the bucket of B, %0d clocks", last_peak_a - start));
+    end
+    account(PB, "bucket");
+    account_peaks(PA, "bucket");
+    account_peaks(PB, "bucket");
+    regulator_setting = {6{REGULATOR_RESET}};
+    gap_max = 6;
+    check_no_busy("bucket");
+    $display("bucket: 24 peaks of B in %0d clocks, A's last peak after %0d clocks", span_slow,
+             last_peak_a - start);
+  endtask
+
+  task automatic wait_peaks(string what);
+    int unsigned waited;
+    waited = 0;
+    while (peaks_to_send[PA] > 0 || peaks_to_send[PB] > 0 || soft_reset_idle != 2'b11) begin
+      @(posedge clk);
+      if (++waited > PHASE_LIMIT) $fatal(1, "phase time-out waiting for peaks in %s", what);
+    end
+    repeat (50) @(posedge clk);
+  endtask
+
+  // Address channel times of every class
+  typedef struct {
+    logic [3:0] id;
+    longint     at;
+  } aw_time_t;
+
+  aw_time_t    aw_times[$];
+  longint      last_peak_a;
+
+  function automatic logic [3:0] axi_id_of(int p, sn_class_e cls);
+    return {1'b0, cls, 1'(p)};
+  endfunction
+
+  initial begin
+    forever begin
+      @(cb);
+      if (rst_n && cb.mem_req.awvalid && cb.mem_rsp.awready) begin
+        aw_time_t t;
+        t.id = cb.mem_req.awid;
+        t.at = cycle;
+        aw_times.push_back(t);
+        if (t.id == axi_id_of(PA, CLASS_PEAK)) last_peak_a = cycle;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Test: acquisition reads
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    int unsigned          p;
+    logic [39:0]          addr;
+    int unsigned          len;
+    bit                   refused;
+  } read_job_t;
+
+  read_job_t   read_expect[$];
+  int unsigned read_beats_seen = 0;
+  int unsigned read_bursts_seen = 0;
+  int unsigned read_error_beats = 0;
+  bit          read_check_on = 1'b1;
+  bit          read_error_expected = 1'b0;
+
+  // Returned beats are checked against memory, in request order
+  initial begin
+    int unsigned beat;
+    beat = 0;
+    forever begin
+      @(cb);
+      if (rst_n && cb.rd_rsp.valid && read_check_on) begin
+        if (read_expect.size() == 0) begin
+          check(0, "read beat with no request");
+        end else begin
+          read_job_t job;
+          job = read_expect[0];
+          read_beats_seen++;
+          if (job.refused) begin
+            check(cb.rd_rsp.error, $sformatf("refused read at 0x%010x: beat %0d without error",
+                  job.addr, beat));
+          end else if (read_error_expected) begin
+            read_error_beats += cb.rd_rsp.error;
+          end else begin
+            check(!cb.rd_rsp.error && cb.rd_rsp.data == mem.read_beat(job.addr + 40'(8 * beat)),
+                  $sformatf("read at 0x%010x beat %0d: data 0x%016x error %0d", job.addr, beat,
+                  cb.rd_rsp.data, cb.rd_rsp.error));
+          end
+          check(cb.rd_rsp.last == (beat == job.len), $sformatf(
+                "read at 0x%010x: last on beat %0d of %0d", job.addr, beat, job.len + 1));
+          if (beat == job.len) begin
+            void'(read_expect.pop_front());
+            read_bursts_seen++;
+            beat = 0;
+          end else begin
+            beat++;
+          end
+        end
+      end
+    end
+  end
+
+  task automatic read_request(int p, logic [39:0] addr, int unsigned len, bit refused);
+    read_job_t job;
+    job.p       = p;
+    job.addr    = addr;
+    job.len     = len;
+    job.refused = refused;
+    read_expect.push_back(job);
+    @(cb);
+    rd_req.valid <= 1'b1;
+    rd_req.part  <= sn_part_e'(p);
+    rd_req.addr  <= addr;
+    rd_req.len   <= 8'(len);
+    do @(cb); while (!cb.rd_ready);
+    rd_req.valid <= 1'b0;
+  endtask
+
+  task automatic reads_done(string what);
+    int unsigned waited;
+    waited = 0;
+    while (read_expect.size() > 0) begin
+      @(posedge clk);
+      if (++waited > PHASE_LIMIT) begin
+        $fatal(1, "phase time-out waiting for reads in %s: %0d open, %0d AR, %0d beats sent, %0d seen",
+               what, read_expect.size(), mem.reads, mem.read_beats, read_beats_seen);
+      end
+    end
+  endtask
+
+  localparam logic [39:0] READ_AREA = 40'h4_0000;
+
+  task automatic test_reads();
+    int unsigned reads_before;
+    int unsigned clocks;
+
+    // Memory contents for the reads
+    for (int p = 0; p < 2; p++) begin
+      for (int i = 0; i < 4096; i++) begin
+        mem.write_beat(lock_cfg.window_base[p] + READ_AREA + 40'(8 * i), mix(p + 7, i, 3));
+      end
+    end
+
+    // Reads inside the window from both partitions, with dumps alongside
+    to_send = '{40, 40};
+    for (int i = 0; i < 60; i++) begin
+      int p;
+      int unsigned len;
+      logic [39:0] offset;
+      p      = $urandom_range(1);
+      len    = $urandom_range(15);
+      offset = 40'(8 * $urandom_range(400)) & ~40'h0;
+      offset = (offset & ~40'hFFF) | ((offset & 40'hFFF) % 40'(4096 - 8 * (len + 1)));
+      read_request(p, lock_cfg.window_base[p] + READ_AREA + offset, len, 1'b0);
+    end
+    reads_done("reads in window");
+    check(mem.reads == 60, $sformatf("reads in window: %0d AR transfers for 60 requests", mem.reads));
+
+    // Refusals: below, above and across the end of the window, across 4 KB, misaligned
+    reads_before = mem.reads;
+    read_request(PA, lock_cfg.window_base[PA] - 40'h8, 3, 1'b1);
+    read_request(PA, lock_cfg.window_base[PB] + READ_AREA, 3, 1'b1);
+    read_request(PB, lock_cfg.window_base[PB] + lock_cfg.window_size[PB] - 40'h10, 3, 1'b1);
+    read_request(PB, lock_cfg.window_base[PB] + READ_AREA + 40'hFF8, 1, 1'b1);
+    read_request(PA, lock_cfg.window_base[PA] + READ_AREA + 40'h4, 0, 1'b1);
+    read_request(PA, lock_cfg.window_base[PA] + READ_AREA + 40'h100, 7, 1'b0);
+    read_request(PB, lock_cfg.window_base[PB] + lock_cfg.window_size[PB] - 40'h10, 1, 1'b0);
+    reads_done("refused reads");
+    check(mem.reads == reads_before + 2, $sformatf(
+          "refused reads: %0d AR transfers, expected 2", mem.reads - reads_before));
+
+    // An error response marks every beat of its burst
+    read_error_expected = 1'b1;
+    read_error_beats = 0;
+    mem.read_error_bursts = 1;
+    read_request(PB, lock_cfg.window_base[PB] + READ_AREA, 7, 1'b0);
+    reads_done("read error");
+    check(read_error_beats == 8, $sformatf("read error: %0d of 8 beats flagged", read_error_beats));
+    read_error_expected = 1'b0;
+
+    // Soft reset with reads of B outstanding: beats discarded, idle only after the last one
+    mem.r_latency_max = 300;
+    mem.r_ready_pct   = 20;
+    read_check_on     = 1'b0;
+    for (int i = 0; i < 4; i++) begin
+      read_request(PB, lock_cfg.window_base[PB] + READ_AREA + 40'(128 * i), 15, 1'b0);
+    end
+    read_expect.delete();
+    repeat (5) @(posedge clk);
+    check(mem.open_reads[PB] > 0, "no read of B outstanding at its soft reset");
+    begin
+      bit watching;
+      watching = 1'b1;
+      fork
+        while (watching) begin
+          @(cb);
+          if (cb.soft_reset[PB] && cb.rd_rsp.valid) check(0, "read beat of B forwarded in its soft reset");
+          if (cb.soft_reset[PB] && cb.soft_reset_idle[PB]) begin
+            check(mem.open_reads[PB] == 0, $sformatf(
+                  "partition B idle with %0d reads unanswered", mem.open_reads[PB]));
+          end
+        end
+      join_none
+      run_soft_reset(PB, clocks);
+      watching = 1'b0;
+      $display("reads: soft reset of B with 4 reads outstanding took %0d clocks", clocks);
+    end
+    mem.r_latency_max = 20;
+    mem.r_ready_pct   = 70;
+    read_check_on     = 1'b1;
+
+    // A request in the first clock after the soft reset ends is served
+    read_request(PB, lock_cfg.window_base[PB] + READ_AREA + 40'h200, 3, 1'b0);
+    read_request(PA, lock_cfg.window_base[PA] + READ_AREA + 40'h200, 3, 1'b0);
+    reads_done("after soft reset");
+    settle("reads");
+    account(PA, "reads");
+    account(PB, "reads");
+    check(mem.protocol_errors == 0, "memory saw protocol errors in the read test");
+    $display("reads: %0d bursts, %0d beats returned", read_bursts_seen, read_beats_seen);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Test: channel release under a halted ring
+  // ---------------------------------------------------------------------------
+  localparam int unsigned RELEASE_BOUND = 2;
+
+  // Clocks from a generation change of chan until its busy bit falls
+  task automatic bump_and_time(int unsigned chan, output int unsigned clocks);
+    bump_generations(chan, 1);
+    @(posedge clk);
+    clocks = 0;
+    while (chan_busy[chan]) begin
+      @(posedge clk);
+      clocks++;
+      if (clocks > 1000) break;
+    end
+  endtask
+
+  task automatic test_release();
+    int unsigned clocks;
+    int unsigned chan;
+    int unsigned stale_before;
+    int unsigned seen_busy;
+    bit          partition_busy;
+
+    // Halt ring B with an error response, then keep B's traffic going
+    chan = HALF + 5;
+    mem.error_id     = axi_id_of(PB, CLASS_DUMP);
+    mem.error_bursts = 1;
+    to_send = '{20, 400};
+    gap_max = 2;
+    while (!ring_status[PB].halted) @(posedge clk);
+    error_events = '{0, 0};
+
+    // Free a channel of B while its records flow into the halted ring
+    chan_pin[PB] = chan;
+    seen_busy = 0;
+    repeat (400) begin
+      @(posedge clk);
+      seen_busy += chan_busy[chan];
+    end
+    check(seen_busy > 0, "halted ring: channel never seen busy while its records flow");
+    chan_pin[PB] = -1;
+    partition_busy = !soft_reset_idle[PB];
+    bump_and_time(chan, clocks);
+    check(clocks <= RELEASE_BOUND, $sformatf(
+          "halted ring: free released the channel after %0d clocks, bound %0d", clocks,
+          RELEASE_BOUND));
+    $display("release under a halted ring: %0d clocks, partition B idle at the free: %0d",
+             clocks, !partition_busy);
+
+    // Nothing of the old generation makes the channel busy again
+    repeat (200) begin
+      @(posedge clk);
+      check(!chan_busy[chan], "freed channel busy again with only stale records");
+    end
+    settle("halted ring");
+    account(PA, "halted ring");
+    check(ring_status[PB].halted && ring_status[PB].write_index == 0 && ring_status[PB].drops > 300,
+          $sformatf("halted ring: B halted %0d, write index %0d, drops %0d", ring_status[PB].halted,
+          ring_status[PB].write_index, ring_status[PB].drops));
+    check_no_busy("halted ring");
+
+    // Records of the freed channel queued behind a stalled memory are dropped as stale
+    run_soft_reset(PB, clocks);
+    chan_pin[PB] = chan;
+    mem.aw_ready_pct = 0;
+    to_send = '{0, 12};
+    while (to_send[PB] > 0) @(posedge clk);
+    repeat (40) @(posedge clk);
+    check(chan_busy[chan], "stalled memory: channel with queued records not busy");
+    stale_before = stale_drops[PB];
+    bump_and_time(chan, clocks);
+    check(clocks <= RELEASE_BOUND, $sformatf(
+          "stalled memory: free released the channel after %0d clocks", clocks));
+    chan_pin[PB] = -1;
+
+    // Reallocation of the channel to partition A while B's stale records wait
+    chan_pin[PA] = chan;
+    to_send = '{6, 0};
+    while (to_send[PA] > 0) @(posedge clk);
+    repeat (40) @(posedge clk);
+    check(chan_busy[chan], "reallocated channel not busy with its new records queued");
+    mem.aw_ready_pct = 60;
+    settle("reallocation");
+    chan_pin[PA] = -1;
+
+    // Later records of B show that the stale ones left gaps, not losses
+    to_send = '{0, 5};
+    settle("after reallocation");
+    check(stale_drops[PB] - stale_before >= 1 && stale_drops[PB] - stale_before <= 12,
+          $sformatf("stalled memory: %0d stale drops", stale_drops[PB] - stale_before));
+    account(PA, "reallocation");
+    account(PB, "reallocation");
+    check_no_busy("reallocation");
+    $display("release with stalled memory: %0d clocks, %0d stale records dropped", clocks,
+             stale_drops[PB] - stale_before);
+
+    // A stop keeps the generation, so the channel stays busy until its records are written
+    chan_pin[PA] = 7;
+    mem.aw_ready_pct = 0;
+    to_send = '{3, 0};
+    while (to_send[PA] > 0) @(posedge clk);
+    repeat (100) @(posedge clk);
+    check(chan_busy[7], "stopped channel with queued records not busy");
+    mem.aw_ready_pct = 60;
+    chan_pin[PA] = -1;
+    while (mem.responses[PA] == 0) @(posedge clk);
+    settle("stop");
+    account(PA, "stop");
+    check_no_busy("stop");
+    gap_max = 6;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Test: snapshot capture
+  // ---------------------------------------------------------------------------
+  int unsigned snap_read [2];
+  int unsigned done_events[2];
+
+  initial begin
+    done_events = '{0, 0};
+    forever begin
+      @(cb);
+      for (int p = 0; p < 2; p++) done_events[p] += cb.events[p].snapshot_done;
+    end
+  end
+
+  task automatic start_capture(int p, int band, bit next, longint unsigned start_word,
+                               int unsigned length);
+    capture_req[p].valid      <= 1'b1;
+    capture_req[p].next       <= next;
+    capture_req[p].band       <= BAND_W'(band);
+    capture_req[p].start_word <= RING_WIDX_W'(start_word);
+    capture_req[p].length     <= RING_IDX_W'(length);
+    @(posedge clk);
+    capture_req[p] <= '0;
+    @(posedge clk);
+  endtask
+
+  task automatic wait_capture(int p, string what);
+    int unsigned waited;
+    waited = 0;
+    while (capture_status[p].busy) begin
+      @(posedge clk);
+      if (++waited > PHASE_LIMIT) $fatal(1, "phase time-out waiting for capture in %s", what);
+    end
+    while (!soft_reset_idle[p]) begin
+      @(posedge clk);
+      if (++waited > PHASE_LIMIT) $fatal(1, "phase time-out draining capture in %s", what);
+    end
+    repeat (20) @(posedge clk);
+  endtask
+
+  // Checks count records of a capture in the snapshot ring against the ring model
+  task automatic check_capture(int p, int band, longint unsigned first_word, int unsigned count,
+                               bit truncated, int unsigned seq, string what);
+    for (int n = 0; n < count; n++) begin
+      logic [15:0][63:0] beats;
+      logic [15:0][63:0] expected;
+      logic [RING_WORD_W-1:0] data;
+      bit last;
+      bit cut;
+      last = (n == count - 1);
+      cut  = truncated && last;
+      for (int k = 0; k < 16; k++) begin
+        beats[k] = mem.read_beat(snap_cfg[p].base + AXI_ADDR_W'(128 * snap_read[p] + 8 * k));
+      end
+      data = cut ? '0 : rings.word_data(band, first_word + n);
+      expected = '0;
+      for (int k = 0; k < 8; k++) expected[k] = data[64*k+:64];
+      expected[8] = {32'(n), 6'h0, cut, last, 6'h0, 2'(band), 1'(p), 11'h0, 4'h4};
+      expected[9] = {16'(seq), 48'((first_word + n) * 128)};
+      expected[10] = cut ? '0 : 64'(rings.word_blank(band, first_word + n));
+      check(beats == expected, $sformatf("%s: snapshot record %0d of partition %0d differs", what,
+            n, p));
+      snap_read[p] = (snap_read[p] + 1 == snap_cfg[p].size) ? 0 : snap_read[p] + 1;
+    end
+    snap_cfg[p].read_index <= RING_IDX_W'(snap_read[p]);
+    check(ring_statuses[p][CLASS_SNAPSHOT].write_index == RING_IDX_W'(snap_read[p]), $sformatf(
+          "%s: snapshot ring of partition %0d holds more records than the capture", what, p));
+  endtask
+
+  task automatic test_capture();
+    longint unsigned first;
+    longint unsigned first_b;
+    int unsigned     done_before;
+    int unsigned     count;
+    snap_read = '{0, 0};
+
+    // History capture of band 0 by A
+    first = rings.written[0] - 40;
+    done_before = done_events[PA];
+    start_capture(PA, 0, 1'b0, first, 10);
+    check(capture_status[PA].busy, "capture A not busy after its start");
+    wait_capture(PA, "history");
+    check(capture_status[PA].done && !capture_status[PA].truncated && capture_status[PA].count == 10,
+          $sformatf("history: status done %0d truncated %0d count %0d", capture_status[PA].done,
+          capture_status[PA].truncated, capture_status[PA].count));
+    check(done_events[PA] == done_before + 1, "history: no single snapshot_done event");
+    check_capture(PA, 0, first, 10, 1'b0, 1, "history");
+
+    // Both partitions on one band, B from the next word
+    first   = rings.written[NUM_BANDS-1] - 8;
+    first_b = rings.written[NUM_BANDS-1];
+    rings.paused = 1'b1;
+    start_capture(PA, NUM_BANDS - 1, 1'b0, first, 12);
+    first_b = rings.written[NUM_BANDS-1];
+    start_capture(PB, NUM_BANDS - 1, 1'b1, 0, 6);
+    rings.paused = 1'b0;
+    wait_capture(PA, "shared band");
+    wait_capture(PB, "shared band");
+    check_capture(PA, NUM_BANDS - 1, first, 12, 1'b0, 2, "shared band A");
+    check_capture(PB, NUM_BANDS - 1, first_b, 6, 1'b0, 1, "shared band B, next word");
+
+    // Refusals: while busy and with length zero
+    first = rings.written[0] - 2;
+    start_capture(PB, 0, 1'b0, first, 30);
+    start_capture(PB, 0, 1'b0, first, 3);
+    check(capture_status[PB].refused && capture_status[PB].busy, "start while busy not refused");
+    wait_capture(PB, "refusal");
+    check_capture(PB, 0, first, 30, 1'b0, 2, "capture that outlived a refused start");
+    start_capture(PB, 0, 1'b0, first, 0);
+    check(capture_status[PB].refused && !capture_status[PB].busy, "zero length not refused");
+    if (NUM_BANDS < 4) begin
+      start_capture(PB, 3, 1'b0, first, 4);
+      check(capture_status[PB].refused && !capture_status[PB].busy, "missing band not refused");
+    end
+
+    // Ring overrun under a DMA stall: the last record is marked truncated
+    mem.aw_ready_pct = 0;
+    first = rings.written[1] - 2;
+    done_before = done_events[PA];
+    start_capture(PA, 1, 1'b0, first, 400);
+    while (capture_status[PA].busy) begin
+      @(posedge clk);
+      if (rings.written[1] - first > 2 * rings.depth + 200) break;
+    end
+    mem.aw_ready_pct = 60;
+    wait_capture(PA, "overrun");
+    count = capture_status[PA].count;
+    check(capture_status[PA].done && capture_status[PA].truncated && count > 32 && count < 400,
+          $sformatf("overrun: status done %0d truncated %0d count %0d", capture_status[PA].done,
+          capture_status[PA].truncated, count));
+    check(done_events[PA] == done_before + 1, "overrun: no single snapshot_done event");
+    check_capture(PA, 1, first, count, 1'b1, 3, "overrun");
+    $display("capture: overrun after %0d records", count);
+
+    // Soft reset in mid-capture
+    start_capture(PB, 1, 1'b1, 0, 100);
+    repeat (300) @(posedge clk);
+    begin
+      int unsigned clocks;
+      run_soft_reset(PB, clocks);
+      check(!capture_status[PB].busy && capture_status[PB].count == 0,
+            "soft reset left the capture running");
+    end
+    snap_read[PB] = 0;
+    rings.paused = 1'b1;
+    first = rings.written[0];
+    start_capture(PB, 0, 1'b1, 0, 3);
+    rings.paused = 1'b0;
+    wait_capture(PB, "after soft reset");
+    check(capture_status[PB].done && capture_status[PB].count == 3, "capture after soft reset");
+    check_capture(PB, 0, first, 3, 1'b0, 1, "after soft reset");
+    check(mem.protocol_errors == 0, "memory saw protocol errors in the capture test");
+    $display("capture: ring model served %0d reads", rings.reads);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
   initial begin
     int unsigned seed;
+    string       test;
     seed = seed_from_plusargs("dma_rings");
     void'($urandom(seed));
     restart_accounting(PA);
@@ -735,7 +1525,7 @@ module tb_sn_dma;
     lock_cfg.window_size[PA]       = 40'h10_0000;
     lock_cfg.window_base[PB]       = WINDOW_B;
     lock_cfg.window_size[PB]       = 40'h10_0000;
-    lock_cfg.regulator[CLASS_DUMP] = 32'h1000_0008;
+    regulator_setting = {6{REGULATOR_RESET}};
 
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
@@ -750,16 +1540,44 @@ module tb_sn_dma;
     repeat (4) @(posedge clk);
     check(ring_status[PB].active && !ring_status[PB].window_error, "ring B not active");
 
-    phase_steady();
-    phase_slow();
-    phase_ring_full();
-    phase_error();
-    phase_soft_reset();
-    phase_reset_storm();
-    phase_time_marks();
-    phase_regulator();
-    phase_alternation();
-    phase_core_reset();
+    configure_class(PA, CLASS_PEAK, WINDOW_A + 40'h8000, 32);
+    configure_class(PB, CLASS_PEAK, WINDOW_B + 40'h8000, 32);
+    configure_class(PA, CLASS_SNAPSHOT, WINDOW_A + 40'h1_0000, 512);
+    configure_class(PB, CLASS_SNAPSHOT, WINDOW_B + 40'h1_0000, 512);
+    restart_peaks(PA);
+    restart_peaks(PB);
+    peaks_seen = '{0, 0};
+
+    if (!$value$plusargs("test=%s", test)) test = "rings";
+    $display("test %s", test);
+    case (test)
+      "rings": begin
+        phase_steady();
+        check_no_busy("before slow");
+        phase_slow();
+        check_no_busy("before ring_full");
+        phase_ring_full();
+        check_no_busy("before error");
+        phase_error();
+        check_no_busy("before soft_reset");
+        phase_soft_reset();
+        check_no_busy("before reset_storm");
+        phase_reset_storm();
+        check_no_busy("before time_marks");
+        phase_time_marks();
+        check_no_busy("before regulator");
+        phase_regulator();
+        check_no_busy("before alternation");
+        phase_alternation();
+        check_no_busy("rings");
+        phase_core_reset();
+      end
+      "classes": test_classes();
+      "reads":   test_reads();
+      "release": test_release();
+      "capture": test_capture();
+      default:   $fatal(1, "unknown test %s", test);
+    endcase
 
     check(mem.protocol_errors == 0, $sformatf("memory saw %0d protocol errors", mem.protocol_errors
           ));

@@ -9,6 +9,9 @@ module tb_sn_reg;
   import sn_pkg::*;
   import sn_reg_pkg::sn_dma_ring_cfg_t;
   import sn_reg_pkg::sn_dma_ring_status_t;
+  import sn_reg_pkg::sn_dma_capture_req_t;
+  import sn_reg_pkg::sn_dma_capture_status_t;
+  import sn_reg_pkg::NUM_CLASSES;
   import sn_cs_pkg::sn_cs_host_req_t;
   import sn_cs_pkg::sn_cs_host_rsp_t;
   import sn_tb_pkg::*;
@@ -64,6 +67,12 @@ module tb_sn_reg;
   sn_dma_ring_cfg_t    [          1:0] dma_cfg;
   sn_dma_ring_status_t [          1:0] dma_status = '0;
   logic                [          1:0] tm_enable;
+  sn_dma_ring_cfg_t       [1:0][1:0]             class_cfg;
+  sn_dma_ring_status_t    [1:0][1:0]             class_status = '0;
+  sn_dma_capture_req_t    [1:0]                  capture_req;
+  sn_dma_capture_status_t [1:0]                  capture_status = '0;
+  logic                   [1:0][31:0]            stale_drops = '0;
+  sn_regulator_t          [1:0][NUM_CLASSES-1:0] regulator;
 
   sn_reg dut (
       .clk_i            (clk),
@@ -93,7 +102,13 @@ module tb_sn_reg;
       .soft_reset_idle_i(soft_reset_idle),
       .dma_cfg_o        (dma_cfg),
       .dma_status_i     (dma_status),
-      .tm_enable_o      (tm_enable)
+      .tm_enable_o      (tm_enable),
+      .class_cfg_o      (class_cfg),
+      .class_status_i   (class_status),
+      .capture_req_o    (capture_req),
+      .capture_status_i (capture_status),
+      .stale_drops_i    (stale_drops),
+      .regulator_o      (regulator)
   );
 
   sn_reg_host #(
@@ -458,6 +473,27 @@ module tb_sn_reg;
     for (int k = 0; k < 16; k++) begin
       add($sformatf("PEEK_DATA(%0d)", k), 0, 18'('h440 + 4 * k), ACCESS_RO, 0, 0);
     end
+    for (int r = 0; r < 2; r++) begin
+      string       name;
+      logic [17:0] base;
+      name = (r == 0) ? "PEAK" : "SNAP";
+      base = 18'('h600 + 'h20 * r);
+      add({name, "_BASE_LO"}, 0, base + 'h00, ACCESS_RW, 0, 'hFFFF_FF80);
+      add({name, "_BASE_HI"}, 0, base + 'h04, ACCESS_RW, 0, 'hFF);
+      add({name, "_SIZE"}, 0, base + 'h08, ACCESS_RW, 0, 'hF_FFFF);
+      add({name, "_CTRL"}, 0, base + 'h0C, ACCESS_RW, 0, 'h1);
+      add({name, "_WIDX"}, 0, base + 'h10, ACCESS_RO, 0, 0);
+      add({name, "_RIDX"}, 0, base + 'h14, ACCESS_RW, 0, 'hF_FFFF);
+      add({name, "_DROPS"}, 0, base + 'h18, ACCESS_RO, 0, 0);
+      add({name, "_STATUS"}, 0, base + 'h1C, ACCESS_RO, 0, 0);
+    end
+    add("CAPTURE_CTRL", 0, 'h640, ACCESS_RW, 0, 'h32);
+    add("CAPTURE_START_LO", 0, 'h644, ACCESS_RW, 0, '1);
+    add("CAPTURE_START_HI", 0, 'h648, ACCESS_RW, 0, 'hFFFF);
+    add("CAPTURE_LENGTH", 0, 'h64C, ACCESS_RW, 0, 'hF_FFFF);
+    add("CAPTURE_STATUS", 0, 'h650, ACCESS_RO, 0, 0);
+    add("CAPTURE_COUNT", 0, 'h654, ACCESS_RO, 0, 0);
+    add("DMA_STALE", 0, 'h660, ACCESS_RO, 0, 0);
     add("CODE_ADDR", 0, 'h500, ACCESS_RW, 0, 'h8000_1FFF);
     add("CODE_DATA_LO", 0, 'h504, ACCESS_RW, 0, '1);
     add("CODE_DATA_HI", 0, 'h508, ACCESS_SPECIAL, 0, 0);
@@ -499,6 +535,9 @@ module tb_sn_reg;
     add("REGULATOR_DUMP", 1, 'h050, ACCESS_RW, 'h1000_0008, '1);
     add("REGULATOR_PEAK", 1, 'h054, ACCESS_RW, 'h1000_0008, '1);
     add("REGULATOR_SNAPSHOT", 1, 'h058, ACCESS_RW, 'h1000_0008, '1);
+    add("REGULATOR_B_DUMP", 1, 'h060, ACCESS_RW, 'h1000_0008, '1);
+    add("REGULATOR_B_PEAK", 1, 'h064, ACCESS_RW, 'h1000_0008, '1);
+    add("REGULATOR_B_SNAPSHOT", 1, 'h068, ACCESS_RW, 'h1000_0008, '1);
     for (int l = 0; l < NUM_LANES; l++) begin
       add($sformatf("LANE_OWNER(%0d)", l), 1, 18'('h100 + 4 * l), ACCESS_RW, 3, 'h3);
       add($sformatf("LANE_SHARE(%0d)", l), 1, 18'('h140 + 4 * l), ACCESS_RW, 0, 'h07FF_07FF);
@@ -1012,6 +1051,79 @@ module tb_sn_reg;
     $display("DMA registers: done");
   endtask
 
+  // Peak and snapshot rings, capture and the regulators of partition B
+  task automatic dma_class_registers();
+    int unsigned pulses;
+    write_expect(PORT_A, 'h620, 32'h0002_0080, RESP_OKAY);
+    write_expect(PORT_A, 'h624, 32'h0000_0012, RESP_OKAY);
+    write_expect(PORT_A, 'h628, 32'h0000_0200, RESP_OKAY);
+    write_expect(PORT_A, 'h634, 32'h0000_0005, RESP_OKAY);
+    write_expect(PORT_A, 'h62C, 32'h1, RESP_OKAY);
+    write_expect(PORT_B, 'h600, 32'h0000_1000, RESP_OKAY);
+    write_expect(PORT_B, 'h60C, 32'h1, RESP_OKAY);
+    check(class_cfg[0][1].enable && class_cfg[0][1].base == 40'h12_0002_0080
+            && class_cfg[0][1].size == 20'h200 && class_cfg[0][1].read_index == 20'h5
+            && !class_cfg[0][0].enable && class_cfg[1][0].enable
+            && class_cfg[1][0].base == 40'h1000 && !class_cfg[1][1].enable,
+          "peak and snapshot settings at the port");
+    class_status[0][1].write_index  = 20'h00077;
+    class_status[0][1].drops        = 32'h0000_0321;
+    class_status[0][1].halted       = 1'b1;
+    class_status[0][1].active       = 1'b1;
+    class_status[1][0].window_error = 1'b1;
+    capture_status[1].busy          = 1'b1;
+    capture_status[1].truncated     = 1'b1;
+    capture_status[1].seq           = 16'h0042;
+    capture_status[1].count         = 20'h0_0123;
+    stale_drops[1]                  = 32'h0000_0009;
+    @(posedge clk);
+    read_expect(PORT_A, 'h630, 32'h77);
+    read_expect(PORT_A, 'h638, 32'h321);
+    read_expect(PORT_A, 'h63C, 32'h3);
+    read_expect(PORT_B, 'h61C, 32'h4);
+    read_expect(PORT_B, 'h650, 32'h0042_0005);
+    read_expect(PORT_B, 'h654, 32'h123);
+    read_expect(PORT_B, 'h660, 32'h9);
+    read_expect(PORT_A, 'h660, 32'h0);
+    read_expect(PORT_A, 'h658, 32'h0, RESP_SLVERR);
+    class_status   = '0;
+    capture_status = '0;
+    stale_drops    = '0;
+
+    // A write of CAPTURE_CTRL with bit 0 sends one request with the staged settings
+    write_expect(PORT_B, 'h644, 32'h0000_1F80, RESP_OKAY);
+    write_expect(PORT_B, 'h648, 32'h0000_00AB, RESP_OKAY);
+    write_expect(PORT_B, 'h64C, 32'h0000_0040, RESP_OKAY);
+    pulses = 0;
+    fork
+      repeat (20) begin
+        @(posedge clk);
+        if (capture_req[1].valid) begin
+          pulses++;
+          check(capture_req[1].next && capture_req[1].band == BAND_W'(NUM_BANDS - 1)
+                  && capture_req[1].start_word == 41'h1_5600_003F && capture_req[1].length == 20'h40,
+                "capture request fields");
+        end
+        check(!capture_req[0].valid, "capture request on the other partition");
+      end
+      write_expect(PORT_B, 'h640, 32'h3 | ((NUM_BANDS - 1) << 4), RESP_OKAY);
+    join
+    check(pulses == 1, $sformatf("capture start gave %0d requests", pulses));
+    read_expect(PORT_B, 'h640, 32'h2 | ((NUM_BANDS - 1) << 4));
+
+    // Regulators: partition A from the first block, partition B from the second
+    write_expect(PORT_LOCK, 'h054, 32'h0200_0003, RESP_OKAY);
+    write_expect(PORT_LOCK, 'h068, 32'h0300_0004, RESP_OKAY);
+    write_expect(PORT_LOCK, 'h06C, 32'h0, RESP_SLVERR);
+    @(posedge clk);
+    check(regulator[0][1] == 32'h0200_0003 && regulator[1][2] == 32'h0300_0004
+            && regulator[1][0] == 32'h1000_0008 && regulator[0][2] == 32'h1000_0008,
+          "regulator settings at the port");
+    write_expect(PORT_LOCK, 'h054, 32'h1000_0008, RESP_OKAY);
+    write_expect(PORT_LOCK, 'h068, 32'h1000_0008, RESP_OKAY);
+    $display("DMA class registers: done");
+  endtask
+
   // Soft reset of one partition: its page is closed, the others keep working
   task automatic soft_reset_gating(int port);
     int     other;
@@ -1419,10 +1531,12 @@ module tb_sn_reg;
     write_expect(PORT_LOCK, 'h404, 32'h1, RESP_SLVERR);
     write_expect(PORT_LOCK, 'h000, 32'h0, RESP_SLVERR);
     write_expect(PORT_LOCK, 'h050, 32'h0, RESP_SLVERR);
+    write_expect(PORT_LOCK, 'h064, 32'h0, RESP_SLVERR);
     read_expect(PORT_LOCK, 'h000, 32'h1);
     read_expect(PORT_LOCK, 'h404, 32'h3);
     read_expect(PORT_LOCK, 'h050, 32'h1000_0008);
-    read_expect(PORT_LOCK, 'h004, count + 3);
+    read_expect(PORT_LOCK, 'h064, 32'h1000_0008);
+    read_expect(PORT_LOCK, 'h004, count + 4);
     read_expect(PORT_A, 'h020, 32'h7 | (((1 << NUM_BANDS) - 1) << 8));
     @(posedge clk);
     rst_n <= 1'b0;
@@ -1466,6 +1580,7 @@ module tb_sn_reg;
     time_marks();
     ring_peek();
     dma_registers();
+    dma_class_registers();
     soft_reset_gating(PORT_A);
     soft_reset_gating(PORT_B);
     core_reset();
