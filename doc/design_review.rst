@@ -60,7 +60,7 @@ The first review produced the following findings.
      - A generation per channel in flops, bumped on allocation, free and ownership change, is
        carried by every job, write-back, dump, update and record. A busy bit is visible to every
        lane, and stop or free completes only when nothing of the channel is in flight.
-     - ``ctx_free_realloc``, ``sched_busy_churn``, ``trk_stale_queue``
+     - ``ctx_free_realloc``, ``sched_busy_churn``, ``trk_stale_queue``, ``dma_release`` (stale records dropped by generation, a freed channel released under a halted ring and under a stalled memory, reallocation to the other partition)
    * - 6
      - A partition soft reset clears its ring while its 8-beat burst has sent 3 W beats. The
        remaining beats are never sent, and the other partition's next burst can never send data.
@@ -68,7 +68,7 @@ The first review produced the following findings.
      - The soft reset fences the partition's traffic first, sends the W beats of every issued
        burst, drains and discards its B and R responses, then clears. The page accepts no
        transfer until this ends, within the bound the specification states.
-     - ``dma_rings`` (burst half sent under slow memory, other partition in order), ``top_soft_reset_large``, ``top_soft_reset_small``
+     - ``dma_rings`` (burst half sent under slow memory, other partition in order), ``dma_reads`` (reads outstanding at the soft reset, beats discarded, idle only after the last R beat), ``top_soft_reset_large``, ``top_soft_reset_small``
    * - 7
      - Two channels started 3 ms in the past on a shared lane release 72 jobs at once, which run
        ahead of the other partition's next job and make it miss its deadline.

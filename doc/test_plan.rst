@@ -32,7 +32,9 @@ Prefix             Scope
 ``sched_``         Admission, EDF order, hold, resume from hold, busy under churn
 ``ctx_``           Commit race, start checks, null entries, free and reallocate, lock change
 ``trk_``           Records, stale drops, aligned bursts, alternate service, reset
-``dma_``           Dump rings under backpressure, errors, slow memory and soft reset
+``dma_``           Dump, peak and snapshot rings, dumps first, token buckets per class and
+                   partition, window-checked reads, snapshot capture with overrun, channel
+                   release by generation under a halted ring, soft reset fencing writes and reads
 ``reg_``           Register map, ownership, code window, C header against the RTL package
 ``top_``           Sample path, registers, resets and isolation through ``sn_top``
 ``e2e_``           Channels from band port to memory, records bit-exact within 2.0 ms
@@ -72,5 +74,19 @@ The following tests wait for features that are not built or for runs that are no
    * - Loop accuracy
      - 1,000 epochs at 45 dB-Hz on the E1 pilot and on E5 AltBOC against a double-precision model
        of the same loops: code within 0.002 chip and carrier within 2 degrees rms.
+   * - Free and reallocation under a halted ring
+     - Partition B runs two channels on a shared lane while partition A runs one. An error
+       response halts B's dump ring, and B's other channel keeps its records flowing into the
+       halted ring. B frees one channel. ``STATUS.busy`` of that channel must read 0 within the
+       bound of the channel section once its job and dump have left the lane and the tracking
+       processor, although B's DMA queue never drains. The lock page then moves the channel to
+       partition A before locking, A allocates and starts it, and A's records of the channel
+       are bit-exact and in order in A's ring, while none of the old run appears there.
+   * - Snapshot capture through ``sn_top``
+     - Partition A captures 64 words of the L1/E1 ring from a start sample 2 ms back, and B
+       captures 16 words of the same band from the next word at the same time. Every snapshot
+       record is compared with the sample-path model's ring words, flags and sample indices. A
+       second capture with the memory model stalled for longer than the ring's 5.3 ms must end
+       with a truncated record, ``CAPTURE_STATUS.truncated`` and one ``snapshot_done`` interrupt.
    * - Cold acquisition
      - 50 seeded E1 CBOC trials against the float model's detection rate.

@@ -477,7 +477,13 @@ Port                      Dir  Type                             Description
 
 ``trk_busy_i`` must be set from the cycle the tracking processor takes a dump of the channel until
 its record has been passed to the DMA engine, and ``dma_busy_i`` from then until the record's
-write response, so that every dump and record of the channel is covered by one of the two bits. The ports of ``sn_sched``, one instance
+write response or drop, so that every dump and record of the channel is covered by one of the two
+bits. ``dma_busy_i`` is the DMA engine's ``chan_busy_o``, which counts only records of the
+channel's current generation. After a FREE or an ownership change that takes effect in cycle e
+it is therefore low from cycle e + 2, whatever the state of the partition's DMA rings, and a
+channel freed while its partition's ring is halted can be started again once ``busy`` and
+``trk_busy_i`` are clear. After a STOP the generation is kept, and ``dma_busy_i`` stays high until
+the channel's last record has been written or dropped. The ports of ``sn_sched``, one instance
 per lane with the lane index as parameter ``LANE``, are listed in the following table.
 
 ========================  ===  ===============================  =================================================

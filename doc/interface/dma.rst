@@ -1,57 +1,78 @@
 DMA Engine
 ==========
 
-The DMA engine writes the records of each partition into that partition's dump ring in host
-memory through the AXI4 manager port. A record is 128 bytes and is written as one INCR burst of
-16 beats of 8 bytes. Each partition has a queue of 32 records in SRAM. Records leave the queues
-under a token-bucket regulator, the two partitions take turns, and up to eight bursts are in
-flight at once. The write index of a ring advances only when the B response of its next record
-arrives, so software never sees a record before memory has accepted it.
+The DMA engine writes the records of each partition into rings in host memory through the AXI4
+manager port, and it reads memory for the acquisition engine. Each partition has three record
+classes (dump, peak and snapshot), and each class has its own queue of 32 records in SRAM, its
+own ring and its own token bucket. A record is 128 bytes and is written as one INCR burst of 16
+beats of 8 bytes. Up to eight write bursts are in flight at once. The write index of a ring
+advances only when the B response of its next record arrives, so software never sees a record
+before memory has accepted it. The snapshot class is filled by the engine itself, which captures
+sample ring words through the rings' snapshot slots. Reads for acquisition pass a check against
+the partition's memory window before any AR transfer is issued.
 
-This landing carries the dump class only. Peak and snapshot rings, and the read engine used by
-acquisition, are not built yet, so the engine issues no AR transfer and holds ``rready`` high.
+The engine also tracks, per channel, the dump records of the channel's current generation that it
+still holds. The channel state store uses this to release a stopped or freed channel.
 
 Ports
 -----
 
 The ports of ``sn_dma`` are listed in the following table. Index p is the partition (0 for A,
-1 for B).
+1 for B), k the record class (``sn_class_e``, 0 to 2), b the band and c the channel.
 
-==========================  =====  ==============================  ========================================
-Port                        Dir    Type                            Description
-==========================  =====  ==============================  ========================================
-``clk_i``                   in     1                               Core clock
-``rst_ni``                  in     1                               Core reset, synchronized, active low
-``record_i[p]``             in     ``sn_record_t``                 Dump records of partition p
-``record_ready_o[p]``       out    1                               Record taken when valid and ready
-``time_mark_i``             in     ``sn_time_mark_t``              Time-mark stamp, valid for one clock
-``tm_enable_i[p]``          in     1                               ``TM_CTRL.enable`` of partition p
-``lock_cfg_i``              in     ``sn_lock_cfg_t``               Memory windows and regulator settings
-``ring_cfg_i[p]``           in     ``sn_dma_ring_cfg_t``           Dump ring registers of partition p
-``ring_status_o[p]``        out    ``sn_dma_ring_status_t``        Dump ring status of partition p
-``soft_reset_i[p]``         in     1                               Soft reset of partition p in progress
-``soft_reset_idle_o[p]``    out    1                               Nothing of partition p left in the DMA
-``events_o[p]``             out    ``sn_events_t``                 ``dma_ring_full`` and ``dma_error``
-``mem_req_o``               out    ``sn_axi_req_t``                AXI4 manager requests
-``mem_rsp_i``               in     ``sn_axi_rsp_t``                AXI4 manager responses
-==========================  =====  ==============================  ========================================
+==============================  =====  ===============================  ========================================
+Port                            Dir    Type                             Description
+==============================  =====  ===============================  ========================================
+``clk_i``                       in     1                                Core clock
+``rst_ni``                      in     1                                Core reset, synchronized, active low
+``record_i[p]``                 in     ``sn_record_t``                  Dump records of partition p
+``record_ready_o[p]``           out    1                                Dump record taken when valid and ready
+``peak_i[p]``                   in     ``sn_record_t``                  Peak records of partition p
+``peak_ready_o[p]``             out    1                                Peak record taken when valid and ready
+``time_mark_i``                 in     ``sn_time_mark_t``               Time-mark stamp, valid for one clock
+``tm_enable_i[p]``              in     1                                ``TM_CTRL.enable`` of partition p
+``acq_rd_req_i``                in     ``sn_acq_rd_req_t``              Acquisition read request
+``acq_rd_ready_o``              out    1                                Read request taken when valid and ready
+``acq_rd_rsp_o``                out    ``sn_acq_rd_rsp_t``              Read beats, always accepted
+``capture_req_i[p]``            in     ``sn_dma_capture_req_t``         Snapshot capture start, one clock
+``capture_status_o[p]``         out    ``sn_dma_capture_status_t``      Snapshot capture status
+``ring_widx_i[b]``              in     48                               Sample ring write index of band b
+``snap_req_o[b]``               out    ``sn_ring_rd_req_t``             Ring snapshot slot requests
+``snap_rsp_i[b]``               in     ``sn_ring_rd_rsp_t``             Ring snapshot slot responses
+``chan_gen_i[c]``               in     8                                Generation of channel c
+``chan_busy_o[c]``              out    1                                Current dump records of channel c held
+``lock_cfg_i``                  in     ``sn_lock_cfg_t``                Memory windows
+``regulator_i[p][k]``           in     ``sn_regulator_t``               Token bucket setting of class k of p
+``ring_cfg_i[p][k]``            in     ``sn_dma_ring_cfg_t``            Ring registers of class k of p
+``ring_status_o[p][k]``         out    ``sn_dma_ring_status_t``         Ring status of class k of p
+``stale_drops_o[p]``            out    32                               ``DMA_STALE`` of partition p
+``soft_reset_i[p]``             in     1                                Soft reset of partition p in progress
+``soft_reset_idle_o[p]``        out    1                                Nothing of partition p left in the DMA
+``events_o[p]``                 out    ``sn_events_t``                  DMA events of partition p
+``mem_req_o``                   out    ``sn_axi_req_t``                 AXI4 manager requests
+``mem_rsp_i``                   in     ``sn_axi_rsp_t``                 AXI4 manager responses
+==============================  =====  ===============================  ========================================
+
+In ``sn_top`` the regulator settings of partition A are the lock page's ``REGULATOR_*`` words
+(``lock_cfg.regulator``) and those of partition B the ``REGULATOR_B_*`` words. The peak port and
+the read port are tied off until the acquisition engine is part of ``sn_top``.
 
 The ring settings and status types are defined in ``sn_reg_pkg``. Their fields are listed in the
-following table and correspond to the ``DUMP_*`` registers.
+following table and correspond to the ``DUMP_*``, ``PEAK_*`` and ``SNAP_*`` registers.
 
 =========================  ================  =====  ==============================================
 Type                       Field             Width  Meaning
 =========================  ================  =====  ==============================================
-``sn_dma_ring_cfg_t``      ``enable``        1      ``DUMP_CTRL.enable``
+``sn_dma_ring_cfg_t``      ``enable``        1      ``*_CTRL.enable``
                            ``base``          40     Ring base address, bits 6:0 zero
                            ``size``          20     Ring size in records
-                           ``read_index``    20     ``DUMP_RIDX``
+                           ``read_index``    20     ``*_RIDX``
 ``sn_dma_ring_status_t``   ``active``        1      Ring accepts records
                            ``halted``        1      Halted by an error response
                            ``window_error``  1      Enabled, but the settings fail the check
                            ``busy``          1      Writes of the partition are outstanding
-                           ``write_index``   20     ``DUMP_WIDX``
-                           ``drops``         32     ``DUMP_DROPS``, saturating
+                           ``write_index``   20     ``*_WIDX``
+                           ``drops``         32     ``*_DROPS``, saturating
 =========================  ================  =====  ==============================================
 
 Memory transactions
@@ -62,7 +83,7 @@ Every write burst has the form listed in the following table.
 ===========  ===================================================================
 Field        Value
 ===========  ===================================================================
-``awid``     Bit 0 partition, bits 2:1 traffic class (``sn_class_e``), bit 3 zero
+``awid``     Bit 0 partition, bits 2:1 record class (``sn_class_e``), bit 3 zero
 ``awaddr``   ``base + 128 * i`` for ring index i
 ``awlen``    15
 ``awsize``   3 (8 bytes)
@@ -77,14 +98,20 @@ transfers, and the first beat of a burst is never sent before its AW transfer is
 ``bready`` is always high. Bursts with different IDs may be answered in any order, and the
 engine relies on the AXI rule that bursts with the same ID are answered in order.
 
-Dump ring
----------
+A read burst has ``arid`` with bit 0 the partition, bits 2:1 equal to 3 (``CLASS_READ``) and bit
+3 zero, the request's address and length, ``arsize`` 3 and INCR. At most four read bursts are
+open, and all read bursts on the bus belong to one partition, so their R beats share one ID and
+arrive in order. ``rready`` is high while the oldest open burst is a burst on the bus.
+
+Rings
+-----
 
 A ring holds ``size`` slots of 128 bytes starting at ``base``. The hardware write index is the
 slot of the next record to be completed, and the software read index is the slot of the next
 record that software will read. The records in slots from the read index up to, but not
 including, the write index are valid. A ring therefore holds at most ``size - 1`` records. A
-record is dropped when the slot after the one it would take is the read index.
+record is dropped when the slot after the one it would take is the read index. Dump, peak and
+snapshot rings follow the same rules, each with its own registers.
 
 A ring is checked against the memory window of its partition (``WINDOW_A_*`` or ``WINDOW_B_*``)
 in every clock. The settings pass when all of the conditions below hold:
@@ -106,12 +133,14 @@ follow record order.
 Record input
 ------------
 
-A partition's ``record_i`` carries one record of the dump class, with word w of the record in
+``record_i`` carries dump records and ``peak_i`` peak records, with word w of the record in
 ``data`` bits 64w + 63 : 64w. The ``part`` field must equal the port's partition and ``cls`` must
-be ``CLASS_DUMP``. The ``chan`` and ``gen`` fields are not used. ``record_ready_o`` is high when
-the partition's staging register is empty, no time-mark record is waiting for it and the queue
-has a free slot. A taken record is staged and written into the queue SRAM in eight 128-bit words
-over 16 clocks, so each partition takes at most one record every 17 clocks.
+be ``CLASS_DUMP`` or ``CLASS_PEAK``. The ``chan`` and ``gen`` fields of a dump record name its
+channel and generation. They are not used for peak records. A port is ready when its class's
+staging register is empty and the queue has a free slot, and for dumps also when no time-mark
+record waits. A taken record is staged and written into the queue SRAM in eight 128-bit words
+over 16 clocks, so each class of a partition takes at most one record every 17 clocks. Snapshot
+records enter their queue from the capture engine by the same rule.
 
 Time-mark records
 -----------------
@@ -136,19 +165,105 @@ Word  Bits     Field     Contents
 Arbitration and regulation
 --------------------------
 
-The queue head of a partition is either issued or dropped. It is dropped, without using a token,
-when the partition is in soft reset, when its ring is not active, when the ring is halted or when
-the ring is full. A drop takes one clock and never waits for the other partition. A head that can
-be issued waits for all of the following: the address register is empty, fewer than eight bursts
-are outstanding and the dump class has a token. When both partitions can issue in the same clock,
-the one that did not issue last goes first, starting with partition A after core reset.
+The head of every queue is judged in the clock before it is issued or dropped. In that clock the
+engine looks up the ring's room and, for a dump record, the channel's generation. In the next
+clock the head is issued or dropped on that judgement, so a queue issues or drops at most one
+record every two clocks. A head is dropped, without using a token, when the ring was not active,
+was halted or was full in the judging clock, or when the ring is inactive or halted in the
+issuing clock. A dump record is dropped as stale when its generation differed from
+``chan_gen_i`` of its channel in the judging clock. In soft reset the head is dropped in every
+clock without judgement. A drop never waits for another queue.
 
-Each traffic class has a token bucket set by the lock page (``REGULATOR_*``, ``sn_regulator_t``).
-Its level L counts records in units of 1/65536. In every clock the bucket computes
+A head that can be issued waits for all of the following: the address register is empty, fewer
+than eight write bursts are outstanding and its class of its partition has a token. Among the
+heads that can be issued in one clock, a dump goes before a peak and a peak before a snapshot.
+When both partitions can issue in the chosen class, the one that did not issue last in that
+class goes first, starting with partition A after core reset.
+
+Every class of every partition has a token bucket, set by the lock page (``sn_regulator_t``). Its
+level L counts records in units of 1/65536. In every clock the bucket computes
 ``F = min(L + rate, burst * 65536)``. The class may issue when L is at least 65536, and L becomes
 ``F - 65536`` after an issue (0 if F is smaller) and F otherwise. L is 0 after core reset. The
 reset setting (rate 0x1000, burst 8) allows one record every 16 clocks, which is the full rate
-of the 64-bit port. A rate of 0 stops the class.
+of the 64-bit port. A rate of 0 stops the class of that partition.
+
+Channel occupancy and stale records
+-----------------------------------
+
+The engine counts, for each channel c, the dump records of c that it holds with the generation
+that ``chan_gen_i[c]`` had when they were counted. A record is counted from the clock after
+``record_i`` takes it until the clock after its B response arrives or it is dropped.
+``chan_busy_o[c]`` is high while the count is not zero. When ``chan_gen_i[c]`` differs from its
+value in the previous clock, the count is cleared, so ``chan_busy_o[c]`` is low from the clock
+after the change until a record of the new generation is taken. This bound holds whatever the
+state of the rings, the queues and memory, and a halted ring or a stalled memory never keeps a
+freed or moved channel busy.
+
+Records of the old generation that are still queued are dropped at the queue head as stale. They
+are counted in ``DMA_STALE``, raise ``stale_drop`` and are not counted as ring drops. A record
+whose burst was issued before the change is written and exposed as usual, so a ring receives the
+old run's records only ahead of the new run's. The channel state store must give a channel a new
+generation on free, on an ownership change and when its partition's soft reset starts. Since
+generations count modulo 256, a record that stays in the engine across 256 generations of its
+channel would count as current again.
+
+Acquisition reads
+-----------------
+
+The read engine takes a request into a register when ``acq_rd_ready_o`` is high and checks it
+in the next clock. A request is refused when any of the following holds:
+
+* ``addr`` is below the partition's window base;
+* ``addr + 8 * (len + 1)`` is above the window base plus the window size;
+* the burst crosses a 4 KB boundary or ``addr`` is not a multiple of 8;
+* the partition is in soft reset.
+
+A refused request issues no AR transfer and is answered with ``len + 1`` beats, one per clock,
+with ``error`` set and ``data`` zero. An accepted request issues one AR transfer and returns its
+R beats with ``error`` set on a beat whose response is not OKAY and on every later beat of the
+burst. Answers, refused or read, leave ``acq_rd_rsp_o`` in request order, one clock after the
+beat is formed, with ``last`` on the final beat. A request of one partition waits while reads of
+the other partition are on the bus.
+
+Snapshot capture
+----------------
+
+A capture copies ``length`` consecutive words of one band's sample ring into the partition's
+snapshot ring, one record per word. It starts at word ``start_word``, or when ``next`` is set at
+the word that the ring is writing when the request arrives (``ring_widx_i[b] / 128``). A start is
+refused, and ``refused`` is set, when the partition's capture is busy, ``length`` is zero or the
+band is not below the number of bands. Any band can be captured by either partition.
+
+The engine reads word w through the band's snapshot slot once the ring has completed it, that is
+when w is below ``ring_widx_i[b] / 128``. It holds one word per partition, hands it to the
+snapshot queue as a record laid out as in the records section, and only then reads the next word.
+When both partitions wait for the same band's slot, they take turns. When the ring answers with
+its overrun or error flag, the record of that word is marked truncated and last, its samples are
+zero and the capture stops. Otherwise the record of the last word is marked last. ``done`` and the
+``snapshot_done`` event follow the hand-over of the last record.
+
+The fields of ``sn_dma_capture_req_t`` and ``sn_dma_capture_status_t`` are listed in the
+following table.
+
+============================  ==============  =====  ==========================================
+Type                          Field           Width  Meaning
+============================  ==============  =====  ==========================================
+``sn_dma_capture_req_t``      ``valid``       1      Start, one clock wide
+                              ``next``        1      Start at the word being written
+                              ``band``        2      Band index
+                              ``start_word``  41     First ring word when ``next`` is clear
+                              ``length``      20     Number of words
+``sn_dma_capture_status_t``   ``busy``        1      Capture running or a record waiting
+                              ``done``        1      Last record handed over
+                              ``truncated``   1      Capture stopped by an overrun
+                              ``refused``     1      Last start was refused
+                              ``seq``         16     Number of accepted starts since reset
+                              ``count``       20     Records handed over by this capture
+============================  ==============  =====  ==========================================
+
+An accepted start clears ``done``, ``truncated`` and ``count``. Every start request sets
+``refused`` to its own outcome. A capture whose queue stays full while the ring moves on ends
+with a truncated record, so an overrun under a DMA stall is always reported.
 
 Errors and drops
 ----------------
@@ -161,14 +276,20 @@ Case                                           Action
 Ring full                                      Record dropped, counted, ``dma_ring_full``
 Ring disabled, window error or not yet active  Record dropped, counted, ``dma_ring_full``
 Ring halted                                    Record dropped, counted, ``dma_ring_full``
+Dump record of an old generation               Dropped, counted in ``DMA_STALE``, ``stale_drop``
 Time mark while another waits                  Stamp lost, counted, ``dma_ring_full``
 Response other than OKAY                       Ring halted, ``dma_error``
+Read outside the window or across 4 KB         Error beats, no AR transfer
+Read answered with an error                    Error beats from the first failing beat
+Ring overrun during a capture                  Truncated record, capture stops
 =============================================  ==============================================
 
-When a ring is halted, its write index stays at the record whose burst failed. Records of that
-ring already issued behind it are written but not exposed, and they are not counted as drops. The
-halt is cleared only by the partition's soft reset or by core reset. An error on one partition's
-ring has no effect on the other partition.
+The events are registered and follow their cause by one clock. The ``dma_ring_full`` and
+``dma_error`` events of the three rings of a partition are combined into one each. When a ring is
+halted, its write index stays at the record whose burst failed. Records of that ring already
+issued behind it are written but not exposed, and they are not counted as drops. The halt is
+cleared only by the partition's soft reset or by core reset. An error on one ring has no effect
+on any other ring.
 
 Soft reset
 ----------
@@ -176,48 +297,61 @@ Soft reset
 A partition's soft reset fences its traffic before anything is cleared. While
 ``soft_reset_i[p]`` is high:
 
-#. no new AW transfer is issued for partition p (an AW already presented stays until accepted);
+#. no new AW or AR transfer is issued for partition p (a transfer already presented stays until
+   accepted);
 #. the W beats of every burst already accepted are sent in order;
-#. the B responses of partition p are taken and discarded;
-#. the queue head of partition p is dropped one record per clock without counting, and a
-   partially staged record is abandoned;
-#. records offered on ``record_i[p]`` are taken at once and discarded, so stale dumps of the
-   partition's channels never need queue or ring space;
-#. the ring state of partition p (indices, drop count, halt and activity) is held at its reset
-   value.
+#. the B and R responses of partition p are taken and discarded, and no read beat of p appears
+   on ``acq_rd_rsp_o``;
+#. read requests of p are refused;
+#. the queue heads of partition p are dropped one record per clock without counting, and
+   partially staged records are abandoned;
+#. records offered on ``record_i[p]`` and ``peak_i[p]`` are taken at once and discarded, so stale
+   records never need queue or ring space;
+#. the capture of partition p stops, and its status returns to the reset value;
+#. the ring state of partition p (indices, drop counts, halts and activity) and ``DMA_STALE`` are
+   held at their reset values.
 
 ``soft_reset_idle_o[p]`` is high when partition p has no staged record, no waiting time mark, no
-queued record and no outstanding write. The register unit ends the soft reset only while it is
-high, so the reset ends only when nothing of the partition remains. The outstanding-write
-counters are not cleared by a soft reset. The other partition keeps issuing throughout.
+queued record, no outstanding write, no open read and no snapshot slot read in flight. The
+register unit ends the soft reset only while it is high. The outstanding-write counters are not
+cleared by a soft reset. The other partition keeps issuing throughout.
 
 The time from the start of the soft reset until ``soft_reset_idle_o[p]`` rises is at most
 
-``T = 8 * (A + 16 * W) + L + 48`` clocks,
+``T = 8 * (A + 16 * W) + L + 4 * (R + 256 * G) + 64`` clocks,
 
 where A is the longest time the memory holds ``awready`` low while ``awvalid`` is high, W is the
-longest time between two accepted W beats while ``wvalid`` is high, and L is the longest time
-from the last W beat of a burst to its B response. The factor 8 is the number of bursts that can
-be outstanding, all of which may be ahead of the partition's last burst in the W order. With a
-memory that takes one W beat in four clocks (W = 4), A = 4 and L = 64, the bound is 656 clocks
-(6.7 us). The whole soft reset adds the two-clock minimum and the end detection of the register
+longest time between two accepted W beats while ``wvalid`` is high, L is the longest time from the
+last W beat of a burst to its B response, R the longest time from an AR transfer to its first R
+beat and G the longest gap between R beats of one burst. The factor 8 is the number of write
+bursts that can be outstanding, all of which may be ahead of the partition's last burst in the W
+order, and the factor 4 the number of open reads, each of up to 256 beats. With a memory that
+takes one W beat in four clocks (W = 4), A = 4, L = 64 and no reads, the bound is 672 clocks
+(6.8 us). The whole soft reset adds the two-clock minimum and the end detection of the register
 unit.
 
 Core reset
 ----------
 
-``record_ready_o`` is low while ``rst_ni`` is low and in the first clock after it rises. Core
-reset clears the queues, rings, outstanding counters and regulators. The memory must be reset
-with the block, because responses to bursts issued before the reset are not expected.
+``record_ready_o``, ``peak_ready_o`` and ``acq_rd_ready_o`` are low while ``rst_ni`` is low, and
+the record ports also in the first clock after it rises. Core reset clears the queues, rings,
+counts, outstanding counters, regulators, the read engine and the captures. The memory must be
+reset with the block, because responses to bursts issued before the reset are not expected.
 
 Concurrent events
 -----------------
 
 The outcome of events that meet in one clock is fixed as follows.
 
-* A drop for one partition and an issue for the other happen in the same clock.
+* A drop of one queue and an issue of another happen in the same clock.
 * A B response of partition p in the clock in which its soft reset starts is discarded.
 * A dump record taken in the clock in which a stamp arrives is staged before the time-mark
   record. From the next clock, ``record_ready_o`` stays low until the time-mark record has been
   staged.
 * A drop and a lost time mark of one partition in the same clock add 2 to its drop count.
+* A generation change in the clock in which a record of that channel is taken, dropped or
+  answered clears the count, and the event is not counted.
+* A dump head judged current is issued and written even when its channel's generation changes
+  in the issuing clock.
+* An error response that halts a ring in the judging clock of its head drops that head in the
+  issuing clock.

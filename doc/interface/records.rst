@@ -131,3 +131,37 @@ fractional bits. It is ``0`` when ``s = 0``. Otherwise, with ``|d|`` the
 magnitude of ``d``, it is ``2^31 - 1`` when ``(|d| * 2^16) >> 31`` is not less
 than ``s``, and ``floor(|d| * 2^16 / s)`` in all other cases, negated when
 ``d`` and ``s`` differ in sign. Bits 63:32 are reserved.
+
+Snapshot Records
+================
+
+A snapshot record carries one word of a band's sample ring, that is 128 consecutive samples. The
+capture engine writes one record per word into the snapshot ring of the partition that asked for
+the capture, in word order. The words of a snapshot record are listed in the following table.
+Words 11 to 15 are zero.
+
+=====  =======  ==============  ==============================================================
+Word   Bits     Field           Description
+=====  =======  ==============  ==============================================================
+0-7    63:0     samples         Ring word bits 64w + 63 : 64w in word w, so sample k of the
+                                ring word is in bits 4k + 3 : 4k of the 512 bits
+8      3:0      type            4 for a snapshot record
+8      15       part            Partition that asked for the capture, 0 for A and 1 for B
+8      17:16    band            Band index
+8      24       last            Last record of the capture
+8      25       truncated       The ring had overwritten the word, so the capture stopped here
+8      63:32    number          Position of the record in its capture, from 0
+9      47:0     sample          Sample index of the first sample of the word (128 times the word)
+9      63:48    seq             Capture sequence number, ``CAPTURE_STATUS`` bits 31:16
+10     31:0     blank           Blank flags of the word, one per group of four samples
+=====  =======  ==============  ==============================================================
+
+A truncated record has zero samples and blank flags. The samples use the ring's 2-bit format,
+as the sample path section gives it. A record that is dropped because the snapshot ring is full
+leaves a gap in the numbers, and the ring's drop count shows it.
+
+Peak Records
+============
+
+A peak record is written into the peak ring exactly as the acquisition engine offers it on
+``peak_i``. Its layout belongs to the acquisition section.

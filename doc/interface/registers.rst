@@ -72,6 +72,7 @@ Offset             Region             Contents
 0x00300 - 0x003FF  DMA                Dump ring of the partition
 0x00400 - 0x004FF  Ring peek          Snapshot read of one ring word
 0x00500 - 0x005FF  Code window        Writes to the code SRAMs
+0x00600 - 0x006FF  DMA classes        Peak and snapshot rings, snapshot capture
 0x01000 - 0x013FF  Bands              One 0x100-byte block per band
 0x20000 - 0x3FFFF  Channels           One 0x400-byte block per channel
 =================  =================  ==============================================
@@ -203,10 +204,55 @@ Offset   Register           Access  Reset   Fields
 0x31C    ``DUMP_STATUS``    RO      0       0 active, 1 halted, 2 window error, 3 busy
 =======  =================  ======  ======  ======================================================
 
+Peak and snapshot rings
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Each page has a peak ring and a snapshot ring with the same register layout as the dump ring, at
+the offsets listed in the following table. ``DMA_STALE`` counts the partition's dump records that
+the DMA engine dropped because their channel had moved to a new generation.
+
+=============  ====================  ======  ======  ==================================================
+Offset         Register              Access  Reset   Fields
+=============  ====================  ======  ======  ==================================================
+0x600          ``PEAK_BASE_LO``      RW      0       31:7 ring base address bits 31:7, 6:0 read as 0
+0x604          ``PEAK_BASE_HI``      RW      0       7:0 ring base address bits 39:32
+0x608          ``PEAK_SIZE``         RW      0       19:0 ring size in records
+0x60C          ``PEAK_CTRL``         RW      0       0 enable
+0x610          ``PEAK_WIDX``         RO      0       19:0 hardware write index
+0x614          ``PEAK_RIDX``         RW      0       19:0 software read index
+0x618          ``PEAK_DROPS``        RO      0       31:0 records dropped, saturating
+0x61C          ``PEAK_STATUS``       RO      0       0 active, 1 halted, 2 window error, 3 busy
+0x620 - 0x63C  ``SNAP_*``            RW/RO   0       Snapshot ring, same layout as the peak ring
+0x660          ``DMA_STALE``         RO      0       31:0 stale dump records dropped, saturating
+=============  ====================  ======  ======  ==================================================
+
+Snapshot capture
+~~~~~~~~~~~~~~~~
+
+Software writes the start sample and the length, then writes ``CAPTURE_CTRL`` with bit 0 set,
+which sends one capture request to the DMA engine in the next clock. The start word is the start
+sample divided by 128, so the low seven bits of ``CAPTURE_START_LO`` are ignored. The capture
+registers are listed in the following table.
+
+=======  =======================  ======  ======  ===================================================
+Offset   Register                 Access  Reset   Fields
+=======  =======================  ======  ======  ===================================================
+0x640    ``CAPTURE_CTRL``         RW      0       0 start (reads 0), 1 next word, 5:4 band
+0x644    ``CAPTURE_START_LO``     RW      0       Start sample index bits 31:0
+0x648    ``CAPTURE_START_HI``     RW      0       15:0 start sample index bits 47:32
+0x64C    ``CAPTURE_LENGTH``       RW      0       19:0 number of ring words
+0x650    ``CAPTURE_STATUS``       RO      0       0 busy, 1 done, 2 truncated, 3 refused, 31:16 seq
+0x654    ``CAPTURE_COUNT``        RO      0       19:0 records handed to the snapshot queue
+=======  =======================  ======  ======  ===================================================
+
+The DMA section gives the refusal rules and the meaning of the status bits. Every register of the
+block is cleared by core reset and held at its reset value while the partition's soft reset is in
+progress. Offsets of the block that are not listed are unmapped.
+
 Ring peek
 ~~~~~~~~~
 
-A page reads one word of a band's sample ring through the ring's snapshot port. Software writes the
+A page reads one word of a band's sample ring through the ring's host read port. Software writes the
 word index, then writes ``PEEK_CTRL`` with the band, which starts the read. ``PEEK_STATUS.busy`` is
 set until the word arrives, and the word and its flags then stay in the page until the next peek.
 Both partitions may peek at every band. The peek registers are listed in the following table.
@@ -325,8 +371,8 @@ Port                        Dir  Type                             Description
 ``meas_cfg_o``              out  ``sn_meas_cfg_t``                Measurement and PPS settings
 ``tick_i``                  in   64                               Tick counter
 ``time_mark_i``             in   ``sn_time_mark_t``               Captured time-mark stamps
-``snap_req_o[b]``           out  ``sn_ring_rd_req_t``             Ring snapshot port requests
-``snap_rsp_i[b]``           in   ``sn_ring_rd_rsp_t``             Ring snapshot port responses
+``snap_req_o[b]``           out  ``sn_ring_rd_req_t``             Ring host read port requests
+``snap_rsp_i[b]``           in   ``sn_ring_rd_rsp_t``             Ring host read port responses
 ``chan_req_o``              out  ``sn_chan_req_t``                Channel block requests
 ``chan_rsp_i``              in   ``sn_chan_rsp_t``                Channel block responses
 ``code_req_o``              out  ``sn_cs_host_req_t``             Code word writes to the code unit
@@ -337,6 +383,12 @@ Port                        Dir  Type                             Description
 ``dma_cfg_o[p]``            out  ``sn_dma_ring_cfg_t``            Dump ring registers
 ``dma_status_i[p]``         in   ``sn_dma_ring_status_t``         Dump ring status
 ``tm_enable_o[p]``          out  1                                ``TM_CTRL.enable``
+``class_cfg_o[p][r]``       out  ``sn_dma_ring_cfg_t``            Peak (r = 0) and snapshot (r = 1) ring registers
+``class_status_i[p][r]``    in   ``sn_dma_ring_status_t``         Peak and snapshot ring status
+``capture_req_o[p]``        out  ``sn_dma_capture_req_t``         Snapshot capture start
+``capture_status_i[p]``     in   ``sn_dma_capture_status_t``      Snapshot capture status
+``stale_drops_i[p]``        in   32                               ``DMA_STALE``
+``regulator_o[p][k]``       out  ``sn_regulator_t``               Token bucket setting of class k of partition p
 ==========================  ===  ===============================  ===================================
 
 The event inputs of the units are combined by OR before ``events_i``. ``soft_reset_idle_i[p]`` is
@@ -377,29 +429,32 @@ The lock page holds the ownership and regulator settings, which it drives to eve
 performed. Once ``LOCK_CTRL.locked`` is set, every write to the lock page returns SLVERR and
 changes nothing until core reset. The lock page registers are listed in the following table.
 
-=============  =======================  ======  ==========  ===============================================
-Offset         Register                 Access  Reset       Fields
-=============  =======================  ======  ==========  ===============================================
-0x000          ``LOCK_CTRL``            RW      0           0 locked (writing 0 has no effect)
-0x004          ``LOCK_ERRORS``          RO      0           31:0 SLVERR count, saturating
-0x010          ``BAND_OWNER``           RW      0           Bit b owner of band b (0 A, 1 B)
-0x014          ``PPS_OWNER``            RW      0           0 owner of PPS (0 A, 1 B)
-0x018          ``MEAS_OWNER``           RW      0           0 owner of the measurement epoch (0 A, 1 B)
-0x020          ``CODE_SPLIT_DATA``      RW      half        12:0 first data code word of partition B
-0x024          ``CODE_SPLIT_PILOT``     RW      half        12:0 first pilot code word of partition B
-0x028          ``ACQ_WEIGHT``           RW      0x00000101  3:0 weight of A, 11:8 weight of B
-0x030          ``WINDOW_A_BASE_LO``     RW      0           Window A base address bits 31:0
-0x034          ``WINDOW_A_BASE_HI``     RW      0           7:0 bits 39:32
-0x038          ``WINDOW_A_SIZE_LO``     RW      0           Window A size in bytes, bits 31:0
-0x03C          ``WINDOW_A_SIZE_HI``     RW      0           7:0 bits 39:32
-0x040 - 0x04C  ``WINDOW_B_*``           RW      0           Window B, same layout as window A
-0x050          ``REGULATOR_DUMP``       RW      0x10000008  31:16 rate, 15:0 burst
-0x054          ``REGULATOR_PEAK``       RW      0x10000008  31:16 rate, 15:0 burst
-0x058          ``REGULATOR_SNAPSHOT``   RW      0x10000008  31:16 rate, 15:0 burst
-0x100 + 4 l    ``LANE_OWNER(l)``        RW      3           1:0 owner of lane l (``sn_lane_owner_e``)
-0x140 + 4 l    ``LANE_SHARE(l)``        RW      0           10:0 share of A, 26:16 share of B, load units
-0x400 + 4 c    ``CHAN_ASSIGN(c)``       RW      0           0 assigned, 1 owner (0 A, 1 B)
-=============  =======================  ======  ==========  ===============================================
+=============  =========================  ======  ==========  ===============================================
+Offset         Register                   Access  Reset       Fields
+=============  =========================  ======  ==========  ===============================================
+0x000          ``LOCK_CTRL``              RW      0           0 locked (writing 0 has no effect)
+0x004          ``LOCK_ERRORS``            RO      0           31:0 SLVERR count, saturating
+0x010          ``BAND_OWNER``             RW      0           Bit b owner of band b (0 A, 1 B)
+0x014          ``PPS_OWNER``              RW      0           0 owner of PPS (0 A, 1 B)
+0x018          ``MEAS_OWNER``             RW      0           0 owner of the measurement epoch (0 A, 1 B)
+0x020          ``CODE_SPLIT_DATA``        RW      half        12:0 first data code word of partition B
+0x024          ``CODE_SPLIT_PILOT``       RW      half        12:0 first pilot code word of partition B
+0x028          ``ACQ_WEIGHT``             RW      0x00000101  3:0 weight of A, 11:8 weight of B
+0x030          ``WINDOW_A_BASE_LO``       RW      0           Window A base address bits 31:0
+0x034          ``WINDOW_A_BASE_HI``       RW      0           7:0 bits 39:32
+0x038          ``WINDOW_A_SIZE_LO``       RW      0           Window A size in bytes, bits 31:0
+0x03C          ``WINDOW_A_SIZE_HI``       RW      0           7:0 bits 39:32
+0x040 - 0x04C  ``WINDOW_B_*``             RW      0           Window B, same layout as window A
+0x050          ``REGULATOR_DUMP``         RW      0x10000008  Partition A dumps, 31:16 rate, 15:0 burst
+0x054          ``REGULATOR_PEAK``         RW      0x10000008  Partition A peaks, same fields
+0x058          ``REGULATOR_SNAPSHOT``     RW      0x10000008  Partition A snapshots, same fields
+0x060          ``REGULATOR_B_DUMP``       RW      0x10000008  Partition B dumps, same fields
+0x064          ``REGULATOR_B_PEAK``       RW      0x10000008  Partition B peaks, same fields
+0x068          ``REGULATOR_B_SNAPSHOT``   RW      0x10000008  Partition B snapshots, same fields
+0x100 + 4 l    ``LANE_OWNER(l)``          RW      3           1:0 owner of lane l (``sn_lane_owner_e``)
+0x140 + 4 l    ``LANE_SHARE(l)``          RW      0           10:0 share of A, 26:16 share of B, load units
+0x400 + 4 c    ``CHAN_ASSIGN(c)``         RW      0           0 assigned, 1 owner (0 A, 1 B)
+=============  =========================  ======  ==========  ===============================================
 
 "Half" is CODE_WORDS / 2, that is 3072 in the large build and 1536 in the small build. Code words
 below the split belong to partition A and the others to partition B. The regulator fields are

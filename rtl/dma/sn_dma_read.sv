@@ -49,15 +49,20 @@ module sn_dma_read
   // Request register
   // ---------------------------------------------------------------------------
   sn_acq_rd_req_t req_q;
+  logic           run_q;
   logic           advance;
 
-  assign ready_o = !req_q.valid || advance;
+  assign ready_o = run_q && (!req_q.valid || advance);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      run_q <= 1'b0;
       req_q <= '0;
-    end else if (ready_o) begin
-      req_q <= req_i;
+    end else begin
+      run_q <= 1'b1;
+      if (ready_o) begin
+        req_q <= req_i;
+      end
     end
   end
 

@@ -1433,7 +1433,8 @@ module tb_sn_dma;
     first = rings.written[0] - 40;
     done_before = done_events[PA];
     start_capture(PA, 0, 1'b0, first, 10);
-    check(capture_status[PA].busy, "capture A not busy after its start");
+    check(capture_status[PA].busy && !capture_status[PA].refused,
+          "capture A not busy, or refused, after its start");
     wait_capture(PA, "history");
     check(capture_status[PA].done && !capture_status[PA].truncated && capture_status[PA].count == 10,
           $sformatf("history: status done %0d truncated %0d count %0d", capture_status[PA].done,
