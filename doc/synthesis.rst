@@ -95,6 +95,11 @@ close it. Without sizing, nets with fanouts in the hundreds or thousands are lef
 most of the slack of such a unit is fanout that placement will buffer. The depth of its paths is
 the better measure, and section 4 gives it.
 
+The dma row was measured before the peak and snapshot rings, the read engine, snapshot capture
+and the per-channel occupancy were added, and before the ring-full and error events were
+registered. The present ``sn_dma`` has not completed ``make synth-dma``, so its cells and slack
+are not known, and its row stays as measured until a new run replaces it.
+
 The SRAM macros account for 4.420 mm² of ring (nine 2048x64), 0.373 mm² of dma (four),
 0.958 mm² of trk (eleven), 1.970 mm² of cs (four 2048x64) and 1.574 mm² of ctx (fourteen).
 
@@ -151,7 +156,8 @@ failing register group. Depth counts the combinational cells on the path, buffer
      - ``ring_cfg_i`` (ring size) to ``events_o``
      - -1.841
      - 22
-     - ring-full event combinational from settings to output
+     - ring-full event combinational from settings to output. The event is now registered, and
+       the ring-full decision is made a clock before the issue, but this has not been timed
    * - trk
      - ``dump_i`` to ``dump_ready_o``
      - -1.534

@@ -18,7 +18,7 @@ module tb_sn_dma;
 
   // Fence bound: bursts in flight, beats per burst and pipeline allowance
   localparam int unsigned FENCE_BURSTS = 8;
-  localparam int unsigned FENCE_ALLOWANCE = 48;
+  localparam int unsigned FENCE_ALLOWANCE = 64;
 
   // ---------------------------------------------------------------------------
   // Clock, reset and watchdog
