@@ -82,7 +82,7 @@ im     full     1,246      0.019       0          0      1.933      5.339  done
 ring   full     4,502      4.498       9          0      0.528      0.528  done
 meas   full    19,784      0.286       0          8     -0.251      3.901  done
 reg    full    28,697      0.514       0          0      0.883      6.201  done
-dma    full    20,006      0.717       4          2     -1.841      3.981  done
+dma    full   169,773      3.268      12      2,842    -52.189    -50.269  skipped
 trk    full    85,322      2.064      11         29     -1.534     -1.422  done
 sched  full   252,022      3.067       0      7,719    -46.572    -45.572  skipped
 lane   full   537,619      5.932       0      5,834    -25.721    -25.721  skipped
@@ -95,12 +95,17 @@ close it. Without sizing, nets with fanouts in the hundreds or thousands are lef
 most of the slack of such a unit is fanout that placement will buffer. The depth of its paths is
 the better measure, and section 4 gives it.
 
-The dma row was measured before the peak and snapshot rings, the read engine, snapshot capture
-and the per-channel occupancy were added, and before the ring-full and error events were
-registered. The present ``sn_dma`` has not completed ``make synth-dma``, so its cells and slack
-are not known, and its row stays as measured until a new run replaces it.
+The dma row was measured on the engine with peak and snapshot rings, reads, capture and channel
+occupancy, with the ring-full and error events registered. Three later changes are not in it:
+the ring-open term in the issue decision, the read port's not-ready in core reset, and the
+registered read ready, read windows and regulator settings. The ring-full event path is gone from
+the list of failing paths. Its worst paths all run through one net, the take enable of a dump
+queue's 1,024 staging flops, which the netlist drives from a single unsized NAND3 (31 ns).
+Because that puts the unit more than a clock period short, sizing was skipped, so the figures
+show fanout rather than logic depth. The worst paths that do not pass through that net are
+listed in the failing-path table.
 
-The SRAM macros account for 4.420 mm² of ring (nine 2048x64), 0.373 mm² of dma (four),
+The SRAM macros account for 4.420 mm² of ring (nine 2048x64), 1.120 mm² of dma (twelve),
 0.958 mm² of trk (eleven), 1.970 mm² of cs (four 2048x64) and 1.574 mm² of ctx (fourteen).
 
 The SG13G2 2048x64 macro needs 9.0 ns from clock to read data at the slow corner, and the
@@ -153,11 +158,32 @@ failing register group. Depth counts the combinational cells on the path, buffer
      - 32
      - decrement feeding a three-operand add
    * - dma
-     - ``ring_cfg_i`` (ring size) to ``events_o``
-     - -1.841
-     - 22
-     - ring-full event combinational from settings to output. The event is now registered, and
-       the ring-full decision is made a clock before the issue, but this has not been timed
+     - ``soft_reset_i`` to a dump queue's staging flops
+     - -52.189
+     - 9
+     - take enable of 1,024 flops driven by one unsized NAND3, sizing skipped
+   * - dma
+     - ``lock_cfg_i`` (window) to ``acq_rd_ready_o``
+     - -4.482
+     - 56
+     - window check combinational from input to output. Ready now comes from flops only (not
+       timed yet)
+   * - dma
+     - ``regulator_i`` to a token bucket level
+     - -1.740
+     - 67
+     - 32-bit fill and compare behind an input port. The setting is now registered (not timed
+       yet)
+   * - dma
+     - ``ring_cfg_i`` to the ring settings check
+     - -0.910
+     - 57
+     - window compare behind an input port, before sizing
+   * - dma
+     - occupancy event register to a channel count
+     - -0.842
+     - 54
+     - generation lookup, compare and count update in one clock, before sizing
    * - trk
      - ``dump_i`` to ``dump_ready_o``
      - -1.534

@@ -183,8 +183,8 @@ class goes first, starting with partition A after core reset.
 Every class of every partition has a token bucket, set by the lock page (``sn_regulator_t``). Its
 level L counts records in units of 1/65536. In every clock the bucket computes
 ``F = min(L + rate, burst * 65536)``. The class may issue when L is at least 65536, and L becomes
-``F - 65536`` after an issue (0 if F is smaller) and F otherwise. L is 0 after core reset. The
-reset setting (rate 0x1000, burst 8) allows one record every 16 clocks, which is the full rate
+``F - 65536`` after an issue (0 if F is smaller) and F otherwise. L is 0 after core reset. A new
+setting is used from the second clock after it changes. The reset setting (rate 0x1000, burst 8) allows one record every 16 clocks, which is the full rate
 of the 64-bit port. A rate of 0 stops the class of that partition.
 
 Channel occupancy and stale records
@@ -210,8 +210,9 @@ channel would count as current again.
 Acquisition reads
 -----------------
 
-The read engine takes a request into a register when ``acq_rd_ready_o`` is high and checks it
-in the next clock. A request is refused when any of the following holds:
+The read engine takes a request into a register when ``acq_rd_ready_o`` is high, which it is
+while that register is empty, and checks it in the next clock against the memory windows of the
+clock before. A request is refused when any of the following holds:
 
 * ``addr`` is below the partition's window base;
 * ``addr + 8 * (len + 1)`` is above the window base plus the window size;

@@ -20,12 +20,22 @@ module sn_dma_bucket
   logic [  TOKEN_LEVEL_W:0] capacity;
   logic [TOKEN_LEVEL_W-1:0] capped;
   logic [TOKEN_LEVEL_W-1:0] level_q;
+  sn_regulator_t            setting_q;
+
+  // The setting is registered, because it arrives from another unit.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      setting_q <= '0;
+    end else begin
+      setting_q <= setting_i;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Fill, cap and take
   // ---------------------------------------------------------------------------
-  assign filled   = (TOKEN_LEVEL_W + 1)'(level_q) + (TOKEN_LEVEL_W + 1)'(setting_i.rate);
-  assign capacity = (TOKEN_LEVEL_W + 1)'(setting_i.burst) << TOKEN_FRACTION_W;
+  assign filled   = (TOKEN_LEVEL_W + 1)'(level_q) + (TOKEN_LEVEL_W + 1)'(setting_q.rate);
+  assign capacity = (TOKEN_LEVEL_W + 1)'(setting_q.burst) << TOKEN_FRACTION_W;
   assign capped   = (filled > capacity) ? TOKEN_LEVEL_W'(capacity) : TOKEN_LEVEL_W'(filled);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
