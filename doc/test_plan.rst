@@ -37,7 +37,9 @@ Prefix             Scope
                    cases (secondary sync, BOC hold-off, loss of lock, reopened loop), settings
                    copy from restore beats
 ``acq_``           FFT bit-exact at every size, E1 CBOC acquisition, weighted sharing
-``dma_``           Dump rings under backpressure, errors, slow memory and soft reset
+``dma_``           Dump, peak and snapshot rings, dumps first, token buckets per class and
+                   partition, window-checked reads, snapshot capture with overrun, channel
+                   release by generation under a halted ring, soft reset fencing writes and reads
 ``reg_``           Register map, ownership, code window, C header against the RTL package
 ``top_``           Sample path, registers, resets and isolation through ``sn_top``
 ``e2e_``           Channels from band port to memory, records bit-exact within 2.0 ms, pulse
@@ -303,6 +305,20 @@ The following tests wait for features that are not built or for runs that are no
    * - Secondary sync on every code length
      - Sync on the 4, 10, 20 and 100-chip codes. The loop bench generates only E1 and E5 AltBOC
        signals, and AltBOC runs without sync.
+   * - Free and reallocation under a halted ring
+     - Partition B runs two channels on a shared lane while partition A runs one. An error
+       response halts B's dump ring, and B's other channel keeps its records flowing into the
+       halted ring. B frees one channel. ``STATUS.busy`` of that channel must read 0 within the
+       bound of the channel section once its job and dump have left the lane and the tracking
+       processor, although B's DMA queue never drains. The lock page then moves the channel to
+       partition A before locking, A allocates and starts it, and A's records of the channel
+       are bit-exact and in order in A's ring, while none of the old run appears there.
+   * - Snapshot capture through ``sn_top``
+     - Partition A captures 64 words of the L1/E1 ring from a start sample 2 ms back, and B
+       captures 16 words of the same band from the next word at the same time. Every snapshot
+       record is compared with the sample-path model's ring words, flags and sample indices. A
+       second capture with the memory model stalled for longer than the ring's 5.3 ms must end
+       with a truncated record, ``CAPTURE_STATUS.truncated`` and one ``snapshot_done`` interrupt.
    * - Acquisition soft reset in the remaining states
      - A partition soft reset in the replica part of the prologue, in a flush and while a
        record waits, beyond the two cases of ``acq_reset`` and ``acq_reset_prologue``.
