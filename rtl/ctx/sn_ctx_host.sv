@@ -181,11 +181,18 @@ module sn_ctx_host
   sn_cs_status_e                            cs_status_q;
   logic                                     rate_ok_q;
   logic                                     interval_ok_q;
-  logic          [              63:0]       interval_chips_q;
-  logic          [              63:0]       interval_limit_q;
+  logic                                     pair_gen_q;
+  logic          [   INTERVAL_STEP_W:0]     interval_step_q;
+  logic          [DUMP_PERIODS_W-1:0]       periods_shift_q;
+  logic          [   INTERVAL_CHIPS_W-1:0]  length_shift_q;
+  logic          [   INTERVAL_CHIPS_W-1:0]  chips_sum_q;
+  logic          [              15:0]       samples_shift_q;
+  logic          [   INTERVAL_LIMIT_W-1:0]  rate_shift_q;
+  logic          [   INTERVAL_LIMIT_W-1:0]  limit_sum_q;
+  logic                                     interval_done;
   logic          [        SIDX_W-1:0]       start_sample;
   logic          [        SIDX_W-1:0]       chan_widx;
-  logic          [              31:0]       samples_ms;
+  logic          [              15:0]       samples_ms;
   sn_cs_cfg_t                               code_cfg;
   logic          [               1:0]       epoch_gen;
   logic          [       CS_CHIP_W:0]       epoch_length;
@@ -195,7 +202,7 @@ module sn_ctx_host
 
   assign start_sample = {req_q.wdata[15:0], start_lo_q[part]};
   assign chan_widx = ring_widx_i[chan_band];
-  assign samples_ms = (BAND_RATE_DIV[chan_band] == 2) ? SAMPLES_MS_R2 : SAMPLES_MS_R4;
+  assign samples_ms = (BAND_RATE_DIV[chan_band] == 2) ? 16'(SAMPLES_MS_R2) : 16'(SAMPLES_MS_R4);
   assign staged_rate_set = staged_rate_set_q;
 
   // Shortest epoch: dump periods of the epoch generator, cut by secondary edges when aligned
@@ -289,6 +296,7 @@ module sn_ctx_host
           else if (start_sample < chan_widx) result = RESULT_PAST;
           else if (!interval_ok_q) result = RESULT_INTERVAL;
           else if (cs_status_q != CS_STATUS_OK) result = RESULT_CODE;
+          else if (pair_gen_q) result = RESULT_CODE;
           else if (!rate_ok_q) result = RESULT_RATE;
         end
         REG_STOP, REG_FREE: begin
@@ -354,7 +362,9 @@ module sn_ctx_host
         state_d = HOST_INTERVAL;
       end
       HOST_INTERVAL: begin
-        state_d = HOST_EFFECT;
+        if (interval_done) begin
+          state_d = HOST_EFFECT;
+        end
       end
       HOST_EFFECT: begin
         if (!blocked) begin
@@ -471,11 +481,41 @@ module sn_ctx_host
           sn_cs_decode(code_words_q), part, lock_cfg_i.code_split_data, lock_cfg_i.code_split_pilot
       );
       rate_ok_q <= sn_cs_rate_ok(code_rate_q);
-      interval_chips_q <= {32'(epoch_periods) * 32'(epoch_length), 32'd0};
-      interval_limit_q <= 64'(code_rate_q) * 64'(samples_ms);
+      pair_gen_q <= code_cfg.interleave && (epoch_gen_q == 2'd1);
     end
-    if (state_q == HOST_INTERVAL) begin
-      interval_ok_q <= interval_chips_q >= interval_limit_q;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Interval check
+  // ---------------------------------------------------------------------------
+  // K L and R_p S_ms are formed by shift and add, one multiplier bit per cycle,
+  // over the 16 bits of S_ms, and only for a START.
+  assign interval_done = (addr != REG_START) || (interval_step_q == (INTERVAL_STEP_W + 1)'(16));
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == HOST_CHECK) begin
+      interval_step_q <= '0;
+      periods_shift_q <= epoch_periods;
+      length_shift_q  <= INTERVAL_CHIPS_W'(epoch_length);
+      chips_sum_q     <= '0;
+      samples_shift_q <= samples_ms;
+      rate_shift_q    <= INTERVAL_LIMIT_W'(code_rate_q);
+      limit_sum_q     <= '0;
+    end else if ((state_q == HOST_INTERVAL) && !interval_done) begin
+      interval_step_q <= interval_step_q + 1'b1;
+      periods_shift_q <= periods_shift_q >> 1;
+      length_shift_q  <= length_shift_q << 1;
+      samples_shift_q <= samples_shift_q >> 1;
+      rate_shift_q    <= rate_shift_q << 1;
+      if (periods_shift_q[0]) begin
+        chips_sum_q <= chips_sum_q + length_shift_q;
+      end
+      if (samples_shift_q[0]) begin
+        limit_sum_q <= limit_sum_q + rate_shift_q;
+      end
+    end
+    if ((state_q == HOST_INTERVAL) && interval_done) begin
+      interval_ok_q <= {chips_sum_q, 32'd0} >= (INTERVAL_CHIPS_W + 32)'(limit_sum_q);
     end
   end
 
@@ -485,7 +525,14 @@ module sn_ctx_host
   logic [C-1:0][18:0] result_q;
   logic [  2:0]       result_check;
 
-  assign result_check = (result == RESULT_CODE) ? cs_status_q : CS_STATUS_OK;
+  // The lane takes CM/CL epochs from generator 0 only, so a pair timed by
+  // generator 1 is refused with the MODE code check status.
+  always_comb begin
+    result_check = CS_STATUS_OK;
+    if (result == RESULT_CODE) begin
+      result_check = (cs_status_q != CS_STATUS_OK) ? cs_status_q : CS_STATUS_MODE;
+    end
+  end
 
   logic        rsp_valid_q;
   logic        rsp_error_q;

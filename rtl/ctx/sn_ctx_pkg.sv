@@ -47,6 +47,11 @@ package sn_ctx_pkg;
   localparam int unsigned SAMPLES_MS_R4 = 24552;
   localparam int unsigned SAMPLES_MS_R2 = 49104;
 
+  // Interval check operand widths: K L in chips and R_p S_ms
+  localparam int unsigned INTERVAL_STEP_W  = 4;
+  localparam int unsigned INTERVAL_CHIPS_W = 21 + DUMP_PERIODS_W;
+  localparam int unsigned INTERVAL_LIMIT_W = 32 + 16;
+
   // ---------------------------------------------------------------------------
   // Channel register words
   // ---------------------------------------------------------------------------

@@ -12,9 +12,15 @@ package sn_sched_pkg;
   // ---------------------------------------------------------------------------
   // Slot table
   // ---------------------------------------------------------------------------
-  localparam int unsigned SCHED_SLOTS   = 64;
-  localparam int unsigned SLOT_W        = $clog2(SCHED_SLOTS);
-  localparam int unsigned SCHED_KEY_W   = 1 + TICK_W + CHAN_W;
+  localparam int unsigned SCHED_SLOTS    = 64;
+  localparam int unsigned SLOT_W         = $clog2(SCHED_SLOTS);
+
+  // Narrow copies kept per slot: start sample bits for the release compare
+  // and deadline bits for the rank key
+  localparam int unsigned RELEASE_W      = 20;
+  localparam int unsigned KEY_DEADLINE_W = 16;
+  localparam int unsigned FAR_SAMPLES    = 1 << (RELEASE_W - 1);
+  localparam int unsigned STALE_TICKS    = 1 << (KEY_DEADLINE_W - 2);
 
   // Index widths of the build's channel, band and lane arrays
   localparam int unsigned CHAN_IDX_W    = $clog2(NUM_CHANNELS);
@@ -35,6 +41,39 @@ package sn_sched_pkg;
 
   function automatic int unsigned load_cost(input logic [BAND_IDX_W-1:0] band);
     return (BAND_RATE_DIV[band] == 2) ? LOAD_UNITS_R2 : LOAD_UNITS_R4;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Rank key and slot record
+  // ---------------------------------------------------------------------------
+  typedef enum logic [1:0] {
+    RANK_STALE   = 2'd0,
+    RANK_LATE    = 2'd1,
+    RANK_ON_TIME = 2'd2
+  } sn_sched_rank_e;
+
+  typedef struct packed {
+    logic                       resuming;
+    sn_sched_rank_e             rank;
+    logic [KEY_DEADLINE_W-1:0]  deadline;
+    logic [CHAN_W-1:0]          chan;
+  } sn_sched_key_t;
+
+  typedef struct packed {
+    logic [SIDX_W-1:0]          start;
+    logic [EPOCH_W-1:0]         epoch;
+    logic [TICK_W-1:0]          deadline;
+  } sn_sched_record_t;
+
+  // Deadlines of late and on-time keys are compared modulo 2^16, which is exact
+  // while the keys of one rank lie within 2^15 ticks of each other.
+  function automatic logic key_before(input sn_sched_key_t a, input sn_sched_key_t b);
+    logic [KEY_DEADLINE_W-1:0] diff;
+    diff = a.deadline - b.deadline;
+    if (a.resuming != b.resuming) return b.resuming;
+    if (a.rank != b.rank) return a.rank < b.rank;
+    if ((a.rank != RANK_STALE) && (a.deadline != b.deadline)) return diff[KEY_DEADLINE_W-1];
+    return a.chan < b.chan;
   endfunction
 
   // ---------------------------------------------------------------------------

@@ -487,6 +487,25 @@
     write_expect(0, c, W_COMMIT, 32'd6, R_PENDING, "second commit while pending");
     write_expect(0, c, 'h50, 0, R_ADDRESS, "unmapped word");
     write_expect(0, c, W_STATUS, 0, R_ADDRESS, "read-only word");
+
+    // CM/CL pair timed by generator 1, refused with CODE and MODE, then by generator 0
+    write_expect(0, c, W_CFG + 16, 32'h8000_0001, R_OK, "CM/CL pair, generator 0");
+    write_expect(0, c, W_CFG + 17, 32'd1023, R_OK, "generator 0 period");
+    write_expect(0, c, W_CFG + 28, 32'h1, R_OK, "generator 1 LFSR mode");
+    write_expect(0, c, W_CFG + 29, 32'd1023, R_OK, "generator 1 period");
+    write_expect(0, c, W_CFG + LW_CODE_RATE, 32'(rate_of[c]), R_OK, "nominal code rate");
+    write_expect(0, c, W_CFG + LW_MODE, 32'h1000, R_OK, "epoch generator 1");
+    begin
+      bit error;
+      access(0, c, W_START_LO, 1'b1, 32'(widx_at(0, tick) + 512), error, v);
+      access(0, c, W_START, 1'b1, 0, error, v);
+      check(error, "CM/CL start timed by generator 1 accepted");
+      read(0, c, W_RESULT, v);
+      check((v[3:0] == 4'(R_CODE)) && (v[18:16] == 3'd1),
+            $sformatf("CM/CL generator 1 refusal RESULT 0x%08x", v));
+    end
+    write_expect(0, c, W_CFG + LW_MODE, 32'h0, R_OK, "epoch generator 0");
+    start_expect(c, widx_at(0, tick) + 512, R_OK, "CM/CL start timed by generator 0");
   endtask
 
   // ---------------------------------------------------------------------------
@@ -758,6 +777,165 @@
   endtask
 
   // ---------------------------------------------------------------------------
+  // Narrow deadline key: wrap, late and stale ranks, resume
+  // ---------------------------------------------------------------------------
+  // Start sample of a band 0 job whose deadline falls on or just before tick d
+  function automatic longint unsigned start_for_deadline(longint unsigned d);
+    return (d - phase(0)) / rate_div(0) - 4096;
+  endfunction
+
+  // Opens the lane and checks the order of the first job of each listed channel
+  task automatic open_lane_expect(int expected[$], string what);
+    int              n;
+    int              first[$];
+    longint unsigned limit;
+    n     = issue_order.size();
+    limit = tick + 20000;
+    credits[0] = -1;
+    foreach (expected[i]) begin
+      int at;
+      at = -1;
+      while ((at < 0) && (tick < limit)) begin
+        for (int k = n; k < issue_order.size(); k++) begin
+          if ((at < 0) && (issue_order[k] == expected[i])) at = k;
+        end
+        if (at < 0) @(posedge clk);
+      end
+      check(at >= 0, $sformatf("%s: channel %0d was never issued", what, expected[i]));
+      first.push_back(at);
+    end
+    for (int i = 1; i < first.size(); i++) begin
+      check(first[i] > first[i-1],
+            $sformatf("%s: first job of channel %0d issued at %0d, before channel %0d at %0d", what,
+                      expected[i], first[i] - n, expected[i-1], first[i-1] - n));
+    end
+  endtask
+
+  task automatic start_at(int c, longint unsigned s, bit closed = 1'b0);
+    result_e r;
+    start(c, s, closed, r);
+    check(r == R_OK, $sformatf("start of channel %0d at %0d refused with %s", c, s, r.name()));
+  endtask
+
+  task automatic test_key_wrap();
+    longint unsigned edge_tick;
+    longint unsigned early;
+    longint unsigned late;
+    int              order[$];
+    int              a;
+    int              b;
+    a = 5;
+    b = 4;
+    credits[0] = 0;
+    alloc(a, 0, 0);
+    configure(a, 0);
+    alloc(b, 0, 0);
+    configure(b, 0);
+
+    // Deadlines 64 ticks either side of a multiple of 2^16, the earlier one on the higher channel
+    edge_tick = ((tick + 30000) | 64'hFFFF) + 1;
+    early = start_for_deadline(edge_tick - 64);
+    late  = start_for_deadline(edge_tick + 64);
+    check((job_deadline(0, early) % 65536 > 65000) && (job_deadline(0, late) % 65536 < 100),
+          "wrap deadlines do not straddle the 2^16 edge");
+    start_at(a, early);
+    start_at(b, late);
+    while (widx_at(0, tick) < late + 2048 + 256) @(posedge clk);
+    idle(32);
+    check(tick < job_deadline(0, early), "wrap jobs already late when the lane opens");
+    order = '{a, b};
+    open_lane_expect(order, "deadline wrap");
+    idle(2000);
+    free_all();
+    idle(4000);
+  endtask
+
+  task automatic test_key_late();
+    longint unsigned open_tick;
+    int              order[$];
+    int              x;
+    int              y;
+    int              z;
+    int              w;
+    x = 8;
+    y = 6;
+    z = 7;
+    w = 9;
+    credits[0] = 0;
+    order = '{x, y, z, w};
+    foreach (order[i]) begin
+      alloc(order[i], 0, 0);
+      configure(order[i], 0);
+    end
+
+    // Two stale jobs, one late job and one on time when the lane opens
+    open_tick = tick + 60000;
+    start_at(x, start_for_deadline(open_tick - 30000));
+    start_at(y, start_for_deadline(open_tick - 20000));
+    start_at(z, start_for_deadline(open_tick - 5000));
+    start_at(w, start_for_deadline(open_tick + 4000));
+    wait_until(open_tick);
+    check(widx_at(0, tick) >= start_sample[w] + 2048 + 128, "on-time job not released at the opening");
+
+    // Stale jobs by channel, then the late one, then the one on time
+    order = '{y, x, z, w};
+    open_lane_expect(order, "late ranks");
+    idle(2000);
+    free_all();
+    idle(4000);
+  endtask
+
+  task automatic test_key_resume();
+    longint unsigned epoch2_deadline;
+    longint unsigned entry_tick;
+    longint unsigned y_start;
+    int              order[$];
+    int              x;
+    int              y;
+    x = 10;
+    y = C / 2 + 10;
+    alloc(x, 0, 0);
+    configure(x, 0);
+    alloc(y, 0, 0);
+    configure(y, 0);
+    credits[0] = -1;
+    start_soon(x, 1'b1, 256);
+
+    // Partition A's entries wait until after the deadline of the first job of epoch 2
+    epoch2_deadline = job_deadline(0, start_sample[x] + 2 * longint'(interval_of[x]));
+    entry_tick = epoch2_deadline + 1000;
+    trk_hold_until[0] = entry_tick;
+
+    // The later channel is released shortly before the entry, on time at the opening
+    y_start = ((entry_tick - 2000 - phase(0)) / rate_div(0) - 2048) / 128 * 128;
+    wait_until(entry_tick - 20000);
+    start_at(y, y_start);
+    wait_until(entry_tick - 3000);
+    credits[0] = 0;
+    while (!update_tick.exists(key(x, 0)) || (update_tick[key(x, 0)] < start_tick[x]))
+      @(posedge clk);
+    idle(32);
+    check(tick < job_deadline(0, y_start), "the on-time channel is already late at the opening");
+    check(tick > epoch2_deadline, "the held channel is not late at the opening");
+
+    // The resuming channel ranks below the on-time one despite its earlier deadline
+    order = '{y, x};
+    open_lane_expect(order, "resume rank");
+    trk_hold_until[0] = 0;
+    idle(2000);
+    free_all();
+    idle(4000);
+  endtask
+
+  task automatic test_key();
+    set_lane(0, 2, 819, 819);
+    idle(2);
+    test_key_wrap();
+    test_key_late();
+    test_key_resume();
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Dispatch
   // ---------------------------------------------------------------------------
   task automatic run_test(string name);
@@ -773,6 +951,7 @@
       "lock_reassign": test_lock_reassign();
       "soft_reset":   test_soft_reset();
       "busy_churn":   test_busy_churn();
+      "key":          test_key();
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask
