@@ -106,5 +106,15 @@ synth-%:
 	  openroad -no_init -no_splash -exit syn/sta.tcl > $(SYNTH_DIR)/$*/sta.log
 	@tail -1 $(SYNTH_DIR)/$*/sta.log
 
+# Per-module cell counts with the hierarchy kept, no timing
+breakdown-%:
+	@rm -rf $(SYNTH_DIR)/$*-hier
+	@mkdir -p $(SYNTH_DIR)/$*-hier
+	SYNTH_HIER=1 SYNTH_TOP=$(call synth_top,$*) SYNTH_OUT=$(SYNTH_DIR)/$*-hier \
+	  SYNTH_PERIOD_NS=$(SYNTH_PERIOD_NS) \
+	  SYNTH_SOURCES="$(or $(SYNTH_SOURCES_$*),$(call synth_sources,$*))" \
+	  yosys -q -l $(SYNTH_DIR)/$*-hier/yosys.log -c syn/synth.tcl
+	@grep -E "^=== |Number of cells|Chip area" $(SYNTH_DIR)/$*-hier/stat.txt
+
 clean:
 	rm -rf build

@@ -29,7 +29,7 @@ Prefix             Scope
 ``cs_``            Code generators, memory codes, rated-mix code load, refusals, reset
 ``lane_``          Lane against its testbench model: every modulation, masks, commands, rate
 ``cluster_``       Code unit and lanes against the reference model for every signal type
-``sched_``         Admission, EDF order, hold, resume from hold, busy under churn
+``sched_``         Admission, EDF order, deadline key wrap and late ranks, hold, resume, churn
 ``ctx_``           Commit race, start checks, null entries, free and reallocate, lock change
 ``trk_``           Records, stale drops, aligned bursts, alternate service, reset
 ``dma_``           Dump rings under backpressure, errors, slow memory and soft reset

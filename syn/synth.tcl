@@ -34,7 +34,9 @@ hierarchy -check -top $top
 # Generic synthesis
 # Adders are mapped to Kogge-Stone carry trees before ABC sees them, because
 # ABC alone leaves them as ripple chains.
-synth -flatten -top $top -noabc -extra-map $flow/platforms/common/lcu_kogge_stone.v
+# SYNTH_HIER keeps the module hierarchy for a per-module cell breakdown.
+set flatten [expr {[info exists ::env(SYNTH_HIER)] ? {} : {-flatten}}]
+synth {*}$flatten -top $top -noabc -extra-map $flow/platforms/common/lcu_kogge_stone.v
 chformal -remove
 delete t:\$print
 opt -purge

@@ -203,6 +203,8 @@ made in cycle e in this order:
    below.
 #. CODE unless ``sn_cs_check`` of configuration words 16 to 63 returns OK for the partition and
    the lock page's code splits.
+#. CODE with code check status MODE when ``interleave`` is set and ``epoch_gen`` is 1, because
+   the lane takes CM/CL epochs from generator 0 only.
 #. RATE unless ``sn_cs_rate_ok`` accepts the code rate word.
 
 The interval check reads the lane's words 0, 3 and 6 and the code engine's decode of words 16 to
@@ -344,62 +346,143 @@ and the tracking processor's update writes. A lane therefore restores one job in
 Scheduling
 ----------
 
-Each lane's scheduler holds a slot table of 64 entries. A slot holds the channel, partition and
-band, the next job's start sample s, whether it starts an epoch and which, its deadline, and
-flags for released, busy, present entries and resuming.
+Each lane's scheduler holds a slot table of 64 entries. The flags and narrow copies that the
+comparator tree and the release check read every cycle are kept in flops. The full start sample,
+epoch and deadline of each slot are kept in a record table of 64 words, a single-port RAM behind
+``sn_ram_sp``, which is read only for the winner of the tree. The fields of a slot are listed in
+the following table.
+
+==============  ======  =======  ==================================================================
+Field           Bits    Storage  Meaning
+==============  ======  =======  ==================================================================
+valid           1       flops    Slot allocated
+run             1       flops    Channel RUNNING as seen by the scheduler
+busy            1       flops    A job of the slot is in flight
+pending         1       flops    Record not yet written after ALLOC, START or a write-back
+released        1       flops    Job released, kept until the start sample changes
+far             1       flops    Start sample too far ahead for the narrow release compare
+late            1       flops    t is above D
+stale           1       flops    t is above D + 2^14
+resuming        1       flops    Rank below every job that is not resuming
+epoch_start     1       flops    The next job starts an epoch
+parity          1       flops    Epoch of the next job, bit 0
+present         2       flops    Present bits of the update entries, by parity
+part            1       flops    Owner partition
+chan            7       flops    Channel number
+band            2       flops    Band
+start_low       16      flops    s mod 2^16
+deadline_low    16      flops    D mod 2^16, the deadline key
+start           48      table    s
+epoch           32      table    Epoch of the next job
+deadline        64      table    D
+==============  ======  =======  ==================================================================
+
+The scheduler registers ``ctl_i``, ``update_i`` and ``wb_i``. A change that the store drives in
+cycle c is applied by the scheduler in cycle c + 1, and the text below counts from that cycle.
 
 Release and deadline
 ~~~~~~~~~~~~~~~~~~~~
 
-A slot's job is released in cycle c + 1 when W(b) in cycle c is at least s + 2,048. The
-scheduler keeps a tick base B(b) per band. In every cycle in which W(b) differs from the previous
-cycle, B(b) becomes t(c) minus R(b) W(b), both of that cycle, so B(b) + R(b) n is the tick at
+The scheduler keeps a threshold T(b) = W(b) - 2,048 per band, in which W(b) is the value of two
+cycles earlier. A slot's job is released in cycle c + 3 when W(b) in cycle c is at least
+s + 2,048, and it stays released until the start sample changes. The release check compares
+s mod 2^16 with T(b) mod 2^16 and takes the job as released when (T(b) - s) mod 2^16 is below
+2^15. This is exact while s lies less than 2^15 samples above T(b), and a start further ahead is
+handled as a far start (section `Deadline key`_).
+
+The scheduler keeps a tick base B(b) per band. When W(b) differs from its value in the previous
+cycle, B(b) becomes t(c) minus R(b) W(b), both of that cycle c, so B(b) + R(b) n is the tick at
 which the ring's write index passes sample n. B(b) is 0 from core reset until W(b) first
 changes. A job's deadline is
 
     D = B(b) + R(b) (s + 4,096),
 
-the tick at which its last sample reaches the ring (its release tick) plus 2,048 R(b) ticks. D is
-computed with the value of B(b) in the cycle in which the scheduler takes the START or the
-write-back that sets s.
+the tick at which its last sample reaches the ring (its release tick) plus 2,048 R(b) ticks.
+
+A START or a write-back that is not dropped enters a two-stage record pipeline in the cycle a in
+which the scheduler applies it. D is computed in cycle a + 1 with the value of B(b) in that
+cycle. In cycle a + 2 the record is written to the table, the slot's narrow copies are loaded,
+and late, stale, released and far are set from the full 64-bit and 48-bit values of that cycle.
+The slot is pending from a until the write and is not a candidate while pending. A START that
+the scheduler applies in the same cycle as a write-back waits one cycle.
+
+Deadline key
+~~~~~~~~~~~~
+
+The deadline key of a slot is D mod 2^16. While a slot is released, late is set in the cycle
+after t mod 2^16 equals the key, and stale is set in the cycle after t mod 2^16 equals
+(key + 2^14) mod 2^16 while late is already set. Both stay set until the record is written
+again. This tracking relies on t advancing by one every cycle and on a released job's deadline
+lying no more than 2,048 R(b) ticks (8,192 at most) ahead, so the key cannot wrap before the
+deadline passes. The slot's rank is given in the following table.
+
+=====  ========  ============================================
+Rank   Name      Condition
+=====  ========  ============================================
+0      stale     stale set
+1      late      late set, stale clear
+2      on time   late clear
+=====  ========  ============================================
+
+A far start is a start sample 2^15 or more samples above T(b) when its record is written. The
+slot is not released while far is set. In every cycle in which the record table is neither
+written nor read for the winner, the scheduler reads the record of one slot in turn (slot
+0, 1, ..., 63, 0), and when that slot is far and its full start lies less than 2^15 samples above
+T(b) two cycles later, far is cleared. The narrow release check applies from then on. A far
+start therefore waits for at most 64 idle table cycles after it comes within 2^15 samples, which
+is more than 1.3 ms before its release.
 
 Candidates and rank
 ~~~~~~~~~~~~~~~~~~~
 
-A slot is a candidate in a cycle when it is allocated, RUNNING, released, not busy and not held.
-Candidates are ranked by the key {resuming, D, channel}, smallest first, so an earlier deadline
-wins, a tie goes to the lower channel number, and every resuming job ranks below every job that
-is not resuming. A pipelined comparator tree of 6 levels over the 64 slots takes the candidates
-of cycle c and presents the winner in cycle c + 7.
+A slot is a candidate in a cycle when it is allocated, RUNNING, released, not pending, not busy
+and not held. Candidates are ranked by the key {resuming, rank, deadline key, channel}, smallest
+first:
 
-In a cycle d in which the tree presents a winner, the winner's slot is still a candidate with the
-same key, the store shows the channel RUNNING, the lane's and the store's job ready inputs are
-high and no job is being issued, the scheduler decides for it. The job is issued in cycle d + 1
-for exactly one cycle, with the generation of cycle d. The slot and the channel's ``busy`` bit
-are set in d, and for an epoch-start job the slot's present bit of parity E mod 2 is cleared.
-Both ready inputs must stay high from d until the job is issued. A decision is therefore made
-while the lane runs its current job, once per job.
+* every resuming job ranks below every job that is not resuming;
+* a lower rank goes first, so a stale job before a late job and a late job before one on time;
+* within the late and the on-time rank, deadline keys a and b are compared modulo 2^16, and a is
+  earlier when (a - b) mod 2^16 is 2^15 or more;
+* a tie, and any pair of stale jobs, goes to the lower channel number.
+
+The modulo compare gives the deadline order exactly, because the deadlines of one rank lie within
+2^15 ticks of each other. The order among stale jobs ignores their deadlines. A pipelined
+comparator tree of 6 levels, registered after every second level, takes the candidates of cycle
+c and presents the winner in cycle c + 3.
+
+In a cycle d0 in which the tree presents a winner whose slot is still a candidate with the same
+key, and the record table is not written, the scheduler reads the winner's record. In cycle
+d = d0 + 1 it decides for the winner when the slot is still a candidate, the store shows the
+channel RUNNING, the lane's and the store's job ready inputs are high and no job is being
+issued. The job is issued in cycle d + 1 for exactly one cycle, with the generation of cycle d and
+the start, epoch and deadline of the record. The slot and the channel's ``busy`` bit are set in
+d, and for an epoch-start job the slot's present bit of parity E mod 2 is cleared. Both ready
+inputs must stay high from d until the job is issued. A decision is therefore made while the lane
+runs its current job, once per job.
 
 Resume from a hold
 ~~~~~~~~~~~~~~~~~~
 
 A channel that was held for its update entry can come back with released jobs whose deadlines
 have passed, and earliest-deadline-first would run all of them before the on-time jobs of the
-other channels. Such a channel is ranked as resuming. The scheduler sees an entry write in the
-cycle after the store takes it. A slot becomes resuming when it sees the entry write that ends
-its hold in a cycle in which its job is released and t is above the job's deadline. It stays
-resuming until a write-back leaves it with a next job that is not yet released (W(b) below
-s + 2,048 in the cycle the scheduler takes the write-back), which means the channel has caught up
-with the ring. START and ALLOC clear it.
+other channels. Such a channel is ranked as resuming. A slot becomes resuming when the scheduler
+applies the entry write that ends its hold in a cycle in which its job is released and late is
+set (t above the job's deadline). It stays resuming until the record write of a write-back leaves
+it with a next job that is not yet released (W(b) below s + 2,048), which means the channel has
+caught up with the ring. START and ALLOC clear it.
 
 Deadline misses
 ~~~~~~~~~~~~~~~
 
 A job misses its deadline when its write-back header is taken at a tick above D. The scheduler
-checks this when the store passes it the write-back, and the store then sets ``FLAGS`` bit 1,
-increments the partition's miss counter and raises ``deadline_miss``. A dropped write-back is not checked. The job carries D, and
-the lane sets ``deadline_miss`` in a dump that it offers at a tick above D, so a job whose dump
-leaves before D and whose header follows after D is counted without a flag in the dump.
+checks this in the cycle in which it applies the write-back, from the slot's late and stale
+flags and the difference of the header tick and the deadline key modulo 2^16, read as a signed
+number. The check is exact when the header was taken less than 2^14 ticks earlier, which the
+store's write-back sequence guarantees. The scheduler reports the miss on ``miss_o`` in the next
+cycle, and the store then sets ``FLAGS`` bit 1, increments the partition's miss counter and
+raises ``deadline_miss``. A dropped write-back is not checked. The job carries D, and the lane
+sets ``deadline_miss`` in a dump that it offers at a tick above D, so a job whose dump leaves
+before D and whose header follows after D is counted without a flag in the dump.
 
 Concurrent Requests
 -------------------

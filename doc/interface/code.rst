@@ -220,6 +220,11 @@ Code    Status     Refused when
 6       RATE       the code rate exceeds 0.5 chip per sample (8 chips per 16-sample clock)
 ======  =========  =====================================================================
 
+The context store also refuses a START with CODE and status MODE when ``interleave`` is set and
+the channel's ``epoch_gen`` is 1, because the lane takes the epochs of a CM/CL pair from
+generator 0 only. ``sn_cs_check`` does not see ``epoch_gen``, so this rule is checked by the store
+alone.
+
 Partition A owns the words below the lock page's split (``code_split_data`` for the data code
 SRAM, ``code_split_pilot`` for the pilot code SRAM) and partition B owns the words from the split
 to ``CODE_WORDS - 1``. The checks are the package functions ``sn_cs_check`` and ``sn_cs_rate_ok``.

@@ -362,7 +362,7 @@ module sn_sched
   // ---------------------------------------------------------------------------
   // Far start check
   // ---------------------------------------------------------------------------
-  // A start more than 2^19 samples ahead of the threshold is beyond the narrow
+  // A start more than 2^15 samples ahead of the threshold is beyond the narrow
   // release compare. Such slots are checked one at a time against the full start
   // in the record table, in cycles in which the table is otherwise idle.
   logic [SLOT_W-1:0] scan_ptr_q;

@@ -15,9 +15,8 @@ package sn_sched_pkg;
   localparam int unsigned SCHED_SLOTS    = 64;
   localparam int unsigned SLOT_W         = $clog2(SCHED_SLOTS);
 
-  // Narrow copies kept per slot: start sample bits for the release compare
-  // and deadline bits for the rank key
-  localparam int unsigned RELEASE_W      = 20;
+  // Narrow slot copies
+  localparam int unsigned RELEASE_W      = 16;
   localparam int unsigned KEY_DEADLINE_W = 16;
   localparam int unsigned FAR_SAMPLES    = 1 << (RELEASE_W - 1);
   localparam int unsigned STALE_TICKS    = 1 << (KEY_DEADLINE_W - 2);

@@ -927,12 +927,36 @@
     idle(4000);
   endtask
 
+  // A start beyond the narrow release window waits for its release
+  task automatic test_key_far();
+    longint unsigned release_tick;
+    int              f;
+    f = 11;
+    credits[0] = -1;
+    alloc(f, 0, 0);
+    configure(f, 0);
+    align_to_step(0);
+    start_at(f, widx_at(0, tick) + 40000);
+    release_tick = phase(0) + 128 * rate_div(0) * ((start_sample[f] + 2048 + 127) / 128);
+    while (!take_tick.exists(key(f, 0)) && (tick < release_tick + 4000)) @(posedge clk);
+    check(take_tick.exists(key(f, 0)), "far start never issued");
+    if (take_tick.exists(key(f, 0))) begin
+      check(take_tick[key(f, 0)] >= release_tick,
+            $sformatf("far start issued at tick %0d, before its release at %0d",
+                      take_tick[key(f, 0)], release_tick));
+    end
+    idle(2000);
+    free_all();
+    idle(4000);
+  endtask
+
   task automatic test_key();
     set_lane(0, 2, 819, 819);
     idle(2);
     test_key_wrap();
     test_key_late();
     test_key_resume();
+    test_key_far();
   endtask
 
   // ---------------------------------------------------------------------------
