@@ -37,6 +37,10 @@ sched  sn_sched     ``rtl/cs/sn_cs_pkg.sv``, ``rtl/sched/sched.f``
 ctx    sn_ctx       ``rtl/cs/sn_cs_pkg.sv``, ``rtl/sched/sched.f``, ``rtl/ctx/ctx.f``
 =====  ===========  ==============================================================================
 
+``make breakdown-<unit>`` runs the same synthesis with the module hierarchy kept and prints the
+cells of every module, without timing. Its counts differ slightly from the flat run, because no
+logic is shared or removed across module boundaries.
+
 ``SYNTH_BUILD=small`` selects the small build package instead, with results in
 ``build/synth/small/``. This is the reduced size used for a unit whose full-size synthesis takes
 too long, and the table of section 3 says where it was used.

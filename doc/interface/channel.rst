@@ -370,7 +370,7 @@ present         2       flops    Present bits of the update entries, by parity
 part            1       flops    Owner partition
 chan            7       flops    Channel number
 band            2       flops    Band
-start_low       16      flops    s mod 2^16
+release_word    9       flops    Ring word that completes the job, mod 2^9
 deadline_low    16      flops    D mod 2^16, the deadline key
 start           48      table    s
 epoch           32      table    Epoch of the next job
@@ -383,12 +383,12 @@ cycle c is applied by the scheduler in cycle c + 1, and the text below counts fr
 Release and deadline
 ~~~~~~~~~~~~~~~~~~~~
 
-The scheduler keeps a threshold T(b) = W(b) - 2,048 per band, in which W(b) is the value of two
-cycles earlier. A slot's job is released in cycle c + 3 when W(b) in cycle c is at least
-s + 2,048, and it stays released until the start sample changes. The release check compares
-s mod 2^16 with T(b) mod 2^16 and takes the job as released when (T(b) - s) mod 2^16 is below
-2^15. This is exact while s lies less than 2^15 samples above T(b), and a start further ahead is
-handled as a far start (section `Deadline key`_).
+A slot's job is released in cycle c + 3 when W(b) in cycle c is at least s + 2,048, and it stays
+released until the start sample changes. Because W(b) is a multiple of 128, the check is made on
+ring words. The slot keeps its release word r = ceil((s + 2,048) / 128) mod 2^9, the scheduler
+keeps w(b) = W(b) / 128 of two cycles earlier, and the job is released when (w(b) - r) mod 2^9 is
+below 2^8. This is exact while the release word lies less than 2^8 words (32,768 samples) above
+w(b), and a start further ahead is handled as a far start (section `Deadline key`_).
 
 The scheduler keeps a tick base B(b) per band. When W(b) differs from its value in the previous
 cycle, B(b) becomes t(c) minus R(b) W(b), both of that cycle c, so B(b) + R(b) n is the tick at
@@ -424,12 +424,12 @@ Rank   Name      Condition
 2      on time   late clear
 =====  ========  ============================================
 
-A far start is a start sample 2^15 or more samples above T(b) when its record is written. The
-slot is not released while far is set. In every cycle in which the record table is neither
-written nor read for the winner, the scheduler reads the record of one slot in turn (slot
-0, 1, ..., 63, 0), and when that slot is far and its full start lies less than 2^15 samples above
-T(b) two cycles later, far is cleared. The narrow release check applies from then on. A far
-start therefore waits for at most 64 idle table cycles after it comes within 2^15 samples, which
+A far start is a start whose full release word lies 2^8 or more words above w(b) when its record
+is written. The slot is not released while far is set. In every cycle in which the record table
+is neither written nor read for the winner, the scheduler reads the record of one slot in turn
+(slot 0, 1, ..., 63, 0), and when that slot is far and its full release word lies less than 2^8 words
+above w(b) two cycles later, far is cleared. The narrow release check applies from then on. A
+far start therefore waits for at most 64 idle table cycles after it comes within 2^8 words, which
 is more than 1.3 ms before its release.
 
 Candidates and rank

@@ -50,7 +50,7 @@ module sn_sched
   logic [S-1:0]                 part_q;
   logic [S-1:0][  CHAN_W-1:0]   chan_q;
   logic [S-1:0][  BAND_W-1:0]   band_q;
-  logic [S-1:0][       R-1:0]   start_q;
+  logic [S-1:0][       R-1:0]   word_low_q;
   logic [S-1:0][       K-1:0]   deadline_q;
 
   // ---------------------------------------------------------------------------
@@ -76,14 +76,13 @@ module sn_sched
   assign ctl_hit = ctl_q.valid && (32'(ctl_q.lane) == LANE);
 
   // ---------------------------------------------------------------------------
-  // Band tick base and release threshold
+  // Band tick base and write word
   // ---------------------------------------------------------------------------
   logic [NUM_BANDS-1:0][SIDX_W-1:0] widx_q;
   logic [NUM_BANDS-1:0][SIDX_W-1:0] widx_last_q;
   logic [   TICK_W-1:0]             tick_q;
   logic [NUM_BANDS-1:0][TICK_W-1:0] base_q;
-  logic [NUM_BANDS-1:0][SIDX_W-1:0] threshold_q;
-  logic [NUM_BANDS-1:0]             threshold_ok_q;
+  logic [NUM_BANDS-1:0][WORD_INDEX_W-1:0] word_q;
 
   for (genvar b = 0; b < NUM_BANDS; b++) begin : g_band
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -91,13 +90,11 @@ module sn_sched
         widx_q[b]         <= '0;
         widx_last_q[b]    <= '0;
         base_q[b]         <= '0;
-        threshold_q[b]    <= '0;
-        threshold_ok_q[b] <= 1'b0;
+        word_q[b]         <= '0;
       end else begin
         widx_q[b]         <= ring_widx_i[b];
         widx_last_q[b]    <= widx_q[b];
-        threshold_q[b]    <= widx_q[b] - SIDX_W'(JOB_MAX_SAMPLES);
-        threshold_ok_q[b] <= widx_q[b] >= SIDX_W'(JOB_MAX_SAMPLES);
+        word_q[b]         <= widx_q[b][SIDX_W-1:WORD_SHIFT];
         if (widx_q[b] != widx_last_q[b]) begin
           base_q[b] <= tick_q - (TICK_W'(widx_q[b]) << rate_shift(BAND_IDX_W'(b)));
         end
@@ -283,7 +280,8 @@ module sn_sched
   logic            [  TICK_W-1:0]  sum_deadline;
   logic                            write_expired;
   logic                            write_stale;
-  logic            [  SIDX_W-1:0]  write_distance;
+  logic            [WORD_INDEX_W-1:0] write_word;
+  logic            [WORD_INDEX_W-1:0] write_distance;
   logic                            write_released;
   logic                            write_far;
 
@@ -350,10 +348,10 @@ module sn_sched
   assign write_now        = write_q.valid;
   assign write_expired    = (write_deadline_q <= tick_i);
   assign write_stale      = (write_deadline_q + TICK_W'(STALE_TICKS) <= tick_i);
-  assign write_distance   = write_q.start - threshold_q[write_q.band[BAND_IDX_W-1:0]];
-  assign write_released   = threshold_ok_q[write_q.band[BAND_IDX_W-1:0]] &&
-      (write_q.start <= threshold_q[write_q.band[BAND_IDX_W-1:0]]);
-  assign write_far        = !write_released && (write_distance >= SIDX_W'(FAR_SAMPLES));
+  assign write_word       = release_word(write_q.start);
+  assign write_distance   = write_word - word_q[write_q.band[BAND_IDX_W-1:0]];
+  assign write_released   = write_distance[WORD_INDEX_W-1] || (write_distance == '0);
+  assign write_far        = !write_released && (write_distance >= WORD_INDEX_W'(FAR_WORDS));
 
   assign table_wdata.start    = write_q.start;
   assign table_wdata.epoch    = write_q.epoch;
@@ -362,8 +360,8 @@ module sn_sched
   // ---------------------------------------------------------------------------
   // Far start check
   // ---------------------------------------------------------------------------
-  // A start more than 2^15 samples ahead of the threshold is beyond the narrow
-  // release compare. Such slots are checked one at a time against the full start
+  // A job released more than 2^8 ring words ahead is beyond the narrow release
+  // compare. Such slots are checked one at a time against the full start
   // in the record table, in cycles in which the table is otherwise idle.
   logic [SLOT_W-1:0] scan_ptr_q;
   logic              scan_read;
@@ -372,7 +370,7 @@ module sn_sched
   logic [SLOT_W-1:0] scan_slot_q;
   logic [SLOT_W-1:0] scan_check_slot_q;
   logic [SIDX_W-1:0] scan_start_q;
-  logic [SIDX_W-1:0] scan_distance;
+  logic [WORD_INDEX_W-1:0] scan_distance;
   logic              scan_near;
 
   assign scan_read = !write_now && !read_ok && far_q[scan_ptr_q];
@@ -399,9 +397,9 @@ module sn_sched
     scan_start_q <= table_rdata.start;
   end
 
-  assign scan_distance = scan_start_q - threshold_q[band_q[scan_check_slot_q][BAND_IDX_W-1:0]];
+  assign scan_distance = release_word(scan_start_q) - word_q[band_q[scan_check_slot_q][BAND_IDX_W-1:0]];
   assign scan_near = scan_check_q && !write_now && far_q[scan_check_slot_q] &&
-      (scan_distance[SIDX_W-1] || (scan_distance < SIDX_W'(FAR_SAMPLES)));
+      (scan_distance[WORD_INDEX_W-1] || (scan_distance < WORD_INDEX_W'(FAR_WORDS)));
 
   // ---------------------------------------------------------------------------
   // Table port
@@ -429,9 +427,8 @@ module sn_sched
     assign tick_at_deadline[s] = (low_equal == '0) && (tick_i[K-1:K-2] == deadline_q[s][K-1:K-2]);
     assign tick_at_stale[s] = (low_equal == '0) &&
         (tick_i[K-1:K-2] == deadline_q[s][K-1:K-2] + 2'd1);
-    assign window = threshold_q[band_q[s][BAND_IDX_W-1:0]][R-1:0] - start_q[s];
-    assign window_released[s] = !far_q[s] && threshold_ok_q[band_q[s][BAND_IDX_W-1:0]] &&
-        !window[R-1];
+    assign window = word_q[band_q[s][BAND_IDX_W-1:0]][R-1:0] - word_low_q[s];
+    assign window_released[s] = !far_q[s] && !window[R-1];
 
     logic ctl_sel;
     logic write_sel;
@@ -562,7 +559,7 @@ module sn_sched
     // Narrow copies are loaded before the slot is released
     always_ff @(posedge clk_i) begin
       if (write_sel) begin
-        start_q[s]    <= write_q.start[R-1:0];
+        word_low_q[s]    <= write_word[R-1:0];
         deadline_q[s] <= write_deadline_q[K-1:0];
       end
     end
