@@ -94,6 +94,11 @@ cs     small  169,819      3.665       4      1,159     -0.466     -0.466  done
 ctx    small   92,864      2.760      14      4,443     -4.722     -2.577  done
 =====  =====  =======  =========  ======  =========  =========  =========  =======
 
+The sched row and its failing paths below were measured before the scheduler was restructured
+(narrow deadline keys, record table, pipelined decision and deadline, release compare on ring
+words), and the ctx row before the interval check of the store was sequenced. Neither unit has
+been measured since, so both rows are out of date.
+
 Sizing is skipped for a unit that is short by more than one clock period, because sizing cannot
 close it. Without sizing, nets with fanouts in the hundreds or thousands are left unbuffered, so
 most of the slack of such a unit is fanout that placement will buffer. The depth of its paths is
@@ -256,6 +261,8 @@ The following checks were not run.
 * Synthesis of the whole ``sn_top``, and of the small build except for the two units below.
 * Gate-level simulation of the netlists.
 * Minimum input and output delays, which only matter for hold.
+* ``make synth-sched``, ``make breakdown-sched`` and ``make breakdown-ctx`` on the restructured
+  units. The per-module breakdown of both units is therefore not given.
 * ``sn_cs`` and ``sn_ctx`` at full size. Their Yosys runs took more than 15 minutes (``sn_ctx``
   was still in ABC after 68 minutes), so both were synthesized with the small build package
   (48 channels, one lane). The full-size ``sn_lane`` and ``sn_sched`` took 52 and 24 minutes on
