@@ -88,16 +88,16 @@ meas   full    19,784      0.286       0          8     -0.251      3.901  done
 reg    full    28,697      0.514       0          0      0.883      6.201  done
 dma    full    20,006      0.717       4          2     -1.841      3.981  done
 trk    full    85,322      2.064      11         29     -1.534     -1.422  done
-sched  full   252,022      3.067       0      7,719    -46.572    -45.572  skipped
+sched  full    74,340      1.147       3         34     -0.727     -0.127  done
 lane   full   537,619      5.932       0      5,834    -25.721    -25.721  skipped
 cs     small  169,819      3.665       4      1,159     -0.466     -0.466  done
 ctx    small   92,864      2.760      14      4,443     -4.722     -2.577  done
 =====  =====  =======  =========  ======  =========  =========  =========  =======
 
-The sched row and its failing paths below were measured before the scheduler was restructured
-(narrow deadline keys, record table, pipelined decision and deadline, release compare on ring
-words), and the ctx row before the interval check of the store was sequenced. Neither unit has
-been measured since, so both rows are out of date.
+The ctx row and its failing paths were measured before the interval check of the store was
+sequenced and have not been measured since, so they are out of date. Of the 74,340 cells of
+sched, 39,866 are buffers (28,756 of them ``sg13g2_buf_1``) that ABC's speed script inserts for
+fanout, and 5,141 are flops. The scheduler misses its budget of 40,000 cells.
 
 Sizing is skipped for a unit that is short by more than one clock period, because sizing cannot
 close it. Without sizing, nets with fanouts in the hundreds or thousands are left unbuffered, so
@@ -105,7 +105,8 @@ most of the slack of such a unit is fanout that placement will buffer. The depth
 the better measure, and section 4 gives it.
 
 The SRAM macros account for 4.420 mm² of ring (nine 2048x64), 0.373 mm² of dma (four),
-0.958 mm² of trk (eleven), 1.970 mm² of cs (four 2048x64) and 1.574 mm² of ctx (fourteen).
+0.958 mm² of trk (eleven), 1.970 mm² of cs (four 2048x64), 1.574 mm² of ctx (fourteen) and the
+record table of sched (three 64x64).
 
 The SG13G2 2048x64 macro needs 9.0 ns from clock to read data at the slow corner, and the
 1024x64 macro 7.3 ns, so read data must be registered with at most a few gates in front of the
@@ -182,25 +183,15 @@ failing register group. Depth counts the combinational cells on the path, buffer
      - 72
      - ROM decode, operand select and arithmetic in one clock
    * - sched
-     - tree winner index to ``claim_o``
-     - -46.572
-     - 14
-     - slot-indexed reads and a 73-bit compare after the tree, with unbuffered selects
+     - ``chan_run_i`` to ``claim_o``
+     - -0.727
+     - 20
+     - running flag of the decided channel read from an input port straight to an output
    * - sched
-     - ``wb_i`` to the slot deadline
-     - -4.250
-     - 75
-     - channel match, band select and 64-bit add in one clock
-   * - sched
-     - ``ctl_i`` to the slot state
-     - -3.760
-     - 6
-     - slot decode fanning out to every slot
-   * - sched
-     - ``ring_widx_i`` to the band tick base
-     - -0.916
-     - 58
-     - 64-bit subtract behind an input port
+     - far check slot to the far flags
+     - -0.127
+     - 69
+     - release word, distance compare and slot decode of the far start check in one clock
    * - lane
      - ``meas_epoch_i`` to the job end state in retire
      - -11.552
@@ -261,8 +252,8 @@ The following checks were not run.
 * Synthesis of the whole ``sn_top``, and of the small build except for the two units below.
 * Gate-level simulation of the netlists.
 * Minimum input and output delays, which only matter for hold.
-* ``make synth-sched``, ``make breakdown-sched`` and ``make breakdown-ctx`` on the restructured
-  units. The per-module breakdown of both units is therefore not given.
+* ``make breakdown-sched`` and ``make breakdown-ctx``, so the per-module breakdown of both
+  units is not given, and ``make synth-ctx`` after the interval check was sequenced.
 * ``sn_cs`` and ``sn_ctx`` at full size. Their Yosys runs took more than 15 minutes (``sn_ctx``
   was still in ABC after 68 minutes), so both were synthesized with the small build package
   (48 channels, one lane). The full-size ``sn_lane`` and ``sn_sched`` took 52 and 24 minutes on
