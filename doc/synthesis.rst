@@ -105,7 +105,7 @@ most of the slack of such a unit is fanout that placement will buffer. The depth
 the better measure, and section 4 gives it.
 
 The SRAM macros account for 4.420 mm² of ring (nine 2048x64), 0.373 mm² of dma (four),
-0.958 mm² of trk (eleven), 1.970 mm² of cs (four 2048x64), 1.574 mm² of ctx (fourteen) and the
+0.958 mm² of trk (eleven), 1.970 mm² of cs (four 2048x64), 1.574 mm² of ctx (fourteen) and
 0.151 mm² of sched (three 64x64, the record table).
 
 The SG13G2 2048x64 macro needs 9.0 ns from clock to read data at the slow corner, and the
