@@ -38,6 +38,10 @@ ctx    sn_ctx       ``rtl/cs/sn_cs_pkg.sv``, ``rtl/sched/sched.f``, ``rtl/ctx/ct
 acq    sn_acq       ``rtl/cs/sn_cs_pkg.sv``, ``rtl/acq/acq.f``
 =====  ===========  ==============================================================================
 
+``make breakdown-<unit>`` runs the same synthesis with the module hierarchy kept and prints the
+cells of every module, without timing. Its counts differ slightly from the flat run, because no
+logic is shared or removed across module boundaries.
+
 ``SYNTH_BUILD=small`` selects the small build package instead, with results in
 ``build/synth/small/``. This is the reduced size used for a unit whose full-size synthesis takes
 too long, and the table of section 3 says where it was used.
@@ -85,7 +89,7 @@ meas   full    21,666      0.376       0          0      0.847      4.144  done
 reg    full    28,697      0.514       0          0      0.883      6.201  done
 dma    full   169,773      3.268      12      2,842    -52.189    -50.269  skipped
 trk    full    85,322      2.064      11         29     -1.534     -1.422  done
-sched  full   252,022      3.067       0      7,719    -46.572    -45.572  skipped
+sched  full    74,340      1.147       3         34     -0.727     -0.127  done
 lane   full   537,619      5.932       0      5,834    -25.721    -25.721  skipped
 cs     small  169,819      3.665       4      1,159     -0.466     -0.466  done
 ctx    small   92,864      2.760      14      4,443     -4.722     -2.577  done
@@ -95,6 +99,11 @@ acq    full   268,169     10.997      21          0      0.013      0.013  done
 The trk row and its failing paths were measured before the tracking loops were added, with the
 single-clock partial products and CORDIC iterations that have since been pipelined. The unit has
 not been timed again since then, so its figures do not describe the present RTL.
+
+The ctx row and its failing paths were measured before the interval check of the store was
+sequenced and have not been measured since, so they are out of date. Of the 74,340 cells of
+sched, 39,866 are buffers (28,756 of them ``sg13g2_buf_1``) that ABC's speed script inserts for
+fanout, and 5,141 are flops. The scheduler misses its budget of 40,000 cells.
 
 Sizing is skipped for a unit that is short by more than one clock period, because sizing cannot
 close it. Without sizing, nets with fanouts in the hundreds or thousands are left unbuffered, so
@@ -115,8 +124,9 @@ show fanout rather than logic depth. The worst paths that do not pass through th
 listed in the failing-path table.
 
 The SRAM macros account for 4.420 mm² of ring (nine 2048x64), 1.120 mm² of dma (twelve),
-0.958 mm² of trk (eleven), 1.970 mm² of cs (four 2048x64), 1.574 mm² of ctx (fourteen) and
-8.071 mm² of acq (fifteen 2048x64 and six smaller).
+0.958 mm² of trk (eleven), 1.970 mm² of cs (four 2048x64), 1.574 mm² of ctx (fourteen),
+8.071 mm² of acq (fifteen 2048x64 and six smaller) and 0.151 mm² of sched (three 64x64, the
+record table).
 
 The worst path of acq is a twiddle partial product of the FFT (16 x 8 bits, 76 cells deep), which
 meets the clock by 0.013 ns before any wire delay. About half of its cells are buffers that Yosys
@@ -189,25 +199,15 @@ failing register group. Depth counts the combinational cells on the path, buffer
      - 72
      - ROM decode, operand select and arithmetic in one clock
    * - sched
-     - tree winner index to ``claim_o``
-     - -46.572
-     - 14
-     - slot-indexed reads and a 73-bit compare after the tree, with unbuffered selects
+     - ``chan_run_i`` to ``claim_o``
+     - -0.727
+     - 20
+     - running flag of the decided channel read from an input port straight to an output
    * - sched
-     - ``wb_i`` to the slot deadline
-     - -4.250
-     - 75
-     - channel match, band select and 64-bit add in one clock
-   * - sched
-     - ``ctl_i`` to the slot state
-     - -3.760
-     - 6
-     - slot decode fanning out to every slot
-   * - sched
-     - ``ring_widx_i`` to the band tick base
-     - -0.916
-     - 58
-     - 64-bit subtract behind an input port
+     - far check slot to the far flags
+     - -0.127
+     - 69
+     - release word, distance compare and slot decode of the far start check in one clock
    * - lane
      - ``meas_epoch_i`` to the job end state in retire
      - -11.552
@@ -268,6 +268,8 @@ The following checks were not run.
 * Synthesis of the whole ``sn_top``, and of the small build except for the two units below.
 * Gate-level simulation of the netlists.
 * Minimum input and output delays, which only matter for hold.
+* ``make breakdown-sched`` and ``make breakdown-ctx``, so the per-module breakdown of both
+  units is not given, and ``make synth-ctx`` after the interval check was sequenced.
 * ``sn_cs`` and ``sn_ctx`` at full size. Their Yosys runs took more than 15 minutes (``sn_ctx``
   was still in ABC after 68 minutes), so both were synthesized with the small build package
   (48 channels, one lane). The full-size ``sn_lane`` and ``sn_sched`` took 52 and 24 minutes on
