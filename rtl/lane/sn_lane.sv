@@ -175,8 +175,9 @@ module sn_lane
   logic           [LANE_BLOCK-1:0]                                integ_e;
   logic           [LANE_BLOCK-1:0][    WIPE_W-1:0]                wipe_i_e;
   logic           [LANE_BLOCK-1:0][    WIPE_W-1:0]                wipe_q_e;
-  logic           [  NUM_TAPS-1:0][LANE_BLOCK-1:0][REPLICA_W-1:0] replica_i_e;
-  logic           [  NUM_TAPS-1:0][LANE_BLOCK-1:0][REPLICA_W-1:0] replica_q_e;
+  sn_lane_rep_t   [  NUM_TAPS-1:0][LANE_BLOCK-1:0]                replica_i_e;
+  sn_lane_rep_t   [  NUM_TAPS-1:0][LANE_BLOCK-1:0]                replica_q_e;
+  sn_lane_weight_t[  NUM_TAPS-1:0]                                weight_e;
 
   sn_lane_replica u_replica (
       .clk_i      (clk_i),
@@ -189,7 +190,8 @@ module sn_lane
       .wipe_i_o   (wipe_i_e),
       .wipe_q_o   (wipe_q_e),
       .replica_i_o(replica_i_e),
-      .replica_q_o(replica_q_e)
+      .replica_q_o(replica_q_e),
+      .weight_o   (weight_e)
   );
 
   logic                             result_valid;
@@ -207,6 +209,7 @@ module sn_lane
       .wipe_q_i            (wipe_q_e),
       .replica_i_i         (replica_i_e),
       .replica_q_i         (replica_q_e),
+      .weight_i            (weight_e),
       .activate_i          (activate),
       .activate_slot_i     (activate_slot),
       .activate_acc_i      (activate_acc),

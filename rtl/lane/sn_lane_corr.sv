@@ -1,5 +1,5 @@
 // =============================================================================
-// sn_lane_corr.sv : tap products, adder trees and saturating accumulators
+// sn_lane_corr.sv : tap sums, class weights and saturating accumulators
 // =============================================================================
 `include "sn_assert.svh"
 
@@ -14,8 +14,9 @@ module sn_lane_corr
     input  logic           [LANE_BLOCK-1:0]                                integ_i,
     input  logic           [LANE_BLOCK-1:0][    WIPE_W-1:0]                wipe_i_i,
     input  logic           [LANE_BLOCK-1:0][    WIPE_W-1:0]                wipe_q_i,
-    input  logic           [  NUM_TAPS-1:0][LANE_BLOCK-1:0][REPLICA_W-1:0] replica_i_i,
-    input  logic           [  NUM_TAPS-1:0][LANE_BLOCK-1:0][REPLICA_W-1:0] replica_q_i,
+    input  sn_lane_rep_t   [  NUM_TAPS-1:0][LANE_BLOCK-1:0]                replica_i_i,
+    input  sn_lane_rep_t   [  NUM_TAPS-1:0][LANE_BLOCK-1:0]                replica_q_i,
+    input  sn_lane_weight_t[  NUM_TAPS-1:0]                                weight_i,
     input  logic                                                           activate_i,
     input  logic                                                           activate_slot_i,
     input  logic           [  NUM_TAPS-1:0][   2*ACC_W-1:0]                activate_acc_i,
@@ -28,93 +29,110 @@ module sn_lane_corr
     output logic           [  SCOUNT_W-1:0]                                result_count_o
 );
 
-  localparam int unsigned TREE_GROUPS = LANE_BLOCK / 4;
   localparam int unsigned SUM_W = ACC_W + 1;
 
+  typedef logic signed [CLASS_W-1:0] class_sum_t;
+
   // ---------------------------------------------------------------------------
-  // Products with the conjugate replica
+  // Class sums over the block
   // ---------------------------------------------------------------------------
-  sn_lane_flags_t                                                    flags_e_q;
-  logic           [NUM_TAPS-1:0][1:0][LANE_BLOCK-1:0][PRODUCT_W-1:0] product_q;
-  logic           [ COUNT_W-1:0]                                     count_e_q;
-  logic           [ COUNT_W-1:0]                                     count_e_d;
+  // Each output adds its 32 terms, the wipe-off times the replica's sign and
+  // doubling, into the sum of the replica's weight class. A negative term enters
+  // as its complement plus a carry in the same sum. Each sum is written as one
+  // chain of additions, so synthesis builds it as a single carry-save tree.
+  sn_lane_flags_t                           flags_e_q;
+  class_sum_t      [NUM_TAPS-1:0][1:0][1:0] class_q;
+  sn_lane_weight_t [NUM_TAPS-1:0]           weight_e_q;
+  logic            [ COUNT_W-1:0]           count_e_q;
+  logic            [ COUNT_W-1:0]           count_e_d;
+  class_sum_t      [NUM_TAPS-1:0][1:0][1:0] class_d;
+
+  function automatic class_sum_t term(input logic [WIPE_W-1:0] wipe, input sn_lane_rep_t rep,
+                                      input logic negate, input logic low, input logic integ);
+    class_sum_t value;
+    logic       used;
+    used  = integ && rep.active && (rep.low == low);
+    value = CLASS_W'(signed'(wipe));
+    if (rep.twice) begin
+      value = value <<< 1;
+    end
+    return used ? (value ^ {CLASS_W{rep.negative ^ negate}}) : '0;
+  endfunction
+
+  function automatic class_sum_t carry(input logic active, input logic negative,
+                                       input logic rep_low, input logic negate, input logic low,
+                                       input logic integ);
+    return CLASS_W'(integ && active && (rep_low == low) && (negative ^ negate));
+  endfunction
 
   always_comb begin
     count_e_d = '0;
     for (int unsigned k = 0; k < LANE_BLOCK; k++) begin
       count_e_d = count_e_d + COUNT_W'(integ_i[k]);
     end
-  end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      flags_e_q <= '0;
-      product_q <= '0;
-      count_e_q <= '0;
-    end else begin
-      flags_e_q <= flags_i;
-      count_e_q <= count_e_d;
-      for (int unsigned t = 0; t < NUM_TAPS; t++) begin
+    // re = wipe_re * rep_re + wipe_im * rep_im, im = wipe_im * rep_re - wipe_re * rep_im
+    for (int unsigned t = 0; t < NUM_TAPS; t++) begin
+      for (int unsigned w = 0; w < 2; w++) begin
+        class_d[t][0][w] = '0;
+        class_d[t][1][w] = '0;
         for (int unsigned k = 0; k < LANE_BLOCK; k++) begin
-          logic signed [PRODUCT_W-1:0] wipe_re;
-          logic signed [PRODUCT_W-1:0] wipe_im;
-          logic signed [PRODUCT_W-1:0] rep_re;
-          logic signed [PRODUCT_W-1:0] rep_im;
-          wipe_re = PRODUCT_W'(signed'(wipe_i_i[k]));
-          wipe_im = PRODUCT_W'(signed'(wipe_q_i[k]));
-          rep_re  = PRODUCT_W'(signed'(replica_i_i[t][k]));
-          rep_im  = PRODUCT_W'(signed'(replica_q_i[t][k]));
-          if (integ_i[k]) begin
-            product_q[t][0][k] <= wipe_re * rep_re + wipe_im * rep_im;
-            product_q[t][1][k] <= wipe_im * rep_re - wipe_re * rep_im;
-          end else begin
-            product_q[t][0][k] <= '0;
-            product_q[t][1][k] <= '0;
-          end
+          sn_lane_rep_t rep_re;
+          sn_lane_rep_t rep_im;
+          logic         low;
+          rep_re = replica_i_i[t][k];
+          rep_im = replica_q_i[t][k];
+          low    = 1'(w);
+          class_d[t][0][w] = class_d[t][0][w] +
+              term(wipe_i_i[k], rep_re, 1'b0, low, integ_i[k]) +
+              term(wipe_q_i[k], rep_im, 1'b0, low, integ_i[k]) +
+              carry(rep_re.active, rep_re.negative, rep_re.low, 1'b0, low, integ_i[k]) +
+              carry(rep_im.active, rep_im.negative, rep_im.low, 1'b0, low, integ_i[k]);
+          class_d[t][1][w] = class_d[t][1][w] +
+              term(wipe_q_i[k], rep_re, 1'b0, low, integ_i[k]) +
+              term(wipe_i_i[k], rep_im, 1'b1, low, integ_i[k]) +
+              carry(rep_re.active, rep_re.negative, rep_re.low, 1'b0, low, integ_i[k]) +
+              carry(rep_im.active, rep_im.negative, rep_im.low, 1'b1, low, integ_i[k]);
         end
       end
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flags_e_q  <= '0;
+      class_q    <= '0;
+      weight_e_q <= '0;
+      count_e_q  <= '0;
+    end else begin
+      flags_e_q  <= flags_i;
+      class_q    <= class_d;
+      weight_e_q <= weight_i;
+      count_e_q  <= count_e_d;
+    end
+  end
+
   // ---------------------------------------------------------------------------
-  // Adder trees, four samples per stage
+  // Class weights
   // ---------------------------------------------------------------------------
-  sn_lane_flags_t                                                  flags_f_q;
-  logic           [NUM_TAPS-1:0][1:0][TREE_GROUPS-1:0][SUM4_W-1:0] sum4_q;
-  logic           [ COUNT_W-1:0]                                   count_f_q;
-  sn_lane_flags_t                                                  flags_g_q;
-  logic           [NUM_TAPS-1:0][1:0][    SUM16_W-1:0]             sum16_q;
-  logic           [ COUNT_W-1:0]                                   count_g_q;
+  sn_lane_flags_t                                  flags_g_q;
+  logic           [NUM_TAPS-1:0][1:0][SUM16_W-1:0] sum16_q;
+  logic           [ COUNT_W-1:0]                   count_g_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      flags_f_q <= '0;
-      sum4_q    <= '0;
-      count_f_q <= '0;
       flags_g_q <= '0;
       sum16_q   <= '0;
       count_g_q <= '0;
     end else begin
-      flags_f_q <= flags_e_q;
-      count_f_q <= count_e_q;
-      flags_g_q <= flags_f_q;
-      count_g_q <= count_f_q;
+      flags_g_q <= flags_e_q;
+      count_g_q <= count_e_q;
       for (int unsigned t = 0; t < NUM_TAPS; t++) begin
         for (int unsigned c = 0; c < 2; c++) begin
-          logic signed [SUM16_W-1:0] total;
-          for (int unsigned g = 0; g < TREE_GROUPS; g++) begin
-            logic signed [SUM4_W-1:0] part;
-            part = '0;
-            for (int unsigned j = 0; j < 4; j++) begin
-              part = part + SUM4_W'(signed'(product_q[t][c][4*g+j]));
-            end
-            sum4_q[t][c][g] <= part;
-          end
-          total = '0;
-          for (int unsigned g = 0; g < TREE_GROUPS; g++) begin
-            total = total + SUM16_W'(signed'(sum4_q[t][c][g]));
-          end
-          sum16_q[t][c] <= total;
+          // The weighted total is the exact block sum, which fits SUM16_W, so the
+          // arithmetic wraps at that width without loss
+          sum16_q[t][c] <= SUM16_W'(class_q[t][c][0]) * SUM16_W'({1'b0, weight_e_q[t].high}) +
+              SUM16_W'(class_q[t][c][1]) * SUM16_W'({1'b0, weight_e_q[t].low});
         end
       end
     end
@@ -165,11 +183,10 @@ module sn_lane_corr
       for (int unsigned c = 0; c < 2; c++) begin
         logic signed [SUM_W-1:0] sum;
         sum = SUM_W'(signed'(acc_base[t][ACC_W*(1-c)+:ACC_W])) + SUM_W'(signed'(sum16_q[t][c]));
-        if (sum > ACC_MAX) begin
-          acc_next[t][ACC_W*(1-c)+:ACC_W] = ACC_MAX[ACC_W-1:0];
-          sat_next = 1'b1;
-        end else if (sum < ACC_MIN) begin
-          acc_next[t][ACC_W*(1-c)+:ACC_W] = ACC_MIN[ACC_W-1:0];
+        // The sum is one bit wider than the accumulator, so it overflowed when
+        // its two top bits differ
+        if (sum[SUM_W-1] != sum[SUM_W-2]) begin
+          acc_next[t][ACC_W*(1-c)+:ACC_W] = sum[SUM_W-1] ? ACC_MIN[ACC_W-1:0] : ACC_MAX[ACC_W-1:0];
           sat_next = 1'b1;
         end else begin
           acc_next[t][ACC_W*(1-c)+:ACC_W] = sum[ACC_W-1:0];

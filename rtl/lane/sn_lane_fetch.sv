@@ -26,7 +26,6 @@ module sn_lane_fetch
 );
 
   localparam int unsigned JOBS = 2;
-  localparam int unsigned PTR_W = $clog2(DEPTH);
   localparam int unsigned FILL_W = $clog2(DEPTH + 1);
   localparam int unsigned LAST_OFFSET = JOB_MAX_SAMPLES - 1;
 
@@ -79,12 +78,12 @@ module sn_lane_fetch
   end
 
   // ---------------------------------------------------------------------------
-  // Word buffer
+  // Word buffer, oldest word always in entry 0
   // ---------------------------------------------------------------------------
   sn_lane_word_t [ DEPTH-1:0] buffer_q;
-  logic          [ PTR_W-1:0] read_ptr_q;
-  logic          [ PTR_W-1:0] write_ptr_q;
+  sn_lane_word_t              arriving;
   logic          [FILL_W-1:0] count_q;
+  logic          [FILL_W-1:0] kept;
   logic                       store;
   logic                       pop;
   logic                       issue;
@@ -93,12 +92,9 @@ module sn_lane_fetch
   logic                       in_flight;
   logic                       head_faulty;
 
-  function automatic logic [PTR_W-1:0] next_ptr(input logic [PTR_W-1:0] ptr);
-    return (32'(ptr) == DEPTH - 1) ? '0 : ptr + PTR_W'(1);
-  endfunction
-
   assign store = rsp_hit && !out_drop_q;
   assign pop = word_pop_i && (count_q != '0);
+  assign kept = count_q - FILL_W'(pop);
   assign in_flight = out_valid_q && !rsp_hit;
   assign head_kill = kill_i && head_valid && (head.tag == kill_tag_i);
   assign head_faulty = rsp_hit && rsp_faulty && !out_drop_q && head_valid &&
@@ -106,6 +102,15 @@ module sn_lane_fetch
   assign issue       = head_valid && !head_kill && !head_faulty && (!out_valid_q || rsp_hit) &&
       (32'(count_q) + 32'(in_flight) + 32'(store) - 32'(pop) < DEPTH);
   assign head_done = head_kill || head_faulty || (issue && (head.next == head.last));
+
+  always_comb begin
+    arriving        = '0;
+    arriving.tag    = out_tag_q;
+    arriving.faulty = rsp_faulty;
+    arriving.word   = out_word_q;
+    arriving.blank  = rsp.blank;
+    arriving.data   = rsp.data;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -116,8 +121,6 @@ module sn_lane_fetch
       out_word_q   <= '0;
       out_tag_q    <= '0;
       out_drop_q   <= 1'b0;
-      read_ptr_q   <= '0;
-      write_ptr_q  <= '0;
       count_q      <= '0;
     end else begin
       // Queue of jobs still to read
@@ -160,30 +163,23 @@ module sn_lane_fetch
         out_drop_q  <= 1'b0;
       end
 
-      // Buffer
-      if (store) begin
-        write_ptr_q <= next_ptr(write_ptr_q);
-      end
-      if (pop) begin
-        read_ptr_q <= next_ptr(read_ptr_q);
-      end
-      count_q <= count_q + FILL_W'(store) - FILL_W'(pop);
+      count_q <= kept + FILL_W'(store);
     end
   end
 
   // Word payload needs no reset, count_q qualifies it
   always_ff @(posedge clk_i) begin
-    if (store) begin
-      buffer_q[write_ptr_q].tag    <= out_tag_q;
-      buffer_q[write_ptr_q].faulty <= rsp_faulty;
-      buffer_q[write_ptr_q].word   <= out_word_q;
-      buffer_q[write_ptr_q].blank  <= rsp.blank;
-      buffer_q[write_ptr_q].data   <= rsp.data;
+    for (int unsigned i = 0; i < DEPTH; i++) begin
+      if (store && (kept == FILL_W'(i))) begin
+        buffer_q[i] <= arriving;
+      end else if (pop && (i + 1 < DEPTH)) begin
+        buffer_q[i] <= buffer_q[(i+1)%DEPTH];
+      end
     end
   end
 
   assign word_valid_o = (count_q != '0);
-  assign word_o       = buffer_q[read_ptr_q];
+  assign word_o       = buffer_q[0];
 
   // ---------------------------------------------------------------------------
   // Checks

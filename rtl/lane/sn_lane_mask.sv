@@ -160,23 +160,23 @@ module sn_lane_mask
   logic        [     SIDX_W-1:0] meas_sample;
   logic                          meas_hit;
   logic        [            3:0] meas_pos;
-  logic                          meas_held;
+  logic                          meas_block;
   logic        [   CODE_X_W-1:0] meas_phase;
   logic signed [CODE_CHIP_W+1:0] meas_chip_sum;
   logic        [CODE_CHIP_W-1:0] meas_chip;
   logic        [  PERIODS_W-1:0] meas_periods;
   logic        [     CARR_W-1:0] meas_carr;
+  sn_lane_capture_t              capture_q;
 
   assign meas_sample = meas_epoch_i.sample[act_q.band];
   assign meas_pos = meas_sample[3:0];
-  assign meas_hit    = meas_epoch_i.valid && !blk_a_q.phantom &&
-      (meas_sample[SIDX_W-1:4] == blk_a_q.block_start[SIDX_W-1:4]) && included[meas_pos];
-  assign meas_held = blk_a_q.held[meas_pos];
-  assign meas_phase = meas_held ? blk_a_q.epoch_phase : blk_a_q.prompt[meas_pos];
-  assign meas_chip_sum = (CODE_CHIP_W + 2)'(signed'({1'b0, blk_a_q.chip})) +
-      (CODE_CHIP_W + 2)'(signed'(meas_phase[37:32]));
+  assign meas_block = (meas_sample[SIDX_W-1:4] == blk_a_q.block_start[SIDX_W-1:4]);
+  assign meas_hit = meas_epoch_i.valid && !blk_a_q.phantom && meas_block && included[meas_pos];
+  assign meas_phase = blk_a_q.held[meas_pos] ? blk_a_q.epoch_phase : blk_a_q.prompt[meas_pos];
+  assign meas_chip_sum = (CODE_CHIP_W + 2)'(signed'({1'b0, capture_q.chip})) +
+      (CODE_CHIP_W + 2)'(signed'(capture_q.phase[37:32]));
   assign meas_periods = dump_count_q + PERIODS_W'(wrap_any && (wrap_pos <= 5'(meas_pos)));
-  assign meas_carr = blk_a_q.carr_base + CARR_W'(signed'(carr_step_q[meas_pos]));
+  assign meas_carr = capture_q.carr_base + CARR_W'(signed'(capture_q.meas_step));
 
   always_comb begin
     if (meas_chip_sum < 0) begin
@@ -189,45 +189,84 @@ module sn_lane_mask
   end
 
   // ---------------------------------------------------------------------------
-  // Job end state
+  // Mask-stage next state
   // ---------------------------------------------------------------------------
-  sn_lane_end_t                  end_d;
-  logic          [ CODE_X_W-1:0] end_prompt;
-  logic          [ CODE_X_W-1:0] end_sum;
-  logic          [ADVANCE_W-1:0] end_advance;
-  logic          [CODE_CHIP_W:0] end_chip_sum;
-  logic          [PERIODS_W-1:0] count_next;
-  logic          [    SEC_W-1:0] sec_next;
-  logic          [  EPOCH_W-1:0] periods_next;
-  sn_lane_meas_t                 meas_next;
-  logic                          deadline_miss;
-  logic          [  EPOCH_W-1:0] dump_code_epoch;
-  logic          [PERIODS_W-1:0] epoch_count;
-
-  assign end_prompt    = blk_a_q.prompt[end_pos];
-  assign end_sum       = end_prompt - lead_units;
-  assign end_advance   = blk_a_q.end_advance[end_pos];
-  assign end_chip_sum  = {1'b0, blk_a_q.chip} + (CODE_CHIP_W + 1)'(end_advance);
+  logic [PERIODS_W-1:0] count_next;
+  logic [    SEC_W-1:0] sec_next;
+  logic [  EPOCH_W-1:0] periods_next;
+  logic                 deadline_miss;
 
   assign periods_next  = periods_q + EPOCH_W'(wrap_any);
   assign sec_next      = !wrap_any ? sec_index_q : (sec_edge ? '0 : sec_index_q + SEC_W'(1));
   assign count_next    = !wrap_any ? dump_count_q : (dump ? '0 : dump_count_q + PERIODS_W'(1));
   assign deadline_miss = act_q.ctx.deadline_miss || (tick_i > act_q.deadline);
 
+  // ---------------------------------------------------------------------------
+  // Capture stage
+  // ---------------------------------------------------------------------------
+  // The phase arithmetic of a capture and of the job end runs one clock after the
+  // mask stage, from operands selected there. The mask-stage counters already
+  // hold their end values then, and the next job loads no earlier than four
+  // clocks after the end.
+  sn_lane_capture_t capture_d;
+
+  always_comb begin
+    capture_d               = '0;
+    capture_d.hit           = fire && meas_hit;
+    capture_d.seq           = meas_epoch_i.seq;
+    capture_d.periods       = meas_periods;
+    capture_d.phase         = meas_phase;
+    capture_d.meas_step     = carr_step_q[meas_pos];
+    capture_d.ended         = fire && end_here;
+    capture_d.dump          = dump;
+    capture_d.need_dump     = need_dump;
+    capture_d.faulty        = blk_a_q.faulty;
+    capture_d.phantom_end   = phantom_end;
+    capture_d.deadline_miss = deadline_miss;
+    capture_d.epoch_count   = dump ? dump_count_q + PERIODS_W'(1) : count_next;
+    capture_d.end_pos       = end_pos;
+    capture_d.end_prompt    = blk_a_q.prompt[end_pos];
+    capture_d.end_advance   = blk_a_q.end_advance[end_pos];
+    capture_d.end_step      = carr_step_q[end_pos];
+    capture_d.chip          = blk_a_q.chip;
+    capture_d.carr_base     = blk_a_q.carr_base;
+    capture_d.block_start   = blk_a_q.block_start;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      capture_q <= '0;
+    end else begin
+      capture_q <= capture_d;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Job end state
+  // ---------------------------------------------------------------------------
+  sn_lane_end_t                  end_d;
+  logic          [ CODE_X_W-1:0] end_sum;
+  logic          [CODE_CHIP_W:0] end_chip_sum;
+  sn_lane_meas_t                 meas_next;
+  logic          [  EPOCH_W-1:0] dump_code_epoch;
+
+  assign end_sum      = capture_q.end_prompt - lead_units;
+  assign end_chip_sum = {1'b0, capture_q.chip} + (CODE_CHIP_W + 1)'(capture_q.end_advance);
+
   always_comb begin
     meas_next = meas_q;
-    if (meas_hit) begin
+    if (capture_q.hit) begin
       meas_next.valid     = 1'b1;
-      meas_next.seq       = meas_epoch_i.seq;
-      meas_next.periods   = meas_periods;
+      meas_next.seq       = capture_q.seq;
+      meas_next.periods   = capture_q.periods;
       meas_next.chip      = meas_chip;
-      meas_next.code_frac = meas_phase[31:0];
+      meas_next.code_frac = capture_q.phase[31:0];
       meas_next.carr      = meas_carr;
     end
   end
 
-  assign epoch_count     = dump ? dump_count_q + PERIODS_W'(1) : count_next;
-  assign dump_code_epoch = periods_next - EPOCH_W'(epoch_count) + EPOCH_W'(meas_next.periods);
+  assign dump_code_epoch = periods_q - EPOCH_W'(capture_q.epoch_count) +
+      EPOCH_W'(meas_next.periods);
 
   always_comb begin
     end_d = '0;
@@ -237,15 +276,15 @@ module sn_lane_mask
     end_d.gen = act_q.gen;
     end_d.part = act_q.part;
     end_d.epoch = act_q.epoch;
-    end_d.dump = need_dump;
-    end_d.overrun = blk_a_q.faulty;
-    end_d.stopped = blk_a_q.faulty || (phantom_end && (act_q.kind == KIND_STOP));
-    end_d.next_epoch_start = dump || phantom_end;
-    end_d.next_epoch = dump ? act_q.epoch + EPOCH_W'(1'b1) : act_q.epoch;
-    end_d.end_sample = blk_a_q.block_start + SIDX_W'(end_pos);
+    end_d.dump = capture_q.need_dump;
+    end_d.overrun = capture_q.faulty;
+    end_d.stopped = capture_q.faulty || (capture_q.phantom_end && (act_q.kind == KIND_STOP));
+    end_d.next_epoch_start = capture_q.dump || capture_q.phantom_end;
+    end_d.next_epoch = capture_q.dump ? act_q.epoch + EPOCH_W'(1'b1) : act_q.epoch;
+    end_d.end_sample = capture_q.block_start + SIDX_W'(capture_q.end_pos);
     end_d.next_start       = (act_q.kind == KIND_SLEW) ? act_q.next_start :
-        (blk_a_q.faulty ? act_q.start : end_d.end_sample);
-    end_d.deadline_miss = deadline_miss;
+        (capture_q.faulty ? act_q.start : end_d.end_sample);
+    end_d.deadline_miss = capture_q.deadline_miss;
 
     end_d.meas.valid = meas_next.valid;
     end_d.meas.seq = meas_next.seq;
@@ -259,19 +298,19 @@ module sn_lane_mask
     end
 
     end_d.ctx = act_q.ctx;
-    end_d.ctx.carr_phase = blk_a_q.carr_base + CARR_W'(signed'(carr_step_q[end_pos]));
+    end_d.ctx.carr_phase = capture_q.carr_base + CARR_W'(signed'(capture_q.end_step));
     end_d.ctx.code_frac = end_sum[31:0];
     end_d.ctx.chip          = (end_chip_sum >= {1'b0, cfg.period}) ?
         CODE_CHIP_W'(end_chip_sum - {1'b0, cfg.period}) : CODE_CHIP_W'(end_chip_sum);
-    end_d.ctx.periods = periods_next;
-    end_d.ctx.dump_count = count_next;
-    end_d.ctx.sec_index = sec_next;
-    end_d.ctx.noise = noise_next;
-    end_d.ctx.meas = need_dump ? '0 : meas_next;
-    end_d.ctx.deadline_miss = need_dump ? 1'b0 : deadline_miss;
-    if (phantom_end) begin
+    end_d.ctx.periods = periods_q;
+    end_d.ctx.dump_count = dump_count_q;
+    end_d.ctx.sec_index = sec_index_q;
+    end_d.ctx.noise = noise_q;
+    end_d.ctx.meas = capture_q.need_dump ? '0 : meas_next;
+    end_d.ctx.deadline_miss = capture_q.need_dump ? 1'b0 : capture_q.deadline_miss;
+    if (capture_q.phantom_end) begin
       end_d.ctx = act_q.ctx;
-      end_d.ctx.deadline_miss = deadline_miss;
+      end_d.ctx.deadline_miss = capture_q.deadline_miss;
     end
   end
 
@@ -282,7 +321,7 @@ module sn_lane_mask
   assign unused_end_bits = ^{end_sum[CODE_X_W-1:32], act_q.epoch_start, meas_epoch_i.tick,
                              blk_a_q.tag, act_q.code_x, act_q.hold, act_q.pre_advance};
 
-  assign end_valid_o = fire && end_here;
+  assign end_valid_o = capture_q.ended;
   assign end_o = end_d;
   assign kill_o = fire && end_here;
   assign kill_tag_o = act_q.tag;
@@ -296,7 +335,7 @@ module sn_lane_mask
     if (!rst_ni) begin
       advance_q <= '0;
     end else begin
-      advance_q <= !fire ? '0 : (end_here ? end_advance : blk_a_q.advance);
+      advance_q <= !fire ? '0 : (end_here ? blk_a_q.end_advance[end_pos] : blk_a_q.advance);
     end
   end
 
@@ -312,21 +351,29 @@ module sn_lane_mask
       periods_q    <= '0;
       armed_q      <= 1'b0;
       noise_q      <= '0;
-      meas_q       <= '0;
     end else if (load_i) begin
       dump_count_q <= act_q.ctx.dump_count;
       sec_index_q  <= act_q.ctx.sec_index;
       periods_q    <= act_q.ctx.periods;
       armed_q      <= !act_q.epoch_begin;
       noise_q      <= act_q.ctx.noise;
-      meas_q       <= act_q.ctx.meas;
     end else if (fire) begin
       dump_count_q <= count_next;
       sec_index_q  <= sec_next;
       periods_q    <= periods_next;
       armed_q      <= armed[LANE_BLOCK-1] || unheld[LANE_BLOCK-1];
       noise_q      <= noise_next;
-      meas_q       <= meas_next;
+    end
+  end
+
+  // Captures land one clock after their block
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      meas_q <= '0;
+    end else if (load_i) begin
+      meas_q <= act_q.ctx.meas;
+    end else if (capture_q.hit) begin
+      meas_q <= meas_next;
     end
   end
 
@@ -360,15 +407,24 @@ module sn_lane_mask
     blk_c_d.pilot_gen   = cfg.pilot_gen;
     blk_c_d.data_gen    = cfg.data_gen;
     for (int unsigned k = 0; k < LANE_BLOCK; k++) begin
+      logic [1:0] low_carry;
       blk_c_d.cos[k] = carrier_cos(blk_a_q.carr_low[k][31:28]);
       blk_c_d.sin[k] = carrier_sin(blk_a_q.carr_low[k][31:28]);
       outside[k]     = 1'b0;
+
+      // Twelfths of a chip, floor(12 f / 2**32), from the upper half of the
+      // fraction plus the carry of the lower half, which every tap shares
+      // because the offsets have no lower half
+      low_carry = 2'(({2'b00, blk_a_q.prompt[k][15:0]} + {1'b0, blk_a_q.prompt[k][15:0], 1'b0}) >>
+          16);
       for (int unsigned t = 0; t < PILOT_TAPS; t++) begin
-        logic [CODE_X_W-1:0] tap_phase;
-        tap_phase = blk_a_q.prompt[k] + tap_offset[t];
-        blk_c_d.tap_chip[t][k] = tap_phase[35:32];
-        blk_c_d.tap_frac[t][k] = tap_phase[31:0];
-        if (tap_phase[CODE_X_W-1:36] != '0) begin
+        logic [CODE_X_W-17:0] tap_high;
+        tap_high = blk_a_q.prompt[k][CODE_X_W-1:16] + tap_offset[t][CODE_X_W-1:16];
+        blk_c_d.tap_chip[t][k]    = tap_high[19:16];
+        blk_c_d.tap_half[t][k]    = tap_high[15];
+        blk_c_d.tap_twelfth[t][k] = 4'(({2'b00, tap_high[15:0]} + {1'b0, tap_high[15:0], 1'b0} +
+                                        18'(low_carry)) >> 14);
+        if (tap_high[CODE_X_W-17:20] != '0) begin
           outside[k] = 1'b1;
         end
       end
@@ -393,6 +449,8 @@ module sn_lane_mask
   // ---------------------------------------------------------------------------
   `SN_ASSERT(a_advance_range, cs_advance_o <= ADVANCE_W'(MAX_ADVANCE))
   `SN_ASSERT(a_one_wrap_per_block, $onehot0(wrap))
+  `SN_ASSERT(a_load_after_capture, load_i |-> !capture_q.hit && !capture_q.ended)
+  `SN_ASSERT(a_capture_after_base, capture_q.hit |-> meas_chip_sum >= 0)
   `SN_ASSERT(a_taps_in_window, fire |-> (outside & integ) == '0)
   `SN_ASSERT_KNOWN(a_fire_known, fire)
   `SN_COVER(c_wrap_and_dump, fire && dump)

@@ -70,11 +70,9 @@ module sn_lane_nco
   logic                   start_activate;
   logic                   start_bare;
 
-  logic [   CODE_X_W-1:0] lead_units;
   logic [CODE_CHIP_W-1:0] period;
 
-  assign lead_units = CODE_X_W'({act_q.cfg.lead, 16'h0});
-  assign period     = act_q.cfg.period;
+  assign period = act_q.cfg.period;
 
   // ---------------------------------------------------------------------------
   // Words of the ring buffer
@@ -83,7 +81,7 @@ module sn_lane_nco
   logic              word_stale;
   logic              word_own;
   logic              running;
-  logic [SIDX_W-1:0] last_sample;
+  logic [SIDX_W-1:0] last_sample_q;
   logic [SIDX_W-1:0] block_start;
   logic              block_first_word;
   logic              block_last_limit;
@@ -96,10 +94,9 @@ module sn_lane_nco
       (tag_distance == TAG_W'(2)) || ((tag_distance == '0) && !running &&
       (state_q != SEQ_FILL_TABLES) && (state_q != SEQ_FILL_BASE)));
 
-  assign last_sample = act_q.start + SIDX_W'(LAST_OFFSET);
   assign block_start = {word_i.word, block_q, 4'h0};
   assign block_first_word = (word_i.word == act_q.start[SIDX_W-1:7]);
-  assign block_last_limit = (block_start[SIDX_W-1:4] == last_sample[SIDX_W-1:4]);
+  assign block_last_limit = (block_start[SIDX_W-1:4] == last_sample_q[SIDX_W-1:4]);
   assign block_last_in_word = (block_q == 3'd7) || block_last_limit || word_i.faulty;
 
   // ---------------------------------------------------------------------------
@@ -125,7 +122,6 @@ module sn_lane_nco
   assign word_pop_o = (issue && block_last_in_word) || (word_stale && !issue);
 
   // Phases of one block from the registered bases
-  logic [ CODE_X_W-1:0] advance_sum;
   logic [ADVANCE_W-1:0] advance;
   logic [CODE_CHIP_W:0] chip_sum;
 
@@ -141,7 +137,7 @@ module sn_lane_nco
         act_q.start[3:0] : 4'h0;
     blk_a_d.faulty = !phantom_q && word_i.faulty;
     blk_a_d.last_limit = !phantom_q && block_last_limit;
-    blk_a_d.limit_end = 5'(last_sample[3:0]) + 5'd1;
+    blk_a_d.limit_end = 5'(last_sample_q[3:0]) + 5'd1;
     blk_a_d.samples = word_i.data[64*block_q+:64];
     blk_a_d.blank = word_i.blank[4*block_q+:4];
     for (int unsigned k = 0; k < LANE_BLOCK; k++) begin
@@ -151,12 +147,14 @@ module sn_lane_nco
       blk_a_d.carr_low[k] = carr_base_q[31:0] + carr_step_q[k][31:0];
     end
     // Advance to the write-back chip for every sample where the job could end, taken
-    // here so that the end decision only selects it
+    // here so that the end decision only selects it. The lead is below one chip
+    // and its lower 16 bits are zero, so only a borrow reaches the chip count.
     for (int unsigned k = 0; k < PHASES; k++) begin
-      logic [CODE_X_W-1:0] end_sum;
+      logic [CODE_X_W-33:0] end_chips;
       blk_a_d.prompt[k]      = code_x_q + code_step_q[k];
-      end_sum                = blk_a_d.prompt[k] - lead_units;
-      blk_a_d.end_advance[k] = end_sum[CODE_X_W-1] ? '0 : ADVANCE_W'(end_sum >> 32);
+      end_chips              = blk_a_d.prompt[k][CODE_X_W-1:32] -
+          (CODE_X_W - 32)'(blk_a_d.prompt[k][31:16] < act_q.cfg.lead);
+      blk_a_d.end_advance[k] = end_chips[CODE_X_W-33] ? '0 : ADVANCE_W'(end_chips);
     end
     blk_a_d.prompt_prev_chip = 6'((code_x_q - code_step_q[1]) >> 32);
     blk_a_d.carr_base        = carr_base_q;
@@ -168,8 +166,7 @@ module sn_lane_nco
     blk_a_d.target_high      = 6'(period - chip_q);
 
     // Advance so the earliest tap of the next block starts in window chip 0
-    advance_sum              = code_x_q + code_step_q[LANE_BLOCK] - lead_units;
-    advance                  = advance_sum[CODE_X_W-1] ? '0 : ADVANCE_W'(advance_sum >> 32);
+    advance                  = blk_a_d.end_advance[LANE_BLOCK];
     blk_a_d.advance          = phantom_q ? act_q.pre_advance : advance;
   end
 
@@ -200,19 +197,20 @@ module sn_lane_nco
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q     <= SEQ_IDLE;
-      act_q       <= '0;
-      end_wait_q  <= '0;
-      phantom_q   <= 1'b0;
-      block_q     <= '0;
-      first_q     <= 1'b0;
-      code_step_q <= '0;
-      carr_step_q <= '0;
-      carr_base_q <= '0;
-      code_x_q    <= '0;
-      hold_q      <= '0;
-      chip_q      <= '0;
-      blk_a_q     <= '0;
+      state_q       <= SEQ_IDLE;
+      act_q         <= '0;
+      last_sample_q <= '0;
+      end_wait_q    <= '0;
+      phantom_q     <= 1'b0;
+      block_q       <= '0;
+      first_q       <= 1'b0;
+      code_step_q   <= '0;
+      carr_step_q   <= '0;
+      carr_base_q   <= '0;
+      code_x_q      <= '0;
+      hold_q        <= '0;
+      chip_q        <= '0;
+      blk_a_q       <= '0;
     end else begin
       // The last block of a job meets its window three clocks after its end, and the
       // engine's window stays valid up to the clock of the start
@@ -245,7 +243,8 @@ module sn_lane_nco
       endcase
 
       if (start_activate) begin
-        act_q <= next_i;
+        act_q         <= next_i;
+        last_sample_q <= next_i.start + SIDX_W'(LAST_OFFSET);
       end
 
       // Step tables from the job's rates
@@ -276,7 +275,7 @@ module sn_lane_nco
         first_q <= 1'b0;
         block_q <= block_last_in_word ? 3'd0 : block_q + 3'd1;
         carr_base_q <= carr_base_q + CARR_W'(signed'(carr_step_q[LANE_BLOCK]));
-        code_x_q <= code_x_q + code_step_q[LANE_BLOCK] - (CODE_X_W'(advance) << 32);
+        code_x_q <= blk_a_d.prompt[LANE_BLOCK] - (CODE_X_W'(advance) << 32);
         hold_q <= (hold_q > code_step_q[LANE_BLOCK]) ? hold_q - code_step_q[LANE_BLOCK] : '0;
         chip_q      <= (chip_sum >= {1'b0, period}) ?
             CODE_CHIP_W'(chip_sum - {1'b0, period}) : CODE_CHIP_W'(chip_sum);

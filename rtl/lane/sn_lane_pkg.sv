@@ -24,9 +24,8 @@ package sn_lane_pkg;
   localparam int unsigned TAG_W = 2;
   localparam int unsigned REPLICA_W = 6;
   localparam int unsigned WIPE_W = 6;
-  localparam int unsigned PRODUCT_W = 13;
-  localparam int unsigned SUM4_W = PRODUCT_W + 2;
-  localparam int unsigned SUM16_W = PRODUCT_W + 4;
+  localparam int unsigned CLASS_W = WIPE_W + 7;
+  localparam int unsigned SUM16_W = CLASS_W + 4;
   localparam int unsigned COUNT_W = 5;
   localparam int unsigned JUMP_LIMIT = 128;
   localparam int unsigned LANE_BEATS = 3;
@@ -45,6 +44,10 @@ package sn_lane_pkg;
   localparam int CBOC_ALPHA = 19;
   localparam int CBOC_BETA = 6;
 
+  // AltBOC sideband levels
+  localparam int SIDEBAND_HIGH = 12;
+  localparam int SIDEBAND_LOW = 5;
+
   // ---------------------------------------------------------------------------
   // Enumerations
   // ---------------------------------------------------------------------------
@@ -55,6 +58,21 @@ package sn_lane_pkg;
     MOD_CBOC_PILOT = 3'd3,
     MOD_ALTBOC     = 3'd4
   } sn_lane_mod_e;
+
+  // Replica value of one sample and tap as a sign, a weight class and a
+  // doubling. The class weights are constants of the tap's modulation, so they
+  // are applied once per block after the sum over the samples.
+  typedef struct packed {
+    logic active;
+    logic negative;
+    logic low;
+    logic twice;
+  } sn_lane_rep_t;
+
+  typedef struct packed {
+    logic [4:0] high;
+    logic [3:0] low;
+  } sn_lane_weight_t;
 
   typedef enum logic [1:0] {
     KIND_RUN  = 2'd0,
@@ -202,13 +220,39 @@ package sn_lane_pkg;
     logic [LANE_BLOCK-1:0][3:0]                  cos;
     logic [LANE_BLOCK-1:0][3:0]                  sin;
     logic [PILOT_TAPS-1:0][LANE_BLOCK-1:0][3:0]  tap_chip;
-    logic [PILOT_TAPS-1:0][LANE_BLOCK-1:0][31:0] tap_frac;
+    logic [PILOT_TAPS-1:0][LANE_BLOCK-1:0]       tap_half;
+    logic [PILOT_TAPS-1:0][LANE_BLOCK-1:0][3:0]  tap_twelfth;
     logic                                        parity;
     sn_lane_mod_e                                pilot_mod;
     sn_lane_mod_e                                data_mod;
     logic [1:0]                                  pilot_gen;
     logic [1:0]                                  data_gen;
   } sn_lane_blk_c_t;
+
+  // ---------------------------------------------------------------------------
+  // Capture and job end operands, registered after the mask stage
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic                   hit;
+    logic [15:0]            seq;
+    logic [PERIODS_W-1:0]   periods;
+    logic [CODE_X_W-1:0]    phase;
+    logic [CARR_STEP_W-1:0] meas_step;
+    logic                   ended;
+    logic                   dump;
+    logic                   need_dump;
+    logic                   faulty;
+    logic                   phantom_end;
+    logic                   deadline_miss;
+    logic [PERIODS_W-1:0]   epoch_count;
+    logic [4:0]             end_pos;
+    logic [CODE_X_W-1:0]    end_prompt;
+    logic [ADVANCE_W-1:0]   end_advance;
+    logic [CARR_STEP_W-1:0] end_step;
+    logic [CODE_CHIP_W-1:0] chip;
+    logic [CARR_W-1:0]      carr_base;
+    logic [SIDX_W-1:0]      block_start;
+  } sn_lane_capture_t;
 
   // ---------------------------------------------------------------------------
   // Job end as seen at the mask stage
@@ -254,15 +298,35 @@ package sn_lane_pkg;
 
   function automatic logic signed [4:0] sideband_cos(input logic [2:0] segment);
     case (segment)
-      3'd0, 3'd7: return 5'sd12;
-      3'd1, 3'd6: return 5'sd5;
-      3'd2, 3'd5: return -5'sd5;
-      default:    return -5'sd12;
+      3'd0, 3'd7: return 5'(SIDEBAND_HIGH);
+      3'd1, 3'd6: return 5'(SIDEBAND_LOW);
+      3'd2, 3'd5: return -5'(SIDEBAND_LOW);
+      default:    return -5'(SIDEBAND_HIGH);
     endcase
   endfunction
 
   function automatic logic signed [4:0] sideband_sin(input logic [2:0] segment);
     return sideband_cos(segment - 3'd2);
+  endfunction
+
+  // Class weights of a modulation
+  function automatic sn_lane_weight_t weight_of(input sn_lane_mod_e mod);
+    sn_lane_weight_t weight;
+    case (mod)
+      MOD_CBOC_DATA, MOD_CBOC_PILOT: begin
+        weight.high = 5'(CBOC_ALPHA + CBOC_BETA);
+        weight.low  = 4'(CBOC_ALPHA - CBOC_BETA);
+      end
+      MOD_ALTBOC: begin
+        weight.high = 5'(SIDEBAND_HIGH);
+        weight.low  = 4'(SIDEBAND_LOW);
+      end
+      default: begin
+        weight.high = 5'd1;
+        weight.low  = 4'd0;
+      end
+    endcase
+    return weight;
   endfunction
 
   function automatic logic signed [2:0] sample_value(input logic sign, input logic mag);

@@ -18,8 +18,9 @@ module sn_lane_replica
     output logic           [LANE_BLOCK-1:0]                                integ_o,
     output logic           [LANE_BLOCK-1:0][    WIPE_W-1:0]                wipe_i_o,
     output logic           [LANE_BLOCK-1:0][    WIPE_W-1:0]                wipe_q_o,
-    output logic           [  NUM_TAPS-1:0][LANE_BLOCK-1:0][REPLICA_W-1:0] replica_i_o,
-    output logic           [  NUM_TAPS-1:0][LANE_BLOCK-1:0][REPLICA_W-1:0] replica_q_o
+    output sn_lane_rep_t   [  NUM_TAPS-1:0][LANE_BLOCK-1:0]                replica_i_o,
+    output sn_lane_rep_t   [  NUM_TAPS-1:0][LANE_BLOCK-1:0]                replica_q_o,
+    output sn_lane_weight_t[  NUM_TAPS-1:0]                                weight_o
 );
 
   typedef struct packed {
@@ -44,15 +45,14 @@ module sn_lane_replica
   blk_d_t blk_d_d;
   blk_d_t blk_d_q;
 
-  // The fraction below the twelfth of a chip only carries into the index
-  logic [PILOT_TAPS-1:0][LANE_BLOCK-1:0] unused_scaled;
-
   always_comb begin
     blk_d_d            = '0;
     blk_d_d.flags      = blk_c_i.flags;
     blk_d_d.integ      = blk_c_i.integ;
     blk_d_d.noise_sign = blk_c_i.noise_sign;
     blk_d_d.tap_chip   = blk_c_i.tap_chip;
+    blk_d_d.half       = blk_c_i.tap_half;
+    blk_d_d.twelfth    = blk_c_i.tap_twelfth;
     blk_d_d.parity     = blk_c_i.parity;
     blk_d_d.pilot_mod  = blk_c_i.pilot_mod;
     blk_d_d.data_mod   = blk_c_i.data_mod;
@@ -70,14 +70,6 @@ module sn_lane_replica
       sin_k = WIPE_W'(signed'(blk_c_i.sin[k]));
       blk_d_d.wipe_i[k] = value_i * cos_k + value_q * sin_k;
       blk_d_d.wipe_q[k] = value_q * cos_k - value_i * sin_k;
-
-      for (int unsigned t = 0; t < PILOT_TAPS; t++) begin
-        logic [35:0] scaled;
-        scaled = {1'b0, blk_c_i.tap_frac[t][k], 3'b000} + {2'b00, blk_c_i.tap_frac[t][k], 2'b00};
-        blk_d_d.half[t][k] = blk_c_i.tap_frac[t][k][31];
-        blk_d_d.twelfth[t][k] = scaled[35:32];
-        unused_scaled[t][k] = ^scaled[31:0];
-      end
     end
   end
 
@@ -122,9 +114,8 @@ module sn_lane_replica
 
   // One tap's replica, I in the upper half and Q in the lower
   function automatic logic [2*REPLICA_W-1:0] replica_of(
-      input sn_lane_mod_e mod, input logic pilot, input logic [1:0] gen,
-      input logic [GENS-1:0][1:0] chips, input logic half, input logic [2:0] twelfth,
-      input logic parity);
+      input sn_lane_mod_e mod, input logic pilot, input logic [1:0] first,
+      input logic [1:0] second, input logic half, input logic [2:0] twelfth, input logic parity);
     logic signed [REPLICA_W-1:0] rep_i;
     logic signed [REPLICA_W-1:0] rep_q;
     logic signed [REPLICA_W-1:0] c;
@@ -134,7 +125,7 @@ module sn_lane_replica
     logic signed [REPLICA_W-1:0] side_sin;
     logic [2:0] segment;
 
-    c        = widen(chips[gen]);
+    c        = widen(first);
     boc1     = half ? -REPLICA_W'(signed'(CBOC_ALPHA)) : REPLICA_W'(signed'(CBOC_ALPHA));
     boc6     = twelfth[0] ? -REPLICA_W'(signed'(CBOC_BETA)) : REPLICA_W'(signed'(CBOC_BETA));
     segment  = twelfth + {parity, 2'b00};
@@ -147,11 +138,11 @@ module sn_lane_replica
       MOD_CBOC_PILOT: rep_i = (c == 0) ? '0 : ((c > 0) ? boc1 - boc6 : -(boc1 - boc6));
       MOD_ALTBOC: begin
         if (pilot) begin
-          rep_i = (widen(chips[1]) - widen(chips[3])) * side_sin;
-          rep_q = (widen(chips[1]) + widen(chips[3])) * side_cos;
+          rep_i = (widen(first) - widen(second)) * side_sin;
+          rep_q = (widen(first) + widen(second)) * side_cos;
         end else begin
-          rep_i = (widen(chips[0]) + widen(chips[2])) * side_cos;
-          rep_q = (widen(chips[2]) - widen(chips[0])) * side_sin;
+          rep_i = (widen(first) + widen(second)) * side_cos;
+          rep_q = (widen(second) - widen(first)) * side_sin;
         end
       end
       default:        rep_i = c;
@@ -159,17 +150,45 @@ module sn_lane_replica
     return {rep_i, rep_q};
   endfunction
 
+  // Sign, class and doubling of a replica value. Every modulation uses at most
+  // the two magnitudes of its weights and their doubles, so the encoding does not
+  // depend on the modulation.
+  function automatic sn_lane_rep_t encode(input logic signed [REPLICA_W-1:0] value);
+    sn_lane_rep_t         rep;
+    logic [REPLICA_W-1:0] magnitude;
+    rep.negative = value[REPLICA_W-1];
+    magnitude    = rep.negative ? -value : value;
+    rep.active   = 1'b1;
+    rep.low      = 1'b0;
+    rep.twice    = 1'b0;
+    case (magnitude)
+      REPLICA_W'(1), REPLICA_W'(CBOC_ALPHA + CBOC_BETA), REPLICA_W'(SIDEBAND_HIGH): rep.low = 1'b0;
+      REPLICA_W'(2 * SIDEBAND_HIGH): rep.twice = 1'b1;
+      REPLICA_W'(CBOC_ALPHA - CBOC_BETA), REPLICA_W'(SIDEBAND_LOW): rep.low = 1'b1;
+      REPLICA_W'(2 * SIDEBAND_LOW): begin
+        rep.low   = 1'b1;
+        rep.twice = 1'b1;
+      end
+      default: begin
+        rep.active   = 1'b0;
+        rep.negative = 1'b0;
+      end
+    endcase
+    return rep;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Replicas of the seven taps
   // ---------------------------------------------------------------------------
-  logic           [  NUM_TAPS-1:0][LANE_BLOCK-1:0][REPLICA_W-1:0] replica_i_d;
-  logic           [  NUM_TAPS-1:0][LANE_BLOCK-1:0][REPLICA_W-1:0] replica_q_d;
-  logic           [  NUM_TAPS-1:0][LANE_BLOCK-1:0][REPLICA_W-1:0] replica_i_q;
-  logic           [  NUM_TAPS-1:0][LANE_BLOCK-1:0][REPLICA_W-1:0] replica_q_q;
-  sn_lane_flags_t                                                 flags_q;
-  logic           [LANE_BLOCK-1:0]                                integ_q;
-  logic           [LANE_BLOCK-1:0][    WIPE_W-1:0]                wipe_i_q;
-  logic           [LANE_BLOCK-1:0][    WIPE_W-1:0]                wipe_q_q;
+  logic            [  NUM_TAPS-1:0][LANE_BLOCK-1:0][REPLICA_W-1:0] replica_i_d;
+  logic            [  NUM_TAPS-1:0][LANE_BLOCK-1:0][REPLICA_W-1:0] replica_q_d;
+  sn_lane_rep_t    [  NUM_TAPS-1:0][LANE_BLOCK-1:0]                replica_i_q;
+  sn_lane_rep_t    [  NUM_TAPS-1:0][LANE_BLOCK-1:0]                replica_q_q;
+  sn_lane_weight_t [  NUM_TAPS-1:0]                                weight_q;
+  sn_lane_flags_t                                                  flags_q;
+  logic            [LANE_BLOCK-1:0]                                integ_q;
+  logic            [LANE_BLOCK-1:0][   WIPE_W-1:0]                 wipe_i_q;
+  logic            [LANE_BLOCK-1:0][   WIPE_W-1:0]                 wipe_q_q;
 
   always_comb begin
     for (int unsigned k = 0; k < LANE_BLOCK; k++) begin
@@ -185,8 +204,8 @@ module sn_lane_replica
         {replica_i_d[t][k], replica_q_d[t][k]} = replica_of(
           blk_w_q.pilot_mod,
           1'b1,
-          blk_w_q.pilot_gen,
-          chips,
+          (blk_w_q.pilot_mod == MOD_ALTBOC) ? chips[1] : chips[blk_w_q.pilot_gen],
+          chips[3],
           blk_w_q.half[t][k],
           blk_w_q.twelfth[t][k][2:0],
           parity
@@ -195,8 +214,8 @@ module sn_lane_replica
           {replica_i_d[TAP_D][k], replica_q_d[TAP_D][k]} = replica_of(
             blk_w_q.data_mod,
             1'b0,
-            blk_w_q.data_gen,
-            chips,
+            (blk_w_q.data_mod == MOD_ALTBOC) ? chips[0] : chips[blk_w_q.data_gen],
+            chips[2],
             blk_w_q.half[t][k],
             blk_w_q.twelfth[t][k][2:0],
             parity
@@ -218,13 +237,19 @@ module sn_lane_replica
       wipe_q_q    <= '0;
       replica_i_q <= '0;
       replica_q_q <= '0;
+      weight_q    <= '0;
     end else begin
       flags_q     <= blk_w_q.flags;
       integ_q     <= blk_w_q.integ;
       wipe_i_q    <= blk_w_q.wipe_i;
       wipe_q_q    <= blk_w_q.wipe_q;
-      replica_i_q <= replica_i_d;
-      replica_q_q <= replica_q_d;
+      for (int unsigned t = 0; t < NUM_TAPS; t++) begin
+        weight_q[t] <= weight_of((t == TAP_D) ? blk_w_q.data_mod : blk_w_q.pilot_mod);
+        for (int unsigned k = 0; k < LANE_BLOCK; k++) begin
+          replica_i_q[t][k] <= encode(replica_i_d[t][k]);
+          replica_q_q[t][k] <= encode(replica_q_d[t][k]);
+        end
+      end
     end
   end
 
@@ -234,6 +259,7 @@ module sn_lane_replica
   assign wipe_q_o    = wipe_q_q;
   assign replica_i_o = replica_i_q;
   assign replica_q_o = replica_q_q;
+  assign weight_o    = weight_q;
 
   // ---------------------------------------------------------------------------
   // Checks
