@@ -75,7 +75,7 @@ module sn_ram_sp #(
   // ---------------------------------------------------------------------------
   logic [MACRO_ADDR_W-1:0]            macro_addr;
   logic [      BANK_W-1:0]            bank;
-  logic [      BANK_W-1:0]            read_bank_q;
+  logic [       BANKS-1:0]            read_bank_q;
   logic [       PAD_W-1:0]            wdata_pad;
   logic [       PAD_W-1:0]            wmask_pad;
   logic [       BANKS-1:0][PAD_W-1:0] bank_rdata;
@@ -93,13 +93,24 @@ module sn_ram_sp #(
 
   // The macros hold their output between reads, so only the bank of the last
   // read is remembered. It needs no reset because it is written before use.
+  // The bank is kept one-hot, so the read data passes one AND-OR level after the
+  // macro access.
   always_ff @(posedge clk_i) begin
     if (req_i && !we_i) begin
-      read_bank_q <= bank;
+      for (int unsigned b = 0; b < BANKS; b++) begin
+        read_bank_q[b] <= (bank == BANK_W'(b));
+      end
     end
   end
 
-  assign rdata_o = WIDTH'(bank_rdata[read_bank_q]);
+  always_comb begin
+    logic [PAD_W-1:0] selected;
+    selected = '0;
+    for (int unsigned b = 0; b < BANKS; b++) begin
+      selected = selected | (bank_rdata[b] & {PAD_W{read_bank_q[b]}});
+    end
+    rdata_o = WIDTH'(selected);
+  end
 
   // ---------------------------------------------------------------------------
   // Macro array

@@ -7,20 +7,18 @@ module sn_cs_block
   import sn_cs_pkg::*;
 (
     input  sn_cs_gen_cfg_t                                 cfg_i,
-    input  logic            [CS_CHIP_W-1:0]                chip_i,
+    input  logic            [   CS_CHIP_W-1:0]             chip_i,
     input  sn_cs_distance_t                                distance_i,
-    input  logic            [ CS_SEC_W-1:0]                sec_index_i,
-    input  logic            [CS_LFSR_W-1:0]                reg_a_i,
-    input  logic            [CS_LFSR_W-1:0]                reg_b_i,
-    output logic            [ CS_BLOCK-1:0]                primary_o,
-    output logic            [ CS_BLOCK-1:0]                secondary_o,
-    output logic            [ CS_BLOCK-1:0]                primary_start_o,
-    output logic            [ CS_BLOCK-1:0]                secondary_start_o,
-    output logic            [   CS_BLOCK:0][CS_CHIP_W-1:0] chip_o,
-    output sn_cs_distance_t [   CS_BLOCK:0]                distance_o,
-    output logic            [   CS_BLOCK:0][ CS_SEC_W-1:0] sec_index_o,
-    output logic            [   CS_BLOCK:0][CS_LFSR_W-1:0] reg_a_o,
-    output logic            [   CS_BLOCK:0][CS_LFSR_W-1:0] reg_b_o
+    input  logic            [    CS_SEC_W-1:0]             sec_index_i,
+    input  logic            [   CS_LFSR_W-1:0]             reg_a_i,
+    input  logic            [   CS_LFSR_W-1:0]             reg_b_i,
+    input  logic            [CS_ADVANCE_W-1:0]             steps_i,
+    output logic            [    CS_BLOCK-1:0]             primary_o,
+    output logic            [    CS_BLOCK-1:0]             secondary_o,
+    output logic            [    CS_BLOCK-1:0]             primary_start_o,
+    output logic            [    CS_BLOCK-1:0]             secondary_start_o,
+    output sn_cs_state_t                                   step_o,
+    output sn_cs_state_t                                   block_o
 );
 
   // Mode and memory base do not affect the step network
@@ -29,35 +27,20 @@ module sn_cs_block
   assign unused_cfg = cfg_i;
 
   // ---------------------------------------------------------------------------
-  // Wrap and restarts within the block
+  // Wrap and restarts reached the block
   // ---------------------------------------------------------------------------
-  logic [  CS_BLOCK:1] wrap_at;
-  logic [  CS_BLOCK:1] restart_a_at;
-  logic [  CS_BLOCK:1] restart_b_at;
+  // At most one restart of each register and one wrap fall in any 16 chips, and
+  // a distance is never 0 while a generator runs, so each event is found by
+  // comparing its distance with the step count.
   logic [CS_SEC_W-1:0] sec_index_next;
-
-  for (genvar k = 1; k <= CS_BLOCK; k++) begin : g_offset
-    assign wrap_at[k]      = (distance_i.wrap == CS_CHIP_W'(k));
-    assign restart_a_at[k] = (distance_i.restart_a == CS_CHIP_W'(k));
-    assign restart_b_at[k] = (distance_i.restart_b == CS_CHIP_W'(k));
-  end
-
-  // Distances after a wrap count from the configuration, which is static
-  // while the channel runs
-  logic [CS_BLOCK-1:0][CS_CHIP_W-1:0] period_less;
-  logic [CS_BLOCK-1:0][CS_CHIP_W-1:0] restart_a_less;
-  logic [CS_BLOCK-1:0][CS_CHIP_W-1:0] restart_b_less;
-
-  for (genvar m = 0; m < CS_BLOCK; m++) begin : g_less
-    assign period_less[m] = cfg_i.period - CS_CHIP_W'(m);
-    assign restart_a_less[m] = (cfg_i.restart_a != '0) ? cfg_i.restart_a - CS_CHIP_W'(m) :
-        period_less[m];
-    assign restart_b_less[m] = (cfg_i.restart_b != '0) ? cfg_i.restart_b - CS_CHIP_W'(m) :
-        period_less[m];
-  end
 
   assign sec_index_next = ((32'(sec_index_i) + 1) >= 32'(cfg_i.sec_length)) ? '0 :
       sec_index_i + CS_SEC_W'(1);
+
+  function automatic logic reached(input logic [CS_CHIP_W-1:0] distance,
+                                  input logic [CS_ADVANCE_W-1:0] count);
+    return (distance != '0) && (distance <= CS_CHIP_W'(count));
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Free-running and restarted register streams
@@ -80,40 +63,41 @@ module sn_cs_block
   end
 
   // ---------------------------------------------------------------------------
-  // State after n steps
+  // State after a number of steps
   // ---------------------------------------------------------------------------
-  // At most one restart of each register and one wrap fall in any 16 chips,
-  // so the offset vectors are one-hot or empty and need no priority.
-  always_comb begin
-    for (int n = 0; n <= CS_BLOCK; n++) begin
-      reg_a_o[n] = stream_a[n];
-      reg_b_o[n] = stream_b[n];
-      chip_o[n] = chip_i + CS_CHIP_W'(n);
-      sec_index_o[n] = sec_index_i;
-      distance_o[n] = '{
-          wrap: distance_i.wrap - CS_CHIP_W'(n),
-          restart_a: distance_i.restart_a - CS_CHIP_W'(n),
-          restart_b: distance_i.restart_b - CS_CHIP_W'(n)
-      };
-      for (int j = 1; j <= n; j++) begin
-        if (restart_a_at[j]) begin
-          reg_a_o[n]              = head_a[n-j];
-          distance_o[n].restart_a = distance_i.wrap - CS_CHIP_W'(n);
-        end
-        if (restart_b_at[j]) begin
-          reg_b_o[n]              = head_b[n-j];
-          distance_o[n].restart_b = distance_i.wrap - CS_CHIP_W'(n);
-        end
-        if (wrap_at[j]) begin
-          chip_o[n]               = CS_CHIP_W'(n - j);
-          sec_index_o[n]          = sec_index_next;
-          distance_o[n].wrap      = period_less[n-j];
-          distance_o[n].restart_a = restart_a_less[n-j];
-          distance_o[n].restart_b = restart_b_less[n-j];
-        end
-      end
+  function automatic sn_cs_state_t state_after(input logic [CS_ADVANCE_W-1:0] count);
+    sn_cs_state_t            position;
+    logic [CS_ADVANCE_W-1:0] beyond;
+    beyond                      = count - CS_ADVANCE_W'(distance_i.wrap);
+    position.chip               = chip_i + CS_CHIP_W'(count);
+    position.sec_index          = sec_index_i;
+    position.distance.wrap      = distance_i.wrap - CS_CHIP_W'(count);
+    position.distance.restart_a = distance_i.restart_a - CS_CHIP_W'(count);
+    position.distance.restart_b = distance_i.restart_b - CS_CHIP_W'(count);
+    position.reg_a              = stream_a[count];
+    position.reg_b              = stream_b[count];
+    if (reached(distance_i.restart_a, count)) begin
+      position.reg_a              = head_a[count-CS_ADVANCE_W'(distance_i.restart_a)];
+      position.distance.restart_a = distance_i.wrap - CS_CHIP_W'(count);
     end
-  end
+    if (reached(distance_i.restart_b, count)) begin
+      position.reg_b              = head_b[count-CS_ADVANCE_W'(distance_i.restart_b)];
+      position.distance.restart_b = distance_i.wrap - CS_CHIP_W'(count);
+    end
+    if (reached(distance_i.wrap, count)) begin
+      position.chip               = CS_CHIP_W'(beyond);
+      position.sec_index          = sec_index_next;
+      position.distance.wrap      = cfg_i.period - CS_CHIP_W'(beyond);
+      position.distance.restart_a = ((cfg_i.restart_a != '0) ? cfg_i.restart_a :
+          cfg_i.period) - CS_CHIP_W'(beyond);
+      position.distance.restart_b = ((cfg_i.restart_b != '0) ? cfg_i.restart_b :
+          cfg_i.period) - CS_CHIP_W'(beyond);
+    end
+    return position;
+  endfunction
+
+  assign step_o  = state_after(steps_i);
+  assign block_o = state_after(CS_ADVANCE_W'(CS_BLOCK));
 
   // ---------------------------------------------------------------------------
   // Chips and flags of the block
@@ -125,16 +109,26 @@ module sn_cs_block
   assign sec_chip_next = cfg_i.sec_bits[sec_index_next];
 
   always_comb begin
-    logic wrapped;
-    wrapped = 1'b0;
     for (int k = 0; k < CS_BLOCK; k++) begin
-      if ((k > 0) && wrap_at[k]) begin
-        wrapped = 1'b1;
+      logic wrapped;
+      logic bit_a;
+      logic bit_b;
+      wrapped = reached(distance_i.wrap, CS_ADVANCE_W'(k));
+      bit_a   = stream_a[k][0];
+      bit_b   = stream_b[k][0];
+      for (int j = 1; j <= k; j++) begin
+        if (distance_i.restart_a == CS_CHIP_W'(j)) begin
+          bit_a = head_a[k-j][0];
+        end
+        if (distance_i.restart_b == CS_CHIP_W'(j)) begin
+          bit_b = head_b[k-j][0];
+        end
       end
-      primary_o[k]         = reg_a_o[k][0] ^ reg_b_o[k][0];
+      primary_o[k]         = bit_a ^ bit_b;
       secondary_o[k]       = wrapped ? sec_chip_next : sec_chip;
-      primary_start_o[k]   = (k == 0) ? (chip_i == '0) : wrap_at[k];
-      secondary_start_o[k] = primary_start_o[k] && (sec_index_o[k] == '0);
+      primary_start_o[k]   = (k == 0) ? (chip_i == '0) : (distance_i.wrap == CS_CHIP_W'(k));
+      secondary_start_o[k] = primary_start_o[k] &&
+          ((wrapped ? sec_index_next : sec_index_i) == '0);
     end
   end
 

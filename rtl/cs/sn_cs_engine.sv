@@ -64,13 +64,20 @@ module sn_cs_engine
     end
   end
 
-  // Context payload needs no reset, next_loaded_q qualifies it
+  // Context payload needs no reset, next_loaded_q qualifies it. Each beat has
+  // its own enable, so no beat is shifted into place.
   always_ff @(posedge clk_i) begin
-    if (beat.valid && (beat.kind == BEAT_CFG) && (32'(cfg_beat_q) >= CS_CFG_FIRST_BEAT)) begin
-      next_words_q[CTX_BEAT_W*(32'(cfg_beat_q)-CS_CFG_FIRST_BEAT)+:CTX_BEAT_W] <= beat.data;
+    for (int unsigned b = 0; b < CS_CFG_W / CTX_BEAT_W; b++) begin
+      if (beat.valid && (beat.kind == BEAT_CFG) &&
+          (32'(cfg_beat_q) == CS_CFG_FIRST_BEAT + b)) begin
+        next_words_q[CTX_BEAT_W*b+:CTX_BEAT_W] <= beat.data;
+      end
     end
-    if (beat.valid && (beat.kind == BEAT_LANE) && (32'(lane_beat_q) >= CS_CTX_FIRST_BEAT)) begin
-      next_state_q[CTX_BEAT_W*(32'(lane_beat_q)-CS_CTX_FIRST_BEAT)+:CTX_BEAT_W] <= beat.data;
+    for (int unsigned b = 0; b < CS_CTX_BEATS; b++) begin
+      if (beat.valid && (beat.kind == BEAT_LANE) &&
+          (32'(lane_beat_q) == CS_CTX_FIRST_BEAT + b)) begin
+        next_state_q[CTX_BEAT_W*b+:CTX_BEAT_W] <= beat.data;
+      end
     end
   end
 

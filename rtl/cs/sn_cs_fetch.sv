@@ -39,6 +39,9 @@ module sn_cs_fetch
   logic                                                               inflight_q;
   logic                                                               inflight_buffer_q;
   logic                                                               inflight_drop_q;
+  logic                                                               arrived_q;
+  logic                                                               arrived_buffer_q;
+  logic                                  [CS_WORD_W-1:0]              arrived_word_q;
 
   logic                                                               standby;
 
@@ -66,9 +69,9 @@ module sn_cs_fetch
   logic [WORD_INDEX_W-1:0] request_word;
 
   assign want_active = armed_q[active_q] && (count_q[active_q] < COUNT_W'(CS_FIFO_WORDS)) &&
-      !inflight_q;
+      !inflight_q && !arrived_q;
   assign want_standby = armed_q[standby] && (count_q[standby] < COUNT_W'(CS_FIFO_WORDS)) &&
-      !inflight_q && !start_i;
+      !inflight_q && !arrived_q && !start_i;
   assign request_buffer = want_active ? active_q : standby;
   assign request_base = want_active ? active_cfg_i.base : next_cfg_i.base;
   assign request_period = want_active ? active_cfg_i.period : next_cfg_i.period;
@@ -87,8 +90,27 @@ module sn_cs_fetch
   // Buffer update
   // ---------------------------------------------------------------------------
   logic granted;
+  logic returned;
 
-  assign granted = fetch_req_o.valid && fetch_rsp_i.grant;
+  assign granted  = fetch_req_o.valid && fetch_rsp_i.grant;
+  assign returned = fetch_rsp_i.rvalid && inflight_q && !inflight_drop_q &&
+      !(arm_i && (inflight_buffer_q == standby)) && !(start_i && (inflight_buffer_q == active_q));
+
+  // The word is registered on arrival and enters its buffer a clock later,
+  // because the SRAM access time leaves no room for the buffer's write select.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      arrived_q        <= 1'b0;
+      arrived_buffer_q <= 1'b0;
+    end else begin
+      arrived_q        <= returned;
+      arrived_buffer_q <= inflight_buffer_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    arrived_word_q <= fetch_rsp_i.rdata;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -110,11 +132,11 @@ module sn_cs_fetch
             request_word + WORD_INDEX_W'(1);
       end
 
-      // Returned word and consumed word, each buffer counted on its own
+      // Arrived word and consumed word, each buffer counted on its own
       for (int b = 0; b < 2; b++) begin
         logic push;
         logic take;
-        push = fetch_rsp_i.rvalid && inflight_q && !inflight_drop_q && (inflight_buffer_q == 1'(b));
+        push = arrived_q && (arrived_buffer_q == 1'(b));
         take = pop_i && (active_q == 1'(b));
         count_q[b] <= count_q[b] + COUNT_W'(push) - COUNT_W'(take);
       end
@@ -148,25 +170,32 @@ module sn_cs_fetch
 
   // Word storage has no reset, count_q marks the valid entries
   always_ff @(posedge clk_i) begin
-    if (fetch_rsp_i.rvalid && inflight_q) begin
-      data_q[inflight_buffer_q][head_q[inflight_buffer_q]+SLOT_W'(count_q[inflight_buffer_q])] <=
-          fetch_rsp_i.rdata;
+    if (arrived_q) begin
+      data_q[arrived_buffer_q][head_q[arrived_buffer_q]+SLOT_W'(count_q[arrived_buffer_q])] <=
+          arrived_word_q;
     end
   end
 
-  assign word_current_o = data_q[active_q][head_q[active_q]];
-  assign word_next_o    = data_q[active_q][head_q[active_q]+SLOT_W'(1)];
-  assign words_o        = count_q[active_q];
+  // A word in the arrival register already counts, and it is taken from there
+  // until it is stored, so the extra register adds no fill time
+  logic arriving;
+
+  assign arriving = arrived_q && (arrived_buffer_q == active_q);
+  assign word_current_o = (arriving && (count_q[active_q] == '0)) ? arrived_word_q :
+      data_q[active_q][head_q[active_q]];
+  assign word_next_o = (arriving && (count_q[active_q] == COUNT_W'(1))) ? arrived_word_q :
+      data_q[active_q][head_q[active_q]+SLOT_W'(1)];
+  assign words_o = count_q[active_q] + COUNT_W'(arriving);
 
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
-  `SN_ASSERT(NoPopWhenEmpty, pop_i |-> (count_q[active_q] != '0))
+  `SN_ASSERT(NoPopWhenEmpty, pop_i |-> (words_o != '0))
   logic room;
 
-  assign room = (count_q[inflight_buffer_q] < COUNT_W'(CS_FIFO_WORDS)) || inflight_drop_q;
+  assign room = (count_q[arrived_buffer_q] < COUNT_W'(CS_FIFO_WORDS));
 
-  `SN_ASSERT(NoOverflow, fetch_rsp_i.rvalid && inflight_q |-> room)
+  `SN_ASSERT(NoOverflow, arrived_q |-> room)
   `SN_ASSERT(DataOnlyWhenAsked, fetch_rsp_i.rvalid |-> inflight_q)
   `SN_ASSERT(GrantOnlyWhenAsked, fetch_rsp_i.grant |-> fetch_req_o.valid)
   `SN_ASSERT(NoArmAndStart, !(arm_i && start_i))

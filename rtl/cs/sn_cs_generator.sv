@@ -57,11 +57,8 @@ module sn_cs_generator
   logic            [ CS_BLOCK-1:0]                near_secondary;
   logic            [ CS_BLOCK-1:0]                near_primary_start;
   logic            [ CS_BLOCK-1:0]                near_secondary_start;
-  logic            [   CS_BLOCK:0][CS_CHIP_W-1:0] near_chip;
-  sn_cs_distance_t [   CS_BLOCK:0]                near_distance;
-  logic            [   CS_BLOCK:0][ CS_SEC_W-1:0] near_sec_index;
-  logic            [   CS_BLOCK:0][CS_LFSR_W-1:0] near_reg_a;
-  logic            [   CS_BLOCK:0][CS_LFSR_W-1:0] near_reg_b;
+  sn_cs_state_t                                   near_step;
+  sn_cs_state_t                                   near_block;
 
   sn_cs_block u_near (
       .cfg_i            (cfg_i),
@@ -70,15 +67,13 @@ module sn_cs_generator
       .sec_index_i      (sec_index_q),
       .reg_a_i          (reg_a_q),
       .reg_b_i          (reg_b_q),
+      .steps_i          (steps_i),
       .primary_o        (near_primary),
       .secondary_o      (near_secondary),
       .primary_start_o  (near_primary_start),
       .secondary_start_o(near_secondary_start),
-      .chip_o           (near_chip),
-      .distance_o       (near_distance),
-      .sec_index_o      (near_sec_index),
-      .reg_a_o          (near_reg_a),
-      .reg_b_o          (near_reg_b)
+      .step_o           (near_step),
+      .block_o          (near_block)
   );
 
   always_comb begin
@@ -94,11 +89,11 @@ module sn_cs_generator
       reg_a_d     = load_record_i.reg_a;
       reg_b_d     = load_record_i.reg_b;
     end else if (steps_i != '0) begin
-      chip_d      = near_chip[steps_i];
-      distance_d  = near_distance[steps_i];
-      sec_index_d = near_sec_index[steps_i];
-      reg_a_d     = is_lfsr ? near_reg_a[steps_i] : '0;
-      reg_b_d     = is_lfsr ? near_reg_b[steps_i] : '0;
+      chip_d      = near_step.chip;
+      distance_d  = near_step.distance;
+      sec_index_d = near_step.sec_index;
+      reg_a_d     = is_lfsr ? near_step.reg_a : '0;
+      reg_b_d     = is_lfsr ? near_step.reg_b : '0;
     end
   end
 
@@ -201,11 +196,11 @@ module sn_cs_generator
       far_memory_q           <= '0;
       enabled_q              <= 1'b0;
     end else begin
-      far_chip_q             <= near_chip[CS_BLOCK];
-      far_distance_q         <= near_distance[CS_BLOCK];
-      far_sec_index_q        <= near_sec_index[CS_BLOCK];
-      far_reg_a_q            <= near_reg_a[CS_BLOCK];
-      far_reg_b_q            <= near_reg_b[CS_BLOCK];
+      far_chip_q             <= near_block.chip;
+      far_distance_q         <= near_block.distance;
+      far_sec_index_q        <= near_block.sec_index;
+      far_reg_a_q            <= near_block.reg_a;
+      far_reg_b_q            <= near_block.reg_b;
       near_chip_q            <= near_source ^ near_secondary;
       near_primary_start_q   <= near_primary_start;
       near_secondary_start_q <= near_secondary_start;
@@ -232,15 +227,13 @@ module sn_cs_generator
       .sec_index_i      (far_sec_index_q),
       .reg_a_i          (far_reg_a_q),
       .reg_b_i          (far_reg_b_q),
+      .steps_i          ('0),
       .primary_o        (far_primary),
       .secondary_o      (far_secondary),
       .primary_start_o  (far_primary_start),
       .secondary_start_o(far_secondary_start),
-      .chip_o           (),
-      .distance_o       (),
-      .sec_index_o      (),
-      .reg_a_o          (),
-      .reg_b_o          ()
+      .step_o           (),
+      .block_o          ()
   );
   // verilator lint_on PINCONNECTEMPTY
 

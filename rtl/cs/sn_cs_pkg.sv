@@ -102,6 +102,15 @@ package sn_cs_pkg;
     logic [CS_CHIP_W-1:0] restart_b;
   } sn_cs_distance_t;
 
+  // Generator position after a number of steps
+  typedef struct packed {
+    logic [CS_CHIP_W-1:0] chip;
+    sn_cs_distance_t      distance;
+    logic [CS_SEC_W-1:0]  sec_index;
+    logic [CS_LFSR_W-1:0] reg_a;
+    logic [CS_LFSR_W-1:0] reg_b;
+  } sn_cs_state_t;
+
   // ---------------------------------------------------------------------------
   // Saved generator record, one per generator in lane context beats 3..4
   // ---------------------------------------------------------------------------
