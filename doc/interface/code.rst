@@ -137,6 +137,11 @@ Combined chip 2k is CM chip k and combined chip 2k + 1 is CL chip k, so a channe
 chip. In the window of generator 0 the CL slots have ``zero`` set and chip 0, and in the window of
 generator 1 the CM slots do. The flags of a slot belong to the code that owns it.
 
+Only generator 0 (CM) can be the epoch generator of an interleaved channel (``epoch_gen`` of the
+lane configuration), because the lane counts the doubled period of its epoch generator and the CL
+period would not fit. A configuration with interleave set and generator 1 as epoch generator is
+not supported, and the start checks must refuse it.
+
 Window and Advance
 ------------------
 

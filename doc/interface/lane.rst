@@ -353,6 +353,11 @@ The job that follows a slew begins epoch e whether or not its header has ``epoch
 skips steps 1 to 5, so a command or update delivered with it is ignored, and applies the pending
 jump kept in the context.
 
+A slew job counts as a job of epoch e for ``deadline_miss``. When it ends while ``tick_i`` is above
+its ``deadline``, the context keeps the miss and the dump of epoch e carries it, even if every later
+job of the epoch is on time. The dump that was in flight when the slew was commanded is not
+affected.
+
 Code Jumps
 ~~~~~~~~~~
 

@@ -44,6 +44,9 @@ module tb_cluster;
   bit          measure;  // throughput figures checked against the targets
   bit          trace;
   bit          follow;  // keep a diverged channel running, for diagnosis only
+  int          late_chan;  // first job of this channel that starts late_epoch misses its deadline
+  int          late_epoch;
+  bit          late_used;
   int unsigned seed;
 
   // ---------------------------------------------------------------------------
@@ -317,7 +320,7 @@ module tb_cluster;
         longint'(issued.start),
         int'(issued.epoch_start),
         int'(issued.epoch),
-        int'(deadline_zero[chan]),
+        int'(issued.deadline == '0),
         meas_valid,
         meas_seq,
         meas_sample
@@ -514,6 +517,11 @@ module tb_cluster;
               issued.band        = BAND_W'(chan_band[chan]);
               issued.start       = SIDX_W'(next_start[chan]);
               issued.deadline    = deadline_zero[chan] ? '0 : TICK_W'(NO_DEADLINE);
+              if (!late_used && (chan == late_chan) && next_epoch_start[chan] &&
+                  (next_epoch[chan] == late_epoch)) begin
+                issued.deadline = '0;
+                late_used       = 1'b1;
+              end
               issued.epoch_start = next_epoch_start[chan];
               issued.epoch       = EPOCH_W'(next_epoch[chan]);
               busy[chan]         = 1'b1;
@@ -825,6 +833,9 @@ module tb_cluster;
     end
     measure = $test$plusargs("measure");
     trace = $test$plusargs("trace");
+    if (!$value$plusargs("late_chan=%d", late_chan)) late_chan = -1;
+    if (!$value$plusargs("late_epoch=%d", late_epoch)) late_epoch = -1;
+    late_used = 1'b0;
     seed = 0;
     foreach (seed_name[k]) seed = seed * 31 + seed_name[k];
     void'($urandom(seed));
