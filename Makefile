@@ -139,5 +139,14 @@ synth-%:
 	  openroad -no_init -no_splash -exit syn/sta.tcl > $(SYNTH_DIR)/$*/sta.log
 	@tail -1 $(SYNTH_DIR)/$*/sta.log
 
+# Word-level cells per module with the hierarchy kept, before technology
+# mapping, to rank the modules of a unit
+breakdown-%:
+	@mkdir -p $(SYNTH_DIR)/$*
+	SYNTH_TOP=$(call synth_top,$*) SYNTH_OUT=$(SYNTH_DIR)/$* \
+	  SYNTH_SOURCES="$(or $(SYNTH_SOURCES_$*),$(call synth_sources,$*))" \
+	  yosys -q -l $(SYNTH_DIR)/$*/breakdown.log -c syn/breakdown.tcl
+	awk -f syn/breakdown.awk $(SYNTH_DIR)/$*/breakdown.txt | tee $(SYNTH_DIR)/$*/breakdown_table.txt
+
 clean:
 	rm -rf build

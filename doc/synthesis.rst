@@ -90,10 +90,14 @@ cs     small  169,819      3.665       4      1,159     -0.466     -0.466  done
 ctx    small   92,864      2.760      14      4,443     -4.722     -2.577  done
 =====  =====  =======  =========  ======  =========  =========  =========  =======
 
+The lane and cs rows were measured on the RTL that preceded the correlator and code engine of
+section 4. ``make synth-lane`` and ``make synth-cs`` were started on the current RTL and were
+stopped before they completed, so these two rows are not yet remeasured.
+
 Sizing is skipped for a unit that is short by more than one clock period, because sizing cannot
 close it. Without sizing, nets with fanouts in the hundreds or thousands are left unbuffered, so
 most of the slack of such a unit is fanout that placement will buffer. The depth of its paths is
-the better measure, and section 4 gives it.
+the better measure, and section 5 gives it.
 
 The SRAM macros account for 4.420 mm² of ring (nine 2048x64), 0.373 mm² of dma (four),
 0.958 mm² of trk (eleven), 1.970 mm² of cs (four 2048x64) and 1.574 mm² of ctx (fourteen).
@@ -101,6 +105,68 @@ The SRAM macros account for 4.420 mm² of ring (nine 2048x64), 0.373 mm² of dma
 The SG13G2 2048x64 macro needs 9.0 ns from clock to read data at the slow corner, and the
 1024x64 macro 7.3 ns, so read data must be registered with at most a few gates in front of the
 flop. The ring's worst path (0.528 ns) is such a path.
+
+Cell Breakdown
+==============
+
+``make breakdown-<unit>`` ranks the modules of a unit. It reads the unit with one module per
+instance (``read_slang --keep-hierarchy``), runs ``proc``, ``opt`` and ``wreduce`` with
+``syn/breakdown.tcl``, and summarizes ``stat -width`` with ``syn/breakdown.awk`` into
+``build/synth/large/<unit>/breakdown_table.txt``. The cells are word-level cells before technology
+mapping, so a 13-bit adder counts as one cell. The bit columns weigh them by output width: flop
+bits, arithmetic bits (adders, subtractors, comparators and multipliers) and select bits
+(multiplexers and shifts). A multiplier costs far more gates per output bit than an adder, and no
+logic is removed across module boundaries, so the table ranks modules but does not predict the
+cell count of ``make synth-<unit>``.
+
+The breakdown of ``sn_lane`` was measured by ``make breakdown-lane`` and is given in the following
+table.
+
+======================  =======  ==========  ===========  ============
+Module                    Cells   Flop bits   Arithmetic   Select bits
+                                                    bits
+======================  =======  ==========  ===========  ============
+``sn_lane_corr``          5,483       2,131       24,090        15,768
+``sn_lane_replica``      11,116       2,887        7,008         9,280
+``sn_lane_mask``          1,117       1,512        5,640         2,129
+``sn_lane_nco``             504       3,885        3,610         1,112
+``sn_lane_restore``         247       2,648          692         4,222
+``sn_lane_retire``          127       2,262            3         3,649
+``sn_lane_fetch``           114       1,987          137         2,661
+``sn_lane_mul`` (two)        19         166           70           396
+======================  =======  ==========  ===========  ============
+
+By arithmetic and select bits the correlator is the largest contributor, while the replica stage
+has the most word-level cells, nearly all of them small per-sample replica terms. The correlator
+multiplies no sample. Each tap and output adds its
+32 wipe-off terms, negated and doubled as the replica says, into one of two sums by the weight
+class of the replica value. The class weights (1 for BPSK and BOC(1,1), 25 and 13 for CBOC, 12 and
+5 for AltBOC) are applied once per block. Each class sum is one chain of additions, which synthesis builds as a
+single carry-save tree. The replica stage selects the code chip of every tap and sample from four
+windows. The mask stage holds the tap phases and the twelfth-chip indexes of
+BOC(6,1) and AltBOC, and the phase stage (``sn_lane_nco``) the per-sample code and carrier phases.
+
+The breakdown of ``sn_cs`` was measured by ``make breakdown-cs`` and is given in the following
+table for the large build, per instance.
+
+====================================  =========  ======  ==========  ===========  ============
+Module                                Instances   Cells   Flop bits   Arithmetic   Select bits
+                                                                            bits
+====================================  =========  ======  ==========  ===========  ============
+``sn_cs_engine``                              4     302       4,286          420         2,809
+``sn_cs_block``                              32     259           0          607         1,393
+``sn_cs_generator`` (memory codes)            8     158         363          341           505
+``sn_cs_generator`` (LFSR only)               8      47         355            0           466
+``sn_cs_fetch``                               8     132         622           66           549
+``sn_cs_code_ram``                            2      52          72           78           157
+``sn_cs``                                     1      16           5            3           138
+====================================  =========  ======  ==========  ===========  ============
+
+The step networks (``sn_cs_block``, two per generator) are the largest contributor. Each computes
+the eight chips of its half of the window and the generator state only after the requested step
+count and after a full block. The engine itself is mostly the next and active configuration words
+and the saved state. Every restore beat is written into its own slice of the next configuration.
+The far block's state outputs are unused, so flat synthesis removes them.
 
 Failing Paths
 =============
@@ -238,7 +304,12 @@ failing register group. Depth counts the combinational cells on the path, buffer
      - 79
      - settings select and interval arithmetic in one clock
 
-These are missed targets and are fixed in the RTL, not in the constraints.
+These are missed targets and are fixed in the RTL, not in the constraints. The lane and cs rows
+were measured on the earlier RTL. The current lane runs the job-end and capture arithmetic one
+clock after the mask stage, detects accumulator overflow from the two top bits of a one-bit-wider
+sum, and keeps the oldest ring word in entry 0 of the fetch buffer. The code unit registers code
+words on arrival behind a one-hot bank select in ``sn_ram_sp``. None of these paths has been timed
+again yet.
 
 Not Run
 =======
@@ -252,6 +323,9 @@ The following checks were not run.
 * Synthesis of the whole ``sn_top``, and of the small build except for the two units below.
 * Gate-level simulation of the netlists.
 * Minimum input and output delays, which only matter for hold.
+* ``make synth-lane`` and ``make synth-cs`` on the current lane and code unit. Both were started
+  at full size and stopped before they completed, so no cell count or slack of the current RTL is
+  given. Only the word-level breakdown of section 4 was measured.
 * ``sn_cs`` and ``sn_ctx`` at full size. Their Yosys runs took more than 15 minutes (``sn_ctx``
   was still in ABC after 68 minutes), so both were synthesized with the small build package
   (48 channels, one lane). The full-size ``sn_lane`` and ``sn_sched`` took 52 and 24 minutes on
