@@ -124,6 +124,7 @@ SYNTH_SOURCES_lane  := $(SYNTH_BASE) rtl/sched/sn_sched_pkg.sv rtl/ctx/sn_ctx_pk
 SYNTH_SOURCES_sched := $(SYNTH_BASE) rtl/cs/sn_cs_pkg.sv -f rtl/sched/sched.f
 SYNTH_SOURCES_ctx   := $(SYNTH_BASE) rtl/cs/sn_cs_pkg.sv -f rtl/sched/sched.f -f rtl/ctx/ctx.f
 SYNTH_SOURCES_acq   := $(SYNTH_BASE) rtl/cs/sn_cs_pkg.sv -f rtl/acq/acq.f
+SYNTH_SOURCES_reg   := $(SYNTH_BASE) rtl/cs/sn_cs_pkg.sv rtl/acq/sn_acq_pkg.sv -f rtl/reg/reg.f
 
 synth:
 	@rm -f $(foreach u,$(SYNTH_UNITS),$(SYNTH_DIR)/$(u)/row.txt)

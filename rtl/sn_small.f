@@ -9,6 +9,7 @@
 -f rtl/ctx/ctx.f
 -f rtl/lane/lane.f
 -f rtl/trk/trk.f
+-f rtl/acq/acq.f
 -f rtl/reg/reg.f
 -f rtl/dma/dma.f
 rtl/top/sn_top.sv

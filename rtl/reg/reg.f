@@ -6,6 +6,7 @@ rtl/reg/sn_reg_shared.sv
 rtl/reg/sn_reg_lock.sv
 rtl/reg/sn_reg_lock_dma.sv
 rtl/reg/sn_reg_dma.sv
+rtl/reg/sn_reg_acq.sv
 rtl/reg/sn_reg_chan_arb.sv
 rtl/reg/sn_reg_code_arb.sv
 rtl/reg/sn_reg_peek_arb.sv

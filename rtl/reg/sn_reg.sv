@@ -9,6 +9,9 @@ module sn_reg
   import sn_cs_pkg::sn_cs_host_req_t;
   import sn_cs_pkg::sn_cs_host_rsp_t;
   import sn_reg_pkg::*;
+  import sn_acq_pkg::sn_acq_job_t;
+  import sn_acq_pkg::sn_acq_refuse_e;
+  import sn_acq_pkg::sn_acq_part_status_t;
 (
     input logic clk_i,
     input logic rst_ni,
@@ -60,7 +63,15 @@ module sn_reg
     output sn_dma_capture_req_t    [NUM_PARTS-1:0]                   capture_req_o,
     input  sn_dma_capture_status_t [NUM_PARTS-1:0]                   capture_status_i,
     input  logic                   [NUM_PARTS-1:0][DROP_COUNT_W-1:0] stale_drops_i,
-    output sn_regulator_t          [NUM_PARTS-1:0][NUM_CLASSES-1:0]  regulator_o
+    output sn_regulator_t          [NUM_PARTS-1:0][NUM_CLASSES-1:0]  regulator_o,
+
+    // Acquisition jobs
+    output logic                [NUM_PARTS-1:0] acq_job_valid_o,
+    output sn_acq_job_t         [NUM_PARTS-1:0] acq_job_o,
+    input  logic                [NUM_PARTS-1:0] acq_job_accept_i,
+    input  logic                [NUM_PARTS-1:0] acq_job_refuse_i,
+    input  sn_acq_refuse_e      [NUM_PARTS-1:0] acq_refuse_code_i,
+    input  sn_acq_part_status_t [NUM_PARTS-1:0] acq_status_i
 );
 
   // ---------------------------------------------------------------------------
@@ -150,6 +161,7 @@ module sn_reg
     logic              hold;
     sn_events_t        events;
     sn_reg_block_rsp_t dma_block;
+    sn_reg_block_rsp_t acq_block;
 
     always_comb begin
       events               = events_i[p];
@@ -195,7 +207,8 @@ module sn_reg
         .chan_rsp_i       (page_chan_rsp[p]),
         .code_req_o       (page_code_req[p]),
         .code_rsp_i       (page_code_rsp[p]),
-        .dma_block_i      (dma_block)
+        .dma_block_i      (dma_block),
+        .acq_block_i      (acq_block)
     );
 
     sn_reg_dma u_dma (
@@ -209,6 +222,20 @@ module sn_reg
         .capture_req_o   (capture_req_o[p]),
         .capture_status_i(capture_status_i[p]),
         .stale_drops_i   (stale_drops_i[p])
+    );
+
+    sn_reg_acq u_acq (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .bus_req_i    (bus_req),
+        .block_o      (acq_block),
+        .soft_reset_i (soft_reset_o[p]),
+        .job_valid_o  (acq_job_valid_o[p]),
+        .job_o        (acq_job_o[p]),
+        .job_accept_i (acq_job_accept_i[p]),
+        .job_refuse_i (acq_job_refuse_i[p]),
+        .refuse_code_i(acq_refuse_code_i[p]),
+        .status_i     (acq_status_i[p])
     );
   end
 

@@ -37,7 +37,8 @@ module sn_reg_page
     input  sn_reg_chan_rsp_t                    chan_rsp_i,
     output sn_cs_host_req_t                     code_req_o,
     input  sn_reg_code_rsp_t                    code_rsp_i,
-    input  sn_reg_block_rsp_t                   dma_block_i
+    input  sn_reg_block_rsp_t                   dma_block_i,
+    input  sn_reg_block_rsp_t                   acq_block_i
 );
 
   localparam int unsigned BAND_IDX_W = (NUM_BANDS > 1) ? $clog2(NUM_BANDS) : 1;
@@ -296,6 +297,9 @@ module sn_reg_page
     end else if (dma_block_i.hit) begin
       mapped = dma_block_i.mapped;
       rdata  = dma_block_i.rdata;
+    end else if (acq_block_i.hit) begin
+      mapped = acq_block_i.mapped;
+      rdata  = acq_block_i.rdata;
     end else begin
       case (addr)
         REG_ID:        rdata = ID_VALUE;

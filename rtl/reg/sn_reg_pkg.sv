@@ -282,6 +282,29 @@ package sn_reg_pkg;
     logic [RING_IDX_W-1:0] count;
   } sn_dma_capture_status_t;
 
+  // Partition page block of the acquisition engine
+  localparam sn_reg_addr_t REG_ACQ_BLOCK = 18'h0_0700;
+
+  localparam sn_reg_addr_t REG_ACQ_TAG = 18'h0_0700;
+  localparam sn_reg_addr_t REG_ACQ_SNAPSHOT_LO = 18'h0_0704;
+  localparam sn_reg_addr_t REG_ACQ_SNAPSHOT_HI = 18'h0_0708;
+  localparam sn_reg_addr_t REG_ACQ_SNAPSHOT_BEATS = 18'h0_070C;
+  localparam sn_reg_addr_t REG_ACQ_CODE = 18'h0_0710;
+  localparam sn_reg_addr_t REG_ACQ_CODE_LENGTH = 18'h0_0714;
+  localparam sn_reg_addr_t REG_ACQ_MODE = 18'h0_0718;
+  localparam sn_reg_addr_t REG_ACQ_CARRIER_RATE = 18'h0_071C;
+  localparam sn_reg_addr_t REG_ACQ_RESAMPLE_RATE = 18'h0_0720;
+  localparam sn_reg_addr_t REG_ACQ_CODE_RATE = 18'h0_0724;
+  localparam sn_reg_addr_t REG_ACQ_DOPPLER = 18'h0_0728;
+  localparam sn_reg_addr_t REG_ACQ_BINS = 18'h0_072C;
+  localparam sn_reg_addr_t REG_ACQ_THRESHOLD = 18'h0_0730;
+  localparam sn_reg_addr_t REG_ACQ_SUBMIT = 18'h0_0740;
+  localparam sn_reg_addr_t REG_ACQ_STATUS = 18'h0_0744;
+  localparam sn_reg_addr_t REG_ACQ_ACCEPTED = 18'h0_0748;
+  localparam sn_reg_addr_t REG_ACQ_REFUSED = 18'h0_074C;
+  localparam sn_reg_addr_t REG_ACQ_BINS_SERVED = 18'h0_0750;
+  localparam sn_reg_addr_t REG_ACQ_JOBS_DONE = 18'h0_0754;
+
   // Decode hook of a register block kept outside the page decoder
   typedef struct packed {
     logic                   hit;

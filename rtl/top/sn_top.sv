@@ -11,6 +11,7 @@ module sn_top
   import sn_sched_pkg::*;
   import sn_ctx_pkg::*;
   import sn_trk_pkg::*;
+  import sn_acq_pkg::*;
 (
     input  logic                                 clk_i,
     input  logic                                 rst_ni,
@@ -88,6 +89,12 @@ module sn_top
   sn_dma_capture_status_t [NUM_PARTS-1:0]                   capture_status;
   logic                   [NUM_PARTS-1:0][DROP_COUNT_W-1:0] stale_drops;
   sn_regulator_t          [NUM_PARTS-1:0][NUM_CLASSES-1:0]  regulator;
+  logic                   [NUM_PARTS-1:0]                   acq_job_valid;
+  sn_acq_job_t            [NUM_PARTS-1:0]                   acq_job;
+  logic                   [NUM_PARTS-1:0]                   acq_job_accept;
+  logic                   [NUM_PARTS-1:0]                   acq_job_refuse;
+  sn_acq_refuse_e         [NUM_PARTS-1:0]                   acq_refuse_code;
+  sn_acq_part_status_t    [NUM_PARTS-1:0]                   acq_status;
 
   assign page_req[PART_A] = host_a_req_i;
   assign page_req[PART_B] = host_b_req_i;
@@ -129,7 +136,13 @@ module sn_top
       .capture_req_o     (capture_req),
       .capture_status_i  (capture_status),
       .stale_drops_i     (stale_drops),
-      .regulator_o       (regulator)
+      .regulator_o       (regulator),
+      .acq_job_valid_o   (acq_job_valid),
+      .acq_job_o         (acq_job),
+      .acq_job_accept_i  (acq_job_accept),
+      .acq_job_refuse_i  (acq_job_refuse),
+      .acq_refuse_code_i (acq_refuse_code),
+      .acq_status_i      (acq_status)
   );
 
   // ---------------------------------------------------------------------------
@@ -228,6 +241,7 @@ module sn_top
   // ---------------------------------------------------------------------------
   sn_cs_lane_req_t [NUM_LANES-1:0] cs_req;
   sn_cs_lane_rsp_t [NUM_LANES-1:0] cs_rsp;
+  sn_cs_acq_req_t                  acq_code_req;
   sn_cs_acq_rsp_t                  acq_code_rsp;
 
   sn_cs u_cs (
@@ -238,7 +252,7 @@ module sn_top
       .lane_rsp_o (cs_rsp),
       .host_req_i (code_req),
       .host_rsp_o (code_rsp),
-      .acq_req_i  ('0),
+      .acq_req_i  (acq_code_req),
       .acq_rsp_o  (acq_code_rsp)
   );
 
@@ -431,6 +445,8 @@ module sn_top
   logic                [NUM_PARTS-1:0]                  peak_ready;
   logic                                                 acq_rd_ready;
   sn_acq_rd_rsp_t                                       acq_rd_rsp;
+  sn_acq_rd_req_t                                       acq_rd_req;
+  sn_record_t          [NUM_PARTS-1:0]                  peaks;
 
   for (genvar p = 0; p < NUM_PARTS; p++) begin : g_dma_rings
     assign ring_cfg[p][CLASS_DUMP]     = dma_cfg[p];
@@ -441,17 +457,16 @@ module sn_top
     assign class_status[p][1]          = ring_status[p][CLASS_SNAPSHOT];
   end
 
-  // The acquisition side is tied off until sn_acq is in the top level.
   sn_dma u_dma (
       .clk_i             (clk_i),
       .rst_ni            (rst_n),
       .record_i          (records),
       .record_ready_o    (record_ready),
-      .peak_i            ('0),
+      .peak_i            (peaks),
       .peak_ready_o      (peak_ready),
       .time_mark_i       (mark_stamp),
       .tm_enable_i       (mark_enable),
-      .acq_rd_req_i      ('0),
+      .acq_rd_req_i      (acq_rd_req),
       .acq_rd_ready_o    (acq_rd_ready),
       .acq_rd_rsp_o      (acq_rd_rsp),
       .capture_req_i     (capture_req),
@@ -474,22 +489,60 @@ module sn_top
   );
 
   // ---------------------------------------------------------------------------
+  // Acquisition engine
+  // ---------------------------------------------------------------------------
+  logic       [NUM_PARTS-1:0] acq_done;
+  logic       [NUM_PARTS-1:0] acq_bin_done;
+  logic       [NUM_PARTS-1:0] acq_idle;
+  sn_events_t [NUM_PARTS-1:0] acq_events;
+
+  sn_acq u_acq (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_n),
+      .lock_i            (lock_cfg),
+      .soft_reset_i      (soft_reset),
+      .job_valid_i       (acq_job_valid),
+      .job_i             (acq_job),
+      .job_accept_o      (acq_job_accept),
+      .job_refuse_o      (acq_job_refuse),
+      .refuse_code_o     (acq_refuse_code),
+      .status_o          (acq_status),
+      .rd_req_o          (acq_rd_req),
+      .rd_ready_i        (acq_rd_ready),
+      .rd_rsp_i          (acq_rd_rsp),
+      .code_req_o        (acq_code_req),
+      .code_rsp_i        (acq_code_rsp),
+      .peak_o            (peaks),
+      .peak_ready_i      (peak_ready),
+      .done_o            (acq_done),
+      .bin_done_o        (acq_bin_done),
+      .soft_reset_idle_o (acq_idle)
+  );
+
+  for (genvar p = 0; p < NUM_PARTS; p++) begin : g_acq_events
+    always_comb begin
+      acq_events[p]          = '0;
+      acq_events[p].acq_done = acq_done[p];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Outputs of units whose consumers are not built
   // ---------------------------------------------------------------------------
-  // Acquisition and the loop filters will read these. The tracking
-  // processor's own stale count and activity are diagnostic only.
+  // The loop filters will read these. The tracking processor's own stale
+  // count and activity and the acquisition bin strobes are diagnostic only.
   logic unused_outputs;
 
-  assign unused_outputs = ^{acq_code_rsp, loop_rsp, loop_ready, chan_live, trk_stale_count,
-                            trk_active, peak_ready, acq_rd_ready, acq_rd_rsp};
+  assign unused_outputs = ^{loop_rsp, loop_ready, chan_live, trk_stale_count, trk_active,
+                            acq_bin_done};
 
   // ---------------------------------------------------------------------------
   // Events and soft reset
   // ---------------------------------------------------------------------------
   for (genvar p = 0; p < NUM_PARTS; p++) begin : g_events
     assign events[p] = fe_events[p] | meas_events[p] | dma_events[p] | ctx_events[p] |
-        trk_events[p];
-    assign soft_reset_idle[p] = dma_idle[p] && ctx_idle[p];
+        trk_events[p] | acq_events[p];
+    assign soft_reset_idle[p] = dma_idle[p] && ctx_idle[p] && acq_idle[p];
   end
 
 endmodule

@@ -96,6 +96,29 @@
 #define SN_REG_DMA_STALE            0x00660u
 
 /* -----------------------------------------------------------------------------
+ * Partition page: acquisition jobs
+ * ----------------------------------------------------------------------------- */
+#define SN_REG_ACQ_TAG              0x00700u
+#define SN_REG_ACQ_SNAPSHOT_LO      0x00704u
+#define SN_REG_ACQ_SNAPSHOT_HI      0x00708u
+#define SN_REG_ACQ_SNAPSHOT_BEATS   0x0070Cu
+#define SN_REG_ACQ_CODE             0x00710u
+#define SN_REG_ACQ_CODE_LENGTH      0x00714u
+#define SN_REG_ACQ_MODE             0x00718u
+#define SN_REG_ACQ_CARRIER_RATE     0x0071Cu
+#define SN_REG_ACQ_RESAMPLE_RATE    0x00720u
+#define SN_REG_ACQ_CODE_RATE        0x00724u
+#define SN_REG_ACQ_DOPPLER          0x00728u
+#define SN_REG_ACQ_BINS             0x0072Cu
+#define SN_REG_ACQ_THRESHOLD        0x00730u
+#define SN_REG_ACQ_SUBMIT           0x00740u
+#define SN_REG_ACQ_STATUS           0x00744u
+#define SN_REG_ACQ_ACCEPTED         0x00748u
+#define SN_REG_ACQ_REFUSED          0x0074Cu
+#define SN_REG_ACQ_BINS_SERVED      0x00750u
+#define SN_REG_ACQ_JOBS_DONE        0x00754u
+
+/* -----------------------------------------------------------------------------
  * Partition page: code memory window
  * ----------------------------------------------------------------------------- */
 #define SN_REG_CODE_ADDR            0x00500u
@@ -205,6 +228,21 @@
 #define SN_CAPTURE_STATUS_DONE      (1u << 1)
 #define SN_CAPTURE_STATUS_TRUNCATED (1u << 2)
 #define SN_CAPTURE_STATUS_REFUSED   (1u << 3)
+
+#define SN_ACQ_CODE_PILOT           (1u << 31)
+#define SN_ACQ_MODE(signal, log2_points, coherent, noncoherent) \
+  ((unsigned)(signal) | ((unsigned)(log2_points) << 4) | ((unsigned)(coherent) << 8) | \
+   ((unsigned)(noncoherent) << 16))
+#define SN_ACQ_DOPPLER(first, step) \
+  (((unsigned)(first) & 0x3FFFu) | ((unsigned)(step) << 16))
+#define SN_ACQ_SUBMIT               (1u << 0)
+
+#define SN_ACQ_STATUS_QUEUED(s)     ((unsigned)(s) & 0x7u)
+#define SN_ACQ_STATUS_ACTIVE        (1u << 4)
+#define SN_ACQ_STATUS_PENDING       (1u << 8)
+#define SN_ACQ_STATUS_ACCEPTED      (1u << 9)
+#define SN_ACQ_STATUS_REFUSED       (1u << 10)
+#define SN_ACQ_STATUS_CODE(s)       (((unsigned)(s) >> 12) & 0x7u)
 
 #define SN_PEEK_STATUS_BUSY         (1u << 0)
 #define SN_PEEK_STATUS_VALID        (1u << 1)
