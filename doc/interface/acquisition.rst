@@ -86,8 +86,16 @@ Code      Name           Condition
 5         BINS           doppler_bins or code_length is 0
 ========  =============  =====================================================================
 
+Software fills the job fields through the ``ACQ_*`` registers of its partition page, and a write
+to ``ACQ_SUBMIT`` offers the job (registers section, Acquisition jobs). The answer and the refusal
+code can be read in ``ACQ_STATUS``.
+
 Software prepares the snapshot with the DMA engine's snapshot ring, so it lies in the
-partition's memory window, and the read engine checks every burst against that window. The
+partition's memory window, and the read engine checks every burst against that window. A
+snapshot record carries 64 bytes of samples in 128 bytes, and the engine reads one contiguous run
+of beats, so software copies words 0 to 7 of every record in order into a buffer in its window
+and gives that buffer as ``snapshot_addr``. A job pointed at the snapshot ring itself would take
+the record headers as samples. The
 engine reads only memory codes. An LFSR code is searched by loading its chips into the
 partition's code SRAM region first, one chip per bit as for a memory code channel.
 

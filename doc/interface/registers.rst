@@ -73,6 +73,7 @@ Offset             Region             Contents
 0x00400 - 0x004FF  Ring peek          Snapshot read of one ring word
 0x00500 - 0x005FF  Code window        Writes to the code SRAMs
 0x00600 - 0x006FF  DMA classes        Peak and snapshot rings, snapshot capture
+0x00700 - 0x007FF  Acquisition        Job fields, submission and queue status
 0x01000 - 0x013FF  Bands              One 0x100-byte block per band
 0x20000 - 0x3FFFF  Channels           One 0x400-byte block per channel
 =================  =================  ==============================================
@@ -250,6 +251,51 @@ The DMA section gives the refusal rules and the meaning of the status bits. Ever
 block is cleared by core reset and held at its reset value while the partition's soft reset is in
 progress. Offsets of the block that are not listed are unmapped.
 
+Acquisition jobs
+~~~~~~~~~~~~~~~~
+
+The job registers hold the fields of one ``sn_acq_job_t``. Software writes the fields, then writes
+``ACQ_SUBMIT`` with bit 0 set, which offers the job to the acquisition engine of the page's
+partition in the next clock. The fields keep their values after a submission, so a second job that
+differs in a few fields needs only those writes. The acquisition section gives the meaning of each
+field and the refusal rules. The registers are listed in the following table.
+
+=======  ==========================  ======  ======  ===============================================
+Offset   Register                    Access  Reset   Fields
+=======  ==========================  ======  ======  ===============================================
+0x700    ``ACQ_TAG``                 RW      0       15:0 ``tag``
+0x704    ``ACQ_SNAPSHOT_LO``         RW      0       31:3 ``snapshot_addr`` bits 31:3, 2:0 read as 0
+0x708    ``ACQ_SNAPSHOT_HI``         RW      0       7:0 ``snapshot_addr`` bits 39:32
+0x70C    ``ACQ_SNAPSHOT_BEATS``      RW      0       23:0 ``snapshot_beats``
+0x710    ``ACQ_CODE``                RW      0       12:0 ``code_addr``, 31 ``code_pilot``
+0x714    ``ACQ_CODE_LENGTH``         RW      0       13:0 ``code_length``
+0x718    ``ACQ_MODE``                RW      0       1:0 ``signal``, 7:4 ``log2_points``,
+                                                     12:8 ``coherent``, 20:16 ``noncoherent``
+0x71C    ``ACQ_CARRIER_RATE``        RW      0       31:0 ``carrier_rate``
+0x720    ``ACQ_RESAMPLE_RATE``       RW      0       31:0 ``resample_rate``
+0x724    ``ACQ_CODE_RATE``           RW      0       31:0 ``code_rate``
+0x728    ``ACQ_DOPPLER``             RW      0       13:0 ``doppler_first``, 23:16 ``doppler_step``
+0x72C    ``ACQ_BINS``                RW      0       9:0 ``doppler_bins``
+0x730    ``ACQ_THRESHOLD``           RW      0       31:0 ``threshold``
+0x740    ``ACQ_SUBMIT``              WO      0       0 submit
+0x744    ``ACQ_STATUS``              RO      0       2:0 jobs queued, 4 active, 8 pending,
+                                                     9 accepted, 10 refused, 14:12 refusal code
+0x748    ``ACQ_ACCEPTED``            RO      0       31:0 jobs accepted, saturating
+0x74C    ``ACQ_REFUSED``             RO      0       31:0 jobs refused, saturating
+0x750    ``ACQ_BINS_SERVED``         RO      0       31:0 ``bins_served`` of the engine
+0x754    ``ACQ_JOBS_DONE``           RO      0       31:0 ``jobs_done`` of the engine
+=======  ==========================  ======  ======  ===============================================
+
+``ACQ_STATUS.pending`` is set from the clock after the write to ``ACQ_SUBMIT`` until the engine
+answers, and ``accepted`` or ``refused`` then shows the answer until the next submission. The
+answer arrives two clocks after the write is performed, before the port can take the next
+transfer, so a read of ``ACQ_STATUS`` right after the write response always sees the answer.
+The refusal code is the engine's ``refuse_code_o`` and keeps the reason of the last refusal.
+Queue count, activity and the two engine counters are the engine's ``status_o`` and belong to the
+engine, which clears them only on core reset. The other registers of the block are cleared by
+core reset and held at their reset value while the partition's soft reset is in progress, and no
+job is offered during that time. Offsets of the block that are not listed are unmapped.
+
 Ring peek
 ~~~~~~~~~
 
@@ -397,6 +443,12 @@ Port                        Dir  Type                             Description
 ``capture_status_i[p]``     in   ``sn_dma_capture_status_t``      Snapshot capture status
 ``stale_drops_i[p]``        in   32                               ``DMA_STALE``
 ``regulator_o[p][k]``       out  ``sn_regulator_t``               Token bucket setting of class k of partition p
+``acq_job_valid_o[p]``      out  1                                Job submission, one clock
+``acq_job_o[p]``            out  ``sn_acq_job_t``                 Job fields of partition p
+``acq_job_accept_i[p]``     in   1                                Job queued
+``acq_job_refuse_i[p]``     in   1                                Job refused
+``acq_refuse_code_i[p]``    in   ``sn_acq_refuse_e``              Reason of the last refusal
+``acq_status_i[p]``         in   ``sn_acq_part_status_t``         Queue count, activity and counters
 ==========================  ===  ===============================  ===================================
 
 The event inputs of the units are combined by OR before ``events_i``. ``soft_reset_idle_i[p]`` is
