@@ -75,6 +75,12 @@ module tb_sn_reg;
   logic                   [1:0][31:0]            stale_drops = '0;
   sn_regulator_t          [1:0][NUM_CLASSES-1:0] regulator;
 
+  // No acquisition engine here, so no submission is ever answered
+  logic                                  [1:0] acq_job_valid;
+  sn_acq_pkg::sn_acq_job_t               [1:0] acq_job;
+  sn_acq_pkg::sn_acq_refuse_e            [1:0] acq_refuse_code = '{2{sn_acq_pkg::REFUSE_NONE}};
+  sn_acq_pkg::sn_acq_part_status_t       [1:0] acq_status = '0;
+
   sn_reg dut (
       .clk_i            (clk),
       .rst_ni           (rst_n),
@@ -110,7 +116,13 @@ module tb_sn_reg;
       .capture_req_o    (capture_req),
       .capture_status_i (capture_status),
       .stale_drops_i    (stale_drops),
-      .regulator_o      (regulator)
+      .regulator_o      (regulator),
+      .acq_job_valid_o  (acq_job_valid),
+      .acq_job_o        (acq_job),
+      .acq_job_accept_i (2'b00),
+      .acq_job_refuse_i (2'b00),
+      .acq_refuse_code_i(acq_refuse_code),
+      .acq_status_i     (acq_status)
   );
 
   sn_reg_host #(
