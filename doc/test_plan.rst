@@ -78,6 +78,16 @@ Test                      Case and check
                           records must carry status 1 and 2 with no peaks.
 ``acq_reset_prologue``    The same with the soft reset of B in the signal part of its first
                           prologue, while snapshot bursts are outstanding.
+``top_acq_large``,        Through ``sn_top``: a GPS L1 C/A signal at 48 or 50 dB-Hz is played into
+``top_acq_small``         the L1/E1 port, 193 ring words are captured into partition A's snapshot
+                          ring and every record header is checked against the request. The sample
+                          words are copied into a buffer, a job of 2,048 points and 7 bins is
+                          submitted through the ``ACQ_*`` registers after a refused job of 512
+                          points, and the peak record is compared word for word with the job model
+                          run on the captured samples. The largest peak must lie within half a point
+                          of the generated delay and within one bin of the generated Doppler.
+                          Counters, ``ACQ_STATUS``, the ``acq_done`` and ``snapshot_done`` interrupts
+                          and the absence of any record or interrupt on partition B are checked.
 ========================  ==========================================================================
 
 Planned Tests
@@ -133,9 +143,10 @@ The following tests wait for features that are not built or for runs that are no
    * - Acquisition soft reset in the remaining states
      - A partition soft reset in the replica part of the prologue, in a flush and while a
        record waits, beyond the two cases of ``acq_reset`` and ``acq_reset_prologue``.
-   * - Acquisition through ``sn_top``
-     - Jobs submitted through the partition registers, snapshots read through ``sn_dma`` and
-       peak records checked in the peak ring.
+   * - Acquisition under load through ``sn_top``
+     - Jobs of both partitions with unequal weights while channels are tracked, a soft reset of
+       one partition in mid-job through ``SOFT_RESET``, and a read refused by the memory window.
+       ``top_acq_large`` and ``top_acq_small`` cover one job of partition A on an idle engine.
 
 Proofs
 ======

@@ -1,0 +1,504 @@
+// =============================================================================
+// tb_top_acq.sv : snapshot capture and acquisition through sn_top
+// =============================================================================
+`timescale 1ns / 1ps
+
+module tb_top_acq
+  import sn_pkg::*;
+  import sn_build_pkg::*;
+  import sn_reg_pkg::*;
+  import sn_top_tb_pkg::*;
+();
+
+  localparam int unsigned NB          = NUM_BANDS;
+  localparam int unsigned BAND        = 0;
+  localparam int unsigned REC_WORDS   = 16;
+  localparam int unsigned REC_BYTES   = 128;
+  localparam int unsigned PEAK_WORDS  = 7;
+  localparam int unsigned THRESHOLD   = 2;
+  localparam int unsigned SNAP_SLOTS  = 256;
+  localparam int unsigned PEAK_SLOTS  = 16;
+  localparam int unsigned IRQ_ACQ     = 1;
+  localparam int unsigned IRQ_CAPTURE = 0;
+
+  // Record types and the refusal code of a transform size below 2^10
+  localparam logic [3:0] TYPE_PEAK     = 4'd3;
+  localparam logic [3:0] TYPE_SNAPSHOT = 4'd4;
+  localparam logic [2:0] REFUSE_SIZE   = 3'd2;
+
+  // Band block and lock page offsets
+  localparam logic [17:0] PAGE_BAND     = 18'h0_1000;
+  localparam logic [17:0] BLOCK_FE_CTRL = 18'h00;
+  localparam logic [17:0] BLOCK_IM_CTRL = 18'h0C;
+  localparam logic [17:0] BLOCK_WIDX_LO = 18'h2C;
+  localparam logic [17:0] BLOCK_WIDX_HI = 18'h30;
+  localparam logic [17:0] LOCK_WINDOW   = 18'h0_0030;
+
+  // Memory of partition A
+  localparam logic [AXI_ADDR_W-1:0] WINDOW_BASE = 40'h00_0080_0000;
+  localparam logic [AXI_ADDR_W-1:0] WINDOW_SIZE = 40'h00_0010_0000;
+  localparam logic [AXI_ADDR_W-1:0] SNAP_BASE   = WINDOW_BASE + 40'h0_1000;
+  localparam logic [AXI_ADDR_W-1:0] PEAK_BASE   = WINDOW_BASE + 40'h1_0000;
+  localparam logic [AXI_ADDR_W-1:0] SAMPLE_BASE = WINDOW_BASE + 40'h2_0000;
+
+  // ===========================================================================
+  // Clock, reset and watchdog
+  // ===========================================================================
+  logic clk;
+  logic rst_n;
+
+  initial begin
+    clk = 1'b0;
+    forever #(CLK_PERIOD_NS / 2.0) clk = ~clk;
+  end
+
+  // The block leaves reset on the second rising edge after rst_ni rises
+  logic            reset_sync;
+  logic            active;
+  longint unsigned tick;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_sync <= 1'b0;
+      active     <= 1'b0;
+      tick       <= 0;
+    end else begin
+      reset_sync <= 1'b1;
+      active     <= reset_sync;
+      if (active) begin
+        tick <= tick + 1;
+      end
+    end
+  end
+
+  logic port_blocked;
+  assign port_blocked = !active || tick == 0;
+
+  longint unsigned max_cycles;
+  string           phase;
+
+  initial begin
+    if (!$value$plusargs("max_cycles=%d", max_cycles)) begin
+      max_cycles = 400_000;
+    end
+    phase = "reset";
+  end
+
+  always @(posedge clk) begin
+    if (active && tick >= max_cycles) begin
+      $fatal(1, "watchdog: %0d cycles, stuck in %s", tick, phase);
+    end
+  end
+
+  // ===========================================================================
+  // Design under test and outside devices
+  // ===========================================================================
+  logic           [NB-1:0]             band_valid;
+  sn_raw_sample_t [NB-1:0]             band_sample;
+  logic           [NB-1:0][GAIN_W-1:0] band_gain;
+  sn_axil_req_t                        host_req[3];
+  sn_axil_rsp_t                        host_rsp[3];
+  sn_axi_req_t                         mem_req;
+  sn_axi_rsp_t                         mem_rsp;
+  logic           [1:0]                irq;
+  logic                                pps;
+
+  sn_top u_dut (
+    .clk_i        (clk),
+    .rst_ni       (rst_n),
+    .band_valid_i (band_valid),
+    .band_sample_i(band_sample),
+    .band_gain_o  (band_gain),
+    .host_a_req_i (host_req[0]),
+    .host_a_rsp_o (host_rsp[0]),
+    .host_b_req_i (host_req[1]),
+    .host_b_rsp_o (host_rsp[1]),
+    .lock_req_i   (host_req[2]),
+    .lock_rsp_o   (host_rsp[2]),
+    .mem_req_o    (mem_req),
+    .mem_rsp_i    (mem_rsp),
+    .irq_o        (irq),
+    .pps_o        (pps),
+    .time_mark_i  (1'b0)
+  );
+
+  bit fe_go;
+
+  for (genvar b = 0; b < NB; b++) begin : g_fe
+    sn_fe_model #(
+      .BAND    (b),
+      .RATE_DIV(BAND_RATE_DIV[b])
+    ) u_fe (
+      .clk_i   (clk),
+      .gain_i  (band_gain[b]),
+      .valid_o (band_valid[b]),
+      .sample_o(band_sample[b])
+    );
+
+    if (b == BAND) begin : g_played
+      initial begin
+        wait (fe_go);
+        u_fe.load($sformatf("band%0d.txt", b));
+        u_fe.start(0);
+      end
+    end
+  end
+
+  sn_axi_mem_model u_mem (
+    .clk_i (clk),
+    .rst_ni(rst_n),
+    .req_i (mem_req),
+    .rsp_o (mem_rsp)
+  );
+
+  sn_axil_host #(
+    .NAME("page_a")
+  ) u_host_a (
+    .clk_i    (clk),
+    .blocked_i(port_blocked),
+    .req_o    (host_req[0]),
+    .rsp_i    (host_rsp[0])
+  );
+
+  sn_axil_host #(
+    .NAME("page_b")
+  ) u_host_b (
+    .clk_i    (clk),
+    .blocked_i(port_blocked),
+    .req_o    (host_req[1]),
+    .rsp_i    (host_rsp[1])
+  );
+
+  sn_axil_host #(
+    .NAME("lock")
+  ) u_lock (
+    .clk_i    (clk),
+    .blocked_i(port_blocked),
+    .req_o    (host_req[2]),
+    .rsp_i    (host_rsp[2])
+  );
+
+  // ===========================================================================
+  // Checks and plan files
+  // ===========================================================================
+  int unsigned errors;
+  int unsigned checks;
+
+  function automatic void check(bit ok, string text);
+    checks++;
+    if (!ok) begin
+      errors++;
+      $error("%s", text);
+    end
+  endfunction
+
+  longint unsigned job[string];
+  logic [63:0]     code_words[$];
+
+  function automatic void read_job(string path);
+    int              fd;
+    string           key;
+    longint unsigned value;
+    fd = $fopen(path, "r");
+    if (fd == 0) $fatal(1, "cannot open %s", path);
+    while ($fscanf(fd, "%s %h", key, value) == 2) begin
+      job[key] = value;
+    end
+    $fclose(fd);
+    foreach (job[name]) $display("job %s = 0x%0x", name, job[name]);
+  endfunction
+
+  function automatic longint unsigned field(string name);
+    if (!job.exists(name)) $fatal(1, "job.txt has no %s", name);
+    return job[name];
+  endfunction
+
+  function automatic void read_code(string path);
+    int          fd;
+    logic [63:0] value;
+    fd = $fopen(path, "r");
+    if (fd == 0) $fatal(1, "cannot open %s", path);
+    while ($fscanf(fd, "%h", value) == 1) begin
+      code_words.push_back(value);
+    end
+    $fclose(fd);
+    if (code_words.size() == 0) $fatal(1, "%s holds no code word", path);
+  endfunction
+
+  // ===========================================================================
+  // Host sequences
+  // ===========================================================================
+  task automatic setup();
+    u_lock.write_ok(LOCK_WINDOW, WINDOW_BASE[31:0]);
+    u_lock.write_ok(LOCK_WINDOW + 18'h4, {24'd0, WINDOW_BASE[39:32]});
+    u_lock.write_ok(LOCK_WINDOW + 18'h8, WINDOW_SIZE[31:0]);
+    u_lock.write_ok(LOCK_WINDOW + 18'hC, {24'd0, WINDOW_SIZE[39:32]});
+
+    // Unity gain and a fixed requantizer threshold before the first sample
+    u_host_a.write_ok(PAGE_BAND + 18'(BAND * 'h100) + BLOCK_FE_CTRL, 32'h0080_0000);
+    u_host_a.write_ok(PAGE_BAND + 18'(BAND * 'h100) + BLOCK_IM_CTRL, THRESHOLD);
+
+    u_host_a.write_ok(REG_SNAP_BASE_LO, SNAP_BASE[31:0]);
+    u_host_a.write_ok(REG_SNAP_BASE_HI, {24'd0, SNAP_BASE[39:32]});
+    u_host_a.write_ok(REG_SNAP_SIZE, SNAP_SLOTS);
+    u_host_a.write_ok(REG_SNAP_CTRL, 32'd1);
+    u_host_a.write_ok(REG_PEAK_BASE_LO, PEAK_BASE[31:0]);
+    u_host_a.write_ok(REG_PEAK_BASE_HI, {24'd0, PEAK_BASE[39:32]});
+    u_host_a.write_ok(REG_PEAK_SIZE, PEAK_SLOTS);
+    u_host_a.write_ok(REG_PEAK_CTRL, 32'd1);
+    u_host_a.write_ok(REG_IRQ_ENABLE, (32'd1 << IRQ_ACQ) | (32'd1 << IRQ_CAPTURE));
+  endtask
+
+  task automatic load_code();
+    foreach (code_words[k]) begin
+      u_host_a.write_ok(REG_CODE_ADDR, {1'(field("code_pilot")), 18'd0,
+                                        13'(field("code_addr") + k)});
+      u_host_a.write_ok(REG_CODE_DATA_LO, code_words[k][31:0]);
+      u_host_a.write_ok(REG_CODE_DATA_HI, code_words[k][63:32]);
+    end
+  endtask
+
+  task automatic await_ring(longint unsigned sample);
+    logic [31:0] low;
+    logic [31:0] high;
+    forever begin
+      u_host_a.read_ok(PAGE_BAND + 18'(BAND * 'h100) + BLOCK_WIDX_LO, low);
+      u_host_a.read_ok(PAGE_BAND + 18'(BAND * 'h100) + BLOCK_WIDX_HI, high);
+      if ({high[15:0], low} >= sample) break;
+      repeat (2048) @(posedge clk);
+    end
+  endtask
+
+  // ===========================================================================
+  // Snapshot capture
+  // ===========================================================================
+  // Each record is checked against the request, and its sample words are
+  // copied into one contiguous buffer, which is what the acquisition engine
+  // reads. The copy stands for host software.
+  task automatic capture();
+    longint unsigned first_word;
+    longint unsigned length;
+    longint unsigned start;
+    logic [31:0]     status;
+    int              fd;
+
+    first_word = field("start_word");
+    length     = field("length_words");
+    start      = first_word * RING_WORD_SAMPLES;
+
+    phase = "ring fill";
+    await_ring((first_word + length) * RING_WORD_SAMPLES);
+
+    phase = "capture";
+    u_host_a.write_ok(REG_CAPTURE_START_LO, start[31:0]);
+    u_host_a.write_ok(REG_CAPTURE_START_HI, 32'(start[47:32]));
+    u_host_a.write_ok(REG_CAPTURE_LENGTH, 32'(length));
+    u_host_a.write_ok(REG_CAPTURE_CTRL, (32'(BAND) << 4) | 32'd1);
+    forever begin
+      u_host_a.read_ok(REG_CAPTURE_STATUS, status);
+      if (status[1]) break;
+      repeat (256) @(posedge clk);
+    end
+    check(status[3:0] == 4'b0010, $sformatf("CAPTURE_STATUS 0x%08x, expected done only",
+                                            status));
+    u_host_a.read_check(REG_CAPTURE_COUNT, 32'(length));
+
+    // Done follows the hand-over to the queue, and the write index the memory writes
+    forever begin
+      u_host_a.read_ok(REG_SNAP_WIDX, status);
+      if (status >= 32'(length)) break;
+      repeat (256) @(posedge clk);
+    end
+    check(status == 32'(length), $sformatf("SNAP_WIDX %0d, expected %0d", status, length));
+    u_host_a.read_check(REG_SNAP_DROPS, 32'd0);
+    u_host_a.read_check(REG_IRQ_STATUS, 32'd1 << IRQ_CAPTURE, 32'd1 << IRQ_CAPTURE);
+
+    fd = $fopen("snapshot.txt", "w");
+    if (fd == 0) $fatal(1, "cannot write snapshot.txt");
+    for (longint unsigned k = 0; k < length; k++) begin
+      logic [AXI_ADDR_W-1:0] addr;
+      logic [63:0]           word[REC_WORDS];
+      addr = SNAP_BASE + AXI_ADDR_W'(k * REC_BYTES);
+      for (int w = 0; w < REC_WORDS; w++) begin
+        word[w] = u_mem.peek(addr + AXI_ADDR_W'(8 * w));
+      end
+      check(word[8][3:0] == TYPE_SNAPSHOT && word[8][15] == 1'b0 && word[8][17:16] == 2'(BAND),
+            $sformatf("snapshot record %0d header 0x%016x", k, word[8]));
+      check(word[8][24] == (k == length - 1) && word[8][25] == 1'b0,
+            $sformatf("snapshot record %0d last or truncated flag wrong, 0x%016x", k, word[8]));
+      check(word[8][63:32] == 32'(k), $sformatf("snapshot record %0d numbered %0d", k,
+                                                word[8][63:32]));
+      check(word[9][47:0] == 48'((first_word + k) * RING_WORD_SAMPLES),
+            $sformatf("snapshot record %0d sample %0d", k, word[9][47:0]));
+      for (int w = 10; w < REC_WORDS; w++) begin
+        check(word[w] == '0, $sformatf("snapshot record %0d word %0d = 0x%016x", k, w,
+                                       word[w]));
+      end
+      for (int w = 0; w < 8; w++) begin
+        u_mem.poke(SAMPLE_BASE + AXI_ADDR_W'(64 * k + 8 * w), word[w]);
+        $fwrite(fd, "%016x\n", word[w]);
+      end
+    end
+    $fclose(fd);
+    $display("capture: %0d words from sample %0d checked and copied", length, start);
+  endtask
+
+  // ===========================================================================
+  // Acquisition job
+  // ===========================================================================
+  task automatic program_job();
+    logic [31:0] mode;
+    logic [31:0] doppler;
+    mode    = 32'(field("signal")) | (32'(field("log2_points")) << 4)
+            | (32'(field("coherent")) << 8) | (32'(field("noncoherent")) << 16);
+    doppler = 32'(field("doppler_first")) | (32'(field("doppler_step")) << 16);
+    u_host_a.write_ok(REG_ACQ_TAG, 32'(field("tag")));
+    u_host_a.write_ok(REG_ACQ_SNAPSHOT_LO, SAMPLE_BASE[31:0]);
+    u_host_a.write_ok(REG_ACQ_SNAPSHOT_HI, {24'd0, SAMPLE_BASE[39:32]});
+    u_host_a.write_ok(REG_ACQ_SNAPSHOT_BEATS, 32'(field("snapshot_beats")));
+    u_host_a.write_ok(REG_ACQ_CODE, {1'(field("code_pilot")), 18'd0, 13'(field("code_addr"))});
+    u_host_a.write_ok(REG_ACQ_CODE_LENGTH, 32'(field("code_length")));
+    u_host_a.write_ok(REG_ACQ_MODE, mode);
+    u_host_a.write_ok(REG_ACQ_CARRIER_RATE, 32'(field("carrier_rate")));
+    u_host_a.write_ok(REG_ACQ_RESAMPLE_RATE, 32'(field("resample_rate")));
+    u_host_a.write_ok(REG_ACQ_CODE_RATE, 32'(field("code_rate")));
+    u_host_a.write_ok(REG_ACQ_DOPPLER, doppler);
+    u_host_a.write_ok(REG_ACQ_BINS, 32'(field("doppler_bins")));
+    u_host_a.write_ok(REG_ACQ_THRESHOLD, 32'(field("threshold")));
+
+    u_host_a.read_check(REG_ACQ_MODE, mode);
+    u_host_a.read_check(REG_ACQ_DOPPLER, doppler);
+    u_host_a.read_check(REG_ACQ_SNAPSHOT_LO, SAMPLE_BASE[31:0]);
+    u_host_a.read_check(REG_ACQ_CODE_RATE, 32'(field("code_rate")));
+  endtask
+
+  // A transform size of 2^9 is refused with SIZE and leaves no job behind
+  task automatic refused_job();
+    logic [31:0] mode;
+    logic [31:0] status;
+    mode = 32'(field("signal")) | (32'd9 << 4) | (32'(field("coherent")) << 8)
+         | (32'(field("noncoherent")) << 16);
+    u_host_a.write_ok(REG_ACQ_MODE, mode);
+    u_host_a.write_ok(REG_ACQ_SUBMIT, 32'd1);
+    u_host_a.read_ok(REG_ACQ_STATUS, status);
+    check(status[10:8] == 3'b100 && status[14:12] == REFUSE_SIZE && status[2:0] == 3'd0,
+          $sformatf("ACQ_STATUS 0x%08x after a job of 2^9 points, expected refused, SIZE",
+                    status));
+    u_host_a.read_check(REG_ACQ_REFUSED, 32'd1);
+    u_host_a.read_check(REG_ACQ_ACCEPTED, 32'd0);
+  endtask
+
+  task automatic run_job(output logic [63:0] record[REC_WORDS]);
+    logic [31:0] status;
+    u_host_a.write_ok(REG_ACQ_SUBMIT, 32'd1);
+    u_host_a.read_ok(REG_ACQ_STATUS, status);
+    check(status[10:8] == 3'b010, $sformatf("ACQ_STATUS 0x%08x after submission", status));
+    u_host_a.read_check(REG_ACQ_ACCEPTED, 32'd1);
+
+    phase = "acquisition";
+    forever begin
+      u_host_a.read_ok(REG_PEAK_WIDX, status);
+      if (status != 0) break;
+      repeat (1024) @(posedge clk);
+    end
+    check(status == 32'd1, $sformatf("PEAK_WIDX %0d, expected one record", status));
+    u_host_a.read_check(REG_IRQ_STATUS, 32'd1 << IRQ_ACQ, 32'd1 << IRQ_ACQ);
+    check(irq[0] === 1'b1, "interrupt of partition A low after the peak record");
+    u_host_a.read_check(REG_ACQ_JOBS_DONE, 32'd1);
+    u_host_a.read_check(REG_ACQ_BINS_SERVED, 32'(field("doppler_bins")));
+    u_host_a.read_check(REG_ACQ_STATUS, 32'd0, 32'h0000_0017);
+    u_host_b.read_check(REG_ACQ_JOBS_DONE, 32'd0);
+    u_host_b.read_check(REG_PEAK_WIDX, 32'd0);
+    check(irq[1] === 1'b0, "interrupt of partition B raised");
+
+    for (int w = 0; w < REC_WORDS; w++) begin
+      record[w] = u_mem.peek(PEAK_BASE + AXI_ADDR_W'(8 * w));
+    end
+  endtask
+
+  // ===========================================================================
+  // Record against the model and the generated truth
+  // ===========================================================================
+  task automatic check_record(logic [63:0] record[REC_WORDS]);
+    int          fd;
+    logic [63:0] want[PEAK_WORDS];
+    real         truth_delay;
+    real         truth_bins;
+    real         distance;
+    int unsigned points;
+    int          bin;
+
+    phase = "model";
+    if ($system("sh model.sh") != 0) $fatal(1, "acquisition model failed");
+    fd = $fopen("expect.txt", "r");
+    if (fd == 0) $fatal(1, "cannot open expect.txt");
+    for (int w = 0; w < PEAK_WORDS; w++) begin
+      if ($fscanf(fd, "%h", want[w]) != 1) $fatal(1, "expect.txt: record word %0d", w);
+    end
+    if ($fscanf(fd, "%f %f", truth_delay, truth_bins) != 2) $fatal(1, "expect.txt: truth");
+    $fclose(fd);
+
+    for (int w = 0; w < REC_WORDS; w++) begin
+      logic [63:0] expected;
+      expected = (w < PEAK_WORDS) ? want[w] : '0;
+      check(record[w] === expected, $sformatf("peak record word %0d = 0x%016x, model 0x%016x",
+                                              w, record[w], expected));
+    end
+    check(record[0][3:0] == TYPE_PEAK && record[0][34:32] == 3'd0 && record[0][38:36] != 0,
+          $sformatf("peak record header 0x%016x", record[0]));
+
+    // Strongest peak against the truth, delay within half a point, Doppler within one bin
+    points   = 1 << field("log2_points");
+    distance = real'(record[3][45:32]) - truth_delay;
+    while (distance > points / 2.0) distance -= points;
+    while (distance < -(points / 2.0)) distance += points;
+    bin = int'($signed(record[3][63:48]));
+    check(distance <= 0.5 && distance >= -0.5,
+          $sformatf("peak delay %0d points, truth %.3f", record[3][45:32], truth_delay));
+    check(real'(bin) - truth_bins <= 1.0 && truth_bins - real'(bin) <= 1.0,
+          $sformatf("peak Doppler bin %0d, truth %.3f", bin, truth_bins));
+    $display("peak: value %0d, delay %0d (truth %.3f), bin %0d (truth %.3f), noise %0d",
+             record[3][31:0], record[3][45:32], truth_delay, bin, truth_bins, record[1]);
+  endtask
+
+  // ===========================================================================
+  // Test
+  // ===========================================================================
+  initial begin
+    string       seed;
+    logic [63:0] record[REC_WORDS];
+
+    seed = seed_name("top_acq");
+    read_job("job.txt");
+    read_code("code.txt");
+    $display("seed %s", seed);
+
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
+    repeat (8) @(posedge clk);
+    rst_n = 1'b1;
+    wait (!port_blocked);
+
+    phase = "setup";
+    setup();
+    fe_go = 1'b1;
+    load_code();
+
+    capture();
+    program_job();
+    refused_job();
+    program_job();
+    run_job(record);
+    check_record(record);
+
+    errors += u_host_a.errors + u_host_b.errors + u_lock.errors;
+    checks += u_host_a.checks + u_host_b.checks + u_lock.checks;
+    if (errors == 0 && checks != 0) begin
+      $display("TEST PASSED %0d checks, job done %0d clocks after reset", checks, tick);
+    end else begin
+      $error("TEST FAILED %0d errors in %0d checks", errors, checks);
+    end
+    $finish;
+  end
+
+endmodule
