@@ -82,7 +82,7 @@ fe     full    94,533      1.216       0          0      0.722      0.860  done
 im     full    41,227      0.472       0          0      0.895      0.895  done
 ring   full     4,502      4.498       9          0      0.528      0.528  done
 meas   full    21,666      0.376       0          0      0.847      4.144  done
-reg    full    28,697      0.514       0          0      0.883      6.201  done
+reg    full    65,470      0.898       0          0      0.583      0.833  done
 dma    full   169,773      3.268      12      2,842    -52.189    -50.269  skipped
 trk    full    85,322      2.064      11         29     -1.534     -1.422  done
 sched  full   252,022      3.067       0      7,719    -46.572    -45.572  skipped
@@ -96,6 +96,10 @@ Sizing is skipped for a unit that is short by more than one clock period, becaus
 close it. Without sizing, nets with fanouts in the hundreds or thousands are left unbuffered, so
 most of the slack of such a unit is fanout that placement will buffer. The depth of its paths is
 the better measure, and section 4 gives it.
+
+The reg row holds both pages with their ring, capture and acquisition job blocks and the lock
+page with its regulator block. Its worst path runs from the lock page request port to the lock
+page response port.
 
 The im row is one band. The large build places four ``sn_im``, about 165,000 cells, and the
 small build two.
