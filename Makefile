@@ -14,7 +14,8 @@ TOP_FILE     := rtl/top/sn_top.sv
 JOBS         ?= $(shell nproc)
 TEST_NAMES   := $(sort $(patsubst dv/tests/%.test,%,$(wildcard dv/tests/*.test)))
 
-.PHONY: ci lint elab test coverage coverage-report formal mutants synth clean top-present
+.PHONY: ci lint elab test coverage coverage-report formal mutants synth clean top-present \
+        loops-long
 
 ci: lint elab test formal mutants
 
@@ -65,6 +66,19 @@ suite-%:
 
 test-%:
 	dv/run_test.sh dv/tests/$*.test
+
+# -----------------------------------------------------------------------------
+# Long loop runs, outside the per-landing suite
+# -----------------------------------------------------------------------------
+LONG_NAMES   := $(sort $(patsubst dv/tests/long/%.test,%,$(wildcard dv/tests/long/*.test)))
+
+loops-long:
+	@rm -f $(foreach t,$(LONG_NAMES),build/tests/$(t)/status)
+	@$(MAKE) --no-print-directory -k -j2 $(addprefix long-,$(LONG_NAMES)); true
+	@dv/summary.sh $(LONG_NAMES)
+
+long-%:
+	dv/run_test.sh dv/tests/long/$*.test
 
 # -----------------------------------------------------------------------------
 # Coverage
@@ -140,6 +154,15 @@ synth-%:
 	SYNTH_UNIT=$* SYNTH_TOP=$(call synth_top,$*) SYNTH_OUT=$(SYNTH_DIR)/$* \
 	  openroad -no_init -no_splash -exit syn/sta.tcl > $(SYNTH_DIR)/$*/sta.log
 	@tail -1 $(SYNTH_DIR)/$*/sta.log
+
+# Word-level cells per module with the hierarchy kept, before technology
+# mapping, to rank the modules of a unit
+breakdown-%:
+	@mkdir -p $(SYNTH_DIR)/$*
+	SYNTH_TOP=$(call synth_top,$*) SYNTH_OUT=$(SYNTH_DIR)/$* \
+	  SYNTH_SOURCES="$(or $(SYNTH_SOURCES_$*),$(call synth_sources,$*))" \
+	  yosys -q -l $(SYNTH_DIR)/$*/breakdown.log -c syn/breakdown.tcl
+	awk -f syn/breakdown.awk $(SYNTH_DIR)/$*/breakdown.txt | tee $(SYNTH_DIR)/$*/breakdown_table.txt
 
 clean:
 	rm -rf build

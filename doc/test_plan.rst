@@ -30,9 +30,12 @@ Prefix             Scope
 ``cs_``            Code generators, memory codes, rated-mix code load, refusals, reset
 ``lane_``          Lane against its testbench model: every modulation, masks, commands, rate
 ``cluster_``       Code unit and lanes against the reference model for every signal type
-``sched_``         Admission, EDF order, hold, resume from hold, busy under churn
+``sched_``         Admission, EDF order, deadline key wrap and late ranks, hold, resume, churn
 ``ctx_``           Commit race, start checks, null entries, free and reallocate, lock change
-``trk_``           Records, stale drops, aligned bursts, alternate service, reset
+``trk_``           Records and loop state against the testbench model, stale drops, aligned
+                   bursts with every loop enabled, alternate service, reset, directed loop
+                   cases (secondary sync, BOC hold-off, loss of lock, reopened loop), settings
+                   copy from restore beats
 ``acq_``           FFT bit-exact at every size, E1 CBOC acquisition, weighted sharing
 ``dma_``           Dump, peak and snapshot rings, dumps first, token buckets per class and
                    partition, window-checked reads, snapshot capture with overrun, channel
@@ -41,17 +44,20 @@ Prefix             Scope
 ``top_``           Sample path, registers, resets and isolation through ``sn_top``
 ``e2e_``           Channels from band port to memory, records bit-exact within 2.0 ms, pulse
                    pairs with the blanker, a CW jammer with the notch on and off
+``loops_``         Tracking processor and store with the lane model: loops, records, C/N0
 =================  ==========================================================================
 
 Acquisition Tests
 =================
 
-The acquisition tests take their expected values from two Python models written from the
+The acquisition tests take their expected values from Python models written from the
 acquisition specification: the FFT model (``dv/model/acq/acq_fft_model.py``), a radix-2^2
 recursion with the specified rounding and frame scaling, and the job model
-(``dv/model/acq/acq_model.py``), which predicts the peak list and noise sum of a job. Stimulus is
-generated at test time into the test's build folder. The tests are listed in the following
-table.
+(``dv/model/acq/acq_model.py``), which predicts the peak list and noise sum of a job. The
+detection rate is judged against a third model (``dv/model/acq/acq_float_model.py``), which runs
+the same search in double precision with exact mixing, an unquantized replica and a
+floating-point FFT. Stimulus is generated at test time into the test's build folder. The tests
+are listed in the following table.
 
 ========================  ==========================================================================
 Test                      Case and check
@@ -78,6 +84,9 @@ Test                      Case and check
                           records must carry status 1 and 2 with no peaks.
 ``acq_reset_prologue``    The same with the soft reset of B in the signal part of its first
                           prologue, while snapshot bursts are outstanding.
+``acq_rate``              50 seeded E1 CBOC pilot trials at 48 dB-Hz. Every record is compared with
+                          the job model, and the detection rate must lie within five points of the
+                          float model's rate (section 3.1).
 ``top_acq_large``,        Through ``sn_top``: a GPS L1 C/A signal at 48 or 50 dB-Hz is played into
 ``top_acq_small``         the L1/E1 port, 193 ring words are captured into partition A's snapshot
                           ring and every record header is checked against the request. The sample
@@ -89,6 +98,188 @@ Test                      Case and check
                           Counters, ``ACQ_STATUS``, the ``acq_done`` and ``snapshot_done`` interrupts
                           and the absence of any record or interrupt on partition B are checked.
 ========================  ==========================================================================
+
+Detection Rate
+--------------
+
+Each trial of ``acq_rate`` is a 4 ms snapshot at 24.552 Msps with its own seed
+(``acq_rate_e1_trial_00`` to ``acq_rate_e1_trial_49``), a random PRN from 1 to 50, a random
+Doppler inside the searched bins and a random code delay placed on a whole transform point. The
+pilot secondary code and the data symbols are modulated, so a snapshot can hold a sign change.
+The job searches 8,192 points at 2.048 MHz with C and M equal to 1, a code rate that fits one
+4,092-chip code exactly into the transform, and 9 bins of 250 Hz from -4 to 4. The threshold
+field of the job is 0, so all four peaks are reported. The C/N0 of 48 dB-Hz was chosen with the
+float model alone, and the generator stops when the float model passes in fewer than 40% or more
+than 90% of the trials.
+
+Both models are judged on the ratio of the largest value to the mean value of the 73,728 cells,
+which for the RTL is the largest peak times the cell count over the noise sum of the record. The
+ratio threshold of 15.808 is the one that noise alone, with exponential cell values, exceeds in
+1% of jobs. It is computed in the same way for both models. A trial is a hit when its largest
+peak passes the threshold within half a point of the true delay and within one bin of the true
+Doppler. An RTL peak that passes the threshold elsewhere fails the test unless the float model
+has such a peak in the same trial. The bench prints a table of every trial and the lists of
+misses of both models.
+
+The result of ``make test-acq_rate`` is given in the following table. With the build reused the
+run took 1 min 12 s, of which 16 s is stimulus generation, and a fresh build adds about 30 s.
+
+======================  ==============  ==============
+Quantity                Float model     RTL
+======================  ==============  ==============
+Trials detected         30              33
+Detection rate          60.0%           66.0%
+======================  ==============  ==============
+
+The rates differ by 6.0 points against the limit of 5.0, so the test fails and is listed as a
+known issue. The three trials that only the RTL detects lie just above the threshold in the RTL
+and just below it in the float model, and the RTL records match the job model word for word. The
+noncoherent value is shifted right by 4 while the mean cell holds only about 16.5, and the
+truncation lowers the noise sum and raises the ratio. This was seen in runs of the job model
+outside the suite, without the shift and on noise-only snapshots, and no test in the suite
+measures the false alarm rate of either model. Trial 23 is missed by both models with a ratio
+above 20 because its largest peak lies 1.07 bins from the true Doppler, which a sign change of
+the pilot inside the snapshot can cause.
+
+Loop Tests
+==========
+
+The loop bench (``dv/tb/loops/tb_loops.sv``) holds the RTL ``sn_trk`` and ``sn_ctx`` of the large
+build and runs one channel through them. The bench takes the place of the scheduler and the lane.
+It issues every job, takes the restore, runs the job in the C++ lane model
+(``dv/model/sn_model_lane.cpp``, which the ``cluster_`` tests hold bit-exact against the RTL lane),
+hands the dump to the tracking processor and writes the context back. The lane model applies the
+update entry that the store restores, so the loops are closed through the RTL. Every record and
+update entry is compared bit for bit with the fixed-point record and loop model
+(``dv/model/sn_model_record.cpp``), and the lane context beats written back must come back
+unchanged in the next restore.
+
+The samples are 2-bit samples of one E1 or E5 signal, written by ``dv/gen/loopsig.py`` into the
+test folder at test time. The double-precision model (``dv/model/sn_loop_model.py``) closes the
+same loops on the same samples with its own correlator, which uses exact carrier phasors, exact
+CBOC weights and AltBOC sideband phasors and no accumulator limits. Its update of dump k is applied
+at the start of epoch k + 2, as in the design. The bench compares the code phase (chips) and
+carrier phase of the two at each epoch start of the RTL run, with the double-precision model's
+NCOs extrapolated from its own epoch start to the same sample. With ``+model_only`` the bench
+closes the loops in the fixed-point model alone, which checks the two models against each other
+with no RTL in the loop.
+
+The loop settings of the tests are derived from the bandwidths in the following table. Gains
+follow the usual second- and third-order loop filters for the dump interval T, and the code loop
+gain uses the slope of the normalized early-minus-late discriminator of the signal's replica.
+
+==================  ==========  ==========  ============================================
+Setting             E1 pilot    E5 AltBOC   Notes
+==================  ==========  ==========  ============================================
+Dump interval T     4 ms        1 ms        One period of the pilot code
+PLL                 10 Hz       15 Hz       Second order, third order in the ramp test
+Code loop           1 Hz        2 Hz        First order, carrier aided
+FLL assist          off         off         5 Hz, first order, in the FLL test
+Early, late         1/16 chip   1/16 chip
+Very early, late    1/2 chip    1/2 chip    On the side peaks of the BOC check
+``avg_shift``       4           4
+Phase lock          0.4         0.4         Threshold on cos 2 phi
+Code lock           0.5         0.5         Threshold on the SNR of one dump
+BOC check           1.0         off         Ratio of very-early or very-late to prompt
+==================  ==========  ==========  ============================================
+
+The set C/N0 of the C/N0 tests is that of the pilot component, because the pilot taps correlate
+the pilot alone and it carries half the signal power. The estimate is the mean of
+``snr / 2^16 / T`` over 100 dumps from epoch 20, converted to dB-Hz, and it includes the loss of
+the 2-bit samples.
+
+The loop tests are listed in the following table. Tests in ``dv/tests/long/`` run longer than the
+per-landing suite allows and are run by ``make loops-long``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Case and checks
+   * - ``loops_e1_open``
+     - E1 pilot in open loop for 10 epochs. Records and null update entries bit-exact.
+   * - ``loops_model_e1``, ``loops_model_e5``
+     - 100 epochs with the loops closed in the fixed-point model alone, against the
+       double-precision model.
+   * - ``loops_e1_closed``, ``loops_e5_closed``
+     - 60 closed-loop epochs at 45 dB-Hz. Records and update entries bit-exact, estimates within
+       0.002 chip and 2 degrees rms of the double-precision model.
+   * - ``loops_accuracy_e1``, ``loops_accuracy_e5`` (long)
+     - The same over 1,000 epochs.
+   * - ``loops_cn0_e1_45``, ``loops_cn0_e1_35``, ``loops_cn0_e5_45``, ``loops_cn0_e5_35``
+     - C/N0 estimate within 1 dB of the set value. The 35 dB-Hz runs skip the accuracy comparison.
+   * - ``loops_boc_late_e1``, ``loops_boc_early_e1``
+     - E1 pilot started half a chip late or early, on a side peak, with the BOC check on. Exactly
+       one jump in 60 epochs.
+   * - ``loops_ramp_e5``
+     - Doppler ramp of 100 Hz/s for 500 epochs on the third-order PLL.
+   * - ``loops_fll_e5``, ``loops_fll150_e5``
+     - Carrier error of 250 Hz or 150 Hz at the start, FLL assist on, 300 epochs.
+   * - ``loops_step_e1``
+     - C/N0 step from 45 to 30 dB-Hz at epoch 100 and signal loss at epoch 200. Code lock holds
+       before the loss and drops after it, and from then on every entry is null. Estimates are
+       compared over the first 200 epochs.
+   * - ``loops_sec_e1``
+     - E1 pilot with the lane running without its secondary code and the loops syncing to the
+       25-chip code, which the signal leads by seven chips. Sync by epoch 90.
+   * - ``e2e_e5_altboc_closed_large``
+     - E5 AltBOC started in closed loop through ``sn_top``, 6 records bit-exact. The signal's
+       code is placed on the channel's first chip at a fixed start sample.
+   * - ``e2e_e5_altboc_closed_long``, ``e2e_e1_pilot_closed_long`` (long)
+     - The same for 50 closed-loop epochs of each signal.
+   * - ``loops_switch_e5``
+     - Open and closed loop switched by commands at eight seeded epochs over 300 epochs. Before
+       each switch to closed loop the bench writes the current NCO rates as the seeds.
+   * - ``loops_switch_seeds_e5``
+     - The same switches with the loops closed again on the seeds written before the start.
+
+Loop Results
+============
+
+The figures below were measured on the large build. The code and carrier figures are the rms
+differences between the RTL closed loop and the double-precision model at 45 dB-Hz, over every
+epoch of the run. Each row names the make target that measured it.
+
+==================================  ========================  ====================  ====================================
+Run                                 Measured                  Target                Make target
+==================================  ========================  ====================  ====================================
+E1 pilot, 1,000 epochs              0.00009 chip, 0.25 deg    0.002 chip, 2 deg     ``make loops-long``
+E5 AltBOC, 1,000 epochs             0.00016 chip, 0.23 deg    0.002 chip, 2 deg     ``make loops-long``
+E1 pilot, 60 epochs                 0.00006 chip, 0.14 deg    0.002 chip, 2 deg     ``make test-loops_e1_closed``
+E5 AltBOC, 60 epochs                0.00012 chip, 0.12 deg    0.002 chip, 2 deg     ``make test-loops_e5_closed``
+Doppler ramp 100 Hz/s, 500 epochs   0.00021 chip, 0.28 deg    0.002 chip, 2 deg     ``make test-loops_ramp_e5``
+C/N0 step, first 200 epochs         0.00061 chip, 1.57 deg    0.002 chip, 2 deg     ``make test-loops_step_e1``
+C/N0 E1 pilot at 45 dB-Hz           43.96 dB-Hz               45 +- 1 dB-Hz         ``make test-loops_cn0_e1_45``
+C/N0 E1 pilot at 35 dB-Hz           35.02 dB-Hz               35 +- 1 dB-Hz         ``make test-loops_cn0_e1_35``
+C/N0 E5 AltBOC at 45 dB-Hz          44.78 dB-Hz               45 +- 1 dB-Hz         ``make test-loops_cn0_e5_45``
+C/N0 E5 AltBOC at 35 dB-Hz          34.15 dB-Hz               35 +- 1 dB-Hz         ``make test-loops_cn0_e5_35``
+FLL pull-in from 250 Hz             no pull-in                pull-in               ``make test-loops_fll_e5``
+Mode switches, first seeds          0.00045 chip, 1.35 deg    0.002 chip, 2 deg     ``make test-loops_switch_seeds_e5``
+E5 AltBOC in sn_top, 50 epochs      50 records bit-exact      bit-exact, 2.0 ms     ``make loops-long``
+==================================  ========================  ====================  ====================================
+
+The 1,000-epoch runs took 19 minutes (E1 pilot) and 26 minutes (E5 AltBOC) of wall time on a
+shared machine under heavy load, most of it in the signal generator and the double-precision
+model. The 50 closed-loop epochs of E5 AltBOC through ``sn_top`` (``e2e_e5_altboc_closed_long``)
+took 51 minutes, with a worst record latency of 966 clocks, and every record held code and phase
+lock. That run and the loop bench use different sample streams, so their estimates agree through
+the fixed-point model that both match bit for bit, not sample for sample. Every record and update entry of every run listed was bit-exact with the fixed-point model,
+including the runs that miss a target.
+
+Two rows miss their target. The E1 C/N0 estimate at 45 dB-Hz is 1.04 dB low, and the
+double-precision model reads 44.08 dB-Hz on the same samples, so the shortfall comes from the
+2-bit samples (about 0.5 dB) and the spread of a noise-tap estimate over 100 dumps rather than from
+the RTL. No pull-in from 250 Hz is possible with the specified FLL discriminator, whose range is
+a quarter turn per dump, 250 Hz at a 1 ms dump. From 150 Hz (``loops_fll150_e5``) the FLL pulls
+the error to within 2 Hz in both models, but the phase error is applied only in phase lock, which
+a frequency-locked loop whose phase stands away from the lock point does not reach. Neither model
+holds phase lock within 300 epochs, so their free carrier phases drift apart (5.3 degrees rms) and
+that test is a known issue too.
+
+``loops_switch_e5`` is a known issue. The store refuses writes to configuration words 1 and 3 on a
+running channel with result STATE, so the seeds that the tracking section has the host write
+before it closes the loops never reach the loop bank.
 
 Planned Tests
 =============
@@ -114,16 +305,16 @@ The following tests wait for features that are not built or for runs that are no
    * - Core reset with channels running
      - Core reset in the middle of channel traffic, then an access on every port in the first
        clock after reset ends.
-   * - Closed loop switch
-     - Open to closed loop and back under traffic, with the update entries of the loops applied
-       two epochs later, on an idle lane and on a lane at 80% load.
-   * - BOC ambiguity check
-     - A channel started half a chip off the main peak of an E1 pilot. The first failed check
-       issues one half-chip jump, the next dump is not checked, and the channel stays on the main
-       peak.
-   * - Loop accuracy
-     - 1,000 epochs at 45 dB-Hz on the E1 pilot and on E5 AltBOC against a double-precision model
-       of the same loops: code within 0.002 chip and carrier within 2 degrees rms.
+   * - Closed loop switch under traffic
+     - Open to closed loop and back with other channels running, on a lane at 80% load. The loop
+       bench switches one channel alone (``loops_switch_e5``).
+   * - Top-level closed loop, E1 pilot
+     - 50 closed-loop epochs of the E1 pilot through ``sn_top`` (``e2e_e1_pilot_closed_long``).
+       The manifest exists, but 200 ms of signal through ``sn_top`` takes hours in Verilator and
+       it has not been run.
+   * - Secondary sync on every code length
+     - Sync on the 4, 10, 20 and 100-chip codes. The loop bench generates only E1 and E5 AltBOC
+       signals, and AltBOC runs without sync.
    * - Free and reallocation under a halted ring
      - Partition B runs two channels on a shared lane while partition A runs one. An error
        response halts B's dump ring, and B's other channel keeps its records flowing into the
@@ -138,8 +329,6 @@ The following tests wait for features that are not built or for runs that are no
        record is compared with the sample-path model's ring words, flags and sample indices. A
        second capture with the memory model stalled for longer than the ring's 5.3 ms must end
        with a truncated record, ``CAPTURE_STATUS.truncated`` and one ``snapshot_done`` interrupt.
-   * - Cold acquisition
-     - 50 seeded E1 CBOC trials against the float model's detection rate.
    * - Acquisition soft reset in the remaining states
      - A partition soft reset in the replica part of the prologue, in a flush and while a
        record waits, beyond the two cases of ``acq_reset`` and ``acq_reset_prologue``.
