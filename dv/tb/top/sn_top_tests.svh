@@ -610,7 +610,7 @@
     page_check(0, REG_ACCESS_ERRORS, 32'd1);
 
     // Unmapped offsets, a band beyond the build and a peek of no band
-    page_read(0, 18'h00600, value, RESP_SLVERR);
+    page_read(0, 18'h00800, value, RESP_SLVERR);
     page_read(1, band_reg(NB, BAND_FE_STATUS), value, RESP_SLVERR);
     // Every 2-bit band number exists in the large build
     if (NB < 4) begin
