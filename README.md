@@ -86,6 +86,7 @@ Each figure below names the make target that measured it.
 | Notch prompt-to-noise with a CW jammer against the jammer-free run | 2.93 against 2.41 dB (small), 1.63 against 1.34 dB (large) | loss at most 1 dB | `make test-e2e_cw_notch_small`, `make test-e2e_cw_notch_large` |
 | Partition soft reset with a burst half sent, slow memory | 457 clocks (worst of a reset storm 448) | bound of `doc/interface/dma.rst` | `make test-dma_rings` |
 | Release of a freed channel under a halted ring | 1 clock | at most 2 | `make test-dma_release` |
+| Snapshot captured through `sn_top`, acquired, peak record against the job model and the truth | delay 1,361 (truth 1,360.996), bin 1 (truth 1.2) | half a sample, one bin | `make test-top_acq_large`, `make test-top_acq_small` |
 | End-to-end E1 CBOC pilot and L5/E5a records, worst latency | bit-exact, 1,363 clocks (13.9 us) | bit-exact, 2.0 ms | `make test-e2e_e1_pilot_large` and the other `e2e_` tests |
 | Dump order through the tracking mailbox, two lanes and four channels | proved to depth 30 | proof | `make formal` |
 | Worst slack at the slow corner, per unit | see `doc/synthesis.rst` | 0 at 10.183 ns | `make synth` |
@@ -108,7 +109,8 @@ These features are not built yet, or these checks are unmet. Each line gives its
 | Secondary-code sync | Tested on the 25-chip code only. After sync the lane still integrates one primary period per dump, and full AltBOC must start in step with its secondary codes |
 | Closed loop through `sn_top` | A switch under traffic is not built, and the 50-epoch E1 pilot run (`e2e_e1_pilot_closed_long`) was not run because it takes hours in Verilator. The top-level and loop-bench runs agree through the fixed-point model, not sample for sample |
 | Acquisition detection rate (use case 4) | 66.0% against the float model's 60.0% over 50 trials (`acq_rate`, known). The shift by 4 of the noncoherent value biases the noise sum low. No test measures the false-alarm rate |
-| Acquisition peaks and errors | The four peaks have no neighbour exclusion. A code read outside the partition's region gives a zero replica without an error in the record. Soft reset is tested in two of the engine's states |
+| Acquisition peaks and errors | The four peaks have no neighbour exclusion. A job's code address is not checked against the partition's code region at submission, so a job can correlate against the other partition's code words, and a code read outside the SRAM gives a zero replica without an error in the record. Soft reset is tested in two of the engine's states |
+| Acquisition through `sn_top` | Tested with one partition-A job on an idle engine (`top_acq_large`, `top_acq_small`). Sharing, soft reset and window refusal are tested at unit level only. The engine reads a contiguous sample buffer, so software copies the sample words out of the snapshot records before it submits a job |
 | Notch prompt-to-noise without the notch | `e2e_cw_open_small` is known. Five dumps spread the noise-tap estimate by several dB, so the 1 dB bound is not resolved at the top level. The notch bounds of the specification were set after the first unit runs |
 | Blanker and notch limits | The guard before a burst is at most 7 samples, so pulse edges below the threshold reach the notches. The convergence flag is also set on noise alone. Blanked samples pull the requantizer threshold down in long bursts (not tested) |
 | Time marks closer than 18 clocks | Queued four deep, then lost and counted in `TM_LOST`. That the DMA engine loses none at 18 clocks is argued from its staging time, not tested at the top level |
