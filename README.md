@@ -117,7 +117,7 @@ These features are not built yet, or these checks are unmet. Each line gives its
 | Snapshot capture and release under a halted ring at the top level | Not built. Covered at unit level by `dma_capture` and `dma_release` |
 | DMA engine limits | Generations count modulo 256 in the per-channel release. Only one partition's acquisition reads are on the bus at a time. Each snapshot record holds one 64-byte ring word in 128 bytes |
 | Admission at exactly 819 and 820 units, and the SLOTS refusal | Cannot occur, because every channel costs a multiple of 16 units. The tests check 816 accepted and 832 refused |
-| Mutants m17, m28, m30 and m32 survive | m30 is shown equivalent by a Yosys equivalence check, m17, m28 and m32 are unreachable by reasoning (`dv/mutants/table.csv`). Both waivers are taken by m07 and m12, so they stay listed as known |
+| Mutants m17, m28, m30, m32, m65 and m67 survive | m30 is shown equivalent by a Yosys equivalence check, m17, m28, m32 and m67 are unreachable or equivalent by reasoning, and m65 needs a power-up value that the suite's fixed seed does not give (`dv/mutants/table.csv`). Both waivers are taken by m07 and m12, so they stay listed as known. The scheduler rows m25 to m27 left the table because their lines are gone, and m65 to m67 were drawn in their place |
 | Coverage | `make coverage` merges line and branch coverage over the suite, but it is not part of `make ci` because the instrumented builds lengthen the run, and its figure against the 90% goal has not been measured |
 | Proofs | One bounded proof (dump order through the tracking mailbox). Deadline and partition isolation invariants are not proved. An unbounded proof of the mailbox did not converge in 10 minutes |
 | Lane reference model | Reads `dump_periods` as 16 bits where the specification gives bits 11:0 |
