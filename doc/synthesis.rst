@@ -88,7 +88,7 @@ ring   full     4,502      4.498       9          0      0.528      0.528  done
 meas   full    21,666      0.376       0          0      0.847      4.144  done
 reg    full    65,470      0.898       0          0      0.583      0.833  done
 dma    full   169,773      3.268      12      2,842    -52.189    -50.269  skipped
-trk    full    85,322      2.064      11         29     -1.534     -1.422  done
+trk    full   140,281      2.737      11      1,724    -70.190    -70.190  skipped
 sched  full    74,340      1.147       3         34     -0.727     -0.127  done
 lane   full   537,619      5.932       0      5,834    -25.721    -25.721  skipped
 cs     small  169,819      3.665       4      1,159     -0.466     -0.466  done
@@ -96,9 +96,12 @@ ctx    small   92,864      2.760      14      4,443     -4.722     -2.577  done
 acq    full   268,169     10.997      21          0      0.013      0.013  done
 =====  =====  =======  =========  ======  =========  =========  =========  =======
 
-The trk row and its failing paths were measured before the tracking loops were added, with the
-single-clock partial products and CORDIC iterations that have since been pipelined. The unit has
-not been timed again since then, so its figures do not describe the present RTL.
+The trk row was measured with the tracking loops. Its worst path runs from a mailbox holding
+register (``u_mailbox.hold_q``) through the lane select of the mailbox writer into a queue tail
+pointer, 36 cells deep. The select drives every bit of the holding registers, and because the
+unit is more than a clock period short, sizing was skipped, so the slack shows that unbuffered
+fanout rather than logic depth. The failing-path table below still gives the paths measured
+before the loops were added.
 
 The ctx row and its failing paths were measured before the interval check of the store was
 sequenced and have not been measured since, so they are out of date. Of the 74,340 cells of

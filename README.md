@@ -99,7 +99,7 @@ These features are not built yet, or these checks are unmet. Each line gives its
 |---|---|
 | Rated-mix runs of both builds with allocation churn, the A/B isolation run, core and partition soft reset with channels in traffic, admission, command races and lock reassignment through `sn_top` | Not built. A generalized end-to-end bench was written, but its Verilator build at the project's flags did not finish within 60 minutes, so it was not committed. Unit tests cover admission, the commit race, the fence, the generation bump and the queue purge |
 | Measurement capture across the rated mix (use case 5) at the top level | Not built. By reasoning, an epoch that is published after a slew job has retired is never captured, so a slew longer than one measurement interval misses an epoch. The specification must define this case |
-| Slow-corner timing and cell budgets | The lane and code unit were restructured (correlator without multipliers, staged job end, registered code words), but `make synth-lane` and `make synth-cs` have not been rerun on them. The scheduler is 74,340 cells against 40,000 and -0.727 ns (`make synth-sched`). The store is not restructured and not synthesized at full size. `sn_trk` was not timed again after the loops were added. `sn_dma` was -52.189 ns from one unsized 1,024-flop enable before its last fixes, which were not timed. `sn_acq` meets by 0.013 ns before placement. See `doc/synthesis.rst` |
+| Slow-corner timing and cell budgets | The lane and code unit were restructured (correlator without multipliers, staged job end, registered code words), but `make synth-lane` and `make synth-cs` have not been rerun on them. The scheduler is 74,340 cells against 40,000 and -0.727 ns (`make synth-sched`). The store is not restructured and not synthesized at full size. `sn_trk` with the loops is 140,281 cells and -70.190 ns, from the unbuffered lane select of the mailbox writer (sizing skipped). `sn_dma` was -52.189 ns from one unsized 1,024-flop enable before its last fixes, which were not timed. `sn_acq` meets by 0.013 ns before placement. See `doc/synthesis.rst` |
 | Synthesis of the whole large-build `sn_top`, and `make pnr` | Not run |
 | FLL pull-in from a 250 Hz carrier error | Not met (`loops_fll_e5`, known). The specified FLL discriminator folds into a half turn, so its range is 1/(4T), 250 Hz at a 1 ms dump |
 | Phase lock after FLL pull-in | Not reached in `loops_fll150_e5` (known). The phase error is applied only in phase lock, so a loop whose phase sits away from the lock point can stay frequency-locked |
