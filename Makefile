@@ -13,6 +13,9 @@ TOP          := sn_top
 TOP_FILE     := rtl/top/sn_top.sv
 JOBS         ?= $(shell nproc)
 TEST_NAMES   := $(sort $(patsubst dv/tests/%.test,%,$(wildcard dv/tests/*.test)))
+# Tests with the longest builds and runs are started first
+TEST_FIRST   := $(filter trk_%_small,$(TEST_NAMES)) $(filter e2e_% loops_% top_acq_%,$(TEST_NAMES))
+TEST_ORDER   := $(TEST_FIRST) $(filter-out $(TEST_FIRST),$(TEST_NAMES))
 
 .PHONY: ci lint elab test coverage coverage-report formal mutants synth clean top-present \
         loops-long
@@ -58,7 +61,7 @@ elab-%: top-present
 # -----------------------------------------------------------------------------
 test:
 	@rm -f $(foreach t,$(TEST_NAMES),build/tests/$(t)/status)
-	@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix suite-,$(TEST_NAMES)); true
+	@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix suite-,$(TEST_ORDER)); true
 	@dv/summary.sh $(TEST_NAMES)
 
 suite-%:
