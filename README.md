@@ -121,7 +121,7 @@ These features are not built yet, or these checks are unmet. Each line gives its
 | Coverage | `make coverage` merges line and branch coverage over the suite, but it is not part of `make ci` because the instrumented builds lengthen the run, and its figure against the 90% goal has not been measured |
 | Proofs | One bounded proof (dump order through the tracking mailbox). Deadline and partition isolation invariants are not proved. An unbounded proof of the mailbox did not converge in 10 minutes |
 | Lane reference model | Reads `dump_periods` as 16 bits where the specification gives bits 11:0 |
-| Test run time | @@CITIME@@ |
+| Test run time | From a clean clone on an 8-core machine, `lint` and `elab` took 3 minutes and `test` 29 minutes for 131 of the 133 tests, while the build of the two small tracking tests (one 7.7 MB C++ function at `-O1`) was still running after 20 minutes. Those two are now built at `-O0` in under a minute and started first. `mutants` took 18 minutes for 42 rows with other jobs running, and `formal` under a minute. This misses the ten-minute and half-hour aims, because the top-level benches take 3 to 15 minutes each to build |
 
 ## Builds
 
