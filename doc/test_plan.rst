@@ -343,7 +343,7 @@ Proofs
 ``make formal`` runs every SymbiYosys task in ``dv/formal/`` through ``dv/formal/run.sh``, with the
 build package ``dv/formal/sn_build_pkg.sv`` of two lanes and four channels. A task passes only when
 SymbiYosys reports PASS. A failure, an error or a time-out fails the target. Each property is also
-written as a concurrent assertion, and the checker is bound into simulation benches so that the
+written as a concurrent assertion, and the checker is bound into ``trk_stale_queue`` so that the
 same rule is checked there at full size.
 
 The proofs are listed in the following table.
@@ -358,7 +358,8 @@ The proofs are listed in the following table.
    * - ``trk_mailbox``
      - bounded, 30 clocks
      - The tracking mailbox and arrival queues deliver every accepted dump of a channel exactly
-       once and in the order of acceptance, hold at most two of a channel at once, deliver none of
+       once and in the order of acceptance, hold at most three of a channel at once (two mailbox
+       entries and the lane's holding register), deliver none of
        a run before its first is accepted, and deliver each within 32 clocks while the fetcher
        alternates the partitions. The lanes are free except that a channel stays on one lane with
        one generation and owner during a run and two lanes never offer the same mailbox entry.

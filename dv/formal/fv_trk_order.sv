@@ -24,8 +24,9 @@ module fv_trk_order
     input sn_dump_t                               fetch_dump_i
 );
 
-  // Two mailbox entries per channel, plus one slot to see a third
-  localparam int unsigned DEPTH = 3;
+  // Two mailbox entries and the lane's holding register per channel, plus
+  // one slot to see a fourth
+  localparam int unsigned DEPTH = 4;
   localparam int unsigned AGE_W = 16;
 
   // ---------------------------------------------------------------------------
@@ -36,8 +37,8 @@ module fv_trk_order
   logic [  ORDER_W-1:0]              taken_epoch;
   logic                              fetched;
   logic [    DEPTH-1:0][ORDER_W-1:0] pending_q;
-  logic [          1:0]              count_q;
-  logic [          1:0]              count_after_fetch;
+  logic [          2:0]              count_q;
+  logic [          2:0]              count_after_fetch;
   logic                              started_q;
   logic [    GEN_W-1:0]              gen_q;
   logic                              owner_q;
@@ -62,7 +63,7 @@ module fv_trk_order
   assign fetched = fetch_valid_i && (32'(fetch_dump_i.chan) == CHAN) && started_q
                 && (fetch_dump_i.gen == gen_q);
   assign new_run = started_q && ((gen_i[CHAN] != gen_q) || (chan_owner_i[CHAN] != owner_q));
-  assign count_after_fetch = count_q - 2'(fetched && count_q != '0);
+  assign count_after_fetch = count_q - 3'(fetched && count_q != '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -81,11 +82,12 @@ module fv_trk_order
       if (fetched && count_q != '0) begin
         pending_q[0] <= pending_q[1];
         pending_q[1] <= pending_q[2];
+        pending_q[2] <= pending_q[3];
       end
-      if (taken && count_after_fetch < 2'(DEPTH)) begin
-        pending_q[count_after_fetch] <= taken_epoch;
+      if (taken && count_after_fetch < 3'(DEPTH)) begin
+        pending_q[count_after_fetch[1:0]] <= taken_epoch;
       end
-      count_q <= count_after_fetch + 2'(taken && count_after_fetch < 2'(DEPTH));
+      count_q <= count_after_fetch + 3'(taken && count_after_fetch < 3'(DEPTH));
       if (taken && !started_q) begin
         started_q <= 1'b1;
         gen_q     <= gen_i[CHAN];
@@ -117,8 +119,8 @@ module fv_trk_order
   // Checks
   // ---------------------------------------------------------------------------
   // A fetched dump of the run is the oldest accepted one not yet fetched, so
-  // dumps leave exactly once and in the order they came. At most two wait at
-  // once, none is fetched before one was accepted, and none waits past the
+  // dumps leave exactly once and in the order they came. At most three wait
+  // at once, none is fetched before one was accepted, and none waits past the
   // bound.
   logic chk_order;
   logic chk_depth;
@@ -126,7 +128,7 @@ module fv_trk_order
   logic chk_age;
 
   assign chk_order   = !fetched || (count_q != '0 && fetch_dump_i.epoch[ORDER_W-1:0] == pending_q[0]);
-  assign chk_depth   = count_q <= 2'd2;
+  assign chk_depth   = count_q <= 3'd3;
   assign chk_phantom = !(fetch_valid_i && (32'(fetch_dump_i.chan) == CHAN) && !started_q
                          && (fetch_dump_i.gen == gen_i[CHAN]));
   assign chk_age     = age_q < AGE_W'(AGE_LIMIT);
