@@ -13,10 +13,14 @@ TOP          := sn_top
 TOP_FILE     := rtl/top/sn_top.sv
 JOBS         ?= $(shell nproc)
 TEST_NAMES   := $(sort $(patsubst dv/tests/%.test,%,$(wildcard dv/tests/*.test)))
+# Tests with the longest builds and runs are started first
+TEST_FIRST   := $(filter trk_%_small,$(TEST_NAMES)) $(filter e2e_% loops_% top_acq_%,$(TEST_NAMES))
+TEST_ORDER   := $(TEST_FIRST) $(filter-out $(TEST_FIRST),$(TEST_NAMES))
 
-.PHONY: ci lint elab test rated mutants synth clean top-present
+.PHONY: ci lint elab test rated coverage coverage-report formal mutants synth clean top-present \
+        loops-long
 
-ci: lint elab test mutants
+ci: lint elab test formal mutants
 
 # -----------------------------------------------------------------------------
 # Lint
@@ -29,6 +33,9 @@ top-present:
 lint-%: top-present
 	@echo "lint $*: verilator -Wall --lint-only, top $(TOP)"
 	verilator --lint-only -Wall lint/verilator.vlt -f rtl/sn_$*.f --top-module $(TOP)
+	@echo "lint $*: verilator reset styles with assertions compiled out, top $(TOP)"
+	verilator --lint-only -Wno-lint -Wno-style -Wwarn-SYNCASYNCNET -DSYNTHESIS \
+	  -f rtl/sn_$*.f --top-module $(TOP)
 	@echo "lint $*: slang -Wextra -Werror, top $(TOP)"
 	slang -q -f lint/slang.f -f rtl/sn_$*.f --top $(TOP)
 	@echo "lint $*: clean"
@@ -54,7 +61,7 @@ elab-%: top-present
 # -----------------------------------------------------------------------------
 test:
 	@rm -f $(foreach t,$(TEST_NAMES),build/tests/$(t)/status)
-	@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix suite-,$(TEST_NAMES)); true
+	@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix suite-,$(TEST_ORDER)); true
 	@dv/summary.sh $(TEST_NAMES)
 
 suite-%:
@@ -76,6 +83,49 @@ rated-%:
 	  echo "$* took $$(( $$(date +%s) - start )) s" | tee build/tests/$*/time.txt
 
 # -----------------------------------------------------------------------------
+# Long loop runs, outside the per-landing suite
+# -----------------------------------------------------------------------------
+LONG_NAMES   := $(sort $(patsubst dv/tests/long/%.test,%,$(wildcard dv/tests/long/*.test)))
+
+loops-long:
+	@rm -f $(foreach t,$(LONG_NAMES),build/tests/$(t)/status)
+	@$(MAKE) --no-print-directory -k -j2 $(addprefix long-,$(LONG_NAMES)); true
+	@dv/summary.sh $(LONG_NAMES)
+
+long-%:
+	dv/run_test.sh dv/tests/long/$*.test
+
+# -----------------------------------------------------------------------------
+# Coverage
+# -----------------------------------------------------------------------------
+export COVERAGE
+COVERAGE_DIR := build/coverage
+
+coverage:
+	$(MAKE) --no-print-directory test COVERAGE=1
+	$(MAKE) --no-print-directory coverage-report
+
+coverage-report:
+	@rm -rf $(COVERAGE_DIR) && mkdir -p $(COVERAGE_DIR)
+	@missing=0; for t in $(TEST_NAMES); do \
+	  [ -f build/tests/$$t/coverage.dat ] || { echo "coverage: no data from $$t"; missing=1; }; \
+	done; [ $$missing -eq 0 ]
+	verilator_coverage --write $(COVERAGE_DIR)/merged.dat \
+	  $(foreach t,$(TEST_NAMES),build/tests/$(t)/coverage.dat) > /dev/null
+	verilator_coverage --annotate $(COVERAGE_DIR)/annotated $(COVERAGE_DIR)/merged.dat > /dev/null
+	@dv/coverage/report.py $(COVERAGE_DIR)/annotated --rtl rtl --exclusions dv/coverage/exclusions.txt \
+	  --uncovered $(COVERAGE_DIR)/uncovered.txt | tee $(COVERAGE_DIR)/summary.txt; rc=$$?; \
+	if [ $$rc -eq 3 ] && [ -s dv/coverage/known_issue.txt ]; then \
+	  echo "coverage: KNOWN, below the goal: $$(cat dv/coverage/known_issue.txt)"; \
+	else exit $$rc; fi
+
+# -----------------------------------------------------------------------------
+# Proofs
+# -----------------------------------------------------------------------------
+formal:
+	dv/formal/run.sh
+
+# -----------------------------------------------------------------------------
 # Mutants
 # -----------------------------------------------------------------------------
 mutants:
@@ -84,7 +134,7 @@ mutants:
 # -----------------------------------------------------------------------------
 # Synthesis
 # -----------------------------------------------------------------------------
-SYNTH_UNITS     := fe im ring meas reg dma trk cs lane sched ctx
+SYNTH_UNITS     := fe im ring meas reg dma trk cs lane sched ctx acq
 SYNTH_PERIOD_NS := 10.183
 SYNTH_BUILD     ?= large
 SYNTH_DIR       := build/synth/$(SYNTH_BUILD)
@@ -102,6 +152,8 @@ SYNTH_SOURCES_lane  := $(SYNTH_BASE) rtl/sched/sn_sched_pkg.sv rtl/ctx/sn_ctx_pk
                        rtl/cs/sn_cs_pkg.sv -f rtl/lane/lane.f
 SYNTH_SOURCES_sched := $(SYNTH_BASE) rtl/cs/sn_cs_pkg.sv -f rtl/sched/sched.f
 SYNTH_SOURCES_ctx   := $(SYNTH_BASE) rtl/cs/sn_cs_pkg.sv -f rtl/sched/sched.f -f rtl/ctx/ctx.f
+SYNTH_SOURCES_acq   := $(SYNTH_BASE) rtl/cs/sn_cs_pkg.sv -f rtl/acq/acq.f
+SYNTH_SOURCES_reg   := $(SYNTH_BASE) rtl/cs/sn_cs_pkg.sv rtl/acq/sn_acq_pkg.sv -f rtl/reg/reg.f
 
 synth:
 	@rm -f $(foreach u,$(SYNTH_UNITS),$(SYNTH_DIR)/$(u)/row.txt)
@@ -117,6 +169,15 @@ synth-%:
 	SYNTH_UNIT=$* SYNTH_TOP=$(call synth_top,$*) SYNTH_OUT=$(SYNTH_DIR)/$* \
 	  openroad -no_init -no_splash -exit syn/sta.tcl > $(SYNTH_DIR)/$*/sta.log
 	@tail -1 $(SYNTH_DIR)/$*/sta.log
+
+# Word-level cells per module with the hierarchy kept, before technology
+# mapping, to rank the modules of a unit
+breakdown-%:
+	@mkdir -p $(SYNTH_DIR)/$*
+	SYNTH_TOP=$(call synth_top,$*) SYNTH_OUT=$(SYNTH_DIR)/$* \
+	  SYNTH_SOURCES="$(or $(SYNTH_SOURCES_$*),$(call synth_sources,$*))" \
+	  yosys -q -l $(SYNTH_DIR)/$*/breakdown.log -c syn/breakdown.tcl
+	awk -f syn/breakdown.awk $(SYNTH_DIR)/$*/breakdown.txt | tee $(SYNTH_DIR)/$*/breakdown_table.txt
 
 clean:
 	rm -rf build

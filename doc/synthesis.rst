@@ -35,7 +35,12 @@ cs     sn_cs        ``rtl/cs/cs.f``
 lane   sn_lane      scheduler, context and code packages, ``rtl/lane/lane.f``
 sched  sn_sched     ``rtl/cs/sn_cs_pkg.sv``, ``rtl/sched/sched.f``
 ctx    sn_ctx       ``rtl/cs/sn_cs_pkg.sv``, ``rtl/sched/sched.f``, ``rtl/ctx/ctx.f``
+acq    sn_acq       ``rtl/cs/sn_cs_pkg.sv``, ``rtl/acq/acq.f``
 =====  ===========  ==============================================================================
+
+``make breakdown-<unit>`` runs the same synthesis with the module hierarchy kept and prints the
+cells of every module, without timing. Its counts differ slightly from the flat run, because no
+logic is shared or removed across module boundaries.
 
 ``SYNTH_BUILD=small`` selects the small build package instead, with results in
 ``build/synth/small/``. This is the reduced size used for a unit whose full-size synthesis takes
@@ -77,30 +82,132 @@ Unit   Size   Cells    Area       SRAM    Failing    Worst      Register   Sizin
                        (mm²)      macros  endpoints  slack      slack
                                                      (ns)       (ns)
 =====  =====  =======  =========  ======  =========  =========  =========  =======
-fe     full    91,014      1.183       0         68     -1.236      1.425  done
-im     full     1,246      0.019       0          0      1.933      5.339  done
+fe     full    94,533      1.216       0          0      0.722      0.860  done
+im     full    41,227      0.472       0          0      0.895      0.895  done
 ring   full     4,502      4.498       9          0      0.528      0.528  done
-meas   full    19,784      0.286       0          8     -0.251      3.901  done
-reg    full    28,697      0.514       0          0      0.883      6.201  done
-dma    full    20,006      0.717       4          2     -1.841      3.981  done
-trk    full    85,322      2.064      11         29     -1.534     -1.422  done
-sched  full   252,022      3.067       0      7,719    -46.572    -45.572  skipped
+meas   full    21,666      0.376       0          0      0.847      4.144  done
+reg    full    65,470      0.898       0          0      0.583      0.833  done
+dma    full   169,773      3.268      12      2,842    -52.189    -50.269  skipped
+trk    full   140,281      2.737      11      1,724    -70.190    -70.190  skipped
+sched  full    74,340      1.147       3         34     -0.727     -0.127  done
 lane   full   537,619      5.932       0      5,834    -25.721    -25.721  skipped
 cs     small  169,819      3.665       4      1,159     -0.466     -0.466  done
 ctx    small   92,864      2.760      14      4,443     -4.722     -2.577  done
+acq    full   268,169     10.997      21          0      0.013      0.013  done
 =====  =====  =======  =========  ======  =========  =========  =========  =======
+
+The trk row was measured with the tracking loops. Its worst path runs from a mailbox holding
+register (``u_mailbox.hold_q``) through the lane select of the mailbox writer into a queue tail
+pointer, 36 cells deep. The select drives every bit of the holding registers, and because the
+unit is more than a clock period short, sizing was skipped, so the slack shows that unbuffered
+fanout rather than logic depth. The failing-path table below still gives the paths measured
+before the loops were added.
+
+The ctx row and its failing paths were measured before the interval check of the store was
+sequenced and have not been measured since, so they are out of date. Of the 74,340 cells of
+sched, 39,866 are buffers (28,756 of them ``sg13g2_buf_1``) that ABC's speed script inserts for
+fanout, and 5,141 are flops. The scheduler misses its budget of 40,000 cells.
+
+The lane and cs rows were measured on the RTL that preceded the correlator and code engine of
+section 4. ``make synth-lane`` and ``make synth-cs`` were started on the current RTL and were
+stopped before they completed, so these two rows are not yet remeasured.
 
 Sizing is skipped for a unit that is short by more than one clock period, because sizing cannot
 close it. Without sizing, nets with fanouts in the hundreds or thousands are left unbuffered, so
 most of the slack of such a unit is fanout that placement will buffer. The depth of its paths is
-the better measure, and section 4 gives it.
+the better measure, and section 5 gives it.
 
-The SRAM macros account for 4.420 mm² of ring (nine 2048x64), 0.373 mm² of dma (four),
-0.958 mm² of trk (eleven), 1.970 mm² of cs (four 2048x64) and 1.574 mm² of ctx (fourteen).
+The reg row holds both pages with their ring, capture and acquisition job blocks and the lock
+page with its regulator block. Its worst path runs from the lock page request port to the lock
+page response port.
+
+The im row is one band. The large build places four ``sn_im``, about 165,000 cells, and the
+small build two.
+
+The dma row was measured on the engine with peak and snapshot rings, reads, capture and channel
+occupancy, with the ring-full and error events registered. Three later changes are not in it:
+the ring-open term in the issue decision, the read port's not-ready in core reset, and the
+registered read ready, read windows and regulator settings. The ring-full event path is gone from
+the list of failing paths. Its worst paths all run through one net, the take enable of a dump
+queue's 1,024 staging flops, which the netlist drives from a single unsized NAND3 (31 ns).
+Because that puts the unit more than a clock period short, sizing was skipped, so the figures
+show fanout rather than logic depth. The worst paths that do not pass through that net are
+listed in the failing-path table.
+
+The SRAM macros account for 4.420 mm² of ring (nine 2048x64), 1.120 mm² of dma (twelve),
+0.958 mm² of trk (eleven), 1.970 mm² of cs (four 2048x64), 1.574 mm² of ctx (fourteen),
+8.071 mm² of acq (fifteen 2048x64 and six smaller) and 0.151 mm² of sched (three 64x64, the
+record table).
+
+The worst path of acq is a twiddle partial product of the FFT (16 x 8 bits, 76 cells deep), which
+meets the clock by 0.013 ns before any wire delay. About half of its cells are buffers that Yosys
+leaves in the netlist, and the twiddle tables of the six rotators are logic.
 
 The SG13G2 2048x64 macro needs 9.0 ns from clock to read data at the slow corner, and the
 1024x64 macro 7.3 ns, so read data must be registered with at most a few gates in front of the
 flop. The ring's worst path (0.528 ns) is such a path.
+
+Cell Breakdown
+==============
+
+``make breakdown-<unit>`` ranks the modules of a unit. It reads the unit with one module per
+instance (``read_slang --keep-hierarchy``), runs ``proc``, ``opt`` and ``wreduce`` with
+``syn/breakdown.tcl``, and summarizes ``stat -width`` with ``syn/breakdown.awk`` into
+``build/synth/large/<unit>/breakdown_table.txt``. The cells are word-level cells before technology
+mapping, so a 13-bit adder counts as one cell. The bit columns weigh them by output width: flop
+bits, arithmetic bits (adders, subtractors, comparators and multipliers) and select bits
+(multiplexers and shifts). A multiplier costs far more gates per output bit than an adder, and no
+logic is removed across module boundaries, so the table ranks modules but does not predict the
+cell count of ``make synth-<unit>``.
+
+The breakdown of ``sn_lane`` was measured by ``make breakdown-lane`` and is given in the following
+table.
+
+======================  =======  ==========  ===========  ============
+Module                    Cells   Flop bits   Arithmetic   Select bits
+                                                    bits
+======================  =======  ==========  ===========  ============
+``sn_lane_corr``          5,483       2,131       24,090        15,768
+``sn_lane_replica``      11,116       2,887        7,008         9,280
+``sn_lane_mask``          1,117       1,512        5,640         2,129
+``sn_lane_nco``             504       3,885        3,610         1,112
+``sn_lane_restore``         247       2,648          692         4,222
+``sn_lane_retire``          127       2,262            3         3,649
+``sn_lane_fetch``           114       1,987          137         2,661
+``sn_lane_mul`` (two)        19         166           70           396
+======================  =======  ==========  ===========  ============
+
+By arithmetic and select bits the correlator is the largest contributor, while the replica stage
+has the most word-level cells, nearly all of them small per-sample replica terms. The correlator
+multiplies no sample. Each tap and output adds its
+32 wipe-off terms, negated and doubled as the replica says, into one of two sums by the weight
+class of the replica value. The class weights (1 for BPSK and BOC(1,1), 25 and 13 for CBOC, 12 and
+5 for AltBOC) are applied once per block. Each class sum is one chain of additions, which synthesis builds as a
+single carry-save tree. The replica stage selects the code chip of every tap and sample from four
+windows. The mask stage holds the tap phases and the twelfth-chip indexes of
+BOC(6,1) and AltBOC, and the phase stage (``sn_lane_nco``) the per-sample code and carrier phases.
+
+The breakdown of ``sn_cs`` was measured by ``make breakdown-cs`` and is given in the following
+table for the large build, per instance.
+
+====================================  =========  ======  ==========  ===========  ============
+Module                                Instances   Cells   Flop bits   Arithmetic   Select bits
+                                                                            bits
+====================================  =========  ======  ==========  ===========  ============
+``sn_cs_engine``                              4     302       4,286          420         2,809
+``sn_cs_block``                              32     259           0          607         1,393
+``sn_cs_generator`` (memory codes)            8     158         363          341           505
+``sn_cs_generator`` (LFSR only)               8      47         355            0           466
+``sn_cs_fetch``                               8     132         622           66           549
+``sn_cs_code_ram``                            2      52          72           78           157
+``sn_cs``                                     1      16           5            3           138
+====================================  =========  ======  ==========  ===========  ============
+
+The step networks (``sn_cs_block``, two per generator) are the largest contributor. Each computes
+the eight chips of its half of the window and the generator state only after the requested step
+count and after a full block. The engine itself is mostly the next and active configuration words
+and the saved state. Every restore beat is written into its own slice of the next configuration.
+The far block's state outputs are unused, so flat synthesis removes them.
 
 Failing Paths
 =============
@@ -117,41 +224,33 @@ failing register group. Depth counts the combinational cells on the path, buffer
      - Slack (ns)
      - Depth
      - Cause
-   * - fe
-     - ``band_valid_i`` to the sample index counter
-     - -1.236
-     - 45
-     - 48-bit increment behind a chip input port
-   * - fe
-     - sample index counter to ``last_index_o``
-     - -1.111
-     - 46
-     - 48-bit decrement in front of an output port
-   * - fe
-     - ``cfg_i`` (AGC shift) to the pending gain
-     - -0.207
-     - 47
-     - arithmetic shift, subtract and clamp in one clock
-   * - meas
-     - ``tick_i`` to the time-mark stamp
-     - -0.251
-     - 36
-     - 64-bit decrement behind an input port
-   * - meas
-     - ``cfg_i`` (PPS tick) to the PPS threshold
-     - -0.183
-     - 34
-     - 64-bit decrement behind an input port
-   * - meas
-     - ``tick_i`` to the band index delta
-     - -0.060
-     - 32
-     - decrement feeding a three-operand add
    * - dma
-     - ``ring_cfg_i`` (ring size) to ``events_o``
-     - -1.841
-     - 22
-     - ring-full event combinational from settings to output
+     - ``soft_reset_i`` to a dump queue's staging flops
+     - -52.189
+     - 9
+     - take enable of 1,024 flops driven by one unsized NAND3, sizing skipped
+   * - dma
+     - ``lock_cfg_i`` (window) to ``acq_rd_ready_o``
+     - -4.482
+     - 56
+     - window check combinational from input to output. Ready now comes from flops only (not
+       timed yet)
+   * - dma
+     - ``regulator_i`` to a token bucket level
+     - -1.740
+     - 67
+     - 32-bit fill and compare behind an input port. The setting is now registered (not timed
+       yet)
+   * - dma
+     - ``ring_cfg_i`` to the ring settings check
+     - -0.910
+     - 57
+     - window compare behind an input port, before sizing
+   * - dma
+     - occupancy event register to a channel count
+     - -0.842
+     - 54
+     - generation lookup, compare and count update in one clock, before sizing
    * - trk
      - ``dump_i`` to ``dump_ready_o``
      - -1.534
@@ -173,25 +272,15 @@ failing register group. Depth counts the combinational cells on the path, buffer
      - 72
      - ROM decode, operand select and arithmetic in one clock
    * - sched
-     - tree winner index to ``claim_o``
-     - -46.572
-     - 14
-     - slot-indexed reads and a 73-bit compare after the tree, with unbuffered selects
+     - ``chan_run_i`` to ``claim_o``
+     - -0.727
+     - 20
+     - running flag of the decided channel read from an input port straight to an output
    * - sched
-     - ``wb_i`` to the slot deadline
-     - -4.250
-     - 75
-     - channel match, band select and 64-bit add in one clock
-   * - sched
-     - ``ctl_i`` to the slot state
-     - -3.760
-     - 6
-     - slot decode fanning out to every slot
-   * - sched
-     - ``ring_widx_i`` to the band tick base
-     - -0.916
-     - 58
-     - 64-bit subtract behind an input port
+     - far check slot to the far flags
+     - -0.127
+     - 69
+     - release word, distance compare and slot decode of the far start check in one clock
    * - lane
      - ``meas_epoch_i`` to the job end state in retire
      - -11.552
@@ -238,7 +327,12 @@ failing register group. Depth counts the combinational cells on the path, buffer
      - 79
      - settings select and interval arithmetic in one clock
 
-These are missed targets and are fixed in the RTL, not in the constraints.
+These are missed targets and are fixed in the RTL, not in the constraints. The lane and cs rows
+were measured on the earlier RTL. The current lane runs the job-end and capture arithmetic one
+clock after the mask stage, detects accumulator overflow from the two top bits of a one-bit-wider
+sum, and keeps the oldest ring word in entry 0 of the fetch buffer. The code unit registers code
+words on arrival behind a one-hot bank select in ``sn_ram_sp``. None of these paths has been timed
+again yet.
 
 Not Run
 =======
@@ -252,6 +346,11 @@ The following checks were not run.
 * Synthesis of the whole ``sn_top``, and of the small build except for the two units below.
 * Gate-level simulation of the netlists.
 * Minimum input and output delays, which only matter for hold.
+* ``make breakdown-sched`` and ``make breakdown-ctx``, so the per-module breakdown of both
+  units is not given, and ``make synth-ctx`` after the interval check was sequenced.
+* ``make synth-lane`` and ``make synth-cs`` on the current lane and code unit. Both were started
+  at full size and stopped before they completed, so no cell count or slack of the current RTL is
+  given. Only the word-level breakdown of section 4 was measured.
 * ``sn_cs`` and ``sn_ctx`` at full size. Their Yosys runs took more than 15 minutes (``sn_ctx``
   was still in ABC after 68 minutes), so both were synthesized with the small build package
   (48 channels, one lane). The full-size ``sn_lane`` and ``sn_sched`` took 52 and 24 minutes on

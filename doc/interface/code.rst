@@ -137,6 +137,11 @@ Combined chip 2k is CM chip k and combined chip 2k + 1 is CL chip k, so a channe
 chip. In the window of generator 0 the CL slots have ``zero`` set and chip 0, and in the window of
 generator 1 the CM slots do. The flags of a slot belong to the code that owns it.
 
+Only generator 0 (CM) can be the epoch generator of an interleaved channel (``epoch_gen`` of the
+lane configuration), because the lane counts the doubled period of its epoch generator and the CL
+period would not fit. A configuration with interleave set and generator 1 as epoch generator is
+not supported, and the start checks must refuse it.
+
 Window and Advance
 ------------------
 
@@ -219,6 +224,11 @@ Code    Status     Refused when
                    channel partition's region of that code SRAM
 6       RATE       the code rate exceeds 0.5 chip per sample (8 chips per 16-sample clock)
 ======  =========  =====================================================================
+
+The context store also refuses a START with CODE and status MODE when ``interleave`` is set and
+the channel's ``epoch_gen`` is 1, because the lane takes the epochs of a CM/CL pair from
+generator 0 only. ``sn_cs_check`` does not see ``epoch_gen``, so this rule is checked by the store
+alone.
 
 Partition A owns the words below the lock page's split (``code_split_data`` for the data code
 SRAM, ``code_split_pilot`` for the pilot code SRAM) and partition B owns the words from the split

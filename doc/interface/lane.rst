@@ -79,7 +79,7 @@ Word  Bits     Field                 Meaning
 5     31:16    ``very_offset``       Offset v of the very-early and very-late taps, chips times ``2**16``
 6     11:0     ``dump_periods``      Dump interval N in periods of the epoch generator (0 acts as 1)
 7     19:0     ``noise_seed``        Start state of the noise sequence (0 acts as 1)
-8-15  all      reserved              Written as zero, ignored
+8-15  all      loop settings         Ignored by the lane, read by the tracking processor
 ====  =======  ====================  ===========================================================
 
 Bits not named in the table are reserved and ignored. The modulation codes of ``sn_lane_mod_e``
@@ -353,6 +353,11 @@ The job that follows a slew begins epoch e whether or not its header has ``epoch
 skips steps 1 to 5, so a command or update delivered with it is ignored, and applies the pending
 jump kept in the context.
 
+A slew job counts as a job of epoch e for ``deadline_miss``. When it ends while ``tick_i`` is above
+its ``deadline``, the context keeps the miss and the dump of epoch e carries it, even if every later
+job of the epoch is on time. The dump that was in flight when the slew was commanded is not
+affected.
+
 Code Jumps
 ~~~~~~~~~~
 
@@ -447,4 +452,4 @@ Same, largest for a job ending at a dump boundary      11.25
 Jobs much shorter than 2,048 samples cost more, because the next job's restore and first ring
 word no longer fit inside the running job. With every job ending at a dump boundary after about
 500 samples (the ``lane_masks`` test, with epochs far shorter than the 1 ms minimum), the mean is
-29.9 clocks per job.
+32.2 clocks per job.

@@ -27,10 +27,10 @@ Word  Name         Contents
 9     TAP_N        Noise tap
 10    CODE         Measurement code epoch and code fraction
 11    CARRIER      Measurement carrier cycles and carrier fraction
-12    PROMPT_PWR   Prompt power
-13    NOISE_PWR    Noise tap power
+12    PROMPT_PWR   Prompt power (open loop), loop rates (closed loop)
+13    NOISE_PWR    Noise tap power (open loop), loop state (closed loop)
 14    PHASE        Phase discriminator and prompt magnitude
-15    DLL          Normalized early-minus-late discriminator
+15    DLL          Normalized early-minus-late discriminator and loop errors
 ====  ===========  ==========================================================
 
 Header and Dump Fields
@@ -79,7 +79,9 @@ Discriminators
 --------------
 
 Words 12 to 15 are computed by the tracking processor from the taps with the
-integer arithmetic below. ``Ip`` and ``Qp`` are the prompt tap, ``Ie`` and
+integer arithmetic below. In a record whose ``mode`` is closed loop, words 12
+and 13 and bits 63:32 of word 15 carry loop results instead (section `Loop
+Results`_). ``Ip`` and ``Qp`` are the prompt tap, ``Ie`` and
 ``Qe`` the early tap, ``Il`` and ``Ql`` the late tap, and ``In`` and ``Qn``
 the noise tap, all as signed 24-bit integers. Every shift to the right is
 arithmetic, so it rounds toward minus infinity.
@@ -130,4 +132,96 @@ The corrected magnitudes ``E`` of ``(Ie, Qe)`` and ``L`` of ``(Il, Ql)`` give
 fractional bits. It is ``0`` when ``s = 0``. Otherwise, with ``|d|`` the
 magnitude of ``d``, it is ``2^31 - 1`` when ``(|d| * 2^16) >> 31`` is not less
 than ``s``, and ``floor(|d| * 2^16 / s)`` in all other cases, negated when
-``d`` and ``s`` differ in sign. Bits 63:32 are reserved.
+``d`` and ``s`` differ in sign. Bits 63:32 are zero in open loop.
+
+Loop Results
+------------
+
+A closed-loop record carries the results of the loop steps of the tracking
+processor section, as given in the following table. Words 14 and 15 bits 31:0
+are as in open loop. The fields of steps 6 to 11 are zero when code lock was
+lost in step 5, and the rates are then zero because the update entry is null.
+
+====  =======  ==============  ================================================
+Word  Bits     Field           Description
+====  =======  ==============  ================================================
+12    31:0     carr_rate       Carrier rate of the update entry
+12    63:32    code_rate       Code rate of the update entry
+13    31:0     snr             SNR of step 4, 16 fraction bits
+13    40:32    jump            Jump of the update entry, sixteenths of a chip
+13    48       phase_lock      Phase lock of step 3
+13    49       code_lock       Code lock after step 5
+13    50       pll             The phase error was applied (ep = e16)
+13    51       fll             The FLL error was formed (step 8)
+13    52       sec_sync        Secondary sync after step 6
+13    53       init            The loop state was initialized in step 1
+13    54       boc_skip        The BOC check was skipped by the hold-off
+13    61:55    sec_index       Secondary index j of the dump (step 6)
+15    47:32    e16             Carrier phase error of step 7
+15    63:48    fe16            FLL error of step 8
+====  =======  ==============  ================================================
+
+Bits not named are zero.
+
+Snapshot Records
+================
+
+A snapshot record carries one word of a band's sample ring, that is 128 consecutive samples. The
+capture engine writes one record per word into the snapshot ring of the partition that asked for
+the capture, in word order. The words of a snapshot record are listed in the following table.
+Words 11 to 15 are zero.
+
+=====  =======  ==============  ==============================================================
+Word   Bits     Field           Description
+=====  =======  ==============  ==============================================================
+0-7    63:0     samples         Ring word bits 64w + 63 : 64w in word w, so sample k of the
+                                ring word is in bits 4k + 3 : 4k of the 512 bits
+8      3:0      type            4 for a snapshot record
+8      15       part            Partition that asked for the capture, 0 for A and 1 for B
+8      17:16    band            Band index
+8      24       last            Last record of the capture
+8      25       truncated       The ring had overwritten the word, so the capture stopped here
+8      63:32    number          Position of the record in its capture, from 0
+9      47:0     sample          Sample index of the first sample of the word (128 times the word)
+9      63:48    seq             Capture sequence number, ``CAPTURE_STATUS`` bits 31:16
+10     31:0     blank           Blank flags of the word, one per group of four samples
+=====  =======  ==============  ==============================================================
+
+A truncated record has zero samples and blank flags. The samples use the ring's 2-bit format,
+as the sample path section gives it. A record that is dropped because the snapshot ring is full
+leaves a gap in the numbers, and the ring's drop count shows it.
+
+Peak Records
+============
+
+A peak record is written for every acquisition job that ends, whether it found peaks or not. It
+has the size and word order of a dump record and goes to the partition's peak ring. Reserved
+bits read as zero.
+
+The fields of a peak record are listed in the following table.
+
+====  =======  ================  ==============================================================
+Word  Bits     Field             Description
+====  =======  ================  ==============================================================
+0     3:0      type              3 for a peak record
+0     15       part              Partition of the job
+0     31:16    tag               Tag of the job
+0     34:32    status            0 done, 1 read error, 2 snapshot too short
+0     35       saturated         A coherent sum of the signal spectrum saturated
+0     38:36    peaks             Number of peaks reported in words 3 to 6
+0     39       clipped           A product was clipped before an inverse transform
+0     43:40    log2_points       Transform size of the job
+1     55:0     noise             Sum of every noncoherent value of the job
+2     31:0     cells             Doppler bins searched times 2^n
+2     41:32    bins              Doppler bins searched
+2     47:44    exponent_fwd      Frame exponent of the last signal block
+2     51:48    exponent_inv      Frame exponent of the last inverse transform
+2     56:52    product_shift     Product shift P
+3-6   31:0     value             Noncoherent value V of the peak
+3-6   45:32    delay             Code delay in transform points
+3-6   63:48    doppler           Doppler offset D of the peak's bin, signed
+====  =======  ================  ==============================================================
+
+Words 3 to 6 hold the entries of the job's peak list in descending order of value, and only
+those whose value is at least the job's threshold. The other words of 3 to 6 are zero. A record
+with a status other than 0 reports no peaks.

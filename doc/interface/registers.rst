@@ -72,6 +72,8 @@ Offset             Region             Contents
 0x00300 - 0x003FF  DMA                Dump ring of the partition
 0x00400 - 0x004FF  Ring peek          Snapshot read of one ring word
 0x00500 - 0x005FF  Code window        Writes to the code SRAMs
+0x00600 - 0x006FF  DMA classes        Peak and snapshot rings, snapshot capture
+0x00700 - 0x007FF  Acquisition        Job fields, submission and queue status
 0x01000 - 0x013FF  Bands              One 0x100-byte block per band
 0x20000 - 0x3FFFF  Channels           One 0x400-byte block per channel
 =================  =================  ==============================================
@@ -170,6 +172,7 @@ Offset         Register               Access  Reset     Fields
 0x218          ``PPS_WIDTH``          RW/O    0         31:0 ``pps_width``, in ticks
 0x21C          ``PPS_TICK_LO``        RW/O    0         ``pps_tick`` bits 31:0
 0x220          ``PPS_TICK_HI``        RW/O    0         ``pps_tick`` bits 63:32
+0x230          ``TM_LOST``            RO      0         15:0 stamps lost to a full stamp queue
 0x240          ``TM_CTRL``            RW      0         0 enable time-mark interrupt and records
 0x244          ``TM_STATUS``          RO      0         15:0 sequence, 16 rising edge, 31 captured
 0x248          ``TM_TICK_LO``         RO      latching  Tick of the last time mark, bits 31:0
@@ -203,10 +206,100 @@ Offset   Register           Access  Reset   Fields
 0x31C    ``DUMP_STATUS``    RO      0       0 active, 1 halted, 2 window error, 3 busy
 =======  =================  ======  ======  ======================================================
 
+Peak and snapshot rings
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Each page has a peak ring and a snapshot ring with the same register layout as the dump ring, at
+the offsets listed in the following table. ``DMA_STALE`` counts the partition's dump records that
+the DMA engine dropped because their channel had moved to a new generation.
+
+=============  ====================  ======  ======  ==================================================
+Offset         Register              Access  Reset   Fields
+=============  ====================  ======  ======  ==================================================
+0x600          ``PEAK_BASE_LO``      RW      0       31:7 ring base address bits 31:7, 6:0 read as 0
+0x604          ``PEAK_BASE_HI``      RW      0       7:0 ring base address bits 39:32
+0x608          ``PEAK_SIZE``         RW      0       19:0 ring size in records
+0x60C          ``PEAK_CTRL``         RW      0       0 enable
+0x610          ``PEAK_WIDX``         RO      0       19:0 hardware write index
+0x614          ``PEAK_RIDX``         RW      0       19:0 software read index
+0x618          ``PEAK_DROPS``        RO      0       31:0 records dropped, saturating
+0x61C          ``PEAK_STATUS``       RO      0       0 active, 1 halted, 2 window error, 3 busy
+0x620 - 0x63C  ``SNAP_*``            RW/RO   0       Snapshot ring, same layout as the peak ring
+0x660          ``DMA_STALE``         RO      0       31:0 stale dump records dropped, saturating
+=============  ====================  ======  ======  ==================================================
+
+Snapshot capture
+~~~~~~~~~~~~~~~~
+
+Software writes the start sample and the length, then writes ``CAPTURE_CTRL`` with bit 0 set,
+which sends one capture request to the DMA engine in the next clock. The start word is the start
+sample divided by 128, so the low seven bits of ``CAPTURE_START_LO`` are ignored. The capture
+registers are listed in the following table.
+
+=======  =======================  ======  ======  ===================================================
+Offset   Register                 Access  Reset   Fields
+=======  =======================  ======  ======  ===================================================
+0x640    ``CAPTURE_CTRL``         RW      0       0 start (reads 0), 1 next word, 5:4 band
+0x644    ``CAPTURE_START_LO``     RW      0       Start sample index bits 31:0
+0x648    ``CAPTURE_START_HI``     RW      0       15:0 start sample index bits 47:32
+0x64C    ``CAPTURE_LENGTH``       RW      0       19:0 number of ring words
+0x650    ``CAPTURE_STATUS``       RO      0       0 busy, 1 done, 2 truncated, 3 refused, 31:16 seq
+0x654    ``CAPTURE_COUNT``        RO      0       19:0 records handed to the snapshot queue
+=======  =======================  ======  ======  ===================================================
+
+The DMA section gives the refusal rules and the meaning of the status bits. Every register of the
+block is cleared by core reset and held at its reset value while the partition's soft reset is in
+progress. Offsets of the block that are not listed are unmapped.
+
+Acquisition jobs
+~~~~~~~~~~~~~~~~
+
+The job registers hold the fields of one ``sn_acq_job_t``. Software writes the fields, then writes
+``ACQ_SUBMIT`` with bit 0 set, which offers the job to the acquisition engine of the page's
+partition in the next clock. The fields keep their values after a submission, so a second job that
+differs in a few fields needs only those writes. The acquisition section gives the meaning of each
+field and the refusal rules. The registers are listed in the following table.
+
+=======  ==========================  ======  ======  ===============================================
+Offset   Register                    Access  Reset   Fields
+=======  ==========================  ======  ======  ===============================================
+0x700    ``ACQ_TAG``                 RW      0       15:0 ``tag``
+0x704    ``ACQ_SNAPSHOT_LO``         RW      0       31:3 ``snapshot_addr`` bits 31:3, 2:0 read as 0
+0x708    ``ACQ_SNAPSHOT_HI``         RW      0       7:0 ``snapshot_addr`` bits 39:32
+0x70C    ``ACQ_SNAPSHOT_BEATS``      RW      0       23:0 ``snapshot_beats``
+0x710    ``ACQ_CODE``                RW      0       12:0 ``code_addr``, 31 ``code_pilot``
+0x714    ``ACQ_CODE_LENGTH``         RW      0       13:0 ``code_length``
+0x718    ``ACQ_MODE``                RW      0       1:0 ``signal``, 7:4 ``log2_points``,
+                                                     12:8 ``coherent``, 20:16 ``noncoherent``
+0x71C    ``ACQ_CARRIER_RATE``        RW      0       31:0 ``carrier_rate``
+0x720    ``ACQ_RESAMPLE_RATE``       RW      0       31:0 ``resample_rate``
+0x724    ``ACQ_CODE_RATE``           RW      0       31:0 ``code_rate``
+0x728    ``ACQ_DOPPLER``             RW      0       13:0 ``doppler_first``, 23:16 ``doppler_step``
+0x72C    ``ACQ_BINS``                RW      0       9:0 ``doppler_bins``
+0x730    ``ACQ_THRESHOLD``           RW      0       31:0 ``threshold``
+0x740    ``ACQ_SUBMIT``              WO      0       0 submit
+0x744    ``ACQ_STATUS``              RO      0       2:0 jobs queued, 4 active, 8 pending,
+                                                     9 accepted, 10 refused, 14:12 refusal code
+0x748    ``ACQ_ACCEPTED``            RO      0       31:0 jobs accepted, saturating
+0x74C    ``ACQ_REFUSED``             RO      0       31:0 jobs refused, saturating
+0x750    ``ACQ_BINS_SERVED``         RO      0       31:0 ``bins_served`` of the engine
+0x754    ``ACQ_JOBS_DONE``           RO      0       31:0 ``jobs_done`` of the engine
+=======  ==========================  ======  ======  ===============================================
+
+``ACQ_STATUS.pending`` is set from the clock after the write to ``ACQ_SUBMIT`` until the engine
+answers, and ``accepted`` or ``refused`` then shows the answer until the next submission. The
+answer arrives two clocks after the write is performed, before the port can take the next
+transfer, so a read of ``ACQ_STATUS`` right after the write response always sees the answer.
+The refusal code is the engine's ``refuse_code_o`` and keeps the reason of the last refusal.
+Queue count, activity and the two engine counters are the engine's ``status_o`` and belong to the
+engine, which clears them only on core reset. The other registers of the block are cleared by
+core reset and held at their reset value while the partition's soft reset is in progress, and no
+job is offered during that time. Offsets of the block that are not listed are unmapped.
+
 Ring peek
 ~~~~~~~~~
 
-A page reads one word of a band's sample ring through the ring's snapshot port. Software writes the
+A page reads one word of a band's sample ring through the ring's host read port. Software writes the
 word index, then writes ``PEEK_CTRL`` with the band, which starts the read. ``PEEK_STATUS.busy`` is
 set until the word arrives, and the word and its flags then stay in the page until the next peek.
 Both partitions may peek at every band. The peek registers are listed in the following table.
@@ -276,6 +369,10 @@ Offset        Register                Access  Reset     Fields
 0x0C          ``IM_CTRL``             RW/O    0         2:0 ``rq_threshold``, 4 ``rq_adaptive``,
                                                         12:8 ``rq_window_log2``
 0x10          ``IM_TARGET``           RW/O    0         15:0 ``rq_target``
+0x14          ``IM_BLANK``            RW/O    0         0 ``blank_enable``, 7:4 ``blank_threshold``,
+                                                        10:8 ``blank_pre``, 23:16 ``blank_post``
+0x18 + 4 n    ``IM_NOTCH(n)``         RW/O    0         0 ``enable``, 1 ``freeze``, 6:4 ``radius``,
+                                                        11:8 ``step``, 31:12 ``start`` of notch n
 0x20          ``FE_STATUS``           RO      0         0 started, 1 cadence error, 6:4 requantizer
                                                         threshold in use, 15:8 gain, 31:16
                                                         histogram sequence
@@ -283,6 +380,9 @@ Offset        Register                Access  Reset     Fields
 0x28          ``SAMPLE_INDEX_HI``     RO      latching  15:0 bits 47:32
 0x2C          ``RING_WIDX_LO``        RO      latching  Ring write index (samples) bits 31:0
 0x30          ``RING_WIDX_HI``        RO      latching  15:0 bits 47:32
+0x34          ``IM_BLANK_COUNT``      RO      0         31:0 ``blank_count``
+0x38 + 4 n    ``IM_NOTCH_STATUS(n)``  RO      0         19:0 ``notch_freq[n]``, 31
+                                                        ``notch_converged[n]``
 0x40 + 4 k    ``HIST_I(k)``           RO      0         23:0 I histogram bin k, k = 0 to 15
 0x80 + 4 k    ``HIST_Q(k)``           RO      0         23:0 Q histogram bin k, k = 0 to 15
 ============  ======================  ======  ========  ==================================================
@@ -325,8 +425,8 @@ Port                        Dir  Type                             Description
 ``meas_cfg_o``              out  ``sn_meas_cfg_t``                Measurement and PPS settings
 ``tick_i``                  in   64                               Tick counter
 ``time_mark_i``             in   ``sn_time_mark_t``               Captured time-mark stamps
-``snap_req_o[b]``           out  ``sn_ring_rd_req_t``             Ring snapshot port requests
-``snap_rsp_i[b]``           in   ``sn_ring_rd_rsp_t``             Ring snapshot port responses
+``snap_req_o[b]``           out  ``sn_ring_rd_req_t``             Ring host read port requests
+``snap_rsp_i[b]``           in   ``sn_ring_rd_rsp_t``             Ring host read port responses
 ``chan_req_o``              out  ``sn_chan_req_t``                Channel block requests
 ``chan_rsp_i``              in   ``sn_chan_rsp_t``                Channel block responses
 ``code_req_o``              out  ``sn_cs_host_req_t``             Code word writes to the code unit
@@ -337,6 +437,18 @@ Port                        Dir  Type                             Description
 ``dma_cfg_o[p]``            out  ``sn_dma_ring_cfg_t``            Dump ring registers
 ``dma_status_i[p]``         in   ``sn_dma_ring_status_t``         Dump ring status
 ``tm_enable_o[p]``          out  1                                ``TM_CTRL.enable``
+``class_cfg_o[p][r]``       out  ``sn_dma_ring_cfg_t``            Peak (r = 0) and snapshot (r = 1) ring registers
+``class_status_i[p][r]``    in   ``sn_dma_ring_status_t``         Peak and snapshot ring status
+``capture_req_o[p]``        out  ``sn_dma_capture_req_t``         Snapshot capture start
+``capture_status_i[p]``     in   ``sn_dma_capture_status_t``      Snapshot capture status
+``stale_drops_i[p]``        in   32                               ``DMA_STALE``
+``regulator_o[p][k]``       out  ``sn_regulator_t``               Token bucket setting of class k of partition p
+``acq_job_valid_o[p]``      out  1                                Job submission, one clock
+``acq_job_o[p]``            out  ``sn_acq_job_t``                 Job fields of partition p
+``acq_job_accept_i[p]``     in   1                                Job queued
+``acq_job_refuse_i[p]``     in   1                                Job refused
+``acq_refuse_code_i[p]``    in   ``sn_acq_refuse_e``              Reason of the last refusal
+``acq_status_i[p]``         in   ``sn_acq_part_status_t``         Queue count, activity and counters
 ==========================  ===  ===============================  ===================================
 
 The event inputs of the units are combined by OR before ``events_i``. ``soft_reset_idle_i[p]`` is
@@ -377,29 +489,32 @@ The lock page holds the ownership and regulator settings, which it drives to eve
 performed. Once ``LOCK_CTRL.locked`` is set, every write to the lock page returns SLVERR and
 changes nothing until core reset. The lock page registers are listed in the following table.
 
-=============  =======================  ======  ==========  ===============================================
-Offset         Register                 Access  Reset       Fields
-=============  =======================  ======  ==========  ===============================================
-0x000          ``LOCK_CTRL``            RW      0           0 locked (writing 0 has no effect)
-0x004          ``LOCK_ERRORS``          RO      0           31:0 SLVERR count, saturating
-0x010          ``BAND_OWNER``           RW      0           Bit b owner of band b (0 A, 1 B)
-0x014          ``PPS_OWNER``            RW      0           0 owner of PPS (0 A, 1 B)
-0x018          ``MEAS_OWNER``           RW      0           0 owner of the measurement epoch (0 A, 1 B)
-0x020          ``CODE_SPLIT_DATA``      RW      half        12:0 first data code word of partition B
-0x024          ``CODE_SPLIT_PILOT``     RW      half        12:0 first pilot code word of partition B
-0x028          ``ACQ_WEIGHT``           RW      0x00000101  3:0 weight of A, 11:8 weight of B
-0x030          ``WINDOW_A_BASE_LO``     RW      0           Window A base address bits 31:0
-0x034          ``WINDOW_A_BASE_HI``     RW      0           7:0 bits 39:32
-0x038          ``WINDOW_A_SIZE_LO``     RW      0           Window A size in bytes, bits 31:0
-0x03C          ``WINDOW_A_SIZE_HI``     RW      0           7:0 bits 39:32
-0x040 - 0x04C  ``WINDOW_B_*``           RW      0           Window B, same layout as window A
-0x050          ``REGULATOR_DUMP``       RW      0x10000008  31:16 rate, 15:0 burst
-0x054          ``REGULATOR_PEAK``       RW      0x10000008  31:16 rate, 15:0 burst
-0x058          ``REGULATOR_SNAPSHOT``   RW      0x10000008  31:16 rate, 15:0 burst
-0x100 + 4 l    ``LANE_OWNER(l)``        RW      3           1:0 owner of lane l (``sn_lane_owner_e``)
-0x140 + 4 l    ``LANE_SHARE(l)``        RW      0           10:0 share of A, 26:16 share of B, load units
-0x400 + 4 c    ``CHAN_ASSIGN(c)``       RW      0           0 assigned, 1 owner (0 A, 1 B)
-=============  =======================  ======  ==========  ===============================================
+=============  =========================  ======  ==========  ===============================================
+Offset         Register                   Access  Reset       Fields
+=============  =========================  ======  ==========  ===============================================
+0x000          ``LOCK_CTRL``              RW      0           0 locked (writing 0 has no effect)
+0x004          ``LOCK_ERRORS``            RO      0           31:0 SLVERR count, saturating
+0x010          ``BAND_OWNER``             RW      0           Bit b owner of band b (0 A, 1 B)
+0x014          ``PPS_OWNER``              RW      0           0 owner of PPS (0 A, 1 B)
+0x018          ``MEAS_OWNER``             RW      0           0 owner of the measurement epoch (0 A, 1 B)
+0x020          ``CODE_SPLIT_DATA``        RW      half        12:0 first data code word of partition B
+0x024          ``CODE_SPLIT_PILOT``       RW      half        12:0 first pilot code word of partition B
+0x028          ``ACQ_WEIGHT``             RW      0x00000101  3:0 weight of A, 11:8 weight of B
+0x030          ``WINDOW_A_BASE_LO``       RW      0           Window A base address bits 31:0
+0x034          ``WINDOW_A_BASE_HI``       RW      0           7:0 bits 39:32
+0x038          ``WINDOW_A_SIZE_LO``       RW      0           Window A size in bytes, bits 31:0
+0x03C          ``WINDOW_A_SIZE_HI``       RW      0           7:0 bits 39:32
+0x040 - 0x04C  ``WINDOW_B_*``             RW      0           Window B, same layout as window A
+0x050          ``REGULATOR_DUMP``         RW      0x10000008  Partition A dumps, 31:16 rate, 15:0 burst
+0x054          ``REGULATOR_PEAK``         RW      0x10000008  Partition A peaks, same fields
+0x058          ``REGULATOR_SNAPSHOT``     RW      0x10000008  Partition A snapshots, same fields
+0x060          ``REGULATOR_B_DUMP``       RW      0x10000008  Partition B dumps, same fields
+0x064          ``REGULATOR_B_PEAK``       RW      0x10000008  Partition B peaks, same fields
+0x068          ``REGULATOR_B_SNAPSHOT``   RW      0x10000008  Partition B snapshots, same fields
+0x100 + 4 l    ``LANE_OWNER(l)``          RW      3           1:0 owner of lane l (``sn_lane_owner_e``)
+0x140 + 4 l    ``LANE_SHARE(l)``          RW      0           10:0 share of A, 26:16 share of B, load units
+0x400 + 4 c    ``CHAN_ASSIGN(c)``         RW      0           0 assigned, 1 owner (0 A, 1 B)
+=============  =========================  ======  ==========  ===============================================
 
 "Half" is CODE_WORDS / 2, that is 3072 in the large build and 1536 in the small build. Code words
 below the split belong to partition A and the others to partition B. The regulator fields are

@@ -22,8 +22,12 @@ struct Stream {
   Job                                next;
   bool                               stopped    = false;
   uint32_t                           lane_index = 0;
+  bool                               closed     = false;
   int64_t                            hold_epoch = -1;
+  LoopSettings                       settings;
+  LoopState                          loop;
   std::map<uint32_t, Command>        commands;
+  std::vector<Update>                updates;
   std::vector<Dump>                  dumps;
   std::vector<std::vector<uint64_t>> records;
 };
@@ -51,7 +55,7 @@ bool valid_stream(int s) { return s >= 0 && s < kStreams; }
 // First sample of a band whose tick is at or after the given tick
 uint64_t sample_at(uint32_t band, uint64_t tick) {
   const BandTime& time = band_time[band];
-  if (tick <= time.first_tick) return 0;
+  if (!time.known || tick <= time.first_tick) return 0;
   return (tick - time.first_tick + time.rate_div - 1) / time.rate_div;
 }
 
@@ -110,6 +114,22 @@ void sn_e2e_sample(int band, int q2) {
   ring.write_index = ring.q2.size();
 }
 
+// The same with the blank flag of the sample. The ring keeps one flag per
+// group of four samples, set when any of them is blanked, so a complete group
+// takes the OR of its flags.
+void sn_e2e_sample_blank(int band, int q2, int blank) {
+  Band& ring = bands[static_cast<size_t>(band)];
+  ring.q2.push_back(static_cast<uint8_t>(q2 & 15));
+  ring.blank.push_back(static_cast<uint8_t>(blank != 0));
+  const size_t size = ring.blank.size();
+  if (size % 4 == 0) {
+    const uint8_t group = ring.blank[size - 1] | ring.blank[size - 2] | ring.blank[size - 3] |
+                          ring.blank[size - 4];
+    for (size_t k = size - 4; k < size; k++) ring.blank[k] = group;
+  }
+  ring.write_index = ring.q2.size();
+}
+
 long long sn_e2e_samples(int band) {
   return static_cast<long long>(bands[static_cast<size_t>(band)].q2.size());
 }
@@ -147,8 +167,12 @@ void sn_e2e_start(int stream, int chan, int gen, int part, int lane, int band, l
   s.next.epoch       = 0;
   s.lane_index       = static_cast<uint32_t>(lane);
   s.stopped          = false;
+  s.closed           = false;
   s.hold_epoch       = -1;
+  s.settings         = decode_loop_settings(s.cfg);
+  s.loop             = LoopState();
   s.commands.clear();
+  s.updates.clear();
   s.dumps.clear();
   s.records.clear();
 }
@@ -186,6 +210,11 @@ void sn_e2e_command(int stream, int epoch, int flags, int carr_rate, int code_ra
   streams[stream].commands[cmd.epoch] = cmd;
 }
 
+// START with bit 16 set: the job that starts epoch 0 sets closed loop
+void sn_e2e_closed(int stream, int closed) {
+  if (valid_stream(stream)) streams[stream].closed = closed != 0;
+}
+
 // -----------------------------------------------------------------------------
 // Jobs run once released, when the ring's write index covers all their samples
 // -----------------------------------------------------------------------------
@@ -203,24 +232,32 @@ int sn_e2e_predict(int stream) {
     Command cmd;
     Update  update;
     if (s.next.epoch_start) {
-      update.valid   = true;
-      update.is_null = true;
-      update.epoch   = s.next.epoch - 2;
-      update.gen     = s.next.gen;
-      auto found     = s.commands.find(s.next.epoch);
-      if (found != s.commands.end()) cmd = found->second;
+      const uint32_t e = s.next.epoch;
+      update.valid     = true;
+      update.is_null   = true;
+      update.epoch     = e - 2;
+      update.gen       = s.next.gen;
+      if (e >= 2 && e - 2 < s.updates.size()) update = s.updates[e - 2];
+      auto found = s.commands.find(e);
+      if (found != s.commands.end()) {
+        cmd = found->second;
+      } else if (e == 0 && s.closed) {
+        cmd.valid    = true;
+        cmd.epoch    = 0;
+        cmd.set_mode = true;
+        cmd.mode     = true;
+      }
     }
     const MeasEpoch meas   = meas_for(s.next.band, s.next.start);
     const JobResult result = s.lane->run_job(s.state, s.next, cmd, update, meas, ring);
 
     if (result.has_dump) {
-      RecordContext context;
-      context.lane        = s.lane_index;
-      context.update_null = true;
+      const LoopOutcome     outcome = run_loop(s.loop, s.settings, result.dump);
       std::vector<uint64_t> words(kRecordWords);
-      form_record(result.dump, context, words.data());
+      form_loop_record(result.dump, s.lane_index, outcome, words.data());
       s.dumps.push_back(result.dump);
       s.records.push_back(words);
+      s.updates.push_back(outcome.update);
     }
     if (result.wb.stopped || result.wb.overrun) s.stopped = true;
     s.next.start       = result.wb.next_start;

@@ -55,6 +55,7 @@ package sn_reg_pkg;
   localparam sn_reg_addr_t REG_TM_TICK_LO = 18'h0_0248;
   localparam sn_reg_addr_t REG_TM_TICK_HI = 18'h0_024C;
   localparam sn_reg_addr_t REG_TM_SAMPLE = 18'h0_0250;
+  localparam sn_reg_addr_t REG_TM_LOST = 18'h0_0230;
   localparam int unsigned TM_SAMPLE_STRIDE = 8;
 
   // ---------------------------------------------------------------------------
@@ -95,6 +96,10 @@ package sn_reg_pkg;
   localparam logic [7:0] BAND_FE_CMD = 8'h08;
   localparam logic [7:0] BAND_IM_CTRL = 8'h0C;
   localparam logic [7:0] BAND_IM_TARGET = 8'h10;
+  localparam logic [7:0] BAND_IM_BLANK = 8'h14;
+  localparam logic [7:0] BAND_IM_NOTCH = 8'h18;
+  localparam logic [7:0] BAND_IM_BLANK_COUNT = 8'h34;
+  localparam logic [7:0] BAND_IM_NOTCH_STATUS = 8'h38;
   localparam logic [7:0] BAND_FE_STATUS = 8'h20;
   localparam logic [7:0] BAND_SAMPLE_LO = 8'h24;
   localparam logic [7:0] BAND_SAMPLE_HI = 8'h28;
@@ -221,6 +226,91 @@ package sn_reg_pkg;
     logic                   error;
     logic [AXIL_DATA_W-1:0] rdata;
   } sn_reg_chan_rsp_t;
+
+  // ---------------------------------------------------------------------------
+  // Peak and snapshot rings, capture and regulators of partition B
+  // ---------------------------------------------------------------------------
+  // Partition page block of the DMA engine, one ring block per class
+  localparam sn_reg_addr_t REG_DMA_BLOCK = 18'h0_0600;
+  localparam int unsigned DMA_RING_STRIDE = 'h20;
+
+  localparam sn_reg_addr_t REG_PEAK_BASE_LO = 18'h0_0600;
+  localparam sn_reg_addr_t REG_PEAK_BASE_HI = 18'h0_0604;
+  localparam sn_reg_addr_t REG_PEAK_SIZE = 18'h0_0608;
+  localparam sn_reg_addr_t REG_PEAK_CTRL = 18'h0_060C;
+  localparam sn_reg_addr_t REG_PEAK_WIDX = 18'h0_0610;
+  localparam sn_reg_addr_t REG_PEAK_RIDX = 18'h0_0614;
+  localparam sn_reg_addr_t REG_PEAK_DROPS = 18'h0_0618;
+  localparam sn_reg_addr_t REG_PEAK_STATUS = 18'h0_061C;
+
+  localparam sn_reg_addr_t REG_SNAP_BASE_LO = 18'h0_0620;
+  localparam sn_reg_addr_t REG_SNAP_BASE_HI = 18'h0_0624;
+  localparam sn_reg_addr_t REG_SNAP_SIZE = 18'h0_0628;
+  localparam sn_reg_addr_t REG_SNAP_CTRL = 18'h0_062C;
+  localparam sn_reg_addr_t REG_SNAP_WIDX = 18'h0_0630;
+  localparam sn_reg_addr_t REG_SNAP_RIDX = 18'h0_0634;
+  localparam sn_reg_addr_t REG_SNAP_DROPS = 18'h0_0638;
+  localparam sn_reg_addr_t REG_SNAP_STATUS = 18'h0_063C;
+
+  localparam sn_reg_addr_t REG_CAPTURE_CTRL = 18'h0_0640;
+  localparam sn_reg_addr_t REG_CAPTURE_START_LO = 18'h0_0644;
+  localparam sn_reg_addr_t REG_CAPTURE_START_HI = 18'h0_0648;
+  localparam sn_reg_addr_t REG_CAPTURE_LENGTH = 18'h0_064C;
+  localparam sn_reg_addr_t REG_CAPTURE_STATUS = 18'h0_0650;
+  localparam sn_reg_addr_t REG_CAPTURE_COUNT = 18'h0_0654;
+
+  localparam sn_reg_addr_t REG_DMA_STALE = 18'h0_0660;
+
+  // Lock page: partition A uses LOCK_REGULATOR, partition B these
+  localparam sn_reg_addr_t LOCK_REGULATOR_B = 18'h0_0060;
+
+  // Snapshot capture request from a page, one clock wide
+  typedef struct packed {
+    logic                   valid;
+    logic                   next;
+    logic [BAND_W-1:0]      band;
+    logic [RING_WIDX_W-1:0] start_word;
+    logic [RING_IDX_W-1:0]  length;
+  } sn_dma_capture_req_t;
+
+  typedef struct packed {
+    logic                  busy;
+    logic                  done;
+    logic                  truncated;
+    logic                  refused;
+    logic [15:0]           seq;
+    logic [RING_IDX_W-1:0] count;
+  } sn_dma_capture_status_t;
+
+  // Partition page block of the acquisition engine
+  localparam sn_reg_addr_t REG_ACQ_BLOCK = 18'h0_0700;
+
+  localparam sn_reg_addr_t REG_ACQ_TAG = 18'h0_0700;
+  localparam sn_reg_addr_t REG_ACQ_SNAPSHOT_LO = 18'h0_0704;
+  localparam sn_reg_addr_t REG_ACQ_SNAPSHOT_HI = 18'h0_0708;
+  localparam sn_reg_addr_t REG_ACQ_SNAPSHOT_BEATS = 18'h0_070C;
+  localparam sn_reg_addr_t REG_ACQ_CODE = 18'h0_0710;
+  localparam sn_reg_addr_t REG_ACQ_CODE_LENGTH = 18'h0_0714;
+  localparam sn_reg_addr_t REG_ACQ_MODE = 18'h0_0718;
+  localparam sn_reg_addr_t REG_ACQ_CARRIER_RATE = 18'h0_071C;
+  localparam sn_reg_addr_t REG_ACQ_RESAMPLE_RATE = 18'h0_0720;
+  localparam sn_reg_addr_t REG_ACQ_CODE_RATE = 18'h0_0724;
+  localparam sn_reg_addr_t REG_ACQ_DOPPLER = 18'h0_0728;
+  localparam sn_reg_addr_t REG_ACQ_BINS = 18'h0_072C;
+  localparam sn_reg_addr_t REG_ACQ_THRESHOLD = 18'h0_0730;
+  localparam sn_reg_addr_t REG_ACQ_SUBMIT = 18'h0_0740;
+  localparam sn_reg_addr_t REG_ACQ_STATUS = 18'h0_0744;
+  localparam sn_reg_addr_t REG_ACQ_ACCEPTED = 18'h0_0748;
+  localparam sn_reg_addr_t REG_ACQ_REFUSED = 18'h0_074C;
+  localparam sn_reg_addr_t REG_ACQ_BINS_SERVED = 18'h0_0750;
+  localparam sn_reg_addr_t REG_ACQ_JOBS_DONE = 18'h0_0754;
+
+  // Decode hook of a register block kept outside the page decoder
+  typedef struct packed {
+    logic                   hit;
+    logic                   mapped;
+    logic [AXIL_DATA_W-1:0] rdata;
+  } sn_reg_block_rsp_t;
 
 endpackage
 // verilator lint_on UNUSEDPARAM

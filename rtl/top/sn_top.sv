@@ -11,6 +11,7 @@ module sn_top
   import sn_sched_pkg::*;
   import sn_ctx_pkg::*;
   import sn_trk_pkg::*;
+  import sn_acq_pkg::*;
 (
     input  logic                                 clk_i,
     input  logic                                 rst_ni,
@@ -65,6 +66,7 @@ module sn_top
   sn_meas_cfg_t                        meas_cfg;
   logic                [TICK_W-1:0]    tick;
   sn_time_mark_t                       mark_stamp;
+  logic                [         15:0] mark_lost;
   sn_ring_rd_req_t     [NUM_BANDS-1:0] peek_req;
   sn_ring_rd_rsp_t     [NUM_BANDS-1:0] peek_rsp;
   sn_chan_req_t                        chan_req;
@@ -81,6 +83,18 @@ module sn_top
   logic                [NUM_PARTS-1:0] record_ready;
   sn_events_t          [NUM_PARTS-1:0] dma_events;
   logic                [NUM_PARTS-1:0] dma_idle;
+  sn_dma_ring_cfg_t       [NUM_PARTS-1:0][1:0]              class_cfg;
+  sn_dma_ring_status_t    [NUM_PARTS-1:0][1:0]              class_status;
+  sn_dma_capture_req_t    [NUM_PARTS-1:0]                   capture_req;
+  sn_dma_capture_status_t [NUM_PARTS-1:0]                   capture_status;
+  logic                   [NUM_PARTS-1:0][DROP_COUNT_W-1:0] stale_drops;
+  sn_regulator_t          [NUM_PARTS-1:0][NUM_CLASSES-1:0]  regulator;
+  logic                   [NUM_PARTS-1:0]                   acq_job_valid;
+  sn_acq_job_t            [NUM_PARTS-1:0]                   acq_job;
+  logic                   [NUM_PARTS-1:0]                   acq_job_accept;
+  logic                   [NUM_PARTS-1:0]                   acq_job_refuse;
+  sn_acq_refuse_e         [NUM_PARTS-1:0]                   acq_refuse_code;
+  sn_acq_part_status_t    [NUM_PARTS-1:0]                   acq_status;
 
   assign page_req[PART_A] = host_a_req_i;
   assign page_req[PART_B] = host_b_req_i;
@@ -104,6 +118,7 @@ module sn_top
       .meas_cfg_o        (meas_cfg),
       .tick_i            (tick),
       .time_mark_i       (mark_stamp),
+      .mark_lost_i       (mark_lost),
       .snap_req_o        (peek_req),
       .snap_rsp_i        (peek_rsp),
       .chan_req_o        (chan_req),
@@ -115,7 +130,19 @@ module sn_top
       .dma_status_i      (dma_status),
       .tm_enable_o       (mark_enable),
       .code_req_o        (code_req),
-      .code_rsp_i        (code_rsp)
+      .code_rsp_i        (code_rsp),
+      .class_cfg_o       (class_cfg),
+      .class_status_i    (class_status),
+      .capture_req_o     (capture_req),
+      .capture_status_i  (capture_status),
+      .stale_drops_i     (stale_drops),
+      .regulator_o       (regulator),
+      .acq_job_valid_o   (acq_job_valid),
+      .acq_job_o         (acq_job),
+      .acq_job_accept_i  (acq_job_accept),
+      .acq_job_refuse_i  (acq_job_refuse),
+      .acq_refuse_code_i (acq_refuse_code),
+      .acq_status_i      (acq_status)
   );
 
   // ---------------------------------------------------------------------------
@@ -157,9 +184,6 @@ module sn_top
   sn_ring_rd_rsp_t [NUM_BANDS-1:0][NUM_LANES-1:0] ring_lane_rsp;
   sn_ring_rd_req_t [NUM_BANDS-1:0]                ring_snap_req;
   sn_ring_rd_rsp_t [NUM_BANDS-1:0]                ring_snap_rsp;
-
-  // Snapshot capture is not built, so the snapshot slot stays idle
-  assign ring_snap_req = '0;
 
   for (genvar b = 0; b < NUM_BANDS; b++) begin : g_band
     sn_im u_im (
@@ -207,6 +231,7 @@ module sn_top
       .epoch_o        (meas_epoch),
       .pps_o          (pps_o),
       .stamp_o        (mark_stamp),
+      .mark_lost_o    (mark_lost),
       .events_o       (meas_events)
   );
 
@@ -216,6 +241,7 @@ module sn_top
   // ---------------------------------------------------------------------------
   sn_cs_lane_req_t [NUM_LANES-1:0] cs_req;
   sn_cs_lane_rsp_t [NUM_LANES-1:0] cs_rsp;
+  sn_cs_acq_req_t                  acq_code_req;
   sn_cs_acq_rsp_t                  acq_code_rsp;
 
   sn_cs u_cs (
@@ -226,7 +252,7 @@ module sn_top
       .lane_rsp_o (cs_rsp),
       .host_req_i (code_req),
       .host_rsp_o (code_rsp),
-      .acq_req_i  ('0),
+      .acq_req_i  (acq_code_req),
       .acq_rsp_o  (acq_code_rsp)
   );
 
@@ -243,6 +269,7 @@ module sn_top
   logic               [NUM_LANES-1:0]              wb_beat_ready;
   sn_ctx_update_req_t                              update_req;
   logic                                            update_ready;
+  sn_ctx_loop_req_t                                loop_req;
   sn_ctx_loop_rsp_t                                loop_rsp;
   logic                                            loop_ready;
   logic               [NUM_CHANNELS-1:0]           busy;
@@ -258,11 +285,6 @@ module sn_top
   logic               [NUM_CHANNELS-1:0]           chan_live;
   logic               [NUM_PARTS-1:0]              ctx_idle;
   sn_events_t         [NUM_PARTS-1:0]              ctx_events;
-
-  // A channel's records are counted in flight until its partition's DMA queue drains
-  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_dma_busy
-    assign dma_busy[c] = !dma_idle[lock_cfg.chan_owner[c]];
-  end
 
   sn_ctx u_ctx (
       .clk_i             (clk_i),
@@ -284,7 +306,7 @@ module sn_top
       .wb_beat_ready_o   (wb_beat_ready),
       .update_i          (update_req),
       .update_ready_o    (update_ready),
-      .loop_req_i        ('0),
+      .loop_req_i        (loop_req),
       .loop_ready_o      (loop_ready),
       .loop_rsp_o        (loop_rsp),
       .busy_i            (busy),
@@ -382,6 +404,8 @@ module sn_top
   logic                                          trk_active;
   sn_events_t [NUM_PARTS-1:0]                    trk_events;
 
+  sn_trk_loop_req_t                              trk_loop;
+
   sn_trk u_trk (
       .clk_i          (clk_i),
       .rst_ni         (rst_n),
@@ -389,6 +413,12 @@ module sn_top
       .dump_ready_o   (dump_ready),
       .gen_i          (chan_gen),
       .lock_i         (lock_cfg),
+      .job_i          (job),
+      .restore_i      (restore),
+      .restore_ready_i(restore_ready),
+      .loop_o         (trk_loop),
+      .loop_ready_i   (loop_ready),
+      .loop_rdata_i   (loop_rsp.rdata),
       .update_o       (update),
       .update_chan_o  (update_chan),
       .update_ready_i (update_ready),
@@ -399,6 +429,18 @@ module sn_top
       .chan_busy_o    (trk_busy),
       .busy_o         (trk_active)
   );
+
+  // Loop bank accesses are counted to the channel's present owner when stale
+  always_comb begin
+    loop_req       = '0;
+    loop_req.valid = trk_loop.valid;
+    loop_req.write = trk_loop.write;
+    loop_req.part  = sn_part_e'(lock_cfg.chan_owner[trk_loop.chan[CHAN_SEL_W-1:0]]);
+    loop_req.chan  = trk_loop.chan;
+    loop_req.gen   = trk_loop.gen;
+    loop_req.word  = trk_loop.word;
+    loop_req.wdata = trk_loop.wdata;
+  end
 
   // Updates go to the channel's present owner, and the generation check drops stale ones
   always_comb begin
@@ -419,17 +461,47 @@ module sn_top
   // ---------------------------------------------------------------------------
   // DMA engine
   // ---------------------------------------------------------------------------
+  sn_dma_ring_cfg_t    [NUM_PARTS-1:0][NUM_CLASSES-1:0] ring_cfg;
+  sn_dma_ring_status_t [NUM_PARTS-1:0][NUM_CLASSES-1:0] ring_status;
+  logic                [NUM_PARTS-1:0]                  peak_ready;
+  logic                                                 acq_rd_ready;
+  sn_acq_rd_rsp_t                                       acq_rd_rsp;
+  sn_acq_rd_req_t                                       acq_rd_req;
+  sn_record_t          [NUM_PARTS-1:0]                  peaks;
+
+  for (genvar p = 0; p < NUM_PARTS; p++) begin : g_dma_rings
+    assign ring_cfg[p][CLASS_DUMP]     = dma_cfg[p];
+    assign ring_cfg[p][CLASS_PEAK]     = class_cfg[p][0];
+    assign ring_cfg[p][CLASS_SNAPSHOT] = class_cfg[p][1];
+    assign dma_status[p]               = ring_status[p][CLASS_DUMP];
+    assign class_status[p][0]          = ring_status[p][CLASS_PEAK];
+    assign class_status[p][1]          = ring_status[p][CLASS_SNAPSHOT];
+  end
 
   sn_dma u_dma (
       .clk_i             (clk_i),
       .rst_ni            (rst_n),
       .record_i          (records),
       .record_ready_o    (record_ready),
+      .peak_i            (peaks),
+      .peak_ready_o      (peak_ready),
       .time_mark_i       (mark_stamp),
       .tm_enable_i       (mark_enable),
+      .acq_rd_req_i      (acq_rd_req),
+      .acq_rd_ready_o    (acq_rd_ready),
+      .acq_rd_rsp_o      (acq_rd_rsp),
+      .capture_req_i     (capture_req),
+      .capture_status_o  (capture_status),
+      .ring_widx_i       (ring_write_index),
+      .snap_req_o        (ring_snap_req),
+      .snap_rsp_i        (ring_snap_rsp),
+      .chan_gen_i        (chan_gen),
+      .chan_busy_o       (dma_busy),
       .lock_cfg_i        (lock_cfg),
-      .ring_cfg_i        (dma_cfg),
-      .ring_status_o     (dma_status),
+      .regulator_i       (regulator),
+      .ring_cfg_i        (ring_cfg),
+      .ring_status_o     (ring_status),
+      .stale_drops_o     (stale_drops),
       .soft_reset_i      (soft_reset),
       .soft_reset_idle_o (dma_idle),
       .events_o          (dma_events),
@@ -438,22 +510,61 @@ module sn_top
   );
 
   // ---------------------------------------------------------------------------
+  // Acquisition engine
+  // ---------------------------------------------------------------------------
+  logic       [NUM_PARTS-1:0] acq_done;
+  logic       [NUM_PARTS-1:0] acq_bin_done;
+  logic       [NUM_PARTS-1:0] acq_idle;
+  sn_events_t [NUM_PARTS-1:0] acq_events;
+
+  sn_acq u_acq (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_n),
+      .lock_i            (lock_cfg),
+      .soft_reset_i      (soft_reset),
+      .job_valid_i       (acq_job_valid),
+      .job_i             (acq_job),
+      .job_accept_o      (acq_job_accept),
+      .job_refuse_o      (acq_job_refuse),
+      .refuse_code_o     (acq_refuse_code),
+      .status_o          (acq_status),
+      .rd_req_o          (acq_rd_req),
+      .rd_ready_i        (acq_rd_ready),
+      .rd_rsp_i          (acq_rd_rsp),
+      .code_req_o        (acq_code_req),
+      .code_rsp_i        (acq_code_rsp),
+      .peak_o            (peaks),
+      .peak_ready_i      (peak_ready),
+      .done_o            (acq_done),
+      .bin_done_o        (acq_bin_done),
+      .soft_reset_idle_o (acq_idle)
+  );
+
+  for (genvar p = 0; p < NUM_PARTS; p++) begin : g_acq_events
+    always_comb begin
+      acq_events[p]          = '0;
+      acq_events[p].acq_done = acq_done[p];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Outputs of units whose consumers are not built
   // ---------------------------------------------------------------------------
-  // Snapshot capture, acquisition and the loop filters will read these. The
-  // tracking processor's own stale count and activity are diagnostic only.
+  // The tracking processor takes loop reads by ready and rdata alone. Its
+  // own stale count and activity and the acquisition bin strobes are
+  // diagnostic only.
   logic unused_outputs;
 
-  assign unused_outputs = ^{ring_snap_rsp, acq_code_rsp, loop_rsp, loop_ready, chan_live,
-                            trk_stale_count, trk_active};
+  assign unused_outputs = ^{loop_rsp.valid, chan_live, trk_stale_count, trk_active,
+                            acq_bin_done};
 
   // ---------------------------------------------------------------------------
   // Events and soft reset
   // ---------------------------------------------------------------------------
   for (genvar p = 0; p < NUM_PARTS; p++) begin : g_events
     assign events[p] = fe_events[p] | meas_events[p] | dma_events[p] | ctx_events[p] |
-        trk_events[p];
-    assign soft_reset_idle[p] = dma_idle[p] && ctx_idle[p];
+        trk_events[p] | acq_events[p];
+    assign soft_reset_idle[p] = dma_idle[p] && ctx_idle[p] && acq_idle[p];
   end
 
 endmodule

@@ -39,6 +39,7 @@
 #define SN_REG_PPS_WIDTH            0x00218u
 #define SN_REG_PPS_TICK_LO          0x0021Cu
 #define SN_REG_PPS_TICK_HI          0x00220u
+#define SN_REG_TM_LOST              0x00230u
 #define SN_REG_TM_CTRL              0x00240u
 #define SN_REG_TM_STATUS            0x00244u
 #define SN_REG_TM_TICK_LO           0x00248u
@@ -66,6 +67,58 @@
 #define SN_REG_PEEK_DATA(k)         (0x00440u + 4u * (unsigned)(k))
 
 /* -----------------------------------------------------------------------------
+ * Partition page: peak and snapshot rings, snapshot capture
+ * ----------------------------------------------------------------------------- */
+#define SN_REG_PEAK_BASE_LO         0x00600u
+#define SN_REG_PEAK_BASE_HI         0x00604u
+#define SN_REG_PEAK_SIZE            0x00608u
+#define SN_REG_PEAK_CTRL            0x0060Cu
+#define SN_REG_PEAK_WIDX            0x00610u
+#define SN_REG_PEAK_RIDX            0x00614u
+#define SN_REG_PEAK_DROPS           0x00618u
+#define SN_REG_PEAK_STATUS          0x0061Cu
+
+#define SN_REG_SNAP_BASE_LO         0x00620u
+#define SN_REG_SNAP_BASE_HI         0x00624u
+#define SN_REG_SNAP_SIZE            0x00628u
+#define SN_REG_SNAP_CTRL            0x0062Cu
+#define SN_REG_SNAP_WIDX            0x00630u
+#define SN_REG_SNAP_RIDX            0x00634u
+#define SN_REG_SNAP_DROPS           0x00638u
+#define SN_REG_SNAP_STATUS          0x0063Cu
+
+#define SN_REG_CAPTURE_CTRL         0x00640u
+#define SN_REG_CAPTURE_START_LO     0x00644u
+#define SN_REG_CAPTURE_START_HI     0x00648u
+#define SN_REG_CAPTURE_LENGTH       0x0064Cu
+#define SN_REG_CAPTURE_STATUS       0x00650u
+#define SN_REG_CAPTURE_COUNT        0x00654u
+#define SN_REG_DMA_STALE            0x00660u
+
+/* -----------------------------------------------------------------------------
+ * Partition page: acquisition jobs
+ * ----------------------------------------------------------------------------- */
+#define SN_REG_ACQ_TAG              0x00700u
+#define SN_REG_ACQ_SNAPSHOT_LO      0x00704u
+#define SN_REG_ACQ_SNAPSHOT_HI      0x00708u
+#define SN_REG_ACQ_SNAPSHOT_BEATS   0x0070Cu
+#define SN_REG_ACQ_CODE             0x00710u
+#define SN_REG_ACQ_CODE_LENGTH      0x00714u
+#define SN_REG_ACQ_MODE             0x00718u
+#define SN_REG_ACQ_CARRIER_RATE     0x0071Cu
+#define SN_REG_ACQ_RESAMPLE_RATE    0x00720u
+#define SN_REG_ACQ_CODE_RATE        0x00724u
+#define SN_REG_ACQ_DOPPLER          0x00728u
+#define SN_REG_ACQ_BINS             0x0072Cu
+#define SN_REG_ACQ_THRESHOLD        0x00730u
+#define SN_REG_ACQ_SUBMIT           0x00740u
+#define SN_REG_ACQ_STATUS           0x00744u
+#define SN_REG_ACQ_ACCEPTED         0x00748u
+#define SN_REG_ACQ_REFUSED          0x0074Cu
+#define SN_REG_ACQ_BINS_SERVED      0x00750u
+#define SN_REG_ACQ_JOBS_DONE        0x00754u
+
+/* -----------------------------------------------------------------------------
  * Partition page: code memory window
  * ----------------------------------------------------------------------------- */
 #define SN_REG_CODE_ADDR            0x00500u
@@ -81,11 +134,15 @@
 #define SN_BAND_FE_CMD              0x08u
 #define SN_BAND_IM_CTRL             0x0Cu
 #define SN_BAND_IM_TARGET           0x10u
+#define SN_BAND_IM_BLANK            0x14u
+#define SN_BAND_IM_NOTCH(n)         (0x18u + 4u * (unsigned)(n))
 #define SN_BAND_FE_STATUS           0x20u
 #define SN_BAND_SAMPLE_INDEX_LO     0x24u
 #define SN_BAND_SAMPLE_INDEX_HI     0x28u
 #define SN_BAND_RING_WIDX_LO        0x2Cu
 #define SN_BAND_RING_WIDX_HI        0x30u
+#define SN_BAND_IM_BLANK_COUNT      0x34u
+#define SN_BAND_IM_NOTCH_STATUS(n)  (0x38u + 4u * (unsigned)(n))
 #define SN_BAND_HIST_I(k)           (0x40u + 4u * (unsigned)(k))
 #define SN_BAND_HIST_Q(k)           (0x80u + 4u * (unsigned)(k))
 
@@ -134,6 +191,7 @@
 #define SN_LOCK_WINDOW_SIZE_LO(p)   (0x00038u + 0x10u * (unsigned)(p))
 #define SN_LOCK_WINDOW_SIZE_HI(p)   (0x0003Cu + 0x10u * (unsigned)(p))
 #define SN_LOCK_REGULATOR(c)        (0x00050u + 4u * (unsigned)(c))
+#define SN_LOCK_REGULATOR_B(c)      (0x00060u + 4u * (unsigned)(c))
 #define SN_LOCK_LANE_OWNER(l)       (0x00100u + 4u * (unsigned)(l))
 #define SN_LOCK_LANE_SHARE(l)       (0x00140u + 4u * (unsigned)(l))
 #define SN_LOCK_CHAN_ASSIGN(c)      (0x00400u + 4u * (unsigned)(c))
@@ -161,6 +219,30 @@
 #define SN_DUMP_STATUS_HALTED       (1u << 1)
 #define SN_DUMP_STATUS_WINDOW_ERROR (1u << 2)
 #define SN_DUMP_STATUS_BUSY         (1u << 3)
+
+#define SN_CAPTURE_START            (1u << 0)
+#define SN_CAPTURE_NEXT             (1u << 1)
+#define SN_CAPTURE_BAND(b)          ((unsigned)(b) << 4)
+
+#define SN_CAPTURE_STATUS_BUSY      (1u << 0)
+#define SN_CAPTURE_STATUS_DONE      (1u << 1)
+#define SN_CAPTURE_STATUS_TRUNCATED (1u << 2)
+#define SN_CAPTURE_STATUS_REFUSED   (1u << 3)
+
+#define SN_ACQ_CODE_PILOT           (1u << 31)
+#define SN_ACQ_MODE(signal, log2_points, coherent, noncoherent) \
+  ((unsigned)(signal) | ((unsigned)(log2_points) << 4) | ((unsigned)(coherent) << 8) | \
+   ((unsigned)(noncoherent) << 16))
+#define SN_ACQ_DOPPLER(first, step) \
+  (((unsigned)(first) & 0x3FFFu) | ((unsigned)(step) << 16))
+#define SN_ACQ_SUBMIT               (1u << 0)
+
+#define SN_ACQ_STATUS_QUEUED(s)     ((unsigned)(s) & 0x7u)
+#define SN_ACQ_STATUS_ACTIVE        (1u << 4)
+#define SN_ACQ_STATUS_PENDING       (1u << 8)
+#define SN_ACQ_STATUS_ACCEPTED      (1u << 9)
+#define SN_ACQ_STATUS_REFUSED       (1u << 10)
+#define SN_ACQ_STATUS_CODE(s)       (((unsigned)(s) >> 12) & 0x7u)
 
 #define SN_PEEK_STATUS_BUSY         (1u << 0)
 #define SN_PEEK_STATUS_VALID        (1u << 1)

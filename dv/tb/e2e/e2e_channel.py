@@ -7,16 +7,19 @@
 Each channel gets its lane configuration words (0..15), its code words
 (16..63) from the project code set, and the code SRAM words of its memory
 codes. The bench writes these through the registers and hands the same words
-to the reference model.
+to the reference model. A channel with the closed field set also gets the
+loop settings of the loop benches and is started in closed loop.
 """
 
 import argparse
 import os
 import random
 import sys
+from types import SimpleNamespace
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "gen"))
 import codes  # noqa: E402
+import loopsig  # noqa: E402
 
 # =============================================================================
 # Signals
@@ -51,7 +54,7 @@ PLANS = {
     "e5a":      dict(pilot_mod=MOD_BPSK, data_mod=MOD_BPSK, chip_rate=10.23e6,
                      generators=["e5ai", "e5aq"], roles=(1, 0, 1)),
     "e5":       dict(pilot_mod=MOD_ALTBOC, data_mod=MOD_ALTBOC, chip_rate=10.23e6,
-                     generators=["e5ai", "e5aq", "e5bi", "e5bq"], roles=(1, 0, 0)),
+                     generators=["e5ai", "e5aq", "e5bi", "e5bq"], roles=(1, 0, 1)),
 }
 
 # Rated mixes: per lane, (signal, band, count) in channel order
@@ -62,6 +65,12 @@ MIXES = {
     "small": dict(lanes=1, code_words=3072, parts={0: "AB"},
                   lane_plan=[("e1_pilot", 0, 16), ("l1ca", 0, 16), ("l5", 1, 16)]),
 }
+
+# Loop settings of closed-loop channels, by the loop benches' signal names
+LOOP_SIGNAL = {"e1_pilot": "e1", "e5": "e5"}
+LOOP_BANDWIDTHS = {"e1": dict(pll_bw=10.0, dll_bw=1.0), "e5": dict(pll_bw=15.0, dll_bw=2.0)}
+
+
 def signed_word(value):
     return int(value) & 0xFFFFFFFF
 
@@ -80,15 +89,31 @@ def lane_words(plan, fs, doppler_hz, lobe_hz, offsets, seed):
     return words
 
 
-def channel_lines(slot, kind, prn, chan, lane, band, part, doppler, bases, build):
+def loop_words(kind, fs):
+    """Loop settings (words 8 to 15) of a closed-loop channel."""
+    if kind not in LOOP_SIGNAL:
+        raise SystemExit(f"e2e_channel: no loop settings for {kind}")
+    signal = LOOP_SIGNAL[kind]
+    args = SimpleNamespace(signal=signal, fll_bw=0.0, boc=False, sec_length=0, pll_order=2,
+                           **LOOP_BANDWIDTHS[signal])
+    return loopsig.loop_words(loopsig.SIGNALS[signal], args, fs)
+
+
+def channel_lines(slot, kind, prn, chan, lane, band, part, doppler, bases, build, closed=False):
     plan = PLANS[kind]
     fs = CORE_HZ / RATE_DIV[build][band]
     lobe = E5A_LOBE_HZ if kind == "e5a" else 0.0
     entries = [(name, prn, base) for name, base in zip(plan["generators"], bases)]
     words = lane_words(plan, fs, doppler, lobe, (0x1000, 0x4000), 0x5A5A5 + 977 * slot)
+    if closed:
+        words[8:16] = loop_words(kind, fs)
+        spec = loopsig.SIGNALS[LOOP_SIGNAL[kind]]
+        words[3] = int(spec["chip_rate"] * (1.0 + doppler / spec["carrier_hz"]) / fs * UNITS)
     words += codes.code_config_words(entries, interleave=plan.get("interleave", False))
 
     lines = [f"chan {slot} {chan} {lane} {band} {part}"]
+    if closed:
+        lines.append(f"closed {slot}")
     for w, value in enumerate(words):
         lines.append(f"cfg {slot} {w} {value:08x}")
     for g, (name, base) in enumerate(zip(plan["generators"], bases)):
@@ -139,7 +164,8 @@ def parse_args(argv):
     parser.add_argument("--out", required=True)
     parser.add_argument("--build", choices=sorted(RATE_DIV), default="large")
     parser.add_argument("--channel", action="append", default=[],
-                        help="SIGNAL:PRN:CHAN:LANE:BAND:PART:DOPPLER_HZ:DATA_BASE:PILOT_BASE")
+                        help="SIGNAL:PRN:CHAN:LANE:BAND:PART:DOPPLER_HZ:DATA_BASE:PILOT_BASE"
+                             "[:closed]")
     parser.add_argument("--mix", action="store_true", help="every channel of the rated mix")
     parser.add_argument("--seed-name", default="e2e_channel")
     return parser.parse_args(argv)
@@ -151,12 +177,13 @@ def main(argv):
     lines = mix_lines(args.build, args.seed_name) if args.mix else []
     for slot, text in enumerate(args.channel, start=len({ln.split()[1] for ln in lines})):
         fields = text.split(":")
-        if len(fields) != 9:
-            raise SystemExit(f"e2e_channel: '{text}' needs 9 fields")
+        closed = len(fields) == 10 and fields[9] == "closed"
+        if len(fields) != 9 and not closed:
+            raise SystemExit(f"e2e_channel: '{text}' needs 9 fields and an optional 'closed'")
         kind = fields[0]
         prn, chan, lane, band, part = (int(x) for x in fields[1:6])
         lines += channel_lines(slot, kind, prn, chan, lane, band, part, float(fields[6]),
-                               (int(fields[7]), int(fields[8]), 0, 0), args.build)
+                               (int(fields[7]), int(fields[8]), 0, 0), args.build, closed)
     if not lines:
         raise SystemExit("e2e_channel: no channel given")
 

@@ -8,6 +8,7 @@ module tb_e2e
   import sn_build_pkg::*;
   import sn_reg_pkg::*;
   import sn_top_tb_pkg::*;
+  import sn_im_model_pkg::*;
 ();
 
   localparam int unsigned NB          = NUM_BANDS;
@@ -18,6 +19,10 @@ module tb_e2e
   localparam int unsigned REC_BYTES   = 128;
   localparam int unsigned THRESHOLD   = 2;
   localparam int unsigned TICKS_PER_MS = 98_208;
+
+  // Bounds of the specification for a converged notch
+  localparam int unsigned NOTCH_FREQ_BOUND = 8192;
+  localparam real         PN_LOSS_BOUND_DB = 1.0;
 
   // Register offsets
   localparam logic [17:0] PAGE_DUMP_BASE_LO = 18'h0_0300;
@@ -31,6 +36,10 @@ module tb_e2e
   localparam logic [17:0] PAGE_BAND         = 18'h0_1000;
   localparam logic [17:0] BLOCK_FE_CTRL     = 18'h00;
   localparam logic [17:0] BLOCK_IM_CTRL     = 18'h0C;
+  localparam logic [17:0] BLOCK_IM_BLANK    = 18'h14;
+  localparam logic [17:0] BLOCK_IM_NOTCH    = 18'h18;
+  localparam logic [17:0] BLOCK_BLANK_COUNT = 18'h34;
+  localparam logic [17:0] BLOCK_NOTCH_STATE = 18'h38;
   localparam logic [17:0] BLOCK_WIDX_LO     = 18'h2C;
   localparam logic [17:0] BLOCK_WIDX_HI     = 18'h30;
   localparam logic [17:0] PAGE_CHAN         = 18'h2_0000;
@@ -236,11 +245,13 @@ module tb_e2e
   import "DPI-C" function void sn_e2e_code(int pilot, int addr, longint data);
   import "DPI-C" function void sn_e2e_cfg(int stream, int word, int value);
   import "DPI-C" function void sn_e2e_sample(int band, int q2);
+  import "DPI-C" function void sn_e2e_sample_blank(int band, int q2, int blank);
   import "DPI-C" function void sn_e2e_band_time(int band, longint first_tick, int rate_div);
   import "DPI-C" function void sn_e2e_meas(int enable, longint first_tick, longint interval);
   import "DPI-C" function longint sn_e2e_meas_sample(int band, longint tick);
   import "DPI-C" function void sn_e2e_start(int stream, int chan, int gen, int part, int lane,
                                             int band, longint start);
+  import "DPI-C" function void sn_e2e_closed(int stream, int closed);
   import "DPI-C" function void sn_e2e_hold(int stream, int epoch);
   import "DPI-C" function void sn_e2e_release(int stream);
   import "DPI-C" function void sn_e2e_command(int stream, int epoch, int flags, int carr_rate,
@@ -261,6 +272,7 @@ module tb_e2e
     int unsigned lane;
     int unsigned band;
     int unsigned part;
+    bit          closed;
     logic [31:0] cfg[64];
   } sn_plan_t;
 
@@ -279,10 +291,14 @@ module tb_e2e
     int unsigned     part;
     int unsigned     lane;
     int unsigned     band;
+    bit              shadow;
     bit              retired;
     longint unsigned retire_tick;
     int unsigned     checked;
     int unsigned     overdue_seen;
+    longint unsigned first;
+    bit              churned;
+    int              slew_epoch;
   } sn_stream_t;
 
   sn_plan_t      plan[SLOTS];
@@ -291,9 +307,13 @@ module tb_e2e
   int unsigned   stream_count;
   int            stream_of[int];
   int            slot_stream[SLOTS];
+  int            shadow_stream[SLOTS];
   int unsigned   chan_gen[SLOTS];
   int unsigned   chan_lane[SLOTS];
   int unsigned   slot_count;
+  bit            band_used[NB];
+  int unsigned   want_records;
+  longint        start_sample;
 
   int unsigned   errors;
   int unsigned   checks;
@@ -336,6 +356,7 @@ module tb_e2e
         plan[slot].lane = b;
         plan[slot].band = c;
         plan[slot].part = d;
+        band_used[c]    = 1'b1;
         if (slot + 1 > slot_count) slot_count = slot + 1;
       end else if (key == "cfg") begin
         if ($fscanf(fd, "%d %h", a, value) != 2) $fatal(1, "%s: cfg line", path);
@@ -343,6 +364,8 @@ module tb_e2e
       end else if (key == "code") begin
         if ($fscanf(fd, "%d %d %h", a, b, value) != 3) $fatal(1, "%s: code line", path);
         code_words[slot].push_back('{pilot: a, addr: b, data: value});
+      end else if (key == "closed") begin
+        plan[slot].closed = 1'b1;
       end else begin
         $fatal(1, "%s: unknown line '%s'", path, key);
       end
@@ -352,17 +375,99 @@ module tb_e2e
   endfunction
 
   // ===========================================================================
+  // Interference settings and stage models
+  // ===========================================================================
+  // +blank=THRESHOLD,PRE,POST runs the blanker of every band, and
+  // +notch=RADIUS,STEP,START runs notch 0 of every band from a hexadecimal
+  // start word. Both are set before the first sample, so the stage models use
+  // fixed settings.
+  // +reference runs a shadow channel on the jammer-free files in clean/.
+  bit              blank_on;
+  int unsigned     blank_threshold;
+  int unsigned     blank_pre;
+  int unsigned     blank_post;
+  bit              notch_on;
+  int unsigned     notch_radius;
+  int unsigned     notch_step;
+  int unsigned     notch_start;
+  bit              reference_on;
+  sn_blank_model   blanker[NB];
+  sn_notch_model   notch[NB][2];
+  longint unsigned blank_ticks[NB][$];
+  longint unsigned blank_counts[NB][$];
+  int              clean_fd[NB];
+
+  function automatic void read_interference();
+    string text;
+    blank_on     = $value$plusargs("blank=%s", text);
+    if (blank_on) void'($sscanf(text, "%d,%d,%d", blank_threshold, blank_pre, blank_post));
+    notch_on     = $value$plusargs("notch=%s", text);
+    if (notch_on) void'($sscanf(text, "%d,%d,%h", notch_radius, notch_step, notch_start));
+    reference_on = $test$plusargs("reference");
+    for (int b = 0; b < NB; b++) clean_fd[b] = 0;
+  endfunction
+
+  // Stage models start empty after every core reset
+  function automatic void stages_reset();
+    for (int b = 0; b < NB; b++) begin
+      blanker[b]  = new();
+      notch[b][0] = new();
+      notch[b][1] = new();
+      notch[b][0].idle(1'b0, notch_start);
+      blank_ticks[b].delete();
+      blank_counts[b].delete();
+    end
+  endfunction
+
+  // ===========================================================================
   // Band port monitor
   // ===========================================================================
-  // Every accepted sample goes to the model with the requantizer rule applied.
-  // The strobe cadence is checked, so the tick of sample n is first + R n.
+  // Every accepted sample goes to the model through the stage models and the
+  // requantizer rule. The strobe cadence is checked, so the tick of sample n
+  // is first + R n.
   longint unsigned band_first[NB];
   longint unsigned band_count[NB];
 
-  function automatic logic [1:0] requantize(logic signed [3:0] value);
+  function automatic logic [1:0] requantize(int value);
     int magnitude;
-    magnitude = (value < 0) ? -1 - int'(value) : int'(value);
+    magnitude = (value < 0) ? -1 - value : value;
     return {value < 0, magnitude >= THRESHOLD};
+  endfunction
+
+  // Blank counts are kept only while the blanker runs, because the register
+  // reads zero otherwise
+  function automatic void stage_sample(int b, longint unsigned index, sn_raw_sample_t sample);
+    sn_im_sample_t leaving;
+    if (!blanker[b].push(index, int'(sample.i), int'(sample.q), blank_on, blank_threshold,
+                         blank_pre, blank_post, leaving)) begin
+      return;
+    end
+    leaving = notch[b][0].step(leaving, notch_on, 1'b0, notch_radius, notch_step, 0);
+    leaving = notch[b][1].step(leaving, 1'b0, 1'b0, 0, 0, 0);
+    sn_e2e_sample_blank(b, {requantize(value_code(leaving.re)), requantize(value_code(leaving.im))},
+                        int'(leaving.blank));
+    if (blank_on) begin
+      blank_ticks[b].push_back(tick);
+      blank_counts[b].push_back(blanker[b].count);
+    end
+  endfunction
+
+  // Jammer-free twin of a sample at unity gain, for the shadow band NB + b
+  function automatic void clean_sample(int b);
+    int value_i;
+    int value_q;
+    int code_i;
+    int code_q;
+    if (clean_fd[b] == 0) clean_fd[b] = $fopen($sformatf("clean/band%0d.txt", b), "r");
+    if (clean_fd[b] == 0) $fatal(1, "clean/band%0d.txt cannot be read", b);
+    if ($fscanf(clean_fd[b], "%d %d", value_i, value_q) != 2) begin
+      $fatal(1, "clean/band%0d.txt ends early", b);
+    end
+    code_i = value_i >>> 10;
+    code_q = value_q >>> 10;
+    code_i = (code_i < -8) ? -8 : (code_i > 7) ? 7 : code_i;
+    code_q = (code_q < -8) ? -8 : (code_q > 7) ? 7 : code_q;
+    sn_e2e_sample(NB + b, {requantize(code_i), requantize(code_q)});
   endfunction
 
   function automatic longint unsigned tick_of(int unsigned band, longint unsigned sample);
@@ -380,12 +485,24 @@ module tb_e2e
             check(1'b0, $sformatf("band %0d sample %0d at tick %0d, cadence expects %0d", b,
                                   band_count[b], tick, tick_of(b, band_count[b])));
           end
-          sn_e2e_sample(b, {requantize(band_sample[b].i), requantize(band_sample[b].q)});
+          stage_sample(b, band_count[b], band_sample[b]);
+          if (reference_on) clean_sample(b);
           band_count[b]++;
         end
       end
     end
   end
+
+  // Model blank count of band b as the register shows it in cycle t, which
+  // is three cycles after the seventh sample behind the last blanked one
+  function automatic longint unsigned blank_count_at(int b, longint unsigned t);
+    longint unsigned value;
+    value = 0;
+    foreach (blank_ticks[b][k]) begin
+      if (blank_ticks[b][k] + 3 <= t) value = blank_counts[b][k];
+    end
+    return value;
+  endfunction
 
   // ===========================================================================
   // Memory write monitor
@@ -409,6 +526,8 @@ module tb_e2e
   bit              filling_open;
   int unsigned     ring_gen[2];
   int unsigned     ring_landed[2];
+  int unsigned     ring_size[2];
+  int unsigned     class_records[2][4];
   int unsigned     beats_sent[2];
 
   // Memory figures that the soft-reset bound is computed from
@@ -418,6 +537,11 @@ module tb_e2e
   longint unsigned w_gap_worst;
   longint unsigned last_w_tick;
   longint unsigned b_wait_worst;
+  longint unsigned ar_ticks[$];
+  bit              r_started;
+  longint unsigned last_r_tick;
+  longint unsigned r_wait_worst;
+  longint unsigned r_gap_worst;
 
   task automatic monitor_reset();
     aw_order.delete();
@@ -440,6 +564,19 @@ module tb_e2e
         if (w_gap + 1 > w_gap_worst) w_gap_worst = w_gap + 1;
       end else begin
         w_gap = 0;
+      end
+
+      // Read figures of the bound: first beat after AR, and gaps between beats
+      if (mem_req.arvalid && mem_rsp.arready) ar_ticks.push_back(tick);
+      if (mem_rsp.rvalid && mem_req.rready) begin
+        if (!r_started && ar_ticks.size() != 0) begin
+          if (tick - ar_ticks[0] > r_wait_worst) r_wait_worst = tick - ar_ticks[0];
+        end else if (r_started && tick - last_r_tick > r_gap_worst) begin
+          r_gap_worst = tick - last_r_tick;
+        end
+        r_started   = !mem_rsp.rlast;
+        last_r_tick = tick;
+        if (mem_rsp.rlast && ar_ticks.size() != 0) void'(ar_ticks.pop_front());
       end
 
       if (mem_req.awvalid && mem_rsp.awready) begin
@@ -488,9 +625,14 @@ module tb_e2e
           burst.resp      = mem_rsp.bresp;
           burst.done      = tick;
           burst.ring_gen  = ring_gen[p];
-          burst.ring_slot = ring_landed[p]++;
           w_done.delete(found);
-          arrived[p].push_back(burst);
+          class_records[p][burst.id[2:1]]++;
+
+          // Peak and snapshot records are counted, dump ring records checked
+          if (burst.id[2:1] == CLASS_DUMP) begin
+            burst.ring_slot = ring_landed[p]++;
+            arrived[p].push_back(burst);
+          end
         end
       end
     end
@@ -504,39 +646,94 @@ module tb_e2e
   // ===========================================================================
   // Host ports
   // ===========================================================================
-  // Each BFM runs one transfer at a time, so threads take turns on a port
-  semaphore port_lock[3];
+  // Each BFM runs one transfer at a time, so threads take turns on a port.
+  // One server thread per port calls the BFM, so that its tasks are expanded
+  // once and not at every call site, which kept the C++ build within minutes.
+  class sn_access;
+    bit          write;
+    logic [17:0] addr;
+    logic [31:0] data;
+    logic [1:0]  resp;
+  endclass
+
+  semaphore            port_lock[3];
+  mailbox #(sn_access) access_request[3];
+  mailbox #(sn_access) access_reply[3];
 
   initial begin
-    for (int p = 0; p < 3; p++) port_lock[p] = new(1);
+    for (int p = 0; p < 3; p++) begin
+      port_lock[p]      = new(1);
+      access_request[p] = new();
+      access_reply[p]   = new();
+    end
   end
 
+  for (genvar p = 0; p < 3; p++) begin : g_server
+    initial begin
+      sn_access item;
+      #1;
+      forever begin
+        access_request[p].get(item);
+        if (p == 0) begin
+          if (item.write) u_host_a.write(item.addr, item.data, item.resp);
+          else u_host_a.read(item.addr, item.data, item.resp);
+        end else if (p == 1) begin
+          if (item.write) u_host_b.write(item.addr, item.data, item.resp);
+          else u_host_b.read(item.addr, item.data, item.resp);
+        end else begin
+          if (item.write) u_lock.write(item.addr, item.data, item.resp);
+          else u_lock.read(item.addr, item.data, item.resp);
+        end
+        access_reply[p].put(item);
+      end
+    end
+  end
+
+  // One transfer on a port whose lock the caller holds
+  task automatic transfer(int unsigned port, bit write, logic [17:0] addr, logic [31:0] data,
+                          output logic [31:0] value, output logic [1:0] resp);
+    sn_access item;
+    item       = new();
+    item.write = write;
+    item.addr  = addr;
+    item.data  = data;
+    access_request[port].put(item);
+    access_reply[port].get(item);
+    value = item.data;
+    resp  = item.resp;
+  endtask
+
+  task automatic port_write(int unsigned port, logic [17:0] addr, logic [31:0] data);
+    logic [31:0] value;
+    logic [1:0]  resp;
+    port_lock[port].get();
+    transfer(port, 1'b1, addr, data, value, resp);
+    port_lock[port].put();
+    check(resp == RESP_OKAY, $sformatf("port %0d write of 0x%05x answered %0d", port, addr, resp));
+  endtask
+
   task automatic page_write(int unsigned part, logic [17:0] addr, logic [31:0] data);
-    port_lock[part].get();
-    if (part == 0) u_host_a.write_ok(addr, data);
-    else u_host_b.write_ok(addr, data);
-    port_lock[part].put();
+    port_write(part, addr, data);
   endtask
 
   task automatic page_write_resp(int unsigned part, logic [17:0] addr, logic [31:0] data,
                                  output logic [1:0] resp);
+    logic [31:0] value;
     port_lock[part].get();
-    if (part == 0) u_host_a.write(addr, data, resp);
-    else u_host_b.write(addr, data, resp);
+    transfer(part, 1'b1, addr, data, value, resp);
     port_lock[part].put();
   endtask
 
   task automatic page_read(int unsigned part, logic [17:0] addr, output logic [31:0] data);
+    logic [1:0] resp;
     port_lock[part].get();
-    if (part == 0) u_host_a.read_ok(addr, data);
-    else u_host_b.read_ok(addr, data);
+    transfer(part, 1'b0, addr, 0, data, resp);
     port_lock[part].put();
+    check(resp == RESP_OKAY, $sformatf("port %0d read of 0x%05x answered %0d", part, addr, resp));
   endtask
 
   task automatic lock_write(logic [17:0] addr, logic [31:0] data);
-    port_lock[2].get();
-    u_lock.write_ok(addr, data);
-    port_lock[2].put();
+    port_write(2, addr, data);
   endtask
 
   function automatic logic [17:0] chan_reg(int unsigned chan, int unsigned word);
@@ -547,17 +744,15 @@ module tb_e2e
   task automatic chan_write(int unsigned part, int unsigned chan, int unsigned word,
                             logic [31:0] data, output int unsigned result);
     logic [1:0]  resp;
+    logic [1:0]  read_resp;
     logic [31:0] value;
     port_lock[part].get();
-    if (part == 0) begin
-      u_host_a.write(chan_reg(chan, word), data, resp);
-      u_host_a.read_ok(chan_reg(chan, CHAN_RESULT), value);
-    end else begin
-      u_host_b.write(chan_reg(chan, word), data, resp);
-      u_host_b.read_ok(chan_reg(chan, CHAN_RESULT), value);
-    end
+    transfer(part, 1'b1, chan_reg(chan, word), data, value, resp);
+    transfer(part, 1'b0, chan_reg(chan, CHAN_RESULT), 0, value, read_resp);
     port_lock[part].put();
     result = value[3:0];
+    check(read_resp == RESP_OKAY, $sformatf("channel %0d RESULT read answered %0d", chan,
+                                            read_resp));
     check(value[15:8] == word[7:0], $sformatf("channel %0d RESULT names word 0x%02x after a write of 0x%02x",
                                        chan, value[15:8], word));
     check((resp == RESP_OKAY) == (result == RESULT_OK),
@@ -576,15 +771,13 @@ module tb_e2e
   task automatic read_widx(int unsigned part, int unsigned band, output longint unsigned widx);
     logic [31:0] low;
     logic [31:0] high;
+    logic [1:0]  resp_low;
+    logic [1:0]  resp_high;
     port_lock[part].get();
-    if (part == 0) begin
-      u_host_a.read_ok(PAGE_BAND + 18'(band * 'h100) + BLOCK_WIDX_LO, low);
-      u_host_a.read_ok(PAGE_BAND + 18'(band * 'h100) + BLOCK_WIDX_HI, high);
-    end else begin
-      u_host_b.read_ok(PAGE_BAND + 18'(band * 'h100) + BLOCK_WIDX_LO, low);
-      u_host_b.read_ok(PAGE_BAND + 18'(band * 'h100) + BLOCK_WIDX_HI, high);
-    end
+    transfer(part, 1'b0, PAGE_BAND + 18'(band * 'h100) + BLOCK_WIDX_LO, 0, low, resp_low);
+    transfer(part, 1'b0, PAGE_BAND + 18'(band * 'h100) + BLOCK_WIDX_HI, 0, high, resp_high);
     port_lock[part].put();
+    check(resp_low == RESP_OKAY && resp_high == RESP_OKAY, "write index read refused");
     widx = {high[15:0], low};
   endtask
 
@@ -611,12 +804,36 @@ module tb_e2e
   function automatic void check_frame(int unsigned part, sn_burst_t burst);
     check(burst.id == {1'b0, CLASS_DUMP, 1'(part)},
           $sformatf("record id %0d, expected partition %0d dump class", burst.id, part));
-    check(burst.addr == ring_base(part) + REC_BYTES * (burst.ring_slot % RING_SIZE),
-          $sformatf("partition %0d record at 0x%010x, expected ring slot %0d", part, burst.addr,
-                    burst.ring_slot % RING_SIZE));
-    check(burst.resp == RESP_OKAY, "record burst answered with an error");
+    // A halted ring no longer exposes its slots, and its bursts may fail
+    if (!halt_expected[part]) begin
+      check(burst.addr == ring_base(part) + REC_BYTES * (burst.ring_slot % ring_size[part]),
+            $sformatf("partition %0d record at 0x%010x, expected ring slot %0d", part,
+                      burst.addr, burst.ring_slot % ring_size[part]));
+      check(burst.resp == RESP_OKAY, "record burst answered with an error");
+    end
     check(burst.beats == REC_WORDS && burst.data.size() == REC_WORDS,
           $sformatf("record of %0d beats", burst.beats));
+  endfunction
+
+  // Captures that the model confirmed, by epoch and by the channel's situation
+  int unsigned meas_by_seq[int];
+  int unsigned meas_first_job;
+  int unsigned meas_churned;
+  int unsigned meas_slewed;
+  int unsigned meas_boundary;
+
+  function automatic void count_capture(int s, int index, int unsigned seq);
+    longint unsigned sample;
+    meas_captures++;
+    if (!meas_by_seq.exists(seq)) meas_by_seq[seq] = 0;
+    meas_by_seq[seq]++;
+    sample = sn_e2e_meas_sample(streams[s].band, meas_first + meas_interval * seq);
+    if (index == 0) meas_first_job++;
+    if (streams[s].churned) meas_churned++;
+    if (streams[s].slew_epoch >= 0 && sn_e2e_record_epoch(s, index) >= streams[s].slew_epoch) begin
+      meas_slewed++;
+    end
+    if (sample >= streams[s].first && (sample - streams[s].first) % 2048 == 0) meas_boundary++;
   endfunction
 
   // A record is checked once the model has predicted it
@@ -670,9 +887,11 @@ module tb_e2e
         // Records the model has passed are missing, an older epoch is a repeat
         stop = 1'b0;
         while (index < predicted && sn_e2e_record_epoch(s, index) < epoch) begin
-          check(1'b0, $sformatf("channel %0d generation %0d epoch %0d missing before epoch %0d",
-                                streams[s].chan, streams[s].gen, sn_e2e_record_epoch(s, index),
-                                epoch));
+          if (!lossy[p]) begin
+            check(1'b0, $sformatf("channel %0d generation %0d epoch %0d missing before epoch %0d",
+                                  streams[s].chan, streams[s].gen, sn_e2e_record_epoch(s, index),
+                                  epoch));
+          end
           index++;
         end
         streams[s].checked = index;
@@ -700,7 +919,7 @@ module tb_e2e
                 $sformatf("channel %0d epoch %0d word %0d = 0x%016x, model 0x%016x",
                           streams[s].chan, epoch, w, burst.data[w], want));
         end
-        if (burst.data[2][24]) meas_captures++;
+        if (burst.data[2][24]) count_capture(s, index, burst.data[1][63:48]);
 
         end_sample = sn_e2e_record_end(s, index);
         latency    = burst.done - tick_of(streams[s].band, end_sample - 1);
@@ -726,6 +945,7 @@ module tb_e2e
     for (int s = 0; s < stream_count; s++) begin
       int predicted;
       longint unsigned limit;
+      if (streams[s].shadow || lossy[streams[s].part]) continue;
       predicted = sn_e2e_predict(s);
       limit     = streams[s].retired ? streams[s].retire_tick : tick;
       for (int r = streams[s].checked; r < predicted; r++) begin
@@ -753,6 +973,10 @@ module tb_e2e
   // Setup
   // ===========================================================================
   bit          verbose;
+  bit          lossy[2];
+  bit          ring_stalled[2];
+  bit          halt_expected[2];
+  bit          slow_default;
   int unsigned total_load[NUM_LANES];
   int unsigned own_load[2][NUM_LANES];
   bit parts_used[2];
@@ -789,6 +1013,17 @@ module tb_e2e
     for (int b = 0; b < NB; b++) begin
       page_write(0, PAGE_BAND + 18'(b * 'h100) + BLOCK_FE_CTRL, 32'h0080_0000);
       page_write(0, PAGE_BAND + 18'(b * 'h100) + BLOCK_IM_CTRL, THRESHOLD);
+      if (blank_on) begin
+        page_write(0, PAGE_BAND + 18'(b * 'h100) + BLOCK_IM_BLANK,
+                   {8'd0, 8'(blank_post), 5'd0, 3'(blank_pre), 4'(blank_threshold), 4'd1});
+      end
+      // The start word is loaded while the notch is off
+      if (notch_on) begin
+        page_write(0, PAGE_BAND + 18'(b * 'h100) + BLOCK_IM_NOTCH,
+                   {20'(notch_start), 4'(notch_step), 1'b0, 3'(notch_radius), 4'd0});
+        page_write(0, PAGE_BAND + 18'(b * 'h100) + BLOCK_IM_NOTCH,
+                   {20'(notch_start), 4'(notch_step), 1'b0, 3'(notch_radius), 4'd1});
+      end
     end
   endtask
 
@@ -797,9 +1032,10 @@ module tb_e2e
     base = ring_base(part);
     ring_gen[part]++;
     ring_landed[part] = 0;
+    if (ring_size[part] == 0) ring_size[part] = RING_SIZE;
     page_write(part, PAGE_DUMP_BASE_LO, base[31:0]);
     page_write(part, PAGE_DUMP_BASE_HI, {24'd0, base[39:32]});
-    page_write(part, PAGE_DUMP_SIZE, RING_SIZE);
+    page_write(part, PAGE_DUMP_SIZE, ring_size[part]);
     page_write(part, PAGE_DUMP_CTRL, 32'd1);
   endtask
 
@@ -879,32 +1115,58 @@ module tb_e2e
     s = stream_count++;
     check(s < STREAMS, "stream table full");
     streams[s] = '{slot: slot, chan: chan, gen: chan_gen[chan][7:0], part: part,
-                   lane: chan_lane[chan], band: plan[slot].band, default: 0};
+                   lane: chan_lane[chan], band: plan[slot].band, first: first,
+                   churned: churn_pending, slew_epoch: -1, default: 0};
     for (int w = 0; w < 64; w++) sn_e2e_cfg(s, w, plan[slot].cfg[w]);
     sn_e2e_start(s, chan, chan_gen[chan][7:0], part, chan_lane[chan], plan[slot].band, first);
+    sn_e2e_closed(s, plan[slot].closed);
     sn_e2e_hold(s, 0);
-    chan_write(part, chan, CHAN_START, {16'd0, first[47:32]}, result);
+    chan_write(part, chan, CHAN_START, {15'd0, plan[slot].closed, first[47:32]}, result);
     if (result == RESULT_OK) begin
       if (slot_stream[slot] >= 0) retire(slot_stream[slot]);
       stream_of[stream_key(part, chan, chan_gen[chan])] = s;
       slot_stream[slot] = s;
       sn_e2e_release(s);
+      if (reference_on) start_shadow(slot, first);
     end else begin
       stream_count--;
     end
   endtask
 
-  // Start a little after the write index, which moves every 128 samples
+  // The same channel on the jammer-free shadow band, seen only by the model
+  function automatic void start_shadow(int unsigned slot, longint unsigned first);
+    int s;
+    s = stream_count++;
+    streams[s] = '{slot: slot, chan: plan[slot].chan, gen: chan_gen[plan[slot].chan][7:0],
+                   part: plan[slot].part, lane: chan_lane[plan[slot].chan],
+                   band: NB + plan[slot].band, shadow: 1'b1, default: 0};
+    for (int w = 0; w < 64; w++) sn_e2e_cfg(s, w, plan[slot].cfg[w]);
+    sn_e2e_start(s, plan[slot].chan, chan_gen[plan[slot].chan][7:0], plan[slot].part,
+                 chan_lane[plan[slot].chan], NB + plan[slot].band, first);
+    sn_e2e_closed(s, plan[slot].closed);
+    shadow_stream[slot] = s;
+  endfunction
+
+  // Start a little after the write index, which moves every 128 samples. A
+  // fixed +start_sample lets the signal's code phase be placed on the
+  // channel's first chip.
   task automatic start(int unsigned slot, int unsigned margin);
     longint unsigned widx;
+    longint unsigned first;
     int unsigned     result;
     read_widx(plan[slot].part, plan[slot].band, widx);
-    start_at(slot, widx + margin, result);
+    first = widx + margin;
+    if (start_sample != 0) begin
+      check(start_sample >= widx, $sformatf("start sample %0d is behind the write index %0d",
+                                            start_sample, widx));
+      first = start_sample;
+    end
+    start_at(slot, first, result);
     check(result == RESULT_OK, $sformatf("START of channel %0d answered result %0d",
                                          plan[slot].chan, result));
-    if (verbose) begin
-      $display("channel %0d started at sample %0d (write index %0d)", plan[slot].chan,
-               widx + margin, widx);
+    if (verbose || slot_count <= 4) begin
+      $display("channel %0d started at sample %0d (write index %0d)", plan[slot].chan, first,
+               widx);
     end
   endtask
 
@@ -919,7 +1181,7 @@ module tb_e2e
     setup_lock();
     setup_bands();
     repeat (4) @(posedge clk);
-    for (int b = 0; b < NB; b++) fe_go[b] = 1'b1;
+    for (int b = 0; b < NB; b++) fe_go[b] = band_used[b];
     for (int p = 0; p < 2; p++) begin
       if (parts_used[p]) setup_ring(p);
     end
@@ -1087,6 +1349,8 @@ module tb_e2e
   // Churn, slews and probes
   // ===========================================================================
   int unsigned churns;
+  bit          churn_pending;
+  int unsigned churns_in_flight;
   int unsigned slews;
   int unsigned probes;
   bit          traffic_on;
@@ -1108,6 +1372,7 @@ module tb_e2e
 
   // FREE a running channel and allocate it again, on another lane where there is one
   task automatic churn_one(int unsigned part);
+    logic [31:0] status;
     int unsigned candidates[$];
     int unsigned slot;
     int unsigned lane;
@@ -1118,15 +1383,25 @@ module tb_e2e
     slot = candidates[rng.below(candidates.size())];
     lane = other_lane(part, chan_lane[plan[slot].chan], 64 / BAND_RATE_DIV[plan[slot].band]);
 
+    // The FREE waits a while for a moment with a job, a dump and a record of
+    // the channel in flight
+    for (int poll = 0; poll < 200; poll++) begin
+      page_read(part, chan_reg(plan[slot].chan, CHAN_STATUS), status);
+      if (status[5:3] == 3'b111) break;
+    end
     chan_expect(part, plan[slot].chan, CHAN_FREE, 0, RESULT_OK, "FREE");
+    if (status[5:3] == 3'b111) churns_in_flight++;
     release_load(slot);
     retire(slot_stream[slot]);
     chan_gen[plan[slot].chan]++;
     allocate(slot, lane);
     wait_idle(slot);
+    churn_pending = 1'b1;
     start(slot, 2048);
+    churn_pending = 1'b0;
     churns++;
-    $display("churn: channel %0d moved to lane %0d at tick %0d", plan[slot].chan, lane, tick);
+    $display("churn: channel %0d moved to lane %0d at tick %0d, job, dump and record bits %03b before the FREE",
+             plan[slot].chan, lane, tick, status[5:3]);
   endtask
 
   // A slew of more than one code period, committed while the previous dump is in flight
@@ -1158,6 +1433,7 @@ module tb_e2e
     if (result == RESULT_OK) begin
       sn_e2e_command(s, epoch, 32'h20, 0, 0, 0, samples);
       slews++;
+      streams[s].slew_epoch = epoch;
     end else begin
       check(result == RESULT_LATE, $sformatf("slew commit of channel %0d answered %0d",
                                               plan[slot].chan, result));
@@ -1195,22 +1471,30 @@ module tb_e2e
   // ===========================================================================
   // Run loop
   // ===========================================================================
-  task automatic run_until(longint unsigned end_tick);
+  // Records are checked by one thread every 1024 clocks while checking is set
+  bit checking;
+
+  initial begin
     int unsigned round;
-    while (tick < end_tick) begin
+    forever begin
       repeat (1024) @(posedge clk);
+      if (!checking) continue;
       round++;
       if (round % 16 == 0) check_overdue(1'b0);
       else check_arrivals();
       // The software side reads the rings as it goes
       if (round % 64 == 0) begin
         for (int p = 0; p < 2; p++) begin
-          if (parts_used[p] && !soft_reset_busy[p]) begin
-            page_write(p, PAGE_DUMP_RIDX, ring_landed[p] % RING_SIZE);
+          if (parts_used[p] && !soft_reset_busy[p] && !ring_stalled[p]) begin
+            page_write(p, PAGE_DUMP_RIDX, ring_landed[p] % ring_size[p]);
           end
         end
       end
     end
+  end
+
+  task automatic run_until(longint unsigned end_tick);
+    while (tick < end_tick) repeat (256) @(posedge clk);
   endtask
 
   task automatic final_checks();
@@ -1227,15 +1511,19 @@ module tb_e2e
         page_read(p, PAGE_DUMP_WIDX, data);
         found = 1'b0;
         for (int unsigned k = landed_before; k <= ring_landed[p]; k++) begin
-          if (data == k % RING_SIZE) found = 1'b1;
+          if (data == k % ring_size[p]) found = 1'b1;
         end
-        check(found, $sformatf("partition %0d DUMP_WIDX %0d, %0d to %0d records landed", p,
-                               data, landed_before, ring_landed[p]));
+        if (!halt_expected[p]) begin
+          check(found, $sformatf("partition %0d DUMP_WIDX %0d, %0d to %0d records landed", p,
+                                 data, landed_before, ring_landed[p]));
+        end
       end
       page_read(p, PAGE_DUMP_DROPS, data);
-      check(data == 0, $sformatf("partition %0d DUMP_DROPS %0d", p, data));
+      if (lossy[p]) $display("partition %0d DUMP_DROPS %0d (ring stalled or halted)", p, data);
+      else check(data == 0, $sformatf("partition %0d DUMP_DROPS %0d", p, data));
       page_read(p, PAGE_DUMP_STATUS, data);
-      check(data[1] == 1'b0, $sformatf("partition %0d ring halted", p));
+      check(data[1] == halt_expected[p], $sformatf("partition %0d ring halted %0b, expected %0b",
+                                                   p, data[1], halt_expected[p]));
       probe = -1;
       for (int s = 0; s < slot_count; s++) begin
         if (plan[s].used && plan[s].part == p && chan_gen[plan[s].chan] != 0) probe = s;
@@ -1256,8 +1544,16 @@ module tb_e2e
              real'(worst_latency[1]) / TICKS_PER_MS, DUMP_LATENCY);
     $display("records: %0d checked (A %0d, B %0d), %0d measurement captures, %0d time-mark records",
              checked_total, checked_part[0], checked_part[1], meas_captures, tm_records);
-    $display("allocations: %0d streams, %0d churns, %0d slews, %0d isolation probes, %0d PPS pulses",
-             stream_count, churns, slews, probes, pps_rises);
+    $display("allocations: %0d streams, %0d churns (%0d with a job, a dump and a record in flight), %0d slews, %0d isolation probes, %0d PPS pulses",
+             stream_count, churns, churns_in_flight, slews, probes, pps_rises);
+    foreach (meas_by_seq[k]) begin
+      $display("measurement epoch %0d (tick %0d): %0d channels captured and matched the model", k,
+               meas_first + meas_interval * k, meas_by_seq[k]);
+    end
+    if (meas_captures != 0) begin
+      $display("captures: %0d in a first record, %0d after reallocation, %0d after a slew, %0d on a job boundary",
+               meas_first_job, meas_churned, meas_slewed, meas_boundary);
+    end
     if (errors == 0 && checked_total != 0 && checks != 0) begin
       $display("TEST PASSED %0d records bit exact, %0d checks", checked_total, checks);
     end else begin
@@ -1326,17 +1622,19 @@ module tb_e2e
     // A read held through the reset is taken in its first clock out of it
     page_read(part, REG_SOFT_RESET, data);
     length = ar_taken[part] - soft_reset_start[part];
-    bound  = 8 * (aw_wait_worst + 16 * w_gap_worst) + b_wait_worst + 48;
+    bound  = 8 * (aw_wait_worst + 16 * w_gap_worst) + b_wait_worst +
+             4 * (r_wait_worst + 256 * r_gap_worst) + 64;
     check(data[1], $sformatf("partition %0d SOFT_RESET.done clear in the first read after it", part));
     check(length <= bound + 2 + 8,
           $sformatf("partition %0d soft reset took %0d clocks, bound %0d plus the two-clock minimum and end detection",
                     part, length, bound));
-    $display("soft reset of partition %0d: %0d clocks, fence bound %0d (A %0d, W %0d, L %0d), burst half sent at start: %0d",
-             part, length, bound, aw_wait_worst, w_gap_worst, b_wait_worst, half_sent_hits[part]);
+    $display("soft reset of partition %0d: %0d clocks, fence bound %0d (A %0d, W %0d, L %0d, R %0d, G %0d), burst half sent at start: %0d",
+             part, length, bound, aw_wait_worst, w_gap_worst, b_wait_worst, r_wait_worst,
+             r_gap_worst, half_sent_hits[part]);
     page_read(part, REG_IRQ_STATUS, data);
     check(data[2], $sformatf("partition %0d soft_reset_done not raised", part));
     soft_reset_busy[part] = 1'b0;
-    u_mem.slow_mode(1'b0);
+    u_mem.slow_mode(slow_default);
 
     // The partition sets its ring up again and restarts its channels
     setup_ring(part);
@@ -1355,11 +1653,12 @@ module tb_e2e
     longint unsigned taken_floor;
     while (!(filling_open)) @(posedge clk);
     check_overdue(1'b0);
+    checking = 1'b0;
     for (int p = 0; p < 3; p++) port_lock[p].get();
     #(CLK_PERIOD_NS / 3.0);
     rst_n = 1'b0;
     pps_checking = 1'b0;
-    for (int b = 0; b < NB; b++) fe_halt[b] = 1'b1;
+    for (int b = 0; b < NB; b++) fe_halt[b] = band_used[b];
     repeat (8) @(posedge clk);
     monitor_reset();
     forget_all();
@@ -1376,7 +1675,7 @@ module tb_e2e
     rst_n = 1'b1;
     for (int b = 0; b < NB; b++) begin
       fe_delay[b] = 1;
-      fe_go[b]    = 1'b1;
+      fe_go[b]    = band_used[b];
     end
     fork
       begin
@@ -1400,6 +1699,7 @@ module tb_e2e
                                         ar_taken[p]));
     end
     for (int b = 0; b < NB; b++) begin
+      if (!band_used[b]) continue;
       check(band_count[b] != 0 && band_first[b] == 0,
             $sformatf("band %0d first sample after reset at tick %0d", b, band_first[b]));
     end
@@ -1407,16 +1707,19 @@ module tb_e2e
     u_host_b.no_delay = 1'b0;
     u_lock.no_delay   = 1'b0;
     for (int p = 0; p < 3; p++) port_lock[p].put();
+    checking = 1'b1;
   endtask
 
   // Bench state that a core reset clears
   task automatic forget_all();
-    sn_e2e_reset(CODE_WORDS, NB);
+    sn_e2e_reset(CODE_WORDS, 2 * NB);
+    stages_reset();
     stream_count = 0;
     stream_of.delete();
     for (int s = 0; s < SLOTS; s++) begin
-      slot_stream[s] = -1;
-      chan_gen[s]    = 0;
+      slot_stream[s]   = -1;
+      shadow_stream[s] = -1;
+      chan_gen[s]      = 0;
       chan_lane[s]   = 0;
     end
     ring_gen   = '{0, 0};
@@ -1432,6 +1735,74 @@ module tb_e2e
   endtask
 
   // ===========================================================================
+  // Interference checks
+  // ===========================================================================
+  // Prompt-to-noise power over the first records of a model stream, in dB
+  function automatic real prompt_to_noise_db(int s);
+    real prompt;
+    real noise;
+    prompt = 0.0;
+    noise  = 0.0;
+    for (int r = 0; r < int'(want_records); r++) begin
+      prompt += real'(sn_e2e_record_word(s, r, 12));
+      noise  += real'(sn_e2e_record_word(s, r, 13));
+    end
+    if (noise <= 0.0 || prompt <= 0.0) return -999.0;
+    return 10.0 * $log10(prompt / noise);
+  endfunction
+
+  task automatic check_interference(int unsigned slot);
+    int unsigned     band;
+    logic [31:0]     data;
+    longint unsigned read_start;
+    longint unsigned low;
+    longint unsigned high;
+    int unsigned     jammer_word;
+    int              distance;
+    real             measured;
+    real             reference;
+    band = plan[slot].band;
+
+    // Blanked samples, counted by the band and by the model
+    read_start = tick;
+    page_read(plan[slot].part, PAGE_BAND + 18'(band * 'h100) + BLOCK_BLANK_COUNT, data);
+    low  = blank_count_at(int'(band), read_start);
+    high = blank_count_at(int'(band), tick);
+    check(longint'(data) >= low && longint'(data) <= high, $sformatf(
+          "band %0d blank count %0d, model %0d to %0d", band, data, low, high));
+    if (blank_on) check(data != 0, $sformatf("band %0d blanked no sample", band));
+    $display("band %0d blanked samples %0d (model %0d to %0d)", band, data, low, high);
+
+    // Notch 0 near the jammer
+    if (notch_on && $value$plusargs("jammer_word=%h", jammer_word)) begin
+      page_read(plan[slot].part, PAGE_BAND + 18'(band * 'h100) + BLOCK_NOTCH_STATE, data);
+      distance = int'((data[19:0] - 20'(jammer_word)) & 20'hFFFFF);
+      if (distance >= 524288) distance -= 1048576;
+      $display("band %0d notch 0 frequency word %05x, jammer %05x, distance %0d (bound %0d)",
+               band, data[19:0], jammer_word, distance, NOTCH_FREQ_BOUND);
+      check(distance <= int'(NOTCH_FREQ_BOUND) && distance >= -int'(NOTCH_FREQ_BOUND),
+            $sformatf("notch 0 of band %0d is %0d words from the jammer", band, distance));
+    end
+
+    // Prompt-to-noise power against the jammer-free shadow channel
+    if (reference_on) begin
+      void'(sn_e2e_predict(shadow_stream[slot]));
+      measured  = prompt_to_noise_db(slot_stream[slot]);
+      reference = prompt_to_noise_db(shadow_stream[slot]);
+      $display("channel %0d prompt to noise %.2f dB, jammer-free %.2f dB, %s", plan[slot].chan,
+               measured, reference, notch_on ? "notch on" : "notch off");
+      if (notch_on) begin
+        check(measured >= reference - PN_LOSS_BOUND_DB, $sformatf(
+              "prompt to noise %.2f dB with the notch, jammer-free %.2f dB", measured, reference));
+      end else if ($test$plusargs("expect_loss")) begin
+        check(measured < reference - PN_LOSS_BOUND_DB, $sformatf(
+              "prompt to noise %.2f dB without the notch is not below %.2f dB", measured,
+              reference - PN_LOSS_BOUND_DB));
+      end
+    end
+  endtask
+
+  // ===========================================================================
   // Scenarios
   // ===========================================================================
   // A few channels, each until it has its records
@@ -1444,12 +1815,16 @@ module tb_e2e
     forever begin
       bit done;
       repeat (1024) @(posedge clk);
-      check_arrivals();
       done = 1'b1;
       for (int s = 0; s < slot_count; s++) begin
         if (plan[s].used && streams[slot_stream[s]].checked < want_records) done = 1'b0;
       end
       if (done) break;
+    end
+
+    // Interference stages of the bands in use
+    for (int s = 0; s < slot_count; s++) begin
+      if (plan[s].used) check_interference(s);
     end
   endtask
 
@@ -1509,6 +1884,18 @@ module tb_e2e
     traffic_on = 1'b0;
     wait fork;
     run_until(tick + 4096);
+
+    // The run must have met every case it is meant to show
+    check_overdue(1'b0);
+    check(meas_by_seq.size() >= 2 && meas_boundary != 0 && meas_first_job != 0,
+          $sformatf("measurement captures: %0d epochs, %0d on a job boundary, %0d in a first record",
+                    meas_by_seq.size(), meas_boundary, meas_first_job));
+    check(churn_ticks == 0 || (churns != 0 && meas_churned != 0),
+          $sformatf("%0d churns, %0d captures of reallocated channels", churns, meas_churned));
+    check(slew_count == 0 || (slews != 0 && meas_slewed != 0),
+          $sformatf("%0d slews, %0d captures after a slew", slews, meas_slewed));
+    check(pps_rises >= 2 && tm_records == 2 * (parts_used[1] ? 2 : 1),
+          $sformatf("%0d PPS pulses, %0d time-mark records", pps_rises, tm_records));
   endtask
 
   task automatic scenario_soft_reset(longint unsigned run_ticks);
@@ -1583,7 +1970,7 @@ module tb_e2e
       lock_write(LOCK_WINDOW + 18'(16 * p + 12), {24'd0, WINDOW_SIZE[39:32]});
     end
     setup_bands();
-    for (int b = 0; b < NB; b++) fe_go[b] = 1'b1;
+    for (int b = 0; b < NB; b++) fe_go[b] = band_used[b];
     parts_used = '{1, 0};
     setup_ring(0);
 
@@ -1807,12 +2194,140 @@ module tb_e2e
     end
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Isolation of partition A from partition B
+  // ---------------------------------------------------------------------------
+  localparam logic [AXI_ADDR_W-1:0] PEAK_OFFSET     = 40'h00_0004_0000;
+  localparam logic [AXI_ADDR_W-1:0] SNAPSHOT_OFFSET = 40'h00_0008_0000;
+  localparam int unsigned           PEAK_RING_SIZE  = 64;
+  localparam int unsigned           STALLED_SIZE    = 32;
+
+  bit          flood_on;
+  int unsigned acq_accepted;
+  int unsigned acq_full;
+  longint unsigned release_ticks;
+
+  // Jobs of 1,024 points, one block and four bins over B's own code region and
+  // window, submitted whenever B's queue has room
+  task automatic acquisition_flood(int unsigned part);
+    logic [AXI_ADDR_W-1:0] peak_base;
+    logic [AXI_ADDR_W-1:0] snapshot;
+    logic [31:0]           status;
+    int unsigned           tag;
+    peak_base = WINDOW_BASE[part] + PEAK_OFFSET;
+    snapshot  = WINDOW_BASE[part] + SNAPSHOT_OFFSET;
+    page_write(part, REG_PEAK_BASE_LO, peak_base[31:0]);
+    page_write(part, REG_PEAK_BASE_HI, {24'd0, peak_base[39:32]});
+    page_write(part, REG_PEAK_SIZE, PEAK_RING_SIZE);
+    page_write(part, REG_PEAK_CTRL, 32'd1);
+    page_write(part, REG_ACQ_SNAPSHOT_LO, snapshot[31:0]);
+    page_write(part, REG_ACQ_SNAPSHOT_HI, {24'd0, snapshot[39:32]});
+    page_write(part, REG_ACQ_SNAPSHOT_BEATS, 32'd4096);
+    page_write(part, REG_ACQ_CODE, 32'(part == 0 ? 0 : CODE_WORDS / 2));
+    page_write(part, REG_ACQ_CODE_LENGTH, 32'd4092);
+    page_write(part, REG_ACQ_MODE, 32'h0001_01A0);
+    page_write(part, REG_ACQ_CARRIER_RATE, 32'd0);
+    page_write(part, REG_ACQ_RESAMPLE_RATE, 32'h8000_0000);
+    page_write(part, REG_ACQ_CODE_RATE, 32'h2000_0000);
+    page_write(part, REG_ACQ_DOPPLER, 32'h0001_0000);
+    page_write(part, REG_ACQ_BINS, 32'd4);
+    page_write(part, REG_ACQ_THRESHOLD, 32'hFFFF_FFFF);
+    while (flood_on) begin
+      page_read(part, REG_ACQ_STATUS, status);
+      if (status[2:0] < 4) begin
+        page_write(part, REG_ACQ_TAG, tag++);
+        page_write(part, REG_ACQ_SUBMIT, 32'd1);
+        page_read(part, REG_ACQ_STATUS, status);
+        if (status[9]) acq_accepted++;
+        else begin
+          check(status[10] && status[14:12] == 3'd1,
+                $sformatf("acquisition job refused with status 0x%08x", status));
+          acq_full++;
+        end
+      end
+      repeat (512) @(posedge clk);
+    end
+  endtask
+
+  // B's ring takes an error response, then B frees a running channel. The
+  // DMA bit of its status must read 0 in the first read after the FREE, and
+  // the channel is allocated again and started on another lane.
+  task automatic halt_and_release(int unsigned part);
+    logic [31:0]     data;
+    int unsigned     candidates[$];
+    int unsigned     slot;
+    int unsigned     lane;
+    int unsigned     polls;
+    longint unsigned freed;
+    u_mem.error_base = ring_base(part);
+    u_mem.error_limit = ring_base(part) + REC_BYTES * ring_size[part];
+    halt_expected[part] = 1'b1;
+    do begin
+      repeat (256) @(posedge clk);
+      page_read(part, PAGE_DUMP_STATUS, data);
+      polls++;
+    end while (!data[1] && polls < 400);
+    check(data[1], $sformatf("partition %0d ring not halted by the error response", part));
+    $display("isolation: partition %0d ring halted at tick %0d", part, tick);
+
+    for (int s = 0; s < slot_count; s++) begin
+      if (plan[s].used && plan[s].part == part && slot_stream[s] >= 0) candidates.push_back(s);
+    end
+    if (candidates.size() == 0) return;
+    slot = candidates[rng.below(candidates.size())];
+    lane = other_lane(part, chan_lane[plan[slot].chan], 64 / BAND_RATE_DIV[plan[slot].band]);
+    chan_expect(part, plan[slot].chan, CHAN_FREE, 0, RESULT_OK, "FREE under a halted ring");
+    freed = tick;
+    release_load(slot);
+    retire(slot_stream[slot]);
+    chan_gen[plan[slot].chan]++;
+    page_read(part, chan_reg(plan[slot].chan, CHAN_STATUS), data);
+    check(!data[5], $sformatf("channel %0d STATUS 0x%08x after FREE: records still held", plan[slot].chan, data));
+    wait_idle(slot);
+    release_ticks = tick - freed;
+    $display("isolation: channel %0d released %0d clocks after FREE under the halted ring",
+             plan[slot].chan, release_ticks);
+    allocate(slot, lane);
+    wait_idle(slot);
+    start(slot, 2048);
+  endtask
+
+  task automatic scenario_isolation(longint unsigned run_ticks, longint unsigned churn_ticks);
+    lossy[1]        = 1'b1;
+    ring_stalled[1] = 1'b1;
+    ring_size[1]    = STALLED_SIZE;
+    scenario_rated_start();
+    traffic_on = 1'b1;
+    flood_on   = 1'b1;
+    fork
+      churn_loop(1, churn_ticks);
+      acquisition_flood(1);
+      begin
+        repeat (3) begin
+          repeat (run_ticks / 5) @(posedge clk);
+          slew_one(1, 30000);
+        end
+      end
+    join_none
+    run_until(tick + run_ticks / 2);
+    ring_stalled[1] = 1'b0;
+    halt_and_release(1);
+    run_until(tick + run_ticks / 2);
+    traffic_on = 1'b0;
+    flood_on   = 1'b0;
+    wait fork;
+    run_until(tick + DUMP_LATENCY);
+    $display("isolation: B acquisition jobs %0d accepted, %0d refused as full, %0d peak records, B dump records landed %0d",
+             acq_accepted, acq_full, class_records[1][CLASS_PEAK], class_records[1][CLASS_DUMP]);
+    check(acq_accepted != 0 && class_records[1][CLASS_PEAK] != 0,
+          "partition B ran no acquisition job");
+  endtask
+
   // ===========================================================================
   // Test
   // ===========================================================================
   initial begin
     string           seed;
-    int unsigned     want_records;
     int unsigned     margin;
     int unsigned     run_us;
     int unsigned     churn_us;
@@ -1824,14 +2339,18 @@ module tb_e2e
     if (!$value$plusargs("scenario=%s", scenario)) scenario = "channels";
     if (!$value$plusargs("records=%d", want_records)) want_records = 5;
     if (!$value$plusargs("start_margin=%d", margin)) margin = 2048;
+    if (!$value$plusargs("start_sample=%d", start_sample)) start_sample = 0;
     if (!$value$plusargs("run_us=%d", run_us)) run_us = 4000;
     if (!$value$plusargs("churn_us=%d", churn_us)) churn_us = 0;
     if (!$value$plusargs("slews=%d", slew_count)) slew_count = 0;
     if (!$value$plusargs("count=%d", count)) count = 8;
     verbose = $test$plusargs("verbose");
     share   = '{SHARE_DEFAULT, SHARE_DEFAULT};
-    if ($test$plusargs("slow_memory")) u_mem.slow_mode(1'b1);
+    // One write beat in four clocks, the acceptance of the latency guarantee
+    slow_default = !$test$plusargs("fast_memory");
+    u_mem.slow_mode(slow_default);
     read_plan("channel.txt");
+    read_interference();
     forget_all();
     $display("seed %s, scenario %s, %0d channels", seed, scenario, slot_count);
 
@@ -1841,6 +2360,7 @@ module tb_e2e
     repeat (8) @(posedge clk);
     rst_n = 1'b1;
     wait (!port_blocked);
+    checking = 1'b1;
 
     case (scenario)
       "channels":    scenario_channels(want_records, margin);
@@ -1851,9 +2371,12 @@ module tb_e2e
       "admission":   scenario_admission();
       "commit_race": scenario_commit_race(count);
       "reassign":    scenario_reassign(count);
+      "isolation":   scenario_isolation(longint'(run_us) * TICKS_PER_MS / 1000,
+                                        longint'(churn_us) * TICKS_PER_MS / 1000);
       default:       $fatal(1, "unknown scenario %s", scenario);
     endcase
 
+    checking = 1'b0;
     final_checks();
     report();
     $finish;
