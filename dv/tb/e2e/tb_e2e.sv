@@ -1039,20 +1039,22 @@ module tb_e2e
     page_write(part, PAGE_DUMP_CTRL, 32'd1);
   endtask
 
+  // CODE_ADDR is one register for both SRAMs, so it is written again whenever
+  // the next word is not the one that it points to
   task automatic load_codes(int unsigned part);
-    int unsigned next_addr[2];
-    next_addr = '{32'hFFFF_FFFF, 32'hFFFF_FFFF};
+    logic [31:0] next_addr;
+    next_addr = 32'hFFFF_FFFF;
     for (int s = 0; s < slot_count; s++) begin
       if (!plan[s].used || plan[s].part != part) continue;
       foreach (code_words[s][k]) begin
         sn_code_word_t word;
+        logic [31:0]   addr;
         word = code_words[s][k];
-        if (next_addr[word.pilot] != word.addr) begin
-          page_write(part, REG_CODE_ADDR, {1'(word.pilot), 18'd0, 13'(word.addr)});
-        end
+        addr = {1'(word.pilot), 18'd0, 13'(word.addr)};
+        if (next_addr != addr) page_write(part, REG_CODE_ADDR, addr);
         page_write(part, REG_CODE_DATA_LO, word.data[31:0]);
         page_write(part, REG_CODE_DATA_HI, word.data[63:32]);
-        next_addr[word.pilot] = word.addr + 1;
+        next_addr = addr + 1;
         sn_e2e_code(word.pilot, word.addr, word.data);
       end
     end
