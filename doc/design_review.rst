@@ -60,7 +60,7 @@ The first review produced the following findings.
      - A generation per channel in flops, bumped on allocation, free and ownership change, is
        carried by every job, write-back, dump, update and record. A busy bit is visible to every
        lane, and stop or free completes only when nothing of the channel is in flight.
-     - ``ctx_free_realloc``, ``sched_busy_churn``, ``trk_stale_queue``, ``dma_release`` (stale records dropped by generation, a freed channel released under a halted ring and under a stalled memory, reallocation to the other partition)
+     - ``ctx_free_realloc``, ``sched_busy_churn``, ``trk_stale_queue``, ``dma_release`` (stale records dropped by generation, a freed channel released under a halted ring and under a stalled memory, reallocation to the other partition), ``e2e_isolation_large`` (a channel freed under a halted ring through ``sn_top`` and started on another lane)
    * - 6
      - A partition soft reset clears its ring while its 8-beat burst has sent 3 W beats. The
        remaining beats are never sent, and the other partition's next burst can never send data.
@@ -68,7 +68,7 @@ The first review produced the following findings.
      - The soft reset fences the partition's traffic first, sends the W beats of every issued
        burst, drains and discards its B and R responses, then clears. The page accepts no
        transfer until this ends, within the bound the specification states.
-     - ``dma_rings`` (burst half sent under slow memory, other partition in order), ``dma_reads`` (reads outstanding at the soft reset, beats discarded, idle only after the last R beat), ``top_soft_reset_large``, ``top_soft_reset_small``
+     - ``dma_rings`` (burst half sent under slow memory, other partition in order), ``dma_reads`` (reads outstanding at the soft reset, beats discarded, idle only after the last R beat), ``top_soft_reset_large``, ``top_soft_reset_small``, ``e2e_soft_reset_large`` and ``e2e_soft_reset_small`` (each partition reset through ``sn_top`` with a burst half sent under one beat in four clocks, the other partition's records exact and on time)
    * - 7
      - Two channels started 3 ms in the past on a shared lane release 72 jobs at once, which run
        ahead of the other partition's next job and make it miss its deadline.
@@ -91,7 +91,7 @@ The first review produced the following findings.
      - High
      - Dump intervals under 1 ms at the nominal chip rate and code rates above the code engine's
        capacity are refused. The tracking processor serves one queue per partition alternately.
-     - ``ctx_start_checks`` (interval), ``cs_refusal`` (code rate), ``trk_alternate`` (alternate service under a flood). The isolation run with B at its shortest interval is not built.
+     - ``ctx_start_checks`` (interval), ``cs_refusal`` (code rate), ``trk_alternate`` (alternate service under a flood), ``e2e_isolation_large`` (B churns, slews, floods acquisition and has its ring halted while A's records stay exact and on time). B at its shortest dump interval with all its channels dumping at once is not built.
    * - 10
      - 32 E1 and 32 E6 memory codes need 4,608 words in each code SRAM, which held 4,096.
      - High

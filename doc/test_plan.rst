@@ -106,7 +106,9 @@ The scenarios are listed in the following table.
        sample so that their epochs stay aligned, the memory model at one write beat in four clocks
        with random AW and B delays. The first measurement epoch falls on the end of the first job
        of every channel at 24.552 Msps. Each partition frees a random running channel every
-       0.8 ms, allocates it on another lane that admits it, configures and starts it again. Two
+       0.8 ms, allocates it on another lane that admits it, configures and starts it again.
+       Before the FREE the bench reads ``STATUS`` up to 200 times for a moment with the job, dump
+       and record bits all set, and it counts the churns that met one. Two
        slews of 30,000 samples (more than a 1 ms code period) are committed on channels at
        24.552 Msps while their previous dump is in flight. A write from each partition to a
        channel of the other is refused with SLVERR after every churn, and the victim's records
@@ -152,10 +154,44 @@ The scenarios are listed in the following table.
        another lane and started. Partition A's records are checked in full, and B's records that
        land are checked word for word with missing ones allowed.
    * - ``e2e_e1_pilot_*``, ``e2e_e5a_large``, ``e2e_l5_small``, ``e2e_two_partitions_large``
-     - One or two channels started a little after the write index, three records each.
+     - One or two channels started a little after the write index, five records each.
+   * - ``e2e_pulses_*``, ``e2e_cw_*``
+     - One channel with pulse pairs and the blanker, or a CW jammer with notch 0 on or off. The
+       blank count and the notch frequency word are read back, and the prompt-to-noise power is
+       compared with a shadow stream of the model on the jammer-free samples.
+   * - ``e2e_e5_altboc_closed_large``
+     - One E5 AltBOC channel started in closed loop at a fixed sample, six records bit-exact
+       against the loop model.
 
 The long rated-mix runs (``make rated``) are the same scenario with 45 ms of traffic, 12 slews and
-the same churn. Their manifests are in ``dv/tests/rated/``, so ``make test`` does not run them.
+the same churn. Their manifests are in ``dv/tests/rated/``, so ``make test`` does not run them,
+and ``make rated`` prints the run time of each.
+
+Build and Run Times
+-------------------
+
+Every ``e2e_`` and ``rated_`` manifest of one build names the same sources and options, so the
+first test of a build compiles the bench and the others reuse it. The large build was measured
+both ways on the same generated C++, compiled at the same time on one machine.
+
+=====================================  ================  ================
+Measurement                            ``-O1``           ``-O0``
+=====================================  ================  ================
+Compile of the large build, 2 jobs     860 s             413 s
+150,000 clocks of the soft-reset run   77 s of CPU       over 227 s of CPU
+=====================================  ================  ================
+
+The large-build tests simulate about 50 ms of signal in all, so the slower simulation at ``-O0``
+costs far more than its faster compile saves, and the build stays at the default ``-O1``. With
+the default grouping of the generated C++ into two files, the ``-O1`` compile had built 11 of 106
+objects after 7 minutes and was stopped.
+
+The measured times are listed in the following table. They were taken on an 8-core machine with
+a load average of 23 to 28 from other jobs, so they are about three times the times on an idle
+machine. A build row gives Verilator's wall time for elaboration, conversion and C++ compile,
+and a test row gives the simulated time and the wall and CPU time of the simulation alone.
+
+TIMES_TABLE_PLACEHOLDER
 
 Rated Mixes
 -----------
