@@ -30,7 +30,8 @@ Prefix             Scope
 ``cs_``            Code generators, memory codes, rated-mix code load, refusals, reset
 ``lane_``          Lane against its testbench model: every modulation, masks, commands, rate
 ``cluster_``       Code unit and lanes against the reference model for every signal type
-``sched_``         Admission, EDF order, deadline key wrap and late ranks, hold, resume, churn
+``sched_``         Admission, EDF order, deadline key wrap and late ranks, hold, resume, churn,
+                   control register forced to an ALLOC in reset
 ``ctx_``           Commit race, start checks, null entries, free and reallocate, lock change
 ``trk_``           Records and loop state against the testbench model, stale drops, aligned
                    bursts with every loop enabled, alternate service, reset, directed loop

@@ -346,11 +346,11 @@ and the tracking processor's update writes. A lane therefore restores one job in
 Scheduling
 ----------
 
-Each lane's scheduler holds a slot table of 64 entries. The flags and narrow copies that the
-comparator tree and the release check read every cycle are kept in flops. The full start sample,
-epoch and deadline of each slot are kept in a record table of 64 words, a single-port RAM behind
-``sn_ram_sp``, which is read only for the winner of the tree. The fields of a slot are listed in
-the following table.
+Each lane's scheduler holds a slot table of 64 entries. The flags that decide whether a slot is a
+candidate are kept in flops. The start sample, epoch, deadline and channel of each slot's next
+job are kept in a record table of 64 words, and the slot's rank key in a key table of 16 rows of
+four keys. Both tables are single-port RAMs behind ``sn_ram_sp``. The fields of a slot are listed
+in the following table.
 
 ==============  ======  =======  ==================================================================
 Field           Bits    Storage  Meaning
@@ -360,7 +360,6 @@ run             1       flops    Channel RUNNING as seen by the scheduler
 busy            1       flops    A job of the slot is in flight
 pending         1       flops    Record not yet written after ALLOC, START or a write-back
 released        1       flops    Job released, kept until the start sample changes
-far             1       flops    Start sample too far ahead for the narrow release compare
 late            1       flops    t is above D
 stale           1       flops    t is above D + 2^14
 resuming        1       flops    Rank below every job that is not resuming
@@ -368,13 +367,14 @@ epoch_start     1       flops    The next job starts an epoch
 parity          1       flops    Epoch of the next job, bit 0
 present         2       flops    Present bits of the update entries, by parity
 part            1       flops    Owner partition
-chan            7       flops    Channel number
+chan            7       flops    Channel number, matched against write-backs and update entries
 band            2       flops    Band
-release_word    9       flops    Ring word that completes the job, mod 2^9
-deadline_low    16      flops    D mod 2^16, the deadline key
-start           48      table    s
-epoch           32      table    Epoch of the next job
-deadline        64      table    D
+start           48      record   s
+epoch           32      record   Epoch of the next job
+deadline        64      record   D
+chan            7       record   Channel number
+deadline key    16      key      D mod 2^16
+chan            7       key      Channel number
 ==============  ======  =======  ==================================================================
 
 The scheduler registers ``ctl_i``, ``update_i`` and ``wb_i``. A change that the store drives in
@@ -383,82 +383,78 @@ cycle c is applied by the scheduler in cycle c + 1, and the text below counts fr
 Release and deadline
 ~~~~~~~~~~~~~~~~~~~~
 
-A slot's job is released in cycle c + 3 when W(b) in cycle c is at least s + 2,048, and it stays
-released until the start sample changes. Because W(b) is a multiple of 128, the check is made on
-ring words. The slot keeps its release word r = ceil((s + 2,048) / 128) mod 2^9, the scheduler
-keeps w(b) = W(b) / 128 of two cycles earlier, and the job is released when (w(b) - r) mod 2^9 is
-below 2^8. This is exact while the release word lies less than 2^8 words (32,768 samples) above
-w(b), and a start further ahead is handled as a far start (section `Deadline key`_).
-
-The scheduler keeps a tick base B(b) per band. When W(b) differs from its value in the previous
-cycle, B(b) becomes t(c) minus R(b) W(b), both of that cycle c, so B(b) + R(b) n is the tick at
-which the ring's write index passes sample n. B(b) is 0 from core reset until W(b) first
-changes. A job's deadline is
+The scheduler registers W(b) and keeps a step tick T(b) per band. In every cycle in which bit 7 of
+W(b) differs from its value in the previous cycle, T(b) takes t of that cycle. W(b) must advance
+by one ring word (128 samples) at a time, so T(b) is the tick at which W(b) last changed. The tick
+base is B(b) = T(b) - R(b) W(b), which is 0 from core reset until W(b) first changes, so
+B(b) + R(b) n is the tick at which the ring's write index passes sample n. A job's deadline is
 
     D = B(b) + R(b) (s + 4,096),
 
 the tick at which its last sample reaches the ring (its release tick) plus 2,048 R(b) ticks.
 
-A START or a write-back that is not dropped enters a two-stage record pipeline in the cycle a in
-which the scheduler applies it. D is computed in cycle a + 1 with the value of B(b) in that
-cycle. In cycle a + 2 the record is written to the table, the slot's narrow copies are loaded,
-and late, stale, released and far are set from the full 64-bit and 48-bit values of that cycle.
-The slot is pending from a until the write and is not a candidate while pending. A START that
-the scheduler applies in the same cycle as a write-back waits one cycle.
+A job is released when W(b) is at least s + 2,048, which is checked as (W(b) - s - 2,048) mod 2^48
+below 2^47, with the registered W(b) of the previous cycle. A job is late when t is above D and
+stale when t is above D + 2^14. Released, late and stale are evaluated from the full values when a
+record is written and again by the scan below. They are only set by the scan, and all three stay
+as they are until the record is written again, except that released is cleared when the start
+sample changes.
 
-Deadline key
-~~~~~~~~~~~~
+A START or a write-back that is not dropped enters a record pipeline in the cycle a in which the
+scheduler applies it. D is computed in cycle a + 1 with B(b) of that cycle. In cycle a + 2 the
+record is written to the record table and the key to the key table, and released, late and stale
+are evaluated. In cycle a + 3 the slot takes them, with epoch_start and parity, and pending is
+cleared. The slot is not a candidate while pending. A START that the scheduler applies in the
+same cycle as a write-back waits one cycle, and two STARTs are never applied in consecutive
+cycles. An ALLOC or START of the slot in cycle a + 2 drops the evaluation.
 
-The deadline key of a slot is D mod 2^16. While a slot is released, late is set in the cycle
-after t mod 2^16 equals the key, and stale is set in the cycle after t mod 2^16 equals
-(key + 2^14) mod 2^16 while late is already set. Both stay set until the record is written
-again. This tracking relies on t advancing by one every cycle and on a released job's deadline
-lying no more than 2,048 R(b) ticks (8,192 at most) ahead, so the key cannot wrap before the
-deadline passes. The slot's rank is given in the following table.
-
-=====  ========  ============================================
-Rank   Name      Condition
-=====  ========  ============================================
-0      stale     stale set
-1      late      late set, stale clear
-2      on time   late clear
-=====  ========  ============================================
-
-A far start is a start whose full release word lies 2^8 or more words above w(b) when its record
-is written. The slot is not released while far is set. In every cycle in which the record table
-is neither written nor read for the winner, the scheduler reads the record of one slot in turn
-(slot 0, 1, ..., 63, 0), and when that slot is far and its full release word lies less than 2^8 words
-above w(b) two cycles later, far is cleared. The narrow release check applies from then on. A
-far start therefore waits for at most 64 idle table cycles after it comes within 2^8 words, which
-is more than 1.3 ms before its release.
+The record table is scanned for jobs that become released, late or stale while they wait. In every
+cycle in which the record table is not written, not read for a decision or a deadline miss, and
+not written in the next cycle, the scheduler reads the record of one slot in turn (slot 0, 1, ...,
+63, 0). It evaluates the record in the next cycle, and the cycle after that the slot's released,
+late and stale flags are set where the evaluation is true, unless the slot is then free or pending
+or the evaluation was dropped as above. A slot is therefore checked at least once in every 64 scan
+reads, and a scan of the table takes 64 cycles plus the cycles in which the table serves the
+record pipeline, decisions and deadline misses.
 
 Candidates and rank
 ~~~~~~~~~~~~~~~~~~~
 
 A slot is a candidate in a cycle when it is allocated, RUNNING, released, not pending, not busy
-and not held. Candidates are ranked by the key {resuming, rank, deadline key, channel}, smallest
+and not held. Candidates are ranked by the key {resuming, stale, deadline key, channel}, smallest
 first:
 
 * every resuming job ranks below every job that is not resuming;
-* a lower rank goes first, so a stale job before a late job and a late job before one on time;
-* within the late and the on-time rank, deadline keys a and b are compared modulo 2^16, and a is
+* a stale job goes before a job that is not stale;
+* between two jobs that are not stale, deadline keys a and b are compared modulo 2^16, and a is
   earlier when (a - b) mod 2^16 is 2^15 or more;
 * a tie, and any pair of stale jobs, goes to the lower channel number.
 
-The modulo compare gives the deadline order exactly, because the deadlines of one rank lie within
-2^15 ticks of each other. The order among stale jobs ignores their deadlines. A pipelined
-comparator tree of 6 levels, registered after every second level, takes the candidates of cycle
-c and presents the winner in cycle c + 3.
+The modulo compare gives the deadline order exactly. A released job's deadline lies at most
+2,048 R(b) ticks (8,192 at most) above t, and a job that is not marked stale has a deadline less
+than 2^14 ticks plus one scan of the table below t, so the deadlines that are compared lie within
+2^15 ticks of each other. A job that is late ranks by its deadline ahead of every job on time. The
+order among stale jobs ignores their deadlines.
 
-In a cycle d0 in which the tree presents a winner whose slot is still a candidate with the same
-key, and the record table is not written, the scheduler reads the winner's record. In cycle
-d = d0 + 1 it decides for the winner when the slot is still a candidate, the store shows the
-channel RUNNING, the lane's and the store's job ready inputs are high and no job is being
-issued. The job is issued in cycle d + 1 for exactly one cycle, with the generation of cycle d and
-the start, epoch and deadline of the record. The slot and the channel's ``busy`` bit are set in
-d, and for an epoch-start job the slot's present bit of parity E mod 2 is cleared. Both ready
-inputs must stay high from d until the job is issued. A decision is therefore made while the lane
-runs its current job, once per job.
+The comparator tree is shared in time. In every cycle in which the key table is not written, it
+reads one row of four keys (rows 0 to 15 in turn), and in the next cycle it takes the candidate,
+resuming and stale flags of those four slots and compares them in two pairs. The cycle after, the
+row's winner is compared with the best of the pass so far. After row 15 the winner of the pass
+becomes the tree's result and replaces any result not yet taken. A pass therefore takes 16 cycles
+plus one for each key write, and it ranks each slot as it was when its row was read.
+
+In a cycle d0 in which the tree holds a result, the result's slot is still a candidate, both
+job ready inputs are high, no job is being decided or issued, and the record table is not written
+or read for a deadline miss, the scheduler reads the winner's record and takes the result. In
+cycle d = d0 + 1 it decides for the winner when the slot is still a candidate, the record's
+channel and deadline key equal those the tree ranked, the store shows the channel RUNNING, both
+ready inputs are high and no job is being issued. The job is issued in cycle d + 1 for exactly
+one cycle, with the generation of cycle d and the start, epoch and deadline of the record, and
+``claim_o`` carries its channel in the same cycle. The slot's busy flag is set at the end of
+d + 1, and for an epoch-start job the slot's present bit of parity E mod 2 is cleared. The
+channel's ``busy`` bit shows from d + 1. Both ready inputs must stay high from d until the job is
+issued. A result that fails a check at d0 or d is dropped, and the next pass gives a new one. A
+decision is therefore made while the lane runs its current job, once per job.
 
 Resume from a hold
 ~~~~~~~~~~~~~~~~~~
@@ -467,22 +463,22 @@ A channel that was held for its update entry can come back with released jobs wh
 have passed, and earliest-deadline-first would run all of them before the on-time jobs of the
 other channels. Such a channel is ranked as resuming. A slot becomes resuming when the scheduler
 applies the entry write that ends its hold in a cycle in which its job is released and late is
-set (t above the job's deadline). It stays resuming until the record write of a write-back leaves
-it with a next job that is not yet released (W(b) below s + 2,048), which means the channel has
-caught up with the ring. START and ALLOC clear it.
+set. It stays resuming until the record write of a write-back leaves it with a next job that is
+not yet released (W(b) below s + 2,048), which means the channel has caught up with the ring.
+START and ALLOC clear it.
 
 Deadline misses
 ~~~~~~~~~~~~~~~
 
-A job misses its deadline when its write-back header is taken at a tick above D. The scheduler
-checks this in the cycle in which it applies the write-back, from the slot's late and stale
-flags and the difference of the header tick and the deadline key modulo 2^16, read as a signed
-number. The check is exact when the header was taken less than 2^14 ticks earlier, which the
-store's write-back sequence guarantees. The scheduler reports the miss on ``miss_o`` in the next
-cycle, and the store then sets ``FLAGS`` bit 1, increments the partition's miss counter and
-raises ``deadline_miss``. A dropped write-back is not checked. The job carries D, and the lane
-sets ``deadline_miss`` in a dump that it offers at a tick above D, so a job whose dump leaves
-before D and whose header follows after D is counted without a flag in the dump.
+A job misses its deadline when its write-back header is taken at a tick above D. In the cycle in
+which the scheduler applies a write-back that is not dropped, or in the next cycle when a record
+write takes the table, it reads the slot's record, which still holds the finished job. It
+compares the header tick with the record's D in the cycle after the read and reports a miss on
+``miss_o`` in the cycle after that. The store then sets ``FLAGS`` bit 1, increments the
+partition's miss counter and raises ``deadline_miss``. A dropped write-back is not checked. The
+job carries D, and the lane sets ``deadline_miss`` in a dump that it offers at a tick above D, so
+a job whose dump leaves before D and whose header follows after D is counted without a flag in
+the dump.
 
 Concurrent Requests
 -------------------
@@ -501,7 +497,7 @@ The outcome of requests that meet on one channel is fixed as follows.
   owner. Releasing the lane loads and slots of changed channels takes one cycle each, and no
   host write is performed until they are all released. Until its slot is released, a changed
   channel can still win a lane's comparator tree and be refused at the decision, so the lane may
-  wait up to one cycle per changed channel.
+  wait up to one pass of the tree per changed channel.
 * Free with a job, a dump and a record in flight. The FREE is accepted. The write-back is
   dropped and counted by the store, the dump and the record by the tracking processor and the DMA
   engine. The channel can be allocated again at once, on any lane, but START answers BUSY until
@@ -584,13 +580,13 @@ Port                      Dir  Type                             Description
 ``lane_ready_i``          in   1                                Lane can take a job
 ``ctx_ready_i``           in   1                                Store can take a job (``job_ready_o``)
 ``job_o``                 out  ``sn_job_t``                     Job, valid for one cycle
-``claim_o``               out  ``sn_sched_claim_t``             Channel decided in this cycle, to ``sn_sched_busy``
+``claim_o``               out  ``sn_sched_claim_t``             Channel of the job issued in this cycle, to ``sn_sched_busy``
 ``miss_o``                out  ``sn_sched_miss_t``              Deadline miss
 ========================  ===  ===============================  =================================================
 
-``sn_sched_busy`` holds the ``busy`` bit of every channel. It sets the bit at the end of the
-cycle of a claim from any lane and clears it at the end of the cycle in which ``sched_wb_o`` is
-valid for the channel. Its ports are listed in the following table.
+``sn_sched_busy`` holds the ``busy`` bit of every channel. A claim from any lane shows on
+``busy_o`` in its own cycle and sets the bit at the end of that cycle. The bit is cleared at the
+end of the cycle in which ``sched_wb_o`` is valid for the channel. Its ports are listed in the following table.
 
 ========================  ===  ===============================  =================================================
 Port                      Dir  Type                             Description

@@ -29,11 +29,10 @@ module sn_sched
 );
 
   localparam int unsigned S = SCHED_SLOTS;
-  localparam int unsigned R = RELEASE_W;
   localparam int unsigned K = KEY_DEADLINE_W;
 
   // ---------------------------------------------------------------------------
-  // Slot flags and narrow copies
+  // Slot flags
   // ---------------------------------------------------------------------------
   logic [S-1:0]                 valid_q;
   logic [S-1:0]                 run_q;
@@ -41,8 +40,7 @@ module sn_sched
   logic [S-1:0]                 resuming_q;
   logic [S-1:0]                 released_q;
   logic [S-1:0]                 pending_q;
-  logic [S-1:0]                 far_q;
-  logic [S-1:0]                 expired_q;
+  logic [S-1:0]                 late_q;
   logic [S-1:0]                 stale_q;
   logic [S-1:0]                 epoch_start_q;
   logic [S-1:0]                 parity_q;
@@ -50,8 +48,6 @@ module sn_sched
   logic [S-1:0]                 part_q;
   logic [S-1:0][  CHAN_W-1:0]   chan_q;
   logic [S-1:0][  BAND_W-1:0]   band_q;
-  logic [S-1:0][       R-1:0]   word_low_q;
-  logic [S-1:0][       K-1:0]   deadline_q;
 
   // ---------------------------------------------------------------------------
   // Input registers
@@ -76,68 +72,74 @@ module sn_sched
   assign ctl_hit = ctl_q.valid && (32'(ctl_q.lane) == LANE);
 
   // ---------------------------------------------------------------------------
-  // Band tick base and write word
+  // Band tick base
   // ---------------------------------------------------------------------------
-  logic [NUM_BANDS-1:0][SIDX_W-1:0] widx_q;
-  logic [NUM_BANDS-1:0][SIDX_W-1:0] widx_last_q;
-  logic [   TICK_W-1:0]             tick_q;
-  logic [NUM_BANDS-1:0][TICK_W-1:0] base_q;
+  // The write index moves one ring word at a time, so its word bit 0 toggles
+  // on every change. The tick of that cycle is kept with the new word.
+  logic [   TICK_W-1:0]                 tick_q;
+  logic [   TICK_W-1:0]                 stale_tick_q;
+  logic                                 stale_armed_q;
   logic [NUM_BANDS-1:0][WORD_INDEX_W-1:0] word_q;
+  logic [NUM_BANDS-1:0][      TICK_W-1:0] step_tick_q;
 
   for (genvar b = 0; b < NUM_BANDS; b++) begin : g_band
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        widx_q[b]         <= '0;
-        widx_last_q[b]    <= '0;
-        base_q[b]         <= '0;
-        word_q[b]         <= '0;
+        word_q[b]      <= '0;
+        step_tick_q[b] <= '0;
       end else begin
-        widx_q[b]         <= ring_widx_i[b];
-        widx_last_q[b]    <= widx_q[b];
-        word_q[b]         <= widx_q[b][SIDX_W-1:WORD_SHIFT];
-        if (widx_q[b] != widx_last_q[b]) begin
-          base_q[b] <= tick_q - (TICK_W'(widx_q[b]) << rate_shift(BAND_IDX_W'(b)));
+        word_q[b] <= ring_widx_i[b][SIDX_W-1:WORD_SHIFT];
+        if (ring_widx_i[b][WORD_SHIFT] != word_q[b][0]) begin
+          step_tick_q[b] <= tick_i;
         end
       end
     end
   end
 
+  // The registered tick is t - 1. The stale tick, t - 1 - 2^14, is formed
+  // from it one cycle later because the tick steps by one every cycle.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      tick_q <= '0;
+      tick_q        <= '0;
+      stale_tick_q  <= '0;
+      stale_armed_q <= 1'b0;
     end else begin
-      tick_q <= tick_i;
+      tick_q        <= tick_i;
+      stale_tick_q  <= tick_q - TICK_W'(STALE_TICKS - 1);
+      stale_armed_q <= tick_q >= TICK_W'(STALE_TICKS - 1);
     end
   end
 
   // ---------------------------------------------------------------------------
   // Candidates and comparator tree
   // ---------------------------------------------------------------------------
-  logic          [S-1:0]      candidate;
-  sn_sched_key_t [S-1:0]      key;
-  logic                       tree_valid;
-  logic          [SLOT_W-1:0] tree_slot;
-  sn_sched_key_t              tree_key;
+  logic            [S-1:0]      candidate;
+  logic                         tree_valid;
+  logic            [SLOT_W-1:0] tree_slot;
+  sn_sched_order_t              tree_order;
+  logic                         key_write;
+  logic            [SLOT_W-1:0] key_write_slot;
+  sn_sched_order_t              key_write_order;
+  logic                         read_ok;
 
   for (genvar s = 0; s < S; s++) begin : g_candidate
     assign candidate[s] = valid_q[s] && run_q[s] && released_q[s] && !pending_q[s] &&
         !busy_q[s] && !(epoch_start_q[s] && !present_q[s][parity_q[s]]);
-    assign key[s].resuming = resuming_q[s];
-    assign key[s].rank = stale_q[s] ? RANK_STALE : expired_q[s] ? RANK_LATE : RANK_ON_TIME;
-    assign key[s].deadline = deadline_q[s];
-    assign key[s].chan = chan_q[s];
   end
 
-  sn_sched_tree #(
-      .LEAVES(S)
-  ) u_tree (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .valid_i(candidate),
-      .key_i  (key),
-      .valid_o(tree_valid),
-      .index_o(tree_slot),
-      .key_o  (tree_key)
+  sn_sched_tree u_tree (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .write_i      (key_write),
+      .write_slot_i (key_write_slot),
+      .write_order_i(key_write_order),
+      .candidate_i  (candidate),
+      .resuming_i   (resuming_q),
+      .stale_i      (stale_q),
+      .take_i       (read_ok),
+      .valid_o      (tree_valid),
+      .slot_o       (tree_slot),
+      .order_o      (tree_order)
   );
 
   // ---------------------------------------------------------------------------
@@ -165,50 +167,56 @@ module sn_sched
   // ---------------------------------------------------------------------------
   // Winner read and decision
   // ---------------------------------------------------------------------------
-  logic                read_ok;
   logic                read_q;
   logic   [SLOT_W-1:0] read_slot_q;
-  logic   [CHAN_W-1:0] read_chan_q;
+  sn_sched_order_t     read_order_q;
+  logic   [SLOT_W-1:0] issue_slot_q;
   logic                decide;
-  sn_job_t             job_q;
+  logic                job_valid_q;
+  sn_job_t             job_data_q;
   sn_job_t             job_d;
   logic                write_now;
+  logic                miss_read;
 
-  assign read_ok = tree_valid && candidate[tree_slot] && (key[tree_slot] == tree_key) &&
-      !write_now;
+  assign read_ok = tree_valid && candidate[tree_slot] && lane_ready_i && ctx_ready_i &&
+      !job_valid_q && !read_q && !write_now && !miss_read;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      read_q      <= 1'b0;
-      read_slot_q <= '0;
-      read_chan_q <= '0;
+      read_q       <= 1'b0;
+      read_slot_q  <= '0;
+      read_order_q <= '0;
+      issue_slot_q <= '0;
     end else begin
-      read_q      <= read_ok;
-      read_slot_q <= tree_slot;
-      read_chan_q <= tree_key.chan;
+      read_q       <= read_ok;
+      read_slot_q  <= tree_slot;
+      read_order_q <= tree_order;
+      issue_slot_q <= read_slot_q;
     end
   end
 
-  assign decide = read_q && candidate[read_slot_q] && chan_run_i[read_chan_q[CHAN_IDX_W-1:0]] &&
-      lane_ready_i && ctx_ready_i && !job_q.valid;
+  // The record read back must still carry the key the tree ranked
+  assign decide = read_q && candidate[read_slot_q] &&
+      (table_rdata.deadline[K-1:0] == read_order_q.deadline) &&
+      (table_rdata.chan == read_order_q.chan) &&
+      chan_run_i[read_order_q.chan[CHAN_IDX_W-1:0]] && lane_ready_i && ctx_ready_i && !job_valid_q;
 
   always_comb begin
-    job_d = '0;
-    if (decide) begin
-      job_d.valid       = 1'b1;
-      job_d.chan        = read_chan_q;
-      job_d.gen         = chan_gen_i[read_chan_q[CHAN_IDX_W-1:0]];
-      job_d.part        = sn_part_e'(part_q[read_slot_q]);
-      job_d.band        = band_q[read_slot_q];
-      job_d.start       = table_rdata.start;
-      job_d.deadline    = table_rdata.deadline;
-      job_d.epoch_start = epoch_start_q[read_slot_q];
-      job_d.epoch       = table_rdata.epoch;
-    end
+    job_d             = '0;
+    job_d.valid       = decide;
+    job_d.chan        = read_order_q.chan;
+    job_d.gen         = chan_gen_i[read_order_q.chan[CHAN_IDX_W-1:0]];
+    job_d.part        = sn_part_e'(part_q[read_slot_q]);
+    job_d.band        = band_q[read_slot_q];
+    job_d.start       = table_rdata.start;
+    job_d.deadline    = table_rdata.deadline;
+    job_d.epoch_start = epoch_start_q[read_slot_q];
+    job_d.epoch       = table_rdata.epoch;
   end
 
-  assign claim_o.valid = decide;
-  assign claim_o.chan  = read_chan_q;
+  // The claim leaves with the job, and sn_sched_busy shows it at once
+  assign claim_o.valid = job_valid_q;
+  assign claim_o.chan  = job_data_q.chan;
 
   // ---------------------------------------------------------------------------
   // Write-back and update matches
@@ -216,11 +224,7 @@ module sn_sched
   logic [     S-1:0] wb_match;
   logic [     S-1:0] update_match;
   logic [SLOT_W-1:0] wb_slot;
-  logic [     K-1:0] wb_deadline;
-  logic              wb_expired;
-  logic              wb_stale;
-  logic [     K-1:0] wb_margin;
-  logic              wb_late;
+  logic [BAND_W-1:0] wb_band;
   logic              wb_take;
   logic              alloc_busy;
   logic [     S-1:0] present_parity_set;
@@ -233,36 +237,62 @@ module sn_sched
 
   // One-hot select of the matched slot
   always_comb begin
-    wb_slot     = '0;
-    wb_deadline = '0;
-    wb_expired  = 1'b0;
-    wb_stale    = 1'b0;
+    wb_slot = '0;
+    wb_band = '0;
     for (int s = 0; s < S; s++) begin
       wb_slot |= wb_match[s] ? SLOT_W'(s) : '0;
-      wb_deadline |= wb_match[s] ? deadline_q[s] : '0;
-      wb_expired |= wb_match[s] && expired_q[s];
-      wb_stale |= wb_match[s] && stale_q[s];
+      wb_band |= wb_match[s] ? band_q[s] : '0;
     end
   end
 
-  // The header tick trails the current tick by the write-back beats, far less
-  // than the 2^14 ticks after which a slot is stale.
-  assign wb_margin = wb_q.tick[K-1:0] - wb_deadline;
-  assign wb_late   = (|wb_match) && !wb_q.dropped &&
-      (wb_stale || (wb_expired && !wb_margin[K-1] && (wb_margin != '0)));
-  assign wb_take   = (|wb_match) && !wb_q.dropped;
+  assign wb_take = (|wb_match) && !wb_q.dropped;
 
   assign alloc_busy = busy_i[ctl_q.chan[CHAN_IDX_W-1:0]] &&
       !(wb_i.valid && (wb_i.chan == ctl_q.chan));
 
   // ---------------------------------------------------------------------------
-  // Deadline pipeline
+  // Deadline miss
+  // ---------------------------------------------------------------------------
+  // The slot's record still holds the finished job until the write-back's own
+  // record is written, and that write is at least two cycles later.
+  logic                miss_pending_q;
+  logic                miss_check_q;
+  logic [SLOT_W-1:0]   miss_slot_q;
+  logic [CHAN_W-1:0]   miss_chan_q;
+  logic [TICK_W-1:0]   miss_tick_q;
+
+  assign miss_read = (wb_take || miss_pending_q) && !write_now;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      miss_pending_q <= 1'b0;
+      miss_check_q   <= 1'b0;
+      miss_slot_q    <= '0;
+      miss_chan_q    <= '0;
+      miss_tick_q    <= '0;
+      miss_o         <= '0;
+    end else begin
+      miss_pending_q <= (wb_take || miss_pending_q) && !miss_read;
+      if (wb_take) begin
+        miss_slot_q    <= wb_slot;
+        miss_chan_q    <= wb_q.chan;
+        miss_tick_q    <= wb_q.tick;
+      end
+      miss_check_q <= miss_read;
+      miss_o.valid <= miss_check_q && (table_rdata.deadline < miss_tick_q);
+      miss_o.chan  <= miss_chan_q;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Record pipeline
   // ---------------------------------------------------------------------------
   typedef struct packed {
     logic                valid;
     logic                from_start;
     logic [SLOT_W-1:0]   slot;
     logic [BAND_W-1:0]   band;
+    logic [CHAN_W-1:0]   chan;
     logic [SIDX_W-1:0]   start;
     logic                epoch_start;
     logic [EPOCH_W-1:0]  epoch;
@@ -277,13 +307,9 @@ module sn_sched
   sn_sched_entry_t                 write_q;
   logic            [  TICK_W-1:0]  write_deadline_q;
   logic                            start_now;
+  logic            [BAND_IDX_W-1:0] sum_band;
+  logic            [  TICK_W-1:0]  sum_span;
   logic            [  TICK_W-1:0]  sum_deadline;
-  logic                            write_expired;
-  logic                            write_stale;
-  logic            [WORD_INDEX_W-1:0] write_word;
-  logic            [WORD_INDEX_W-1:0] write_distance;
-  logic                            write_released;
-  logic                            write_far;
 
   assign start_now = ctl_hit && (ctl_q.op == SCHED_OP_START);
 
@@ -292,15 +318,16 @@ module sn_sched
     ctl_entry.valid       = 1'b1;
     ctl_entry.from_start  = 1'b1;
     ctl_entry.slot        = ctl_q.slot;
-    ctl_entry.band        = ctl_q.band;
+    ctl_entry.band        = band_q[ctl_q.slot];
+    ctl_entry.chan        = ctl_q.chan;
     ctl_entry.start       = ctl_q.start;
     ctl_entry.epoch_start = 1'b1;
-    ctl_entry.epoch       = '0;
 
-    wb_entry              = '0;
     wb_entry.valid        = 1'b1;
+    wb_entry.from_start   = 1'b0;
     wb_entry.slot         = wb_slot;
-    wb_entry.band         = band_q[wb_slot];
+    wb_entry.band         = wb_band;
+    wb_entry.chan         = wb_q.chan;
     wb_entry.start        = wb_q.next_start;
     wb_entry.epoch_start  = wb_q.next_epoch_start;
     wb_entry.epoch        = wb_q.next_epoch;
@@ -324,9 +351,12 @@ module sn_sched
     end
   end
 
-  assign sum_deadline = base_q[sum_q.band[BAND_IDX_W-1:0]] +
-      ((TICK_W'(sum_q.start) + TICK_W'(2 * JOB_MAX_SAMPLES)) <<
-       rate_shift(sum_q.band[BAND_IDX_W-1:0]));
+  // D = B(b) + R(b) (s + 4096), with B(b) the step tick less R(b) W(b)
+  assign sum_band     = sum_q.band[BAND_IDX_W-1:0];
+  assign sum_span     = TICK_W'(sum_q.start) + TICK_W'(2 * JOB_MAX_SAMPLES) -
+      (TICK_W'(word_q[sum_band]) << WORD_SHIFT);
+  assign sum_deadline = step_tick_q[sum_band] +
+      ((BAND_RATE_DIV[sum_band] == 2) ? (sum_span << 1) : (sum_span << 2));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -344,70 +374,114 @@ module sn_sched
     write_deadline_q <= sum_deadline;
   end
 
-  // Key, flags and release state of the written slot
-  assign write_now        = write_q.valid;
-  assign write_expired    = (write_deadline_q <= tick_i);
-  assign write_stale      = (write_deadline_q + TICK_W'(STALE_TICKS) <= tick_i);
-  assign write_word       = release_word(write_q.start);
-  assign write_distance   = write_word - word_q[write_q.band[BAND_IDX_W-1:0]];
-  assign write_released   = write_distance[WORD_INDEX_W-1] || (write_distance == '0);
-  assign write_far        = !write_released && (write_distance >= WORD_INDEX_W'(FAR_WORDS));
-
+  assign write_now            = write_q.valid;
   assign table_wdata.start    = write_q.start;
   assign table_wdata.epoch    = write_q.epoch;
   assign table_wdata.deadline = write_deadline_q;
+  assign table_wdata.chan     = write_q.chan;
+
+  assign key_write                = write_now;
+  assign key_write_slot           = write_q.slot;
+  assign key_write_order.deadline = write_deadline_q[K-1:0];
+  assign key_write_order.chan     = write_q.chan;
 
   // ---------------------------------------------------------------------------
-  // Far start check
+  // Release scan
   // ---------------------------------------------------------------------------
-  // A job released more than 2^8 ring words ahead is beyond the narrow release
-  // compare. Such slots are checked one at a time against the full start
-  // in the record table, in cycles in which the table is otherwise idle.
+  // Records are read one slot at a time in cycles the table is otherwise free
+  // and no record write follows, so the evaluation below serves either a
+  // record write or a scan read in any one cycle.
   logic [SLOT_W-1:0] scan_ptr_q;
   logic              scan_read;
   logic              scan_q;
-  logic              scan_check_q;
   logic [SLOT_W-1:0] scan_slot_q;
-  logic [SLOT_W-1:0] scan_check_slot_q;
-  logic [SIDX_W-1:0] scan_start_q;
-  logic [WORD_INDEX_W-1:0] scan_distance;
-  logic              scan_near;
 
-  assign scan_read = !write_now && !read_ok && far_q[scan_ptr_q];
+  assign scan_read = !write_now && !miss_read && !read_ok && !sum_q.valid;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      scan_ptr_q        <= '0;
-      scan_q            <= 1'b0;
-      scan_check_q      <= 1'b0;
-      scan_slot_q       <= '0;
-      scan_check_slot_q <= '0;
+      scan_ptr_q  <= '0;
+      scan_q      <= 1'b0;
+      scan_slot_q <= '0;
     end else begin
-      if (!write_now && !read_ok) begin
+      if (scan_read) begin
         scan_ptr_q <= scan_ptr_q + 1'b1;
       end
-      scan_q            <= scan_read;
-      scan_slot_q       <= scan_ptr_q;
-      scan_check_q      <= scan_q && !write_now;
-      scan_check_slot_q <= scan_slot_q;
+      scan_q      <= scan_read;
+      scan_slot_q <= scan_ptr_q;
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    scan_start_q <= table_rdata.start;
+  // ---------------------------------------------------------------------------
+  // Release and deadline evaluation
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic                valid;
+    logic                write;
+    logic                from_start;
+    logic [SLOT_W-1:0]   slot;
+    logic                released;
+    logic                late;
+    logic                stale;
+    logic                epoch_start;
+    logic                parity;
+  } sn_sched_eval_t;
+
+  sn_sched_eval_t              eval_q;
+  sn_sched_eval_t              eval_d;
+  logic                        eval_cancel;
+  logic [       SLOT_W-1:0]    eval_slot;
+  logic [       SIDX_W-1:0]    eval_start;
+  logic [       TICK_W-1:0]    eval_deadline;
+  logic [   BAND_IDX_W-1:0]    eval_band;
+  logic [       SIDX_W-1:0]    eval_limit;
+  logic [       SIDX_W-1:0]    eval_distance;
+
+  assign eval_slot     = write_now ? write_q.slot : scan_slot_q;
+  assign eval_start    = write_now ? write_q.start : table_rdata.start;
+  assign eval_deadline = write_now ? write_deadline_q : table_rdata.deadline;
+  assign eval_band     = write_now ? write_q.band[BAND_IDX_W-1:0] : band_q[scan_slot_q][BAND_IDX_W-1:0];
+
+  // Released when W(b) >= s + 2048, late when t > D and stale when
+  // t > D + 2^14. The record read arrives late in the cycle, so everything
+  // that does not depend on it is formed first.
+  assign eval_limit    = (SIDX_W'(word_q[eval_band]) << WORD_SHIFT) - SIDX_W'(JOB_MAX_SAMPLES);
+  assign eval_distance = eval_limit - eval_start;
+
+  // An ALLOC or START of the slot in this cycle starts a new record, so the
+  // evaluation of the old one is dropped.
+  assign eval_cancel = ctl_hit && (ctl_q.slot == eval_slot) &&
+      ((ctl_q.op == SCHED_OP_ALLOC) || (ctl_q.op == SCHED_OP_START));
+
+  always_comb begin
+    eval_d             = '0;
+    eval_d.valid       = (write_now || scan_q) && !eval_cancel;
+    eval_d.write       = write_now;
+    eval_d.from_start  = write_q.from_start;
+    eval_d.slot        = eval_slot;
+    eval_d.released    = !eval_distance[SIDX_W-1];
+    eval_d.late        = tick_q >= eval_deadline;
+    eval_d.stale       = stale_armed_q && (stale_tick_q >= eval_deadline);
+    eval_d.epoch_start = write_q.epoch_start;
+    eval_d.parity      = write_q.epoch[0];
   end
 
-  assign scan_distance = release_word(scan_start_q) - word_q[band_q[scan_check_slot_q][BAND_IDX_W-1:0]];
-  assign scan_near = scan_check_q && !write_now && far_q[scan_check_slot_q] &&
-      (scan_distance[WORD_INDEX_W-1] || (scan_distance < WORD_INDEX_W'(FAR_WORDS)));
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      eval_q <= '0;
+    end else begin
+      eval_q <= eval_d;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Table port
   // ---------------------------------------------------------------------------
   always_comb begin
-    table_req  = write_now || read_ok || scan_read;
+    table_req  = write_now || miss_read || read_ok || scan_read;
     table_we   = write_now;
-    table_addr = write_now ? write_q.slot : read_ok ? tree_slot : scan_ptr_q;
+    table_addr = write_now ? write_q.slot : (miss_read && !miss_pending_q) ? wb_slot :
+        miss_read ? miss_slot_q : read_ok ? tree_slot : scan_ptr_q;
   end
 
   // ---------------------------------------------------------------------------
@@ -415,28 +489,14 @@ module sn_sched
   // ---------------------------------------------------------------------------
   // Changes apply in this order, so a store control change wins over a
   // write-back or update of the same slot in the same cycle.
-  logic [     S-1:0] tick_at_deadline;
-  logic [     S-1:0] tick_at_stale;
-  logic [     S-1:0] window_released;
-
   for (genvar s = 0; s < S; s++) begin : g_slot
-    logic [K-3:0] low_equal;
-    logic [  R-1:0] window;
-
-    assign low_equal = {tick_i[K-3:0] ^ deadline_q[s][K-3:0]};
-    assign tick_at_deadline[s] = (low_equal == '0) && (tick_i[K-1:K-2] == deadline_q[s][K-1:K-2]);
-    assign tick_at_stale[s] = (low_equal == '0) &&
-        (tick_i[K-1:K-2] == deadline_q[s][K-1:K-2] + 2'd1);
-    assign window = word_q[band_q[s][BAND_IDX_W-1:0]][R-1:0] - word_low_q[s];
-    assign window_released[s] = !far_q[s] && !window[R-1];
-
     logic ctl_sel;
-    logic write_sel;
+    logic eval_sel;
     logic issue_sel;
 
     assign ctl_sel   = ctl_hit && (ctl_q.slot == SLOT_W'(s));
-    assign write_sel = write_now && (write_q.slot == SLOT_W'(s));
-    assign issue_sel = decide && (read_slot_q == SLOT_W'(s));
+    assign eval_sel  = eval_q.valid && (eval_q.slot == SLOT_W'(s));
+    assign issue_sel = job_valid_q && (issue_slot_q == SLOT_W'(s));
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -446,8 +506,7 @@ module sn_sched
         resuming_q[s]    <= 1'b0;
         released_q[s]    <= 1'b0;
         pending_q[s]     <= 1'b0;
-        far_q[s]         <= 1'b0;
-        expired_q[s]     <= 1'b0;
+        late_q[s]        <= 1'b0;
         stale_q[s]       <= 1'b0;
         epoch_start_q[s] <= 1'b0;
         parity_q[s]      <= 1'b0;
@@ -456,16 +515,23 @@ module sn_sched
         chan_q[s]        <= '0;
         band_q[s]        <= '0;
       end else begin
-        // Deadline tracking of a released job
-        if (released_q[s]) begin
-          expired_q[s] <= expired_q[s] || tick_at_deadline[s];
-          stale_q[s]   <= stale_q[s] || (expired_q[s] && tick_at_stale[s]);
-        end
-        released_q[s] <= valid_q[s] && !pending_q[s] && (released_q[s] || window_released[s]);
-
-        // Far start resolved
-        if (scan_near && (scan_check_slot_q == SLOT_W'(s))) begin
-          far_q[s] <= 1'b0;
+        // Record written, or a scan of a settled record
+        if (eval_sel) begin
+          if (eval_q.write) begin
+            pending_q[s]     <= 1'b0;
+            released_q[s]    <= eval_q.released;
+            late_q[s]        <= eval_q.late;
+            stale_q[s]       <= eval_q.stale;
+            epoch_start_q[s] <= eval_q.epoch_start;
+            parity_q[s]      <= eval_q.parity;
+            if (!eval_q.from_start && !eval_q.released) begin
+              resuming_q[s] <= 1'b0;
+            end
+          end else if (!pending_q[s]) begin
+            released_q[s] <= released_q[s] || eval_q.released;
+            late_q[s]     <= late_q[s] || eval_q.late;
+            stale_q[s]    <= stale_q[s] || eval_q.stale;
+          end
         end
 
         // Issue
@@ -481,7 +547,7 @@ module sn_sched
           present_q[s][update_q.parity] <= 1'b1;
           if (run_q[s] && released_q[s] && !pending_q[s] && epoch_start_q[s] && !busy_q[s] &&
               (parity_q[s] == update_q.parity) && !present_q[s][update_q.parity] &&
-              expired_q[s]) begin
+              late_q[s]) begin
             resuming_q[s] <= 1'b1;
           end
         end
@@ -495,20 +561,6 @@ module sn_sched
             if (wb_q.stopped || wb_q.overrun) begin
               run_q[s] <= 1'b0;
             end
-          end
-        end
-
-        // Record written
-        if (write_sel) begin
-          pending_q[s]     <= 1'b0;
-          released_q[s]    <= valid_q[s] && write_released;
-          far_q[s]         <= write_far;
-          expired_q[s]     <= write_expired;
-          stale_q[s]       <= write_stale;
-          epoch_start_q[s] <= write_q.epoch_start;
-          parity_q[s]      <= write_q.epoch[0];
-          if (!write_q.from_start && !write_released) begin
-            resuming_q[s] <= 1'b0;
           end
         end
 
@@ -527,7 +579,6 @@ module sn_sched
               resuming_q[s] <= 1'b0;
               released_q[s] <= 1'b0;
               pending_q[s]  <= 1'b1;
-              far_q[s]      <= 1'b0;
               present_q[s]  <= '0;
               part_q[s]     <= ctl_q.part;
               chan_q[s]     <= ctl_q.chan;
@@ -549,18 +600,9 @@ module sn_sched
               busy_q[s]     <= 1'b0;
               resuming_q[s] <= 1'b0;
               released_q[s] <= 1'b0;
-              far_q[s]      <= 1'b0;
             end
           endcase
         end
-      end
-    end
-
-    // Narrow copies are loaded before the slot is released
-    always_ff @(posedge clk_i) begin
-      if (write_sel) begin
-        word_low_q[s]    <= write_word[R-1:0];
-        deadline_q[s] <= write_deadline_q[K-1:0];
       end
     end
   end
@@ -570,16 +612,20 @@ module sn_sched
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      job_q  <= '0;
-      miss_o <= '0;
+      job_valid_q <= 1'b0;
     end else begin
-      job_q        <= job_d;
-      miss_o.valid <= wb_late;
-      miss_o.chan  <= wb_q.chan;
+      job_valid_q <= decide;
     end
   end
 
-  assign job_o = job_q;
+  always_ff @(posedge clk_i) begin
+    job_data_q <= job_d;
+  end
+
+  always_comb begin
+    job_o       = job_data_q;
+    job_o.valid = job_valid_q;
+  end
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -590,7 +636,7 @@ module sn_sched
   `SN_ASSERT_KNOWN(JobKnown, job_o.valid ? job_o : '0)
   `SN_ASSERT_ONEHOT0(OneWriteBackSlot, wb_match)
   `SN_ASSERT_ONEHOT0(OneUpdateSlot, update_match)
-  `SN_ASSERT(ClaimNeverBusy, claim_o.valid |-> !busy_i[claim_o.chan[CHAN_IDX_W-1:0]])
+  `SN_ASSERT(DecideNeverBusy, decide |-> !busy_i[read_order_q.chan[CHAN_IDX_W-1:0]])
   `SN_ASSERT(AllocFreeSlot, ctl_hit && (ctl_q.op == SCHED_OP_ALLOC) |-> !valid_q[ctl_q.slot])
   `SN_ASSERT(
       ControlOwnSlot,
@@ -600,14 +646,18 @@ module sn_sched
              decide && epoch_start_q[read_slot_q] |-> present_q[read_slot_q][parity_q[read_slot_q]])
   `SN_ASSERT(UpdateNotOverwritten, !(|(update_match & run_q & present_parity_set)))
   `SN_ASSERT(OneParkedStart, start_now |-> !park_q.valid)
+  `SN_ASSERT(StartsApart, start_now |=> !start_now)
   `SN_ASSERT(TickSteps, (tick_i != '0) |-> (tick_i == $past(tick_i) + TICK_W'(1)))
-  `SN_ASSERT(WriteBackRecent, wb_take |-> (tick_i - wb_q.tick) < TICK_W'(STALE_TICKS))
   `SN_ASSERT(IssueWithRecord, decide |-> !pending_q[read_slot_q])
+  `SN_ASSERT(MissReadFirst, write_now && (write_q.slot == miss_slot_q) |-> !miss_pending_q)
+  `SN_ASSERT(ScanNotOnWrite, scan_q |-> !write_now)
   `SN_COVER(ResumingIssued, decide && resuming_q[read_slot_q])
-  `SN_COVER(LateIssued, decide && expired_q[read_slot_q] && !stale_q[read_slot_q])
+  `SN_COVER(LateIssued, decide && late_q[read_slot_q] && !stale_q[read_slot_q])
   `SN_COVER(StaleIssued, decide && stale_q[read_slot_q])
-  `SN_COVER(FarStartResolved, scan_near)
+  `SN_COVER(ScanReleased, eval_q.valid && !eval_q.write && eval_q.released &&
+            !released_q[eval_q.slot] && !pending_q[eval_q.slot])
   `SN_COVER(StartParked, start_now && wb_take)
+  `SN_COVER(WinnerRefused, read_q && !decide)
   `SN_COVER(MissReported, miss_o.valid)
 
 endmodule

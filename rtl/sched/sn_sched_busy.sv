@@ -47,7 +47,8 @@ module sn_sched_busy
     end
   end
 
-  assign busy_o = busy_q;
+  // A claim arrives with its job, so it shows at once
+  assign busy_o = busy_q | claimed;
 
   // ---------------------------------------------------------------------------
   // Assertions

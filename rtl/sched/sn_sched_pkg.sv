@@ -15,13 +15,12 @@ package sn_sched_pkg;
   localparam int unsigned SCHED_SLOTS    = 64;
   localparam int unsigned SLOT_W         = $clog2(SCHED_SLOTS);
 
-  // Narrow slot copies, the release compare in ring words
+  // Key table rows and ring words
+  localparam int unsigned KEYS_PER_ROW   = 4;
+  localparam int unsigned KEY_ROWS       = SCHED_SLOTS / KEYS_PER_ROW;
   localparam int unsigned WORD_SHIFT     = $clog2(RING_WORD_SAMPLES);
   localparam int unsigned WORD_INDEX_W   = SIDX_W - WORD_SHIFT;
-  localparam int unsigned RELEASE_W      = 9;
   localparam int unsigned KEY_DEADLINE_W = 16;
-  localparam int unsigned FAR_WORDS      = 1 << (RELEASE_W - 1);
-  localparam int unsigned RELEASE_ROUND  = JOB_MAX_SAMPLES + RING_WORD_SAMPLES - 1;
   localparam int unsigned STALE_TICKS    = 1 << (KEY_DEADLINE_W - 2);
 
   // Index widths of the build's channel, band and lane arrays
@@ -48,39 +47,31 @@ package sn_sched_pkg;
   // ---------------------------------------------------------------------------
   // Rank key and slot record
   // ---------------------------------------------------------------------------
-  typedef enum logic [1:0] {
-    RANK_STALE   = 2'd0,
-    RANK_LATE    = 2'd1,
-    RANK_ON_TIME = 2'd2
-  } sn_sched_rank_e;
+  typedef struct packed {
+    logic [KEY_DEADLINE_W-1:0]  deadline;
+    logic [CHAN_W-1:0]          chan;
+  } sn_sched_order_t;
 
   typedef struct packed {
     logic                       resuming;
-    sn_sched_rank_e             rank;
-    logic [KEY_DEADLINE_W-1:0]  deadline;
-    logic [CHAN_W-1:0]          chan;
+    logic                       stale;
+    sn_sched_order_t            order;
   } sn_sched_key_t;
 
   typedef struct packed {
-    logic [SIDX_W-1:0]          start;
-    logic [EPOCH_W-1:0]         epoch;
+    logic [CHAN_W-1:0]          chan;
     logic [TICK_W-1:0]          deadline;
+    logic [EPOCH_W-1:0]         epoch;
+    logic [SIDX_W-1:0]          start;
   } sn_sched_record_t;
 
-  // Deadlines of late and on-time keys are compared modulo 2^16, which is exact
-  // while the keys of one rank lie within 2^15 ticks of each other.
+  // Deadlines of jobs that are not stale are compared modulo 2^16, which is
+  // exact while they lie within 2^15 ticks of each other.
   function automatic logic key_before(input sn_sched_key_t a, input sn_sched_key_t b);
-    logic [KEY_DEADLINE_W+CHAN_W-1:0] diff;
-    diff = {a.deadline, a.chan} - {b.deadline, b.chan};
     if (a.resuming != b.resuming) return b.resuming;
-    if (a.rank != b.rank) return a.rank < b.rank;
-    if (a.rank == RANK_STALE) return a.chan < b.chan;
-    return diff[KEY_DEADLINE_W+CHAN_W-1];
-  endfunction
-
-  // Ring word that holds the last sample of a job starting at sample s
-  function automatic logic [WORD_INDEX_W-1:0] release_word(input logic [SIDX_W-1:0] start);
-    return WORD_INDEX_W'((start + SIDX_W'(RELEASE_ROUND)) >> WORD_SHIFT);
+    if (a.stale != b.stale) return a.stale;
+    if (a.stale) return a.order.chan < b.order.chan;
+    return |((a.order - b.order) >> ($bits(sn_sched_order_t) - 1));
   endfunction
 
   // ---------------------------------------------------------------------------

@@ -796,6 +796,40 @@ module tb_sn_chan;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Power-up value of the schedulers' input registers
+  // ---------------------------------------------------------------------------
+  // The power_up test forces an ALLOC into each scheduler's control register
+  // in the middle of reset and releases it while reset is still asserted, so
+  // only the register's own reset can clear it before the first cycle.
+  logic [N-1:0] power_up_clean;
+  logic [N-1:0] power_up_checked;
+
+  for (genvar l = 0; l < N; l++) begin : g_power_up
+    initial begin
+      sn_sched_ctl_t forced;
+      power_up_clean[l]   = 1'b0;
+      power_up_checked[l] = 1'b0;
+      @(posedge clk);
+      if (test_name == "power_up") begin
+        forced       = '0;
+        forced.valid = 1'b1;
+        forced.op    = SCHED_OP_ALLOC;
+        forced.lane  = LANE_W'(l);
+        forced.slot  = '0;
+        forced.chan  = CHAN_W'(l);
+        forced.band  = '0;
+        #1 force g_sched[l].u_sched.ctl_q = forced;
+        @(posedge clk);
+        #1 release g_sched[l].u_sched.ctl_q;
+      end
+      wait (rst_n === 1'b1);
+      repeat (8) @(posedge clk);
+      power_up_clean[l]   = g_sched[l].u_sched.valid_q == '0;
+      power_up_checked[l] = 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Scenarios
   // ---------------------------------------------------------------------------
   `include "tb_sn_chan_tests.svh"

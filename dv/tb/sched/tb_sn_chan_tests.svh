@@ -960,6 +960,34 @@
   endtask
 
   // ---------------------------------------------------------------------------
+  // Control register value at power-up
+  // ---------------------------------------------------------------------------
+  task automatic test_power_up();
+    int              c;
+    longint unsigned limit;
+    check(power_up_checked == '1, "slot tables were not checked after reset");
+    check(power_up_clean == '1,
+          $sformatf("slots allocated by the power-up value of a control register (lanes %b)",
+                    ~power_up_clean));
+    check(issue_order.size() == 0, "a job was issued before any channel was started");
+
+    // The slot the forced ALLOC named serves a real channel
+    c = 0;
+    set_lane(0, 2, 819, 819);
+    idle(2);
+    alloc(c, 0, 0);
+    configure(c, 0);
+    start_soon(c, 1'b0);
+    limit = tick + 40000;
+    while ((jobs_run[c] < 3) && (tick < limit)) @(posedge clk);
+    check(jobs_run[c] >= 3, $sformatf("channel %0d ran %0d jobs, expected 3", c, jobs_run[c]));
+    foreach (issue_order[i]) begin
+      check(issue_order[i] == c, $sformatf("job %0d issued for channel %0d, which was never started",
+                                           i, issue_order[i]));
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Dispatch
   // ---------------------------------------------------------------------------
   task automatic run_test(string name);
@@ -976,6 +1004,7 @@
       "soft_reset":   test_soft_reset();
       "busy_churn":   test_busy_churn();
       "key":          test_key();
+      "power_up":     test_power_up();
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask
