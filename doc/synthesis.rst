@@ -89,7 +89,7 @@ meas   full    21,666      0.376       0          0      0.847      4.144  done
 reg    full    65,470      0.898       0          0      0.583      0.833  done
 dma    full   169,773      3.268      12      2,842    -52.189    -50.269  skipped
 trk    full   140,281      2.737      11      1,724    -70.190    -70.190  skipped
-sched  full    74,340      1.147       3         34     -0.727     -0.127  done
+sched  full    15,995      0.556       5          0      0.458      0.458  done
 lane   full   537,619      5.932       0      5,834    -25.721    -25.721  skipped
 cs     small  169,819      3.665       4      1,159     -0.466     -0.466  done
 ctx    small   92,864      2.760      14      4,443     -4.722     -2.577  done
@@ -104,9 +104,12 @@ fanout rather than logic depth. The failing-path table below still gives the pat
 before the loops were added.
 
 The ctx row and its failing paths were measured before the interval check of the store was
-sequenced and have not been measured since, so they are out of date. Of the 74,340 cells of
-sched, 39,866 are buffers (28,756 of them ``sg13g2_buf_1``) that ABC's speed script inserts for
-fanout, and 5,141 are flops. The scheduler misses its budget of 40,000 cells.
+sequenced and have not been measured since, so they are out of date.
+
+The sched row is one lane's scheduler at full size (64 slots), and it meets its budget of
+40,000 cells and the clock. Of its 15,995 cells, 2,961 are flops, 2,181 are buffers and five are
+SRAM macros. Its worst path runs from the key table's read data through the first pair compare
+of the comparator tree, 25 cells deep.
 
 The lane and cs rows were measured on the RTL that preceded the correlator and code engine of
 section 4. ``make synth-lane`` and ``make synth-cs`` were started on the current RTL and were
@@ -136,8 +139,8 @@ listed in the failing-path table.
 
 The SRAM macros account for 4.420 mm² of ring (nine 2048x64), 1.120 mm² of dma (twelve),
 0.958 mm² of trk (eleven), 1.970 mm² of cs (four 2048x64), 1.574 mm² of ctx (fourteen),
-8.071 mm² of acq (fifteen 2048x64 and six smaller) and 0.151 mm² of sched (three 64x64, the
-record table).
+8.071 mm² of acq (fifteen 2048x64 and six smaller) and 0.252 mm² of sched (five 64x64, three for
+the record table and two for the key table).
 
 The worst path of acq is a twiddle partial product of the FFT (16 x 8 bits, 76 cells deep), which
 meets the clock by 0.013 ns before any wire delay. About half of its cells are buffers that Yosys
@@ -209,6 +212,29 @@ count and after a full block. The engine itself is mostly the next and active co
 and the saved state. Every restore beat is written into its own slice of the next configuration.
 The far block's state outputs are unused, so flat synthesis removes them.
 
+The breakdown of ``sn_sched`` was measured by ``make breakdown-sched`` and is given in the
+following table.
+
+==============================  ======  ==========  ===========  ============
+Module                           Cells   Flop bits   Arithmetic   Select bits
+                                                          bits
+==============================  ======  ==========  ===========  ============
+``sn_sched``                     6,863       2,863          588         3,921
+``sn_sched_tree``                  153         135          124           406
+``sn_ram_sp`` (record table)         6           0            0             0
+``sn_ram_sp`` (key table)            5           0            0             0
+==============================  ======  ==========  ===========  ============
+
+The slot table is the largest contributor. Its 64 slots hold 1,408 of the flop bits, 22 per slot
+(12 flag bits, the partition, the channel and the band), with their next-state logic and the
+compare of each slot's channel with the registered write-back and update entry. The time base of
+the four bands (registered ring word and step tick, 420 bits), the input and record pipeline
+registers and the job register hold most of the other flop bits. The select bits are mostly the
+slot-indexed reads of a few flags each (candidate, band, partition) and the one-hot selects of
+the write-back's slot. The comparator tree is small because it compares one row of four keys per
+cycle, and the start, epoch, deadline and key of every slot are held in the record and key tables,
+which are SRAM macros.
+
 Failing Paths
 =============
 
@@ -271,16 +297,6 @@ failing register group. Depth counts the combinational cells on the path, buffer
      - -0.510
      - 72
      - ROM decode, operand select and arithmetic in one clock
-   * - sched
-     - ``chan_run_i`` to ``claim_o``
-     - -0.727
-     - 20
-     - running flag of the decided channel read from an input port straight to an output
-   * - sched
-     - far check slot to the far flags
-     - -0.127
-     - 69
-     - release word, distance compare and slot decode of the far start check in one clock
    * - lane
      - ``meas_epoch_i`` to the job end state in retire
      - -11.552
@@ -346,13 +362,13 @@ The following checks were not run.
 * Synthesis of the whole ``sn_top``, and of the small build except for the two units below.
 * Gate-level simulation of the netlists.
 * Minimum input and output delays, which only matter for hold.
-* ``make breakdown-sched`` and ``make breakdown-ctx``, so the per-module breakdown of both
-  units is not given, and ``make synth-ctx`` after the interval check was sequenced.
+* ``make breakdown-ctx``, so the per-module breakdown of ctx is not given, and
+  ``make synth-ctx`` after the interval check was sequenced.
 * ``make synth-lane`` and ``make synth-cs`` on the current lane and code unit. Both were started
   at full size and stopped before they completed, so no cell count or slack of the current RTL is
   given. Only the word-level breakdown of section 4 was measured.
 * ``sn_cs`` and ``sn_ctx`` at full size. Their Yosys runs took more than 15 minutes (``sn_ctx``
   was still in ABC after 68 minutes), so both were synthesized with the small build package
-  (48 channels, one lane). The full-size ``sn_lane`` and ``sn_sched`` took 52 and 24 minutes on
-  a shared machine.
+  (48 channels, one lane). On a shared machine the full-size ``sn_lane`` took 52 minutes and
+  ``sn_sched`` 10 to 25 minutes.
 * The other three rings. Only the E5 ring (``BAND`` = 2) was synthesized.
