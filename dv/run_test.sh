@@ -26,7 +26,7 @@ BUILD_TIMEOUT=1800
 log=$out/run.log
 status=$out/status
 : > "$log"
-rm -f "$out/coverage.dat"
+rm -f "$out/coverage.dat" "$out/seconds"
 
 fail() {
   echo "FAIL $name: $1" | tee -a "$log"
@@ -80,6 +80,7 @@ obj=$cache/$key
 mkdir -p "$cache"
 
 # shellcheck disable=SC2086
+build_start=$(date +%s)
 (
   flock 9
   if [ -x "$obj/V$TOP" ]; then
@@ -94,6 +95,7 @@ mkdir -p "$cache"
   fi
 ) 9> "$obj.lock" >> "$log" 2>&1
 rc=$?
+build_seconds=$(($(date +%s) - build_start))
 [ $rc -eq 124 ] && fail "build time-out after $BUILD_TIMEOUT s"
 [ $rc -eq 0 ] || fail "build failed"
 binary=$(cd "$obj" && pwd)/V$TOP
@@ -103,10 +105,12 @@ find "$cache" -mindepth 1 -maxdepth 1 -type d -mmin +120 -exec rm -rf {} + 2> /d
 find "$cache" -mindepth 1 -maxdepth 1 -name '*.lock' -mmin +120 -delete 2> /dev/null
 
 # Flops that reset leaves alone start from random values
+sim_start=$(date +%s)
 # shellcheck disable=SC2086
 (cd "$out" && timeout "$TIMEOUT" "$binary" +verilator+rand+reset+2 +verilator+seed+1 \
   +out=. $ARGS) >> "$log" 2>&1
 rc=$?
+echo "$build_seconds $(($(date +%s) - sim_start))" > "$out/seconds"
 [ $rc -eq 124 ] && fail "wall-clock time-out"
 [ $rc -eq 0 ] || fail "simulation exit code $rc"
 grep -q "%Error\|%Fatal\|Assertion failed" "$log" && fail "error in log"

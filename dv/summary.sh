@@ -9,8 +9,9 @@ passed=0
 failed=0
 known=0
 
-printf '%-40s %-6s %s\n' "test" "result" "detail"
-printf '%-40s %-6s %s\n' "----" "------" "------"
+# Build seconds include waiting for a build that another test of the same sources holds
+printf '%-40s %-6s %6s %6s  %s\n' "test" "result" "build" "sim" "detail"
+printf '%-40s %-6s %6s %6s  %s\n' "----" "------" "-----" "---" "------"
 for name in "$@"; do
   line=$(cat "$root/$name/status" 2>/dev/null || echo "FAIL $name: no status written")
   result=${line%% *}
@@ -21,7 +22,8 @@ for name in "$@"; do
     KNOWN) known=$((known + 1)) ;;
     *)     result=FAIL; failed=$((failed + 1)) ;;
   esac
-  printf '%-40s %-6s %s\n' "$name" "$result" "$detail"
+  read -r build sim < "$root/$name/seconds" 2>/dev/null || { build=-; sim=-; }
+  printf '%-40s %-6s %6s %6s  %s\n' "$name" "$result" "$build" "$sim" "$detail"
 done
 
 [ $# -gt 0 ] || { echo "test: no test manifests in dv/tests"; exit 1; }
