@@ -15,7 +15,16 @@ max_waivers=2
 # One mutant
 # -----------------------------------------------------------------------------
 run_one() {
-  local id=$1 test=$2 copy=$work/$1 status outcome
+  local id=$1 test=$2 recorded=$3 copy=$work/$1 status outcome
+  if [ "$recorded" = equivalent ]; then
+    if dv/mutants/equiv.sh "$id" > "$work/$id.equiv" 2>&1; then
+      outcome="proved equivalent"
+    else
+      outcome="error: $(tail -n 1 "$work/$id.equiv")"
+    fi
+    echo "$outcome" > "$work/$id.result"
+    return
+  fi
   rm -rf "$copy"
   mkdir -p "$copy"
   tar --exclude=./build --exclude=./.git -cf - . | tar -C "$copy" -xf -
@@ -40,7 +49,7 @@ run_one() {
 }
 
 if [ "${1:-}" = "--one" ]; then
-  run_one "$2" "$3"
+  run_one "$2" "$3" "$4"
   exit 0
 fi
 
@@ -54,9 +63,10 @@ if [ -z "$rows" ]; then
   echo "mutants: no rows in $table, nothing was run"
   exit 1
 fi
-echo "$rows" | awk '{print $1, $2}' | xargs -P "$jobs" -n 2 "$0" --one
+echo "$rows" | xargs -P "$jobs" -n 3 "$0" --one
 
 killed=0
+equivalent=0
 failed=0
 waived=0
 known=0
@@ -65,6 +75,7 @@ while read -r id test recorded; do
   outcome=$(cat "$work/$id.result" 2>/dev/null || echo "error: no result")
   case $outcome in
     killed) killed=$((killed + 1)) ;;
+    "proved equivalent") equivalent=$((equivalent + 1)) ;;
     survived*)
       if [ "$recorded" = "waived" ]; then
         waived=$((waived + 1))
@@ -79,7 +90,7 @@ while read -r id test recorded; do
   printf '%-5s %-32s %-10s %s\n' "$id" "$test" "$recorded" "$outcome"
 done <<< "$rows"
 
-echo "mutants: $killed killed, $waived waived survivors, $known known survivors, $failed not killed or not run"
+echo "mutants: $killed killed, $equivalent proved equivalent, $waived waived survivors, $known known survivors, $failed not killed or not run"
 if [ $waived -gt $max_waivers ]; then
   echo "mutants: more than $max_waivers waivers"
   exit 1
