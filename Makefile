@@ -142,6 +142,8 @@ SYNTH_SOURCES_sched := $(SYNTH_BASE) rtl/cs/sn_cs_pkg.sv -f rtl/sched/sched.f
 SYNTH_SOURCES_ctx   := $(SYNTH_BASE) rtl/cs/sn_cs_pkg.sv -f rtl/sched/sched.f -f rtl/ctx/ctx.f
 SYNTH_SOURCES_acq   := $(SYNTH_BASE) rtl/cs/sn_cs_pkg.sv -f rtl/acq/acq.f
 SYNTH_SOURCES_reg   := $(SYNTH_BASE) rtl/cs/sn_cs_pkg.sv rtl/acq/sn_acq_pkg.sv -f rtl/reg/reg.f
+SYNTH_SOURCES_top   := -f rtl/sn_$(SYNTH_BUILD).f
+SYNTH_HIER_top      := 1
 
 synth:
 	@rm -f $(foreach u,$(SYNTH_UNITS),$(SYNTH_DIR)/$(u)/row.txt)
@@ -152,7 +154,7 @@ synth-%:
 	@rm -rf $(SYNTH_DIR)/$*
 	@mkdir -p $(SYNTH_DIR)/$*
 	SYNTH_TOP=$(call synth_top,$*) SYNTH_OUT=$(SYNTH_DIR)/$* SYNTH_PERIOD_NS=$(SYNTH_PERIOD_NS) \
-	  SYNTH_SOURCES="$(or $(SYNTH_SOURCES_$*),$(call synth_sources,$*))" \
+	  SYNTH_SOURCES="$(or $(SYNTH_SOURCES_$*),$(call synth_sources,$*))" SYNTH_HIER=$(SYNTH_HIER_$*) \
 	  yosys -q -l $(SYNTH_DIR)/$*/yosys.log -c syn/synth.tcl
 	SYNTH_UNIT=$* SYNTH_TOP=$(call synth_top,$*) SYNTH_OUT=$(SYNTH_DIR)/$* \
 	  openroad -no_init -no_splash -exit syn/sta.tcl > $(SYNTH_DIR)/$*/sta.log

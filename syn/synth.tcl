@@ -27,14 +27,22 @@ foreach lib $macro_libs {
 }
 
 # Elaboration
-read_slang -D SYNTHESIS -D SN_IHP_SRAM --ignore-assertions --top $top {*}$sources
+set hier [expr {[info exists ::env(SYNTH_HIER)] && $::env(SYNTH_HIER) ne ""}]
+set keep [expr {$hier ? "--keep-hierarchy" : ""}]
+read_slang {*}$keep -D SYNTHESIS -D SN_IHP_SRAM --ignore-assertions --top $top {*}$sources
 setattr -unset init
 hierarchy -check -top $top
 
 # Generic synthesis
 # Adders are mapped to Kogge-Stone carry trees before ABC sees them, because
 # ABC alone leaves them as ripple chains.
-synth -flatten -top $top -noabc -extra-map $flow/platforms/common/lcu_kogge_stone.v
+# The whole top keeps its hierarchy, so that a module used with one set of
+# parameters is mapped once however often it is placed (four lanes, for one).
+if {$hier} {
+  synth -top $top -noabc -extra-map $flow/platforms/common/lcu_kogge_stone.v
+} else {
+  synth -flatten -top $top -noabc -extra-map $flow/platforms/common/lcu_kogge_stone.v
+}
 chformal -remove
 delete t:\$print
 opt -purge
@@ -57,5 +65,5 @@ hilomap -singleton -hicell sg13g2_tiehi L_HI -locell sg13g2_tielo L_LO
 
 # Reports and netlist
 tee -o $out/check.txt check -assert -mapped
-tee -o $out/stat.txt stat -liberty $cell_lib {*}$macro_args
+tee -o $out/stat.txt stat -top $top -liberty $cell_lib {*}$macro_args
 write_verilog -noattr -noexpr -nohex -nodec $out/netlist.v
