@@ -76,8 +76,13 @@ set internal_row [path_row $internal]
 set file [open $out/stat.txt r]
 set stat [read $file]
 close $file
+# A netlist with its hierarchy kept is counted from the totals of the top
+set hierarchy [string first "=== design hierarchy ===" $stat]
+if {$hierarchy >= 0} {
+  set stat [string range $stat $hierarchy end]
+}
 if {![regexp -line {^\s*(\d+)\s+\S+\s+cells$} $stat -> cells] ||
-    ![regexp {Chip area for module '\\[^']+': ([0-9.]+)} $stat -> area]} {
+    ![regexp {Chip area for (?:top )?module '\\[^']+': ([0-9.]+)} $stat -> area]} {
   puts "sta $unit: cell count or area missing from $out/stat.txt"
   exit 1
 }
