@@ -396,9 +396,9 @@ the tick at which its last sample reaches the ring (its release tick) plus 2,048
 A job is released when W(b) is at least s + 2,048, which is checked as (W(b) - s - 2,048) mod 2^48
 below 2^47, with the registered W(b) of the previous cycle. A job is late when t is above D and
 stale when t is above D + 2^14. Released, late and stale are evaluated from the full values when a
-record is written and again by the scan below. They are only set by the scan, and all three stay
-as they are until the record is written again, except that released is cleared when the start
-sample changes.
+record is written and again by the scan below. The scan only sets them, and all three keep their
+value until the record is written again, except that released is cleared when the start sample
+changes.
 
 A START or a write-back that is not dropped enters a record pipeline in the cycle a in which the
 scheduler applies it. D is computed in cycle a + 1 with B(b) of that cycle. In cycle a + 2 the
@@ -406,14 +406,14 @@ record is written to the record table and the key to the key table, and released
 are evaluated. In cycle a + 3 the slot takes them, with epoch_start and parity, and pending is
 cleared. The slot is not a candidate while pending. A START that the scheduler applies in the
 same cycle as a write-back waits one cycle, and two STARTs are never applied in consecutive
-cycles. An ALLOC or START of the slot in cycle a + 2 drops the evaluation.
+cycles. An ALLOC or START of the slot in the cycle of an evaluation drops the evaluation.
 
 The record table is scanned for jobs that become released, late or stale while they wait. In every
 cycle in which the record table is not written, not read for a decision or a deadline miss, and
 not written in the next cycle, the scheduler reads the record of one slot in turn (slot 0, 1, ...,
 63, 0). It evaluates the record in the next cycle, and the cycle after that the slot's released,
-late and stale flags are set where the evaluation is true, unless the slot is then free or pending
-or the evaluation was dropped as above. A slot is therefore checked at least once in every 64 scan
+late and stale flags are set where the evaluation is true, unless the slot is then pending or the
+evaluation was dropped as above. A slot is therefore checked at least once in every 64 scan
 reads, and a scan of the table takes 64 cycles plus the cycles in which the table serves the
 record pipeline, decisions and deadline misses.
 
