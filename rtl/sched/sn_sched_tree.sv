@@ -43,7 +43,7 @@ module sn_sched_tree
   // ---------------------------------------------------------------------------
   // Key table
   // ---------------------------------------------------------------------------
-  // A key write takes the port, and the pass reads that row one cycle later.
+  // A key write takes the port, and the pass reads its row one cycle later.
   logic [   ROW_W-1:0] row_q;
   logic [   ROW_W-1:0] table_addr;
   logic [ROW_BITS-1:0] table_wdata;
