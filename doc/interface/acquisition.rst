@@ -84,7 +84,16 @@ Code      Name           Condition
 3         BLOCKS         C or M is 0 or above 16, or M x 2^n exceeds 16,384
 4         RATE           resample_rate is below 2^24, or code_rate is above 2^31
 5         BINS           doppler_bins or code_length is 0
+6         REGION         the code words ``code_addr`` to ``code_addr + ceil(code_length / 64)
+                         - 1`` do not all lie in the partition's region of the code SRAM named
+                         by ``code_pilot``
 ========  =============  =====================================================================
+
+The regions are those of the code unit (code section): partition A owns the words below the lock
+page's split of that SRAM (``code_split_data`` or ``code_split_pilot``), and partition B owns the
+words from the split to ``CODE_WORDS - 1``. The split is read in the clock of the submission. A
+split that moves later does not recall queued jobs, and their code reads are checked again when
+they are served (Code Reads).
 
 Software fills the job fields through the ``ACQ_*`` registers of its partition page, and a write
 to ``ACQ_SUBMIT`` offers the job (registers section, Acquisition jobs). The answer and the refusal
@@ -205,8 +214,17 @@ Peaks and Noise
 
 The peak list holds the four largest values V of the job with their delay and bin. Values are
 visited bin by bin and within a bin in emission order, and a value enters the list only when it
-is larger than the entry it displaces, so the earlier of two equal values is kept. The noise sum
-is the 56-bit sum of every V of the job.
+is larger than the entry it displaces, so the earlier of two equal values is kept. No cell is
+excluded for its neighbours, so the four entries can be adjacent cells (in delay, in bin or
+both) of one correlation peak. Software that wants distinct signals searches again with the
+strongest one removed, or with a narrower grid.
+
+The noise sum is the 56-bit sum of ``re^2 + im^2`` over every inverse output of every group and
+bin of the job, taken before the shift by 4. It is therefore 16 times the sum of the unshifted
+cell powers, and the mean cell in units of V is ``noise / (16 x bins x 2^n)``. The noise sum
+keeps the bits that the shift drops because truncating every cell would bias it low against the
+peaks, by about half a unit of V per group, which is 3% of a noise cell of 16 units. The largest
+noise sum is below 2^55.
 
 Snapshot Reads
 --------------
@@ -218,15 +236,20 @@ always taken. A burst is issued with ``part`` set to the job's partition. Readin
 last signal point has been formed, and the beats still owed are taken and dropped.
 
 A beat with ``error`` set ends the prologue. The job then writes a peak record with status 1.
-A snapshot that ends before the last point has been formed gives status 2. Both records report
-no peaks.
+A snapshot that ends before the last point has been formed gives status 2. A record with a
+status other than 0 reports no peaks and a noise sum of 0. When a read error and a code error
+are seen in the same clock, the status is 1.
 
 Code Reads
 ----------
 
 The replica reads one code SRAM word through the acquisition slot of ``sn_cs`` whenever its chip
 leaves the word it holds. A request is held until ``ready``, and ``rdata`` is taken when
-``rvalid`` is set.
+``rvalid`` is set. The request carries the job's partition, so ``sn_cs`` answers with ``error``
+for a word outside the SRAM or outside the partition's region at the time of the read. Such a
+word ends the prologue, and the job writes a peak record with status 3. This happens only when
+the split moved after the job was accepted, because the submission check refuses every other
+case.
 
 Timing
 ------

@@ -206,12 +206,12 @@ Word  Bits     Field             Description
 0     3:0      type              3 for a peak record
 0     15       part              Partition of the job
 0     31:16    tag               Tag of the job
-0     34:32    status            0 done, 1 read error, 2 snapshot too short
+0     34:32    status            0 done, 1 read error, 2 snapshot too short, 3 code read error
 0     35       saturated         A coherent sum of the signal spectrum saturated
 0     38:36    peaks             Number of peaks reported in words 3 to 6
 0     39       clipped           A product was clipped before an inverse transform
 0     43:40    log2_points       Transform size of the job
-1     55:0     noise             Sum of every noncoherent value of the job
+1     55:0     noise             Sum of the unshifted cell powers of the job (acquisition section)
 2     31:0     cells             Doppler bins searched times 2^n
 2     41:32    bins              Doppler bins searched
 2     47:44    exponent_fwd      Frame exponent of the last signal block
@@ -224,4 +224,4 @@ Word  Bits     Field             Description
 
 Words 3 to 6 hold the entries of the job's peak list in descending order of value, and only
 those whose value is at least the job's threshold. The other words of 3 to 6 are zero. A record
-with a status other than 0 reports no peaks.
+with a status other than 0 reports no peaks and a noise sum of 0.

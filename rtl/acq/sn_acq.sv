@@ -32,7 +32,8 @@ module sn_acq
 
   localparam int unsigned QUEUE_W = $clog2(ACQ_QUEUE_DEPTH);
 
-  // Only the acquisition weights of the lock page concern the engine
+  // Only the acquisition weights and the code splits of the lock page concern
+  // the engine
   sn_lock_cfg_t unused_lock;
   assign unused_lock = lock_i;
 
@@ -63,7 +64,9 @@ module sn_acq
   // ---------------------------------------------------------------------------
   // Submission checks
   // ---------------------------------------------------------------------------
-  function automatic sn_acq_refuse_e check(input sn_acq_job_t job, input logic full);
+  function automatic sn_acq_refuse_e check(input sn_acq_job_t job, input logic full,
+                                           input sn_part_e part,
+                                           input logic [CODE_ADDR_W-1:0] split);
     sn_acq_job_t unused_job;
     unused_job = job;
     if (full) return REFUSE_FULL;
@@ -78,6 +81,9 @@ module sn_acq
       return REFUSE_RATE;
     end
     if (job.doppler_bins == '0 || job.code_length == '0) return REFUSE_BINS;
+    if (!sn_cs_region_ok(job.code_addr, CS_CHIP_W'(job.code_length), part, split)) begin
+      return REFUSE_REGION;
+    end
     return REFUSE_NONE;
   endfunction
 
@@ -99,9 +105,11 @@ module sn_acq
   logic        [1:0]                      accepted;
 
   for (genvar p = 0; p < 2; p++) begin : g_queue
-    sn_acq_refuse_e verdict;
+    sn_acq_refuse_e         verdict;
+    logic [CODE_ADDR_W-1:0] split;
 
-    assign verdict     = check(job_i[p], 32'(count_q[p]) == ACQ_QUEUE_DEPTH);
+    assign split       = job_i[p].code_pilot ? lock_i.code_split_pilot : lock_i.code_split_data;
+    assign verdict     = check(job_i[p], 32'(count_q[p]) == ACQ_QUEUE_DEPTH, sn_part_e'(p), split);
     assign accepted[p] = job_valid_i[p] && (verdict == REFUSE_NONE) && !soft_reset_i[p] &&
                          !soft_reset_q[p];
     assign has_work[p] = (count_q[p] != '0) && !soft_reset_q[p];
@@ -242,6 +250,7 @@ module sn_acq
   logic          replica_valid;
   sn_acq_cplx_t  replica_point;
   logic          replica_done;
+  logic          replica_error;
   logic          reader_start;
   logic          reader_stop;
   logic          sample_valid;
@@ -297,7 +306,8 @@ module sn_acq
       .ready_i   (1'b1),
       .valid_o   (replica_valid),
       .point_o   (replica_point),
-      .done_o    (replica_done)
+      .done_o    (replica_done),
+      .error_o   (replica_error)
   );
 
   sn_acq_reader u_reader (
@@ -458,7 +468,7 @@ module sn_acq
       end
       ST_PROLOGUE: begin
         // The reader clears its flags in the launch clock
-        if (abort_now || (!launch_q && reader_error) ||
+        if (abort_now || (!launch_q && (reader_error || replica_error)) ||
             (reader_ended && signal_phase_q && points_left_q != '0)) begin
           state_d = ST_ABORT;
         end else if (signal_phase_q && points_left_q == '0) begin
@@ -632,7 +642,8 @@ module sn_acq
       // Errors
       if (state_q == ST_PROLOGUE && state_d == ST_ABORT && !abort_now) begin
         record_wanted_q <= 1'b1;
-        status_q        <= reader_error ? ACQ_READ_ERROR : ACQ_SNAPSHOT_END;
+        status_q        <= reader_error  ? ACQ_READ_ERROR :
+                           replica_error ? ACQ_CODE_ERROR : ACQ_SNAPSHOT_END;
       end
       if (state_d == ST_ABORT) begin
         loaded_q <= 1'b0;
@@ -692,7 +703,9 @@ module sn_acq
     words[0][39]    = clipped;
     words[0][38:36] = passing;
     words[0][43:40] = job_q.log2_points;
-    words[1][ACQ_NOISE_W-1:0] = result.noise;
+    if (status_q == ACQ_DONE) begin
+      words[1][ACQ_NOISE_W-1:0] = result.noise;
+    end
     words[2][31:0]  = 32'(next_bin_q[part_q]) << job_q.log2_points;
     words[2][41:32] = next_bin_q[part_q];
     words[2][47:44] = forward_exponent_q;

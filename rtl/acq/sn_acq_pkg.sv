@@ -71,7 +71,8 @@ package sn_acq_pkg;
   typedef enum logic [2:0] {
     ACQ_DONE         = 3'd0,
     ACQ_READ_ERROR   = 3'd1,
-    ACQ_SNAPSHOT_END = 3'd2
+    ACQ_SNAPSHOT_END = 3'd2,
+    ACQ_CODE_ERROR   = 3'd3
   } sn_acq_status_e;
 
   typedef enum logic [2:0] {
@@ -80,7 +81,8 @@ package sn_acq_pkg;
     REFUSE_SIZE   = 3'd2,
     REFUSE_BLOCKS = 3'd3,
     REFUSE_RATE   = 3'd4,
-    REFUSE_BINS   = 3'd5
+    REFUSE_BINS   = 3'd5,
+    REFUSE_REGION = 3'd6
   } sn_acq_refuse_e;
 
   // ---------------------------------------------------------------------------

@@ -65,6 +65,7 @@ module sn_acq_power
   logic                   square_last_q;
   logic [ACQ_BINS_W-1:0]  square_bin_q;
   logic                   cell_valid_q;
+  logic [31:0]            power_q;
   logic [31:0]            cell_q;
   logic [FFT_INDEX_W-1:0] cell_index_q;
   logic                   cell_first_q;
@@ -99,13 +100,17 @@ module sn_acq_power
     square_final_q <= (group_q + 5'd1 == noncoherent_i);
     square_last_q  <= fft_last_i;
     square_bin_q   <= bin_q;
-    cell_q         <= (square_re_q + square_im_q) >> ACQ_POWER_SHIFT;
+    power_q        <= square_re_q + square_im_q;
     cell_index_q   <= square_index_q;
     cell_first_q   <= square_first_q;
     cell_final_q   <= square_final_q;
     cell_last_q    <= square_last_q;
     cell_bin_q     <= square_bin_q;
   end
+
+  // The noise sum takes the power before the shift, so truncation does not bias
+  // it low against the peaks
+  assign cell_q = power_q >> ACQ_POWER_SHIFT;
 
   // ---------------------------------------------------------------------------
   // Noncoherent sum
@@ -157,6 +162,8 @@ module sn_acq_power
   // ---------------------------------------------------------------------------
   logic                   track_valid_q;
   logic [31:0]            track_value_q;
+  logic                   noise_valid_q;
+  logic [31:0]            noise_power_q;
   logic [FFT_INDEX_W-1:0] track_cell_q;
   logic [ACQ_BINS_W-1:0]  track_bin_q;
   logic                   track_bin_end_q;
@@ -165,7 +172,9 @@ module sn_acq_power
     if (!rst_ni) begin
       track_valid_q   <= 1'b0;
       track_bin_end_q <= 1'b0;
+      noise_valid_q   <= 1'b0;
     end else begin
+      noise_valid_q   <= cell_valid_q;
       track_valid_q   <= cell_valid_q && cell_final_q;
       track_bin_end_q <= cell_valid_q && cell_final_q && cell_last_q;
     end
@@ -173,6 +182,7 @@ module sn_acq_power
 
   always_ff @(posedge clk_i) begin
     track_value_q <= sum;
+    noise_power_q <= power_q;
     track_cell_q  <= bit_reverse(cell_index_q, log2_points_i);
     track_bin_q   <= cell_bin_q;
   end
@@ -181,8 +191,10 @@ module sn_acq_power
 
   for (genvar p = 0; p < 2; p++) begin : g_tracker
     logic take;
+    logic noise_take;
 
-    assign take = track_valid_q && (part_q == sn_part_e'(p));
+    assign take       = track_valid_q && (part_q == sn_part_e'(p));
+    assign noise_take = noise_valid_q && (part_q == sn_part_e'(p));
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -191,22 +203,26 @@ module sn_acq_power
       end else if (clear_i[p]) begin
         peaks_q[p].valid <= '0;
         peaks_q[p].noise <= '0;
-      end else if (take) begin
-        peaks_q[p].noise <= peaks_q[p].noise + ACQ_NOISE_W'(track_value_q);
-        for (int unsigned i = 0; i < ACQ_PEAKS; i++) begin
-          if (i == 0 || peaks_q[p].valid[i-1]) begin
-            logic above_here;
-            logic above_previous;
-            above_here     = !peaks_q[p].valid[i] || (track_value_q > peaks_q[p].peak[i].value);
-            above_previous = (i != 0) && (track_value_q > peaks_q[p].peak[(i == 0) ? 0 : i-1].value);
-            if (above_here && !above_previous) begin
-              peaks_q[p].valid[i]      <= 1'b1;
-              peaks_q[p].peak[i].value <= track_value_q;
-              peaks_q[p].peak[i].delay  <= track_cell_q;
-              peaks_q[p].peak[i].bin   <= track_bin_q;
-            end else if (above_previous) begin
-              peaks_q[p].valid[i] <= 1'b1;
-              peaks_q[p].peak[i]  <= peaks_q[p].peak[(i == 0) ? 0 : i-1];
+      end else begin
+        if (noise_take) begin
+          peaks_q[p].noise <= peaks_q[p].noise + ACQ_NOISE_W'(noise_power_q);
+        end
+        if (take) begin
+          for (int unsigned i = 0; i < ACQ_PEAKS; i++) begin
+            if (i == 0 || peaks_q[p].valid[i-1]) begin
+              logic above_here;
+              logic above_previous;
+              above_here     = !peaks_q[p].valid[i] || (track_value_q > peaks_q[p].peak[i].value);
+              above_previous = (i != 0) && (track_value_q > peaks_q[p].peak[(i == 0) ? 0 : i-1].value);
+              if (above_here && !above_previous) begin
+                peaks_q[p].valid[i]      <= 1'b1;
+                peaks_q[p].peak[i].value <= track_value_q;
+                peaks_q[p].peak[i].delay  <= track_cell_q;
+                peaks_q[p].peak[i].bin   <= track_bin_q;
+              end else if (above_previous) begin
+                peaks_q[p].valid[i] <= 1'b1;
+                peaks_q[p].peak[i]  <= peaks_q[p].peak[(i == 0) ? 0 : i-1];
+              end
             end
           end
         end
@@ -216,7 +232,7 @@ module sn_acq_power
 
   assign peaks_o    = peaks_q;
   assign bin_done_o = track_bin_end_q;
-  assign busy_o     = square_valid_q || cell_valid_q || track_valid_q;
+  assign busy_o     = square_valid_q || cell_valid_q || track_valid_q || noise_valid_q;
 
   `SN_ASSERT(GroupsInRange, (noncoherent_i == 0) || (group_q < noncoherent_i))
 

@@ -19,17 +19,14 @@ module sn_acq_replica
     input  logic                   ready_i,
     output logic                   valid_o,
     output sn_acq_cplx_t           point_o,
-    output logic                   done_o
+    output logic                   done_o,
+    output logic                   error_o
 );
 
   localparam int unsigned CHIP_W = 14;
 
-  // A code read outside the partition's region returns zeros, so the replica
-  // is zero there and the job finds no peak. The error flag is not kept.
   sn_acq_job_t unused_job;
-  logic        unused_error;
-  assign unused_job   = job_i;
-  assign unused_error = code_rsp_i.error;
+  assign unused_job = job_i;
 
   // ---------------------------------------------------------------------------
   // Code phase
@@ -89,6 +86,7 @@ module sn_acq_replica
   // ---------------------------------------------------------------------------
   logic pending_q;
   logic waiting_q;
+  logic error_q;
 
   assign code_req_o.valid = running_q && !have_chip && !pending_q && !waiting_q;
   assign code_req_o.pilot = job_i.code_pilot;
@@ -101,9 +99,13 @@ module sn_acq_replica
       waiting_q     <= 1'b0;
       word_loaded_q <= 1'b0;
       word_q        <= '0;
+      error_q       <= 1'b0;
     end else begin
       if (start_i || abort_i) begin
         word_loaded_q <= 1'b0;
+        error_q       <= 1'b0;
+      end else if (code_rsp_i.rvalid && pending_q && code_rsp_i.error) begin
+        error_q <= 1'b1;
       end
       if (code_req_o.valid && code_rsp_i.ready) begin
         pending_q     <= 1'b1;
@@ -171,7 +173,8 @@ module sn_acq_replica
     end
   end
 
-  assign done_o = !running_q;
+  assign done_o  = !running_q;
+  assign error_o = error_q;
 
   `SN_ASSERT(CodeRateInRange, running_q |-> (job_i.code_rate <= 32'h8000_0000))
   `SN_ASSERT(ChipInCode, running_q |-> (chip_q < job_i.code_length))

@@ -60,6 +60,53 @@ def bit_length(value):
     return int(value).bit_length()
 
 
+# =============================================================================
+# Submission and code reads
+# =============================================================================
+REFUSE_FULL, REFUSE_SIZE, REFUSE_BLOCKS, REFUSE_RATE, REFUSE_BINS, REFUSE_REGION = range(1, 7)
+QUEUE_DEPTH = 4
+STATUS_CODE_ERROR = 3
+
+
+def region(job, part, splits, code_words):
+    """First word and end of the code, and whether they lie in the partition's region."""
+    split = splits[job["code_pilot"]]
+    first = job["code_addr"]
+    end = first + -(-job["code_length"] // 64)
+    inside = end <= code_words and (end <= split if part == 0 else first >= split)
+    return inside
+
+
+def refusal(job, part, queued, splits, code_words):
+    """Refusal code of a submission, 0 when the job is queued."""
+    n = job["log2_points"]
+    if queued >= QUEUE_DEPTH:
+        return REFUSE_FULL
+    if not 10 <= n <= 14:
+        return REFUSE_SIZE
+    if not (1 <= job["coherent"] <= 16 and 1 <= job["noncoherent"] <= 16) \
+            or job["noncoherent"] << n > 1 << 14:
+        return REFUSE_BLOCKS
+    if job["resample_rate"] < 1 << 24 or job["code_rate"] > 1 << 31:
+        return REFUSE_RATE
+    if job["doppler_bins"] == 0 or job["code_length"] == 0:
+        return REFUSE_BINS
+    if not region(job, part, splits, code_words):
+        return REFUSE_REGION
+    return 0
+
+
+def code_read_fails(job, part, splits, code_words):
+    """Whether a code word that the replica reads lies outside the partition's region."""
+    points = 1 << job["log2_points"]
+    chips = (np.arange(points, dtype=np.uint64) * np.uint64(job["code_rate"])) >> np.uint64(32)
+    words = job["code_addr"] + np.unique(chips % np.uint64(job["code_length"])) // 64
+    split = splits[job["code_pilot"]]
+    if part == 0:
+        return bool((words >= min(split, code_words)).any())
+    return bool(((words < split) | (words >= code_words)).any())
+
+
 def run(job, beats, code_bits):
     """Return the sorted peak list, the noise sum and the scaling of a job."""
     n = job["log2_points"]
@@ -114,8 +161,9 @@ def run(job, beats, code_bits):
             p_re = np.clip(p_re, -limit, limit)
             p_im = np.clip(p_im, -limit, limit)
             out_re, out_im, _ = fft_model.fft(p_re, p_im, n, inverse_scale, True)
-            power += (out_re * out_re + out_im * out_im) >> POWER_SHIFT
-        noise += int(power.sum())
+            square = out_re * out_re + out_im * out_im
+            power += square >> POWER_SHIFT
+            noise += int(square.sum())
         delay = fft_model.bit_reverse(np.arange(points), n)
         for p in range(points):
             peaks.append((int(power[p]), -(b * points + p), int(delay[p]), offset))

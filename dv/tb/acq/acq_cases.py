@@ -7,8 +7,10 @@
 Scenario e1 is one E1 CBOC snapshot at 24.552 Msps with a known delay and
 Doppler. Scenario share is a noise snapshot used by jobs of both partitions.
 Scenario reset adds a soft reset of B in mid-job, a read error and a short
-snapshot.
-Files: snapshot.txt (one 64-bit beat per line), code.txt (code SRAM words),
+snapshot. Scenario region submits codes inside and outside the partitions'
+code regions and moves the data code split under a queued job.
+Files: snapshot.txt (one 64-bit beat per line), code.txt (code SRAM words
+from address 0, and from address A after a line @A),
 jobs.txt (one job per line, fields in the order of sn_acq_job_t, partition
 first), expect.txt (the model's record words per job) and truth.txt.
 """
@@ -28,6 +30,10 @@ import siggen  # noqa: E402
 INPUT_RATE = 24.552e6
 CHIP_RATE = 1.023e6
 SNAPSHOT_BASE = 0x10_0000
+
+# Code SRAM of the large build, split in half as after reset
+CODE_WORDS = 6144
+CODE_SPLIT = CODE_WORDS // 2
 
 
 def seeded(name):
@@ -63,21 +69,28 @@ def point_centres(samples, resample_rate):
 
 
 def job_line(part, tag, addr, beat_count, code_addr, code_length, signal, log2_points,
-             carrier, resample, code_rate, first, step, bins, coherent, noncoherent, threshold):
-    fields = [part, tag, addr, beat_count, 0, code_addr, code_length, signal, log2_points,
+             carrier, resample, code_rate, first, step, bins, coherent, noncoherent, threshold,
+             pilot=0):
+    fields = [part, tag, addr, beat_count, pilot, code_addr, code_length, signal, log2_points,
               carrier & 0xffffffff, resample, code_rate, first & 0x3fff, step, bins, coherent,
               noncoherent, threshold]
     return " ".join(f"{value:x}" for value in fields)
 
 
+def job_of_line(line):
+    field = [int(value, 16) for value in line.split()]
+    first = field[12] - (1 << 14) if field[12] >= 1 << 13 else field[12]
+    return dict(log2_points=field[8], coherent=field[15], noncoherent=field[16],
+                code_pilot=field[4], code_addr=field[5], code_length=field[6],
+                code_rate=field[11], signal=field[7], carrier_rate=field[9],
+                resample_rate=field[10], doppler_first=first, doppler_step=field[13],
+                doppler_bins=field[14])
+
+
 def expected_line(line, beats, code_bits):
     """Noise sum and peak words of the record that the model predicts for a job."""
     field = [int(value, 16) for value in line.split()]
-    first = field[12] - (1 << 14) if field[12] >= 1 << 13 else field[12]
-    job = dict(log2_points=field[8], coherent=field[15], noncoherent=field[16],
-               code_length=field[6], code_rate=field[11], signal=field[7],
-               carrier_rate=field[9], resample_rate=field[10], doppler_first=first,
-               doppler_step=field[13], doppler_bins=field[14])
+    job = job_of_line(line)
     result = acq_model.run(job, beats, code_bits)
     words = [result["noise"]]
     for value, delay, offset in result["peaks"]:
@@ -86,8 +99,15 @@ def expected_line(line, beats, code_bits):
     return " ".join(f"{word:x}" for word in words)
 
 
+def write_code(out, code_words, addresses):
+    with open(os.path.join(out, "code.txt"), "w") as f:
+        for address in addresses:
+            f.write(f"@{address:x}\n" + "".join(f"{w:016x}\n" for w in code_words))
+
+
 def write_expected(out, beats, code_bits, outcomes=None):
-    """One line per job: status (7 for no record), noise sum and four peak words."""
+    """One line per job: status (7 for no record, 8 + c for refusal code c), noise sum and
+    four peak words."""
     with open(os.path.join(out, "jobs.txt")) as jobs, \
             open(os.path.join(out, "expect.txt"), "w") as expect:
         for index, line in enumerate(jobs):
@@ -157,11 +177,11 @@ def scenario_share(out):
     code_words = [int(w) for w in rng.integers(0, 2**63, 64, dtype=np.uint64)]
     with open(os.path.join(out, "snapshot.txt"), "w") as f:
         f.write("".join(f"{int(w):016x}\n" for w in words))
-    with open(os.path.join(out, "code.txt"), "w") as f:
-        f.write("".join(f"{w:016x}\n" for w in code_words))
+    write_code(out, code_words, (0, CODE_SPLIT))
     with open(os.path.join(out, "jobs.txt"), "w") as f:
         for part, bins in ((0, 96), (0, 96), (1, 32), (1, 32)):
-            f.write(job_line(part, 0x5000 + part, SNAPSHOT_BASE, len(words), 0, 4092, 1,
+            f.write(job_line(part, 0x5000 + part, SNAPSHOT_BASE, len(words),
+                             part * CODE_SPLIT, 4092, 1,
                              log2_points, 0, resample, code_rate, -bins // 2, 1, bins, 1, 1,
                              0) + "\n")
     with open(os.path.join(out, "truth.txt"), "w") as f:
@@ -190,11 +210,11 @@ def scenario_reset(out):
     outcomes = [0, 7, 7, 0, 1, 2]
     with open(os.path.join(out, "snapshot.txt"), "w") as f:
         f.write("".join(f"{int(w):016x}\n" for w in words))
-    with open(os.path.join(out, "code.txt"), "w") as f:
-        f.write("".join(f"{w:016x}\n" for w in code_words))
+    write_code(out, code_words, (0, CODE_SPLIT))
     with open(os.path.join(out, "jobs.txt"), "w") as f:
         for part, tag, addr, beat_count, bins in jobs:
-            f.write(job_line(part, tag, addr, beat_count, 0, 4092, 1, log2_points, 0x01234567,
+            f.write(job_line(part, tag, addr, beat_count, part * CODE_SPLIT, 4092, 1,
+                             log2_points, 0x01234567,
                              resample, code_rate, -bins // 2, 1, bins, 2, 1, 0) + "\n")
     with open(os.path.join(out, "truth.txt"), "w") as f:
         f.write("0 0\n")
@@ -202,10 +222,67 @@ def scenario_reset(out):
     print(f"reset snapshot: {len(words)} beats")
 
 
+def scenario_region(out):
+    """Codes inside and outside the regions, and a split moved under a queued job.
+
+    The data code split starts at CODE_SPLIT and moves to MOVED_SPLIT once job 1
+    is accepted, so job 1 reads words that belong to B by the time it is served.
+    """
+    rng = seeded("acq_code_regions")
+    log2_points = 10
+    fft_rate = 4.096e6
+    count = 8000
+    moved = CODE_SPLIT - 64
+    nibbles = quantize(rng.normal(size=count) * 1.2 + 1j * rng.normal(size=count) * 1.2)
+    words = beats(nibbles)
+    resample = rate_word(fft_rate / INPUT_RATE)
+    code_rate = rate_word(CHIP_RATE / fft_rate)
+    code_words = [int(w) for w in rng.integers(0, 2**63, 64, dtype=np.uint64)]
+    with open(os.path.join(out, "snapshot.txt"), "w") as f:
+        f.write("".join(f"{int(w):016x}\n" for w in words))
+    write_code(out, code_words, (0, moved - 64, moved))
+
+    # Partition, tag, code address, code length, pilot SRAM
+    plan = [(0, 0xc000, 0, 4092, 0),
+            (0, 0xc001, moved, 4092, 0),
+            (0, 0xc002, moved, 4092, 0),
+            (1, 0xc003, moved, 4092, 0),
+            (1, 0xc004, 0, 64, 0),
+            (1, 0xc005, CODE_WORDS - 10, 4092, 0),
+            (0, 0xc006, moved - 64, 4097, 0),
+            (0, 0xc007, moved - 64, 4092, 0),
+            (0, 0xc008, moved, 4092, 1)]
+    lines = [job_line(part, tag, SNAPSHOT_BASE, len(words), addr, length, 1, log2_points,
+                      0x00456789, resample, code_rate, -2, 1, 4, 1, 1, 0, pilot)
+             for part, tag, addr, length, pilot in plan]
+    with open(os.path.join(out, "jobs.txt"), "w") as f:
+        f.write("".join(line + "\n" for line in lines))
+
+    # Outcomes from the model, with the split as each job meets it
+    outcomes = []
+    queued = 0
+    for index, ((part, *_), line) in enumerate(zip(plan, lines)):
+        splits = (CODE_SPLIT if index <= 1 else moved, CODE_SPLIT)
+        job = job_of_line(line)
+        code = acq_model.refusal(job, part, queued if part == 0 else 0, splits, CODE_WORDS)
+        if code:
+            outcomes.append(8 + code)
+            continue
+        queued += part == 0
+        service = (moved, CODE_SPLIT)
+        failed = acq_model.code_read_fails(job, part, service, CODE_WORDS)
+        outcomes.append(acq_model.STATUS_CODE_ERROR if failed else 0)
+    with open(os.path.join(out, "truth.txt"), "w") as f:
+        f.write("0 0\n")
+    write_expected(out, words, code_bits_of(code_words, 4092), outcomes)
+    print(f"region jobs: outcomes {outcomes}")
+
+
 def main():
     out = os.environ.get("OUT", ".")
     scenario = os.environ.get("ACQ_SCENARIO", "e1")
-    {"e1": scenario_e1, "share": scenario_share, "reset": scenario_reset}[scenario](out)
+    {"e1": scenario_e1, "share": scenario_share, "reset": scenario_reset,
+     "region": scenario_region}[scenario](out)
 
 
 if __name__ == "__main__":

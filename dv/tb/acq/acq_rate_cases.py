@@ -7,6 +7,8 @@
 Besides the files of acq_cases.py, rate.txt holds the ratio threshold on its
 first line and one line per trial: float model pass, peak-to-mean ratio, delay
 and Doppler offset, then the true delay and Doppler in points and bins.
+With ACQ_NOISE_ONLY=1 the trials hold noise alone, for the false-alarm rate at
+the same threshold.
 """
 import os
 import sys
@@ -40,7 +42,7 @@ POINT_RATE      = acq_cases.CHIP_RATE * 2**32 / CODE_RATE
 RESAMPLE_RATE   = acq_cases.rate_word(POINT_RATE / acq_cases.INPUT_RATE)
 
 
-def trial(index, rng, base_beat, code_addr):
+def trial(index, rng, base_beat, code_addr, noise_only):
     points = 1 << LOG2_POINTS
     prn = int(rng.integers(1, 51))
     bin_hz = POINT_RATE / points
@@ -57,7 +59,8 @@ def trial(index, rng, base_beat, code_addr):
 
     t = np.arange(count) / acq_cases.INPUT_RATE
     envelope = siggen.baseband("gal_e1", prn, t, code_phase, 1.0, codes.chips, rng)
-    amplitude = np.sqrt(2.0 * 10 ** (CN0_DBHZ / 10.0) / acq_cases.INPUT_RATE)
+    amplitude = 0.0 if noise_only else np.sqrt(2.0 * 10 ** (CN0_DBHZ / 10.0) /
+                                               acq_cases.INPUT_RATE)
     noise = rng.normal(size=count) + 1j * rng.normal(size=count)
     signal = amplitude * envelope * np.exp(2j * np.pi * (doppler * t + rng.random()))
     words = acq_cases.beats(acq_cases.quantize(signal + noise))
@@ -71,7 +74,9 @@ def trial(index, rng, base_beat, code_addr):
 
 def main():
     out = os.environ.get("OUT", ".")
-    trials = int(os.environ.get("ACQ_TRIALS", "50"))
+    noise_only = os.environ.get("ACQ_NOISE_ONLY", "0") == "1"
+    trials = int(os.environ.get("ACQ_TRIALS", "20" if noise_only else "50"))
+    seed_stem = "acq_false_alarm_trial" if noise_only else "acq_rate_e1_trial"
     cells = DOPPLER_BINS << LOG2_POINTS
     limit = acq_float_model.threshold(cells, FALSE_ALARM)
     started = time.time()
@@ -82,9 +87,9 @@ def main():
     rows = []
     expected = []
     for index in range(trials):
-        rng = acq_cases.seeded(f"acq_rate_e1_trial_{index:02d}")
+        rng = acq_cases.seeded(f"{seed_stem}_{index:02d}")
         words, code_words, line, truth_delay, truth_doppler = trial(
-            index, rng, len(image), len(code_image))
+            index, rng, len(image), len(code_image), noise_only)
         image.extend(int(w) for w in words)
         image.extend([0] * (-len(image) % PAGE_BEATS))
         code_image.extend(code_words)
@@ -117,9 +122,12 @@ def main():
         f.write(f"{limit:.6f}\n" + "".join(row + "\n" for row in rows))
 
     float_rate = 100.0 * sum(int(row.split()[0]) for row in rows) / trials
-    print(f"{trials} trials at {CN0_DBHZ} dB-Hz, threshold {limit:.3f} for a false alarm "
+    level = "noise only" if noise_only else f"{CN0_DBHZ} dB-Hz"
+    print(f"{trials} trials at {level}, threshold {limit:.3f} for a false alarm "
           f"rate of {FALSE_ALARM}, float model passes in {float_rate:.1f}%, "
           f"{time.time() - started:.1f} s")
+    if noise_only:
+        return
 
     # Outside this band the RTL could hardly miss the margin
     if not 40.0 <= float_rate <= 90.0:

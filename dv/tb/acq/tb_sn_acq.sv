@@ -5,6 +5,7 @@
 
 module tb_sn_acq;
 
+  import sn_build_pkg::*;
   import sn_pkg::*;
   import sn_cs_pkg::*;
   import sn_acq_pkg::*;
@@ -13,6 +14,7 @@ module tb_sn_acq;
   localparam longint unsigned SNAPSHOT_BASE = 64'h10_0000;
   localparam int unsigned     CODE_FRAME    = CS_FRAME;
   localparam int unsigned     NO_RECORD     = 7;
+  localparam int unsigned     REFUSED       = 8;
 
   logic                        clk;
   logic                        rst_n;
@@ -68,7 +70,7 @@ module tb_sn_acq;
   // Scenario files
   // ---------------------------------------------------------------------------
   logic [63:0]  snapshot[$];
-  logic [63:0]  code_words[$];
+  logic [63:0]  code_words[int unsigned];
   sn_acq_job_t  jobs[$];
   sn_part_e     job_parts[$];
   real          truth_delay;
@@ -86,9 +88,24 @@ module tb_sn_acq;
     if (file == 0) $fatal(1, "no snapshot.txt in %s", folder);
     while ($fscanf(file, "%h\n", word) == 1) snapshot.push_back(word);
     $fclose(file);
+    // Code words load from address 0 on, and a line @A moves on to word A
     file = $fopen({folder, "/code.txt"}, "r");
     if (file == 0) $fatal(1, "no code.txt in %s", folder);
-    while ($fscanf(file, "%h\n", word) == 1) code_words.push_back(word);
+    begin
+      int unsigned address;
+      string       line;
+      address = 0;
+      while ($fgets(line, file) != 0) begin
+        if (line.len() > 1 && line[0] == "@") begin
+          if ($sscanf(line.substr(1, line.len() - 1), "%h", address) != 1) begin
+            $fatal(1, "code.txt: bad line %s", line);
+          end
+        end else if ($sscanf(line, "%h", word) == 1) begin
+          code_words[address] = word;
+          address++;
+        end
+      end
+    end
     $fclose(file);
     file = $fopen({folder, "/jobs.txt"}, "r");
     if (file == 0) $fatal(1, "no jobs.txt in %s", folder);
@@ -190,9 +207,19 @@ module tb_sn_acq;
   // ---------------------------------------------------------------------------
   // Code SRAM acquisition slot
   // ---------------------------------------------------------------------------
+  // A read errs outside the SRAM or outside the region of its partition, and
+  // then returns zeros.
   int unsigned slot;
   logic [1:0]  code_pending;
   logic [CODE_ADDR_W-1:0] code_addr_q [2];
+  logic [1:0]  code_error_q;
+
+  function automatic logic code_read_fails(sn_cs_acq_req_t request);
+    logic [CODE_ADDR_W-1:0] split;
+    split = request.pilot ? lock.code_split_pilot : lock.code_split_data;
+    if (32'(request.addr) >= CODE_WORDS) return 1'b1;
+    return (request.part == PART_A) ? (request.addr >= split) : (request.addr < split);
+  endfunction
 
   always @(posedge clk) begin
     slot = (slot + 1) % CODE_FRAME;
@@ -207,11 +234,14 @@ module tb_sn_acq;
     code_pending   <= {code_pending[0], code_rsp.ready};
     code_addr_q[0] <= code_req.addr;
     code_addr_q[1] <= code_addr_q[0];
+    code_error_q   <= {code_error_q[0], code_read_fails(code_req)};
   end
 
   always_comb begin
     code_rsp.rvalid = code_pending[1];
-    code_rsp.rdata  = (32'(code_addr_q[1]) < code_words.size()) ? code_words[code_addr_q[1]] : '0;
+    code_rsp.error  = code_pending[1] && code_error_q[1];
+    code_rsp.rdata  = (code_error_q[1] || !code_words.exists(32'(code_addr_q[1]))) ? '0 :
+                      code_words[32'(code_addr_q[1])];
   end
 
   // ---------------------------------------------------------------------------
@@ -257,6 +287,11 @@ module tb_sn_acq;
     submit_some();
   endtask
 
+  // Expected status REFUSED + c is a refusal with code c. After job
+  // split_job is accepted, the data code split moves to split_after.
+  int          split_job;
+  int unsigned split_after;
+
   task automatic submit_some();
     foreach (jobs_to_submit[i]) begin
       int p;
@@ -269,13 +304,28 @@ module tb_sn_acq;
         @(posedge clk);
         job_valid[p] <= 1'b0;
         @(posedge clk);
+        if (expected_status[j] >= REFUSED) break;
         if (job_accept[p]) break;
         if (!job_refuse[p] || refuse_code[p] != REFUSE_FULL) begin
           $fatal(1, "job %0d refused with code %0d", j, refuse_code[p]);
         end
         repeat (100) @(posedge clk);
       end
+      if (expected_status[j] >= REFUSED) begin
+        if (!job_refuse[p] || job_accept[p] || 32'(refuse_code[p]) != expected_status[j] - REFUSED) begin
+          errors++;
+          $error("job %0d: accept %0d refuse %0d code %0d, model refuses with code %0d", j,
+                 job_accept[p], job_refuse[p], refuse_code[p], expected_status[j] - REFUSED);
+        end else begin
+          $display("job %0d refused with code %0d as the model", j, refuse_code[p]);
+        end
+        continue;
+      end
       submit_cycle[p].push_back(cycles);
+      if (j == split_job) begin
+        lock.code_split_data <= CODE_ADDR_W'(split_after);
+        $display("data code split moved to %0d after job %0d", split_after, j);
+      end
     end
   endtask
 
@@ -363,6 +413,28 @@ module tb_sn_acq;
       $error("Doppler off by more than one bin");
     end
 
+    // Peaks are not excluded for their neighbours, so a strong peak brings an
+    // adjacent cell into the list
+    begin
+      int neighbours;
+      neighbours = 0;
+      for (int i = 1; i < ACQ_PEAKS; i++) begin
+        int step;
+        int bins_apart;
+        peak_word  = word_of(records[0][0], 3 + i);
+        step       = int'(peak_word[45:32]) - int'(delay);
+        bins_apart = int'($signed(peak_word[63:48])) - doppler;
+        if (step > int'(points / 2)) step -= points;
+        if (step < -int'(points / 2)) step += points;
+        if (step >= -1 && step <= 1 && bins_apart >= -1 && bins_apart <= 1) neighbours++;
+      end
+      $display("%0d of peaks 1 to 3 are adjacent cells of peak 0", neighbours);
+      if (neighbours == 0) begin
+        errors++;
+        $error("no adjacent cell of the largest peak in the list");
+      end
+    end
+
     // Clocks per bin within the turn and per job
     bin_count = item.doppler_bins;
     if (bin_cycle[0].size() != bin_count) begin
@@ -399,7 +471,7 @@ module tb_sn_acq;
       int p;
       logic [RECORD_W-1:0] record;
       p = int'(job_parts[j]);
-      if (expected_status[j] == NO_RECORD) continue;
+      if (expected_status[j] >= NO_RECORD) continue;
       if (taken[p] >= records[p].size()) begin
         errors++;
         $error("job %0d has no record", j);
@@ -572,7 +644,9 @@ module tb_sn_acq;
         errors++;
         $error("trial %0d: record header %h noise sum %0d", j, header, noise);
       end
-      ratio      = (noise == 0) ? 0.0 : real'(peak_word[31:0]) * cells / real'(noise);
+      // The noise sum is taken before the shift of the noncoherent value
+      ratio      = (noise == 0) ? 0.0 :
+                   real'(peak_word[31:0]) * (1 << ACQ_POWER_SHIFT) * cells / real'(noise);
       rtl_passed = ratio >= rate_threshold;
       rtl_hit    = rtl_passed && placed(j, delay, offset, points);
       float_hit  = float_passed[j] != 0 && placed(j, float_delay[j], float_offset[j], points);
@@ -607,6 +681,67 @@ module tb_sn_acq;
   endtask
 
   // ---------------------------------------------------------------------------
+  // False alarms
+  // ---------------------------------------------------------------------------
+  // On noise alone, the false alarms of the RTL and the float model at the
+  // threshold may differ by one trial. The mean ratio of the RTL over the
+  // model's must lie within 1%, because at 73,728 cells a ratio 1% high moves
+  // the false-alarm rate at the threshold from 1.0% to 1.2%.
+  localparam real RATIO_BIAS_LIMIT = 0.01;
+
+  task automatic check_false_alarm();
+    int unsigned trials;
+    int unsigned cells;
+    int unsigned rtl_alarms;
+    int unsigned float_alarms;
+    real         bias;
+    real         implied;
+    trials       = jobs.size();
+    cells        = (1 << jobs[0].log2_points) * jobs[0].doppler_bins;
+    rtl_alarms   = 0;
+    float_alarms = 0;
+    bias         = 0.0;
+    if (records[0].size() != trials) begin
+      errors++;
+      $error("%0d records for %0d trials", records[0].size(), trials);
+      return;
+    end
+    $display("trial   float ratio   RTL ratio");
+    for (int j = 0; j < trials; j++) begin
+      longint unsigned noise;
+      real             ratio;
+      noise = word_of(records[0][j], 1);
+      if (noise == 0 || word_of(records[0][j], 0)[34:32] != ACQ_DONE) begin
+        errors++;
+        $error("trial %0d: record header %h noise sum %0d", j, word_of(records[0][j], 0), noise);
+        continue;
+      end
+      ratio = real'(word_of(records[0][j], 3)[31:0]) * (1 << ACQ_POWER_SHIFT) * cells /
+              real'(noise);
+      rtl_alarms   += (ratio >= rate_threshold);
+      float_alarms += (float_passed[j] != 0);
+      bias         += ratio / float_ratio[j] - 1.0;
+      $display("%5d %13.3f %11.3f%s", j, float_ratio[j], ratio,
+               (ratio >= rate_threshold) ? "  false alarm" : "");
+    end
+    bias    = bias / trials;
+    implied = 1.0 - (1.0 - $exp(-rate_threshold / (1.0 + bias))) ** cells;
+    $display("threshold %0.3f, %0d cells, %0d trials of noise alone", rate_threshold, cells,
+             trials);
+    $display("false alarms: RTL %0d, float model %0d", rtl_alarms, float_alarms);
+    $display("mean ratio of RTL over float model %0.4f%% (limit %0.1f%%), false-alarm rate at the threshold %0.3f%%",
+             100.0 * bias, 100.0 * RATIO_BIAS_LIMIT, 100.0 * implied);
+    if (rtl_alarms > float_alarms + 1 || float_alarms > rtl_alarms + 1) begin
+      errors++;
+      $error("false alarms differ by more than one trial");
+    end
+    if (bias > RATIO_BIAS_LIMIT || bias < -RATIO_BIAS_LIMIT) begin
+      errors++;
+      $error("RTL peak-to-mean ratio is biased by %0.3f%% against the float model", 100.0 * bias);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
   initial begin
@@ -615,6 +750,7 @@ module tb_sn_acq;
     int unsigned seed;
     int unsigned weight_a;
     int unsigned weight_b;
+    int unsigned code_split;
     longint unsigned watchdog;
     if (!$value$plusargs("out=%s", folder)) folder = ".";
     if (!$value$plusargs("scenario=%s", scenario)) scenario = "e1";
@@ -624,15 +760,20 @@ module tb_sn_acq;
     if (!$value$plusargs("weight_b=%d", weight_b)) weight_b = 1;
     if (!$value$plusargs("watchdog=%d", watchdog)) watchdog = 2_000_000;
     if (!$value$plusargs("reset_in=%s", reset_in)) reset_in = "bins";
+    if (!$value$plusargs("code_split=%d", code_split)) code_split = CODE_WORDS / 2;
+    if (!$value$plusargs("split_job=%d", split_job)) split_job = -1;
+    if (!$value$plusargs("split_after=%d", split_after)) split_after = code_split;
     seed = seed_from_plusargs("acq_e1_cboc");
     void'($urandom(seed));
     load(folder);
-    if (scenario == "rate") load_rate(folder);
-    $display("%0d beats, %0d code words, %0d jobs", snapshot.size(), code_words.size(),
+    if (scenario == "rate" || scenario == "false_alarm") load_rate(folder);
+    $display("%0d beats, %0d code words, %0d jobs", snapshot.size(), code_words.num(),
              jobs.size());
     lock                = '0;
     lock.acq_weight[0]  = 4'(weight_a);
     lock.acq_weight[1]  = 4'(weight_b);
+    lock.code_split_data  = CODE_ADDR_W'(code_split);
+    lock.code_split_pilot = CODE_ADDR_W'(code_split);
     rst_n      = 1'b0;
     soft_reset = '0;
     job_valid  = '0;
@@ -652,7 +793,7 @@ module tb_sn_acq;
     begin
       int unsigned wanted;
       wanted = 0;
-      foreach (expected_status[j]) wanted += (expected_status[j] != NO_RECORD);
+      foreach (expected_status[j]) wanted += (expected_status[j] < NO_RECORD);
       while (records[0].size() + records[1].size() < wanted) @(posedge clk);
     end
     repeat (20) @(posedge clk);
@@ -660,6 +801,7 @@ module tb_sn_acq;
     if (scenario == "e1") check_e1();
     else if (scenario == "share") check_share();
     else if (scenario == "rate") check_rate();
+    else if (scenario == "false_alarm") check_false_alarm();
     $display("%0d cycles, %0d errors", cycles, errors);
     if (errors != 0) $fatal(1, "TEST FAILED");
     $display("TEST PASSED");
