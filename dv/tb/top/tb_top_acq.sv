@@ -33,6 +33,8 @@ module tb_top_acq
   localparam logic [17:0] BLOCK_WIDX_LO = 18'h2C;
   localparam logic [17:0] BLOCK_WIDX_HI = 18'h30;
   localparam logic [17:0] LOCK_WINDOW   = 18'h0_0030;
+  localparam logic [17:0] LOCK_WINDOW_B = 18'h0_0040;
+  localparam logic [17:0] LOCK_WEIGHT   = 18'h0_0028;
 
   // Memory of partition A
   localparam logic [AXI_ADDR_W-1:0] WINDOW_BASE = 40'h00_0080_0000;
@@ -40,6 +42,9 @@ module tb_top_acq
   localparam logic [AXI_ADDR_W-1:0] SNAP_BASE   = WINDOW_BASE + 40'h0_1000;
   localparam logic [AXI_ADDR_W-1:0] PEAK_BASE   = WINDOW_BASE + 40'h1_0000;
   localparam logic [AXI_ADDR_W-1:0] SAMPLE_BASE = WINDOW_BASE + 40'h2_0000;
+
+  // Memory of partition B, laid out as A's
+  localparam logic [AXI_ADDR_W-1:0] WINDOW_B_BASE = 40'h00_0090_0000;
 
   // ===========================================================================
   // Clock, reset and watchdog
@@ -462,16 +467,297 @@ module tb_top_acq
   endtask
 
   // ===========================================================================
+  // Runs with both partitions
+  // ===========================================================================
+  // Each page gets the same noise snapshot in its own window and the same code
+  // in its own code region. Submissions and the records that the model
+  // predicts come from jobs.txt.
+  typedef struct {
+    int unsigned part;
+    logic [15:0] tag;
+    logic [12:0] code_addr;
+    logic [13:0] first;
+    int unsigned bin_count;
+    logic [2:0]  refusal;
+    logic [63:0] record[PEAK_WORDS];
+  } submission_t;
+
+  submission_t submissions[$];
+  logic [63:0] snapshot_words[$];
+
+  function automatic logic [AXI_ADDR_W-1:0] window_of(int unsigned part);
+    return (part == 0) ? WINDOW_BASE : WINDOW_B_BASE;
+  endfunction
+
+  function automatic void read_submissions(string path);
+    int          fd;
+    submission_t item;
+    int unsigned code_addr;
+    int unsigned first;
+    int unsigned tag;
+    int unsigned refusal;
+    fd = $fopen(path, "r");
+    if (fd == 0) $fatal(1, "cannot open %s", path);
+    while ($fscanf(fd, "%h %h %h %h %h %h %h %h %h %h %h %h %h", item.part, tag, code_addr,
+                   first, item.bin_count, refusal, item.record[0], item.record[1], item.record[2],
+                   item.record[3], item.record[4], item.record[5], item.record[6]) == 13) begin
+      item.tag       = 16'(tag);
+      item.code_addr = 13'(code_addr);
+      item.first     = 14'(first);
+      item.refusal   = 3'(refusal);
+      submissions.push_back(item);
+    end
+    $fclose(fd);
+    if (submissions.size() == 0) $fatal(1, "%s holds no submission", path);
+    fd = $fopen("snapshot.txt", "r");
+    if (fd == 0) $fatal(1, "cannot open snapshot.txt");
+    begin
+      logic [63:0] value;
+      while ($fscanf(fd, "%h", value) == 1) snapshot_words.push_back(value);
+    end
+    $fclose(fd);
+  endfunction
+
+  task automatic page_write(int unsigned part, logic [17:0] addr, logic [31:0] data);
+    if (part == 0) u_host_a.write_ok(addr, data);
+    else u_host_b.write_ok(addr, data);
+  endtask
+
+  task automatic page_read(int unsigned part, logic [17:0] addr, output logic [31:0] data);
+    if (part == 0) u_host_a.read_ok(addr, data);
+    else u_host_b.read_ok(addr, data);
+  endtask
+
+  task automatic page_check(int unsigned part, logic [17:0] addr, logic [31:0] want,
+                            logic [31:0] mask = '1);
+    if (part == 0) u_host_a.read_check(addr, want, mask);
+    else u_host_b.read_check(addr, want, mask);
+  endtask
+
+  // Peak ring and the job fields that every submission of a page shares
+  task automatic program_page(int unsigned part);
+    logic [AXI_ADDR_W-1:0] peaks;
+    logic [AXI_ADDR_W-1:0] samples;
+    peaks   = window_of(part) + 40'h1_0000;
+    samples = window_of(part) + 40'h2_0000;
+    page_write(part, REG_PEAK_BASE_LO, peaks[31:0]);
+    page_write(part, REG_PEAK_BASE_HI, {24'd0, peaks[39:32]});
+    page_write(part, REG_PEAK_SIZE, PEAK_SLOTS);
+    page_write(part, REG_PEAK_CTRL, 32'd1);
+    page_write(part, REG_ACQ_SNAPSHOT_LO, samples[31:0]);
+    page_write(part, REG_ACQ_SNAPSHOT_HI, {24'd0, samples[39:32]});
+    page_write(part, REG_ACQ_SNAPSHOT_BEATS, 32'(field("snapshot_beats")));
+    page_write(part, REG_ACQ_CODE_LENGTH, 32'(field("code_length")));
+    page_write(part, REG_ACQ_MODE, 32'(field("signal")) | (32'(field("log2_points")) << 4)
+                                   | (32'(field("coherent")) << 8)
+                                   | (32'(field("noncoherent")) << 16));
+    page_write(part, REG_ACQ_CARRIER_RATE, 32'(field("carrier_rate")));
+    page_write(part, REG_ACQ_RESAMPLE_RATE, 32'(field("resample_rate")));
+    page_write(part, REG_ACQ_CODE_RATE, 32'(field("code_rate")));
+    page_write(part, REG_ACQ_THRESHOLD, 32'(field("threshold")));
+  endtask
+
+  task automatic setup_pair(int unsigned weight_a, int unsigned weight_b);
+    u_lock.write_ok(LOCK_WINDOW, WINDOW_BASE[31:0]);
+    u_lock.write_ok(LOCK_WINDOW + 18'h4, {24'd0, WINDOW_BASE[39:32]});
+    u_lock.write_ok(LOCK_WINDOW + 18'h8, WINDOW_SIZE[31:0]);
+    u_lock.write_ok(LOCK_WINDOW + 18'hC, {24'd0, WINDOW_SIZE[39:32]});
+    u_lock.write_ok(LOCK_WINDOW_B, WINDOW_B_BASE[31:0]);
+    u_lock.write_ok(LOCK_WINDOW_B + 18'h4, {24'd0, WINDOW_B_BASE[39:32]});
+    u_lock.write_ok(LOCK_WINDOW_B + 18'h8, WINDOW_SIZE[31:0]);
+    u_lock.write_ok(LOCK_WINDOW_B + 18'hC, {24'd0, WINDOW_SIZE[39:32]});
+    u_lock.write_ok(LOCK_WEIGHT, (weight_b << 8) | weight_a);
+
+    for (int unsigned part = 0; part < 2; part++) begin
+      for (int k = 0; k < snapshot_words.size(); k++) begin
+        u_mem.poke(window_of(part) + 40'h2_0000 + AXI_ADDR_W'(8 * k), snapshot_words[k]);
+      end
+      foreach (code_words[k]) begin
+        page_write(part, REG_CODE_ADDR, 32'(part * field("code_split") + k));
+        page_write(part, REG_CODE_DATA_LO, code_words[k][31:0]);
+        page_write(part, REG_CODE_DATA_HI, code_words[k][63:32]);
+      end
+      program_page(part);
+    end
+  endtask
+
+  // One submission, answered as jobs.txt says
+  task automatic submit(submission_t item);
+    logic [31:0] status;
+    page_write(item.part, REG_ACQ_TAG, 32'(item.tag));
+    page_write(item.part, REG_ACQ_CODE, 32'(item.code_addr));
+    page_write(item.part, REG_ACQ_DOPPLER, 32'(item.first) | (32'(field("doppler_step")) << 16));
+    page_write(item.part, REG_ACQ_BINS, item.bin_count);
+    page_write(item.part, REG_ACQ_SUBMIT, 32'd1);
+    page_read(item.part, REG_ACQ_STATUS, status);
+    if (item.refusal != 0) begin
+      check(status[10:8] == 3'b100 && status[14:12] == item.refusal,
+            $sformatf("%s job %h: ACQ_STATUS 0x%08x, expected refusal code %0d",
+                      item.part ? "B" : "A", item.tag, status, item.refusal));
+    end else begin
+      check(status[10:8] == 3'b010, $sformatf("%s job %h: ACQ_STATUS 0x%08x, expected accepted",
+                                              item.part ? "B" : "A", item.tag, status));
+    end
+  endtask
+
+  // Records in submission order per partition, against the model
+  task automatic await_records(int unsigned part, int unsigned count);
+    logic [31:0] index;
+    forever begin
+      page_read(part, REG_PEAK_WIDX, index);
+      if (index >= count) break;
+      repeat (512) @(posedge clk);
+    end
+    check(index == count, $sformatf("%s PEAK_WIDX %0d, expected %0d", part ? "B" : "A", index,
+                                    count));
+  endtask
+
+  task automatic check_records(int unsigned part, int unsigned skip = 0);
+    int unsigned slot;
+    slot = 0;
+    foreach (submissions[j]) begin
+      if (submissions[j].part != part || submissions[j].refusal != 0) continue;
+      if (skip != 0) begin
+        skip--;
+        continue;
+      end
+      for (int w = 0; w < REC_WORDS; w++) begin
+        logic [63:0] word;
+        logic [63:0] expected;
+        word     = u_mem.peek(window_of(part) + 40'h1_0000 + AXI_ADDR_W'(REC_BYTES * slot + 8 * w));
+        expected = (w < PEAK_WORDS) ? submissions[j].record[w] : '0;
+        check(word === expected, $sformatf("%s record %0d (tag %h) word %0d = 0x%016x, model 0x%016x",
+                                           part ? "B" : "A", slot, submissions[j].tag, w, word,
+                                           expected));
+      end
+      slot++;
+    end
+    $display("%0d records of partition %s compared with the model", slot, part ? "B" : "A");
+  endtask
+
+  // Weights 3 and 1 and full queues. From B's first accepted job until
+  // either partition has finished its jobs, the bins served satisfy the
+  // sharing bound of the specification for a bin cost of 1.
+  task automatic run_share();
+    int unsigned weight[2];
+    int unsigned jobs[2];
+    int unsigned bin_total[2];
+    logic [31:0] base[2];
+    int          worst;
+    int unsigned limit;
+    logic        counting;
+    weight   = '{3, 1};
+    jobs     = '{0, 0};
+    bin_total = '{0, 0};
+    limit    = 16 * weight[0] * weight[1] + weight[0] + weight[1];
+    counting = 1'b0;
+    worst    = 0;
+    setup_pair(weight[0], weight[1]);
+
+    phase = "submissions";
+    foreach (submissions[j]) begin
+      submit(submissions[j]);
+      if (submissions[j].refusal == 0) begin
+        jobs[submissions[j].part]++;
+        bin_total[submissions[j].part] += submissions[j].bin_count;
+      end
+      if (!counting && submissions[j].part == 1 && submissions[j].refusal == 0) begin
+        page_read(0, REG_ACQ_BINS_SERVED, base[0]);
+        page_read(1, REG_ACQ_BINS_SERVED, base[1]);
+        counting = 1'b1;
+      end
+    end
+
+    phase = "sharing";
+    forever begin
+      logic [31:0] served[2];
+      logic [31:0] done[2];
+      int          balance;
+      page_read(0, REG_ACQ_JOBS_DONE, done[0]);
+      page_read(1, REG_ACQ_JOBS_DONE, done[1]);
+      if (done[0] == jobs[0] || done[1] == jobs[1]) break;
+      page_read(0, REG_ACQ_BINS_SERVED, served[0]);
+      page_read(1, REG_ACQ_BINS_SERVED, served[1]);
+      balance = int'(served[0] - base[0]) * weight[1] - int'(served[1] - base[1]) * weight[0];
+      if (balance < 0) balance = -balance;
+      if (balance > worst) begin
+        worst = balance;
+        $display("bins since B started: A %0d, B %0d, imbalance %0d", served[0] - base[0],
+                 served[1] - base[1], balance);
+      end
+    end
+    $display("weights %0d:%0d, worst imbalance %0d (limit %0d)", weight[0], weight[1], worst,
+             limit);
+    check(worst <= limit, $sformatf("bin shares do not follow the weights: imbalance %0d", worst));
+    check(worst > 0, "no bin was served while both partitions held jobs");
+
+    phase = "records";
+    for (int unsigned part = 0; part < 2; part++) begin
+      await_records(part, jobs[part]);
+      check_records(part);
+      page_check(part, REG_ACQ_JOBS_DONE, jobs[part]);
+      page_check(part, REG_ACQ_BINS_SERVED, bin_total[part]);
+      page_check(part, REG_ACQ_STATUS, 32'd0, 32'h0000_0017);
+    end
+  endtask
+
+  // B is soft reset while its first job is in its bins and its second waits.
+  // A's job completes with the record of the model, and B's next job after
+  // the reset too.
+  task automatic run_reset();
+    logic [31:0] value;
+    setup_pair(1, 1);
+    if (submissions.size() != 4) $fatal(1, "reset run needs 4 submissions");
+
+    phase = "submissions";
+    for (int j = 0; j < 3; j++) submit(submissions[j]);
+
+    phase = "B in its bins";
+    forever begin
+      page_read(1, REG_ACQ_BINS_SERVED, value);
+      if (value >= 3) break;
+      repeat (128) @(posedge clk);
+    end
+    page_read(1, REG_ACQ_STATUS, value);
+    check(value[4] && value[2:0] == 3'd2, $sformatf("B ACQ_STATUS 0x%08x before its reset", value));
+    page_read(0, REG_ACQ_BINS_SERVED, value);
+    $display("soft reset of B at tick %0d, A has %0d bins served", tick, value);
+
+    phase = "soft reset of B";
+    u_host_b.write_ok(REG_SOFT_RESET, 32'd1);
+    u_host_b.read_check(REG_SOFT_RESET, 32'd2, 32'd2);
+    u_host_b.read_check(REG_ACQ_STATUS, 32'd0, 32'h0000_0017);
+    u_host_b.read_check(REG_PEAK_WIDX, 32'd0);
+    u_host_b.read_check(REG_ACQ_JOBS_DONE, 32'd0);
+
+    phase = "B after its reset";
+    program_page(1);
+    submit(submissions[3]);
+
+    phase = "records";
+    await_records(0, 1);
+    check_records(0);
+    u_host_a.read_check(REG_ACQ_JOBS_DONE, 32'd1);
+    u_host_a.read_check(REG_ACQ_BINS_SERVED, submissions[0].bin_count);
+    await_records(1, 1);
+    check_records(1, 2);
+    u_host_b.read_check(REG_ACQ_JOBS_DONE, 32'd1);
+  endtask
+
+  // ===========================================================================
   // Test
   // ===========================================================================
   initial begin
     string       seed;
+    string       scenario;
     logic [63:0] record[REC_WORDS];
 
     seed = seed_name("top_acq");
+    if (!$value$plusargs("scenario=%s", scenario)) scenario = "capture";
     read_job("job.txt");
     read_code("code.txt");
-    $display("seed %s", seed);
+    if (scenario != "capture") read_submissions("jobs.txt");
+    $display("seed %s, scenario %s", seed, scenario);
 
     rst_n = 1'b1;
     #1 rst_n = 1'b0;
@@ -479,17 +765,23 @@ module tb_top_acq
     rst_n = 1'b1;
     wait (!port_blocked);
 
-    phase = "setup";
-    setup();
-    fe_go = 1'b1;
-    load_code();
+    if (scenario == "share") begin
+      run_share();
+    end else if (scenario == "reset") begin
+      run_reset();
+    end else begin
+      phase = "setup";
+      setup();
+      fe_go = 1'b1;
+      load_code();
 
-    capture();
-    program_job();
-    refused_job();
-    program_job();
-    run_job(record);
-    check_record(record);
+      capture();
+      program_job();
+      refused_job();
+      program_job();
+      run_job(record);
+      check_record(record);
+    end
 
     errors += u_host_a.errors + u_host_b.errors + u_lock.errors;
     checks += u_host_a.checks + u_host_b.checks + u_lock.checks;

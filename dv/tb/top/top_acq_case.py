@@ -10,6 +10,13 @@ runs once the snapshot is captured. "expect" reads snapshot.txt, the captured
 samples as the bench compacted them, and writes expect.txt: the seven record
 words that the model predicts, then the true delay in points and Doppler in
 bins at the snapshot start.
+
+"jobs" plans the runs with both partitions (--scenario share or reset). The
+noise snapshot is written by the bench into both memory windows, so the model
+runs at generation time. It writes job.txt (fields common to every job),
+snapshot.txt, code.txt and jobs.txt, one line per submission: partition, tag,
+code address, first Doppler bin, bins, expected refusal code (0 for none) and
+the seven record words of the model.
 """
 import argparse
 import json
@@ -47,6 +54,12 @@ START_WORD = 8
 LENGTH_WORDS = 193
 
 RECORD_TYPE_PEAK = 3
+
+# Runs with both partitions
+CODE_WORDS = {"large": 6144, "small": 3072}
+JOBS_LOG2_POINTS = 10
+JOBS_SAMPLES = 8000
+JOBS_FFT_RATE = 4.096e6
 
 
 def signal_of(out):
@@ -89,6 +102,80 @@ def frame_exponent(n, scale):
     return n - min(n, 14 - scale)
 
 
+def record_words(job, result, status, part):
+    """Words 0 to 6 of the peak record that the model predicts."""
+    n = job["log2_points"]
+    points = 1 << n
+    passing = [(v, d, o) for v, d, o in result["peaks"] if v >= job["threshold"]]
+    signal_scale = acq_model.MIX_BITS + 33 - acq_model.bit_length(job["resample_rate"])
+    if status:
+        passing = []
+    word0 = (RECORD_TYPE_PEAK | part << 15 | job["tag"] << 16 | status << 32
+             | len(passing) << 36 | int(result["clipped"]) << 39 | n << 40)
+    word2 = (job["doppler_bins"] * points | job["doppler_bins"] << 32
+             | frame_exponent(n, signal_scale) << 44
+             | frame_exponent(n, result["inverse_scale"]) << 48 | result["shift"] << 52)
+    record = [word0, result["noise"] if not status else 0, word2]
+    for value, delay, offset in passing:
+        record.append((offset & 0xffff) << 48 | delay << 32 | value)
+    return record + [0] * (7 - len(record))
+
+
+def plan_jobs(out, scenario, build):
+    """Noise snapshot, one code and the submissions of the share or reset run."""
+    rng = acq_cases.seeded(f"top_acq_{scenario}_{build}")
+    split = CODE_WORDS[build] // 2
+    values = rng.normal(size=JOBS_SAMPLES) + 1j * rng.normal(size=JOBS_SAMPLES)
+    beats = acq_cases.beats(acq_cases.quantize(values * 1.2))
+    code_words = [int(w) for w in rng.integers(0, 2**63, 64, dtype=np.uint64)]
+    common = dict(code_pilot=0, code_length=4092, signal=1, log2_points=JOBS_LOG2_POINTS,
+                  coherent=1, noncoherent=1, carrier_rate=0x00234567,
+                  resample_rate=acq_cases.rate_word(JOBS_FFT_RATE / INPUT_RATE),
+                  code_rate=acq_cases.rate_word(CHIP_RATE / JOBS_FFT_RATE), doppler_step=1,
+                  threshold=0, snapshot_beats=len(beats))
+
+    # Partition, code address, first bin, bins, refusal code
+    if scenario == "share":
+        plan = [(1, 0, -4, 8, acq_model.REFUSE_REGION)]
+        plan += [(0, 0, -8 + 4 * k, 16, 0) for k in range(4)]
+        plan += [(0, 0, 0, 16, acq_model.REFUSE_FULL)]
+        plan += [(1, split, -4 + 2 * k, 8, 0) for k in range(4)]
+    else:
+        plan = [(0, 0, -12, 24, 0), (1, split, -12, 24, 0), (1, split, -4, 24, 0),
+                (1, split, -2, 4, 0)]
+
+    bits = acq_cases.code_bits_of(code_words, common["code_length"])
+    results = {}
+    lines = []
+    for index, (part, addr, first, bins, refusal) in enumerate(plan):
+        tag = 0x7000 + (part << 8) + index
+        job = dict(common, tag=tag, code_addr=addr, doppler_first=first, doppler_bins=bins)
+        record = [0] * 7
+        if not refusal:
+            key = (first, bins)
+            if key not in results:
+                results[key] = acq_model.run(job, beats, bits)
+            if not results[key]["complete"]:
+                raise SystemExit("top_acq_case: snapshot too short")
+            record = record_words(job, results[key], 0, part)
+        lines.append(" ".join(f"{v:x}" for v in (part, tag, addr, first & 0x3fff, bins, refusal,
+                                                  *record)))
+
+    with open(os.path.join(out, "job.txt"), "w", encoding="ascii") as handle:
+        for key in ("code_pilot", "code_length", "signal", "log2_points", "coherent",
+                    "noncoherent", "carrier_rate", "resample_rate", "code_rate", "doppler_step",
+                    "threshold", "snapshot_beats"):
+            handle.write(f"{key} {common[key]:x}\n")
+        handle.write(f"code_split {split:x}\n")
+    with open(os.path.join(out, "snapshot.txt"), "w", encoding="ascii") as handle:
+        handle.write("".join(f"{int(w):016x}\n" for w in beats))
+    with open(os.path.join(out, "code.txt"), "w", encoding="ascii") as handle:
+        handle.write("".join(f"{w:016x}\n" for w in code_words))
+    with open(os.path.join(out, "jobs.txt"), "w", encoding="ascii") as handle:
+        handle.write("".join(line + "\n" for line in lines))
+    print(f"top_acq_case: {scenario}, {len(plan)} submissions of 2^{JOBS_LOG2_POINTS} points")
+
+
 def expect(out):
     signal = signal_of(out)
     job = job_of(signal)
@@ -100,20 +187,8 @@ def expect(out):
 
     n = job["log2_points"]
     points = 1 << n
-    passing = [(v, d, o) for v, d, o in result["peaks"] if v >= job["threshold"]]
-    signal_scale = acq_model.MIX_BITS + 33 - acq_model.bit_length(job["resample_rate"])
     status = 0 if result["complete"] else 2
-    if status:
-        passing = []
-    word0 = (RECORD_TYPE_PEAK | job["tag"] << 16 | status << 32 | len(passing) << 36
-             | int(result["clipped"]) << 39 | n << 40)
-    word2 = (job["doppler_bins"] * points | job["doppler_bins"] << 32
-             | frame_exponent(n, signal_scale) << 44
-             | frame_exponent(n, result["inverse_scale"]) << 48 | result["shift"] << 52)
-    record = [word0, result["noise"] if not status else 0, word2]
-    for value, delay, offset in passing:
-        record.append((offset & 0xffff) << 48 | delay << 32 | value)
-    record += [0] * (7 - len(record))
+    record = record_words(job, result, status, 0)
 
     # Truth at the first captured sample
     first = START_WORD * 128
@@ -135,11 +210,15 @@ def expect(out):
 
 def main(argv):
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
-    parser.add_argument("step", choices=("plan", "expect"))
+    parser.add_argument("step", choices=("plan", "expect", "jobs"))
     parser.add_argument("--out", required=True)
+    parser.add_argument("--scenario", choices=("share", "reset"), default="share")
+    parser.add_argument("--build", choices=tuple(CODE_WORDS), default="large")
     args = parser.parse_args(argv)
     if args.step == "plan":
         plan(args.out)
+    elif args.step == "jobs":
+        plan_jobs(args.out, args.scenario, args.build)
     else:
         expect(args.out)
 
