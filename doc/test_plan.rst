@@ -36,7 +36,8 @@ Prefix             Scope
                    bursts with every loop enabled, alternate service, reset, directed loop
                    cases (secondary sync, BOC hold-off, loss of lock, reopened loop), settings
                    copy from restore beats
-``acq_``           FFT bit-exact at every size, E1 CBOC acquisition, weighted sharing
+``acq_``           FFT bit-exact at every size, E1 CBOC acquisition, weighted sharing,
+                   detection and false-alarm rates, code regions and code read errors
 ``dma_``           Dump, peak and snapshot rings, dumps first, token buckets per class and
                    partition, window-checked reads, snapshot capture with overrun, channel
                    release by generation under a halted ring, soft reset fencing writes and reads
@@ -87,6 +88,17 @@ Test                      Case and check
 ``acq_rate``              50 seeded E1 CBOC pilot trials at 48 dB-Hz. Every record is compared with
                           the job model, and the detection rate must lie within five points of the
                           float model's rate (section 3.1).
+``acq_false_alarm``       20 trials of noise alone with the job of ``acq_rate``. Every record is
+                          compared with the job model, the false alarms at the threshold must agree
+                          with the float model's within one trial, and the mean peak-to-mean ratio
+                          must lie within 1% of the float model's (section 3.1).
+``acq_region``            Nine submissions of A and B against the code regions: inside, one word
+                          past the split, below B's split, past the end of the SRAM, exactly up to
+                          the split and in the pilot SRAM with its own split. Refusal codes come
+                          from the job model's submission check. After a job of A is accepted, the
+                          data split is moved below its code, so its reads fail and its record must
+                          carry status 3 with no peaks, while B's job on the same words runs. The
+                          code SRAM model answers with ``error`` as ``sn_cs`` does.
 ``top_acq_large``,        Through ``sn_top``: a GPS L1 C/A signal at 48 or 50 dB-Hz is played into
 ``top_acq_small``         the L1/E1 port, 193 ring words are captured into partition A's snapshot
                           ring and every record header is checked against the request. The sample
@@ -97,6 +109,17 @@ Test                      Case and check
                           of the generated delay and within one bin of the generated Doppler.
                           Counters, ``ACQ_STATUS``, the ``acq_done`` and ``snapshot_done`` interrupts
                           and the absence of any record or interrupt on partition B are checked.
+``top_acq_share``         Through ``sn_top`` (large build): weights 3 and 1 on the lock page, a
+                          noise snapshot in both memory windows and one code in both code regions.
+                          B's job on A's code words is refused with REGION, A fills its queue with
+                          four jobs of 16 bins and a fifth is refused with FULL, then B queues four
+                          jobs of 8 bins. The host polls ``ACQ_BINS_SERVED`` of both pages, and from
+                          B's first job until one partition is done the bins must meet the sharing
+                          bound of the specification. All eight records must match the job model.
+``top_acq_reset``         Through ``sn_top`` (small build): B's first job is in its bins and its
+                          second waits when B's page writes ``SOFT_RESET``. B must end with no
+                          queued job and no record, A's job in service must write the record of the
+                          job model, and a job of B submitted after the reset must do so too.
 ========================  ==========================================================================
 
 Detection Rate
@@ -112,34 +135,42 @@ field of the job is 0, so all four peaks are reported. The C/N0 of 48 dB-Hz was 
 float model alone, and the generator stops when the float model passes in fewer than 40% or more
 than 90% of the trials.
 
-Both models are judged on the ratio of the largest value to the mean value of the 73,728 cells,
-which for the RTL is the largest peak times the cell count over the noise sum of the record. The
-ratio threshold of 15.808 is the one that noise alone, with exponential cell values, exceeds in
-1% of jobs. It is computed in the same way for both models. A trial is a hit when its largest
-peak passes the threshold within half a point of the true delay and within one bin of the true
-Doppler. An RTL peak that passes the threshold elsewhere fails the test unless the float model
-has such a peak in the same trial. The bench prints a table of every trial and the lists of
-misses of both models.
+Both models are judged on the ratio of the largest value to the mean value of the 73,728 cells.
+For the RTL this is 16 times the largest peak times the cell count over the noise sum of the
+record, because the noise sum is taken before the shift by 4. The ratio threshold of 15.808 is
+the one that noise alone, with exponential cell values, exceeds in 1% of jobs. It is computed in
+the same way for both models. A trial is a hit when its largest peak passes the threshold within
+half a point of the true delay and within one bin of the true Doppler. An RTL peak that passes
+the threshold elsewhere fails the test unless the float model has such a peak in the same trial.
+The bench prints a table of every trial and the lists of misses of both models.
 
-The result of ``make test-acq_rate`` is given in the following table. With the build reused the
-run took 1 min 12 s, of which 16 s is stimulus generation, and a fresh build adds about 30 s.
+The results of ``make test-acq_rate`` and ``make test-acq_false_alarm`` are given in the
+following table. With the build reused, ``acq_rate`` took 1 min 53 s and ``acq_false_alarm``
+59 s, of which 29 s and 12 s are stimulus generation.
 
-======================  ==============  ==============
-Quantity                Float model     RTL
-======================  ==============  ==============
-Trials detected         30              33
-Detection rate          60.0%           66.0%
-======================  ==============  ==============
+============================================  ==============  ==============
+Quantity                                      Float model     RTL
+============================================  ==============  ==============
+Trials detected, 50 trials at 48 dB-Hz        30              30
+Detection rate                                60.0%           60.0%
+False alarms, 20 trials of noise alone        0               0
+Mean ratio against the float model            (reference)     -0.69%
+============================================  ==============  ==============
 
-The rates differ by 6.0 points against the limit of 5.0, so the test fails and is listed as a
-known issue. The three trials that only the RTL detects lie just above the threshold in the RTL
-and just below it in the float model, and the RTL records match the job model word for word. The
-noncoherent value is shifted right by 4 while the mean cell holds only about 16.5, and the
-truncation lowers the noise sum and raises the ratio. This was seen in runs of the job model
-outside the suite, without the shift and on noise-only snapshots, and no test in the suite
-measures the false alarm rate of either model. Trial 23 is missed by both models with a ratio
-above 20 because its largest peak lies 1.07 bins from the true Doppler, which a sign change of
-the pilot inside the snapshot can cause.
+The two models miss 19 trials in common. The float model misses trial 0 (ratio 14.91, 15.88 in
+the RTL), and the RTL misses trial 5 (15.57, 16.08 in the float model). Trial 23 is missed by both models with a ratio above 20
+because its largest peak lies 1.07 bins from the true Doppler, which a sign change of the pilot
+inside the snapshot can cause.
+
+``acq_false_alarm`` runs the same job on 20 snapshots of noise alone (seeds
+``acq_false_alarm_trial_00`` to ``acq_false_alarm_trial_19``) and compares every record with the
+job model. The false alarms of the two models at the threshold may differ by at most one trial,
+which is the five points of the detection rate. Twenty trials cannot resolve a rate of 1%, so
+the test also bounds the mean of the RTL's ratio over the float model's ratio, trial by trial, to
+1%. At 73,728 cells a ratio 1% high moves the false-alarm rate at the threshold from 1.0% to
+1.2%, and the truncated noise sum of the earlier arithmetic raised the ratio by about 2%. Single
+trials differ by up to 8%, because the noise cells of the inverse transform hold only about
+16 units of V and the peak falls on different cells in the two models.
 
 Loop Tests
 ==========
@@ -333,9 +364,8 @@ The following tests wait for features that are not built or for runs that are no
      - A partition soft reset in the replica part of the prologue, in a flush and while a
        record waits, beyond the two cases of ``acq_reset`` and ``acq_reset_prologue``.
    * - Acquisition under load through ``sn_top``
-     - Jobs of both partitions with unequal weights while channels are tracked, a soft reset of
-       one partition in mid-job through ``SOFT_RESET``, and a read refused by the memory window.
-       ``top_acq_large`` and ``top_acq_small`` cover one job of partition A on an idle engine.
+     - Jobs of both partitions while channels are tracked, and a read refused by the memory
+       window. ``top_acq_share`` and ``top_acq_reset`` run the engine with no channel tracked.
 
 Proofs
 ======

@@ -216,15 +216,15 @@ The peak list holds the four largest values V of the job with their delay and bi
 visited bin by bin and within a bin in emission order, and a value enters the list only when it
 is larger than the entry it displaces, so the earlier of two equal values is kept. No cell is
 excluded for its neighbours, so the four entries can be adjacent cells (in delay, in bin or
-both) of one correlation peak. Software that wants distinct signals searches again with the
-strongest one removed, or with a narrower grid.
+both) of one correlation peak. A second signal in the same grid is found by another job, for
+example with another code or Doppler range.
 
 The noise sum is the 56-bit sum of ``re^2 + im^2`` over every inverse output of every group and
-bin of the job, taken before the shift by 4. It is therefore 16 times the sum of the unshifted
-cell powers, and the mean cell in units of V is ``noise / (16 x bins x 2^n)``. The noise sum
-keeps the bits that the shift drops because truncating every cell would bias it low against the
-peaks, by about half a unit of V per group, which is 3% of a noise cell of 16 units. The largest
-noise sum is below 2^55.
+bin of the job, without the shift by 4. The mean value of V over the job's cells is therefore
+close to ``noise / (16 x bins x 2^n)``, and a peak-to-mean ratio is ``16 x V x bins x 2^n /
+noise``. The noise sum keeps the bits that the shift drops because a sum of shifted values would
+be biased low against the peaks by about half a unit of V per group, which is 3% of a noise cell
+of 16 units. The noise sum of a job is below 2^55.
 
 Snapshot Reads
 --------------
