@@ -109,14 +109,14 @@ Test                      Case and check
                           of the generated delay and within one bin of the generated Doppler.
                           Counters, ``ACQ_STATUS``, the ``acq_done`` and ``snapshot_done`` interrupts
                           and the absence of any record or interrupt on partition B are checked.
-``top_acq_share``         Through ``sn_top`` (large build): weights 3 and 1 on the lock page, a
+``top_acq_share``         Through ``sn_top`` (small build): weights 3 and 1 on the lock page, a
                           noise snapshot in both memory windows and one code in both code regions.
                           B's job on A's code words is refused with REGION, A fills its queue with
                           four jobs of 16 bins and a fifth is refused with FULL, then B queues four
                           jobs of 8 bins. The host polls ``ACQ_BINS_SERVED`` of both pages, and from
                           B's first job until one partition is done the bins must meet the sharing
                           bound of the specification. All eight records must match the job model.
-``top_acq_reset``         Through ``sn_top`` (small build): B's first job is in its bins and its
+``top_acq_reset``         Through ``sn_top`` (large build): B's first job is in its bins and its
                           second waits when B's page writes ``SOFT_RESET``. B must end with no
                           queued job and no record, A's job in service must write the record of the
                           job model, and a job of B submitted after the reset must do so too.
