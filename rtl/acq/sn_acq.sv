@@ -152,8 +152,10 @@ module sn_acq
       end
     end
 
+    // The free tail slot takes every submission, so the wide write enable
+    // does not wait for the checks. Only an accepted job moves the tail.
     always_ff @(posedge clk_i) begin
-      if (job_valid_i[p] && verdict == REFUSE_NONE && !soft_reset_i[p]) begin
+      if (job_valid_i[p] && (32'(count_q[p]) != ACQ_QUEUE_DEPTH)) begin
         queue_q[p][tail_q[p]] <= job_i[p];
       end
     end
@@ -546,8 +548,23 @@ module sn_acq
   // ---------------------------------------------------------------------------
   // Sequencer state
   // ---------------------------------------------------------------------------
-  sn_acq_job_t serve_job;
-  assign serve_job = head_job[turn_q];
+  // The head job of the turn is registered, and it is copied on the
+  // registered serve decision, so neither the select nor the enable of the
+  // job register is a gate with hundreds of loads. A copy that is not
+  // confirmed is harmless, because the job register is not read in idle.
+  sn_acq_job_t serve_job_q;
+
+  always_ff @(posedge clk_i) begin
+    serve_job_q <= head_job[turn_q];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      job_q <= '0;
+    end else if (serve_q) begin
+      job_q <= serve_job_q;
+    end
+  end
 
   always_comb begin
     peaks_clear = soft_reset_q;
@@ -560,7 +577,6 @@ module sn_acq
     if (!rst_ni) begin
       state_q            <= ST_IDLE;
       part_q             <= PART_A;
-      job_q              <= '0;
       loaded_q           <= 1'b0;
       loaded_part_q      <= PART_A;
       status_q           <= ACQ_DONE;
@@ -598,7 +614,6 @@ module sn_acq
       // Service start
       if (serve) begin
         part_q            <= turn_q;
-        job_q             <= serve_job;
         started_q[turn_q] <= 1'b1;
         status_q          <= ACQ_DONE;
         record_wanted_q   <= 1'b0;
@@ -771,6 +786,7 @@ module sn_acq
   `SN_ASSERT(CountInRange1, 32'(count_q[1]) <= ACQ_QUEUE_DEPTH)
   `SN_ASSERT(ProductsOnlyInBins, product_valid |-> (state_q == ST_BINS || state_q == ST_BINS_FLUSH ||
                                                     state_q == ST_ABORT))
+  `SN_ASSERT(JobCopiedInIdle, serve_q |-> (state_q == ST_IDLE))
   `SN_ASSERT_KNOWN(StateKnown, state_q)
 
 endmodule
