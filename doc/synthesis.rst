@@ -93,7 +93,7 @@ sched  full    74,340      1.147       3         34     -0.727     -0.127  done
 lane   full   537,619      5.932       0      5,834    -25.721    -25.721  skipped
 cs     small  169,819      3.665       4      1,159     -0.466     -0.466  done
 ctx    small   92,864      2.760      14      4,443     -4.722     -2.577  done
-acq    full   268,169     10.997      21          0      0.013      0.013  done
+acq    full   269,657     11.022      21          0      0.009      0.009  done
 =====  =====  =======  =========  ======  =========  =========  =========  =======
 
 The trk row was measured with the tracking loops. Its worst path runs from a mailbox holding
@@ -139,9 +139,15 @@ The SRAM macros account for 4.420 mm² of ring (nine 2048x64), 1.120 mm² of dma
 8.071 mm² of acq (fifteen 2048x64 and six smaller) and 0.151 mm² of sched (three 64x64, the
 record table).
 
-The worst path of acq is a twiddle partial product of the FFT (16 x 8 bits, 76 cells deep), which
-meets the clock by 0.013 ns before any wire delay. About half of its cells are buffers that Yosys
-leaves in the netlist, and the twiddle tables of the six rotators are logic.
+The acq row was measured with the code region check at submission, the code read error and the
+unshifted noise sum. Its worst path is a twiddle partial product of the FFT (16 x 8 bits, 71
+cells deep), which meets the clock by 0.009 ns before any wire delay. About half of its cells are
+buffers that Yosys leaves in the netlist, and the twiddle tables of the six rotators are logic. A
+first run of these changes was 20.372 ns short, so sizing was skipped. Its worst paths ran through
+two gates that drove the select and the enable of the 284-bit job register, each with 288 loads
+that ``repair_design`` left unbuffered. The job register is now loaded from a registered copy of
+the head job under the registered serve decision, and the queue slot write no longer waits for
+the submission checks.
 
 The SG13G2 2048x64 macro needs 9.0 ns from clock to read data at the slow corner, and the
 1024x64 macro 7.3 ns, so read data must be registered with at most a few gates in front of the
