@@ -183,17 +183,36 @@ Compile of the large build, 2 jobs     860 s             413 s
 150,000 clocks of the soft-reset run   77 s of CPU       over 227 s of CPU
 =====================================  ================  ================
 
-The large-build tests simulate about 50 ms of signal in all, so the slower simulation at ``-O0``
-costs far more than its faster compile saves, and the build stays at the default ``-O1``. With
+The large-build tests simulate more than 60 ms of signal in all, so the slower simulation at
+``-O0`` costs far more than its faster compile saves, and the build stays at the default ``-O1``. With
 the default grouping of the generated C++ into two files, the ``-O1`` compile had built 11 of 106
 objects after 7 minutes and was stopped.
 
 The measured times are listed in the following table. They were taken on an 8-core machine with
-a load average of 23 to 28 from other jobs, so they are about three times the times on an idle
-machine. A build row gives Verilator's wall time for elaboration, conversion and C++ compile,
-and a test row gives the simulated time and the wall and CPU time of the simulation alone.
+a load average of 23 to 28 from other jobs, so the CPU time of a simulation is the steadier
+figure. A build row gives Verilator's wall time for elaboration, conversion and C++ compile with
+two jobs, and a test row gives the simulated time and the wall and CPU time of the simulation
+alone.
 
-TIMES_TABLE_PLACEHOLDER
+=====================================  ==========  =========  ==========  ==========
+Build or test                          Simulated   Wall time  CPU time    Result
+=====================================  ==========  =========  ==========  ==========
+Large build (12 + 124 + 1,243 s)       --          1,390 s    --          built
+Small build (7 + 202 + 706 s)          --          922 s      --          built
+``e2e_e5a_large``                      5 ms        461 s      169 s       pass
+``e2e_two_partitions_large``           5 ms        481 s      179 s       pass
+``e2e_soft_reset_large``               4 ms        273 s      147 s       pass
+``e2e_isolation_large``                6 ms        428 s      215 s       pass
+``e2e_l5_small``                       5 ms        81 s       41 s        pass
+``e2e_e1_pilot_small``                 20 ms       574 s      183 s       pass
+``e2e_pulses_small``                   5 ms        118 s      46 s        pass
+``e2e_cw_notch_small``                 5 ms        125 s      46 s        pass
+``e2e_soft_reset_small``               4 ms        67 s       39 s        pass
+``rated_small``                        8 ms        304 s      85 s        pass
+=====================================  ==========  =========  ==========  ==========
+
+The large build simulates at about 27 us of signal per second of CPU and the small build at about
+100 us. The tests that were not run in time are listed in the README's known issues.
 
 Rated Mixes
 -----------
