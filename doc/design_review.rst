@@ -97,7 +97,7 @@ The first review produced the following findings.
      - High
      - Each code SRAM holds every memory-code channel of the build plus 25%: 6,144 words in the
        large build and 3,072 in the small.
-     - ``cs_rated_mix``, ``cluster_code_sram``
+     - ``cs_rated_mix``, ``cluster_code_sram``, ``rated_large`` (all memory codes of the rated mix loaded through both pages at once, every record bit-exact)
    * - 11
      - 128 channels with aligned 1 ms epochs emit 128 dumps within 83 us, while the tracking
        processor retires about 20, so small lane FIFOs stall the lanes for tens of thousands of
@@ -106,7 +106,7 @@ The first review produced the following findings.
      - A per-channel mailbox with two entries by epoch parity, per-partition arrival queues,
        32-record DMA queues per partition and class, and a stated memory acceptance of one write
        beat in four clocks for the latency guarantee.
-     - ``trk_burst`` (aligned epochs on every channel, no lane stall), ``dma_rings`` (32-record queues, one beat in four clocks). The rated-mix run at the top level is not built.
+     - ``trk_burst`` (aligned epochs on every channel, no lane stall), ``dma_rings`` (32-record queues, one beat in four clocks), ``rated_large`` and ``rated_small`` (rated mix with aligned epochs at one beat in four clocks, worst record latency 0.28 ms and 0.10 ms)
    * - 12
      - The E5a and E5b pilots carry different secondary codes, so with one pilot secondary code
        the E5b half has the wrong sign on about half of the epochs.
@@ -119,7 +119,7 @@ The first review produced the following findings.
      - Medium
      - The lane captures code and carrier phase at the measurement sample from its per-sample
        phases, and the channel's next dump carries them.
-     - ``cluster_epoch_edges``, ``lane_commands``. Measurement epochs on the rated mix are not built.
+     - ``cluster_epoch_edges``, ``lane_commands``, ``rated_large`` and ``rated_small`` (epochs at 1 ms on the rated mix, every capture against the model)
 
 A second review of the plan produced the following cases.
 

@@ -209,6 +209,7 @@ Small build (7 + 202 + 706 s)          --          922 s      --          built
 ``e2e_cw_notch_small``                 5 ms        125 s      46 s        pass
 ``e2e_soft_reset_small``               4 ms        67 s       39 s        pass
 ``rated_small``                        8 ms        304 s      85 s        pass
+``rated_large``                        7 ms        861 s      309 s       pass
 =====================================  ==========  =========  ==========  ==========
 
 The large build simulates at about 27 us of signal per second of CPU and the small build at about
