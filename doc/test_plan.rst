@@ -513,19 +513,17 @@ The following tests wait for features that are not built or for runs that are no
 
    * - Test
      - Case
-   * - Rated mix, large and small builds
-     - Every channel of the rated mix with allocation churn and memory backpressure at one write
-       beat in four clocks. Every dump lands once, in order, bit-exact and within 2.0 ms of the
-       sample that ends its epoch, with measurement epochs at 1 ms checked on every channel.
-   * - Partition isolation
-     - Partition B reprograms channels, floods acquisition and halts its DMA ring, and resumes
-       after 2 ms. Partition A's records stay bit-exact and on time.
+   * - Partition isolation at the rated mix
+     - ``e2e_isolation_large`` on all 128 channels, with B at its shortest dump interval and all
+       its channels dumping at once, a dump ring small enough to fill before the halt, and
+       submissions past a full acquisition queue.
+   * - Churn with everything in flight
+     - A FREE and reallocation on another lane at a moment when ``STATUS`` shows the channel's
+       job, dump and record all in flight. The rated runs look for that moment before each churn
+       and did not meet it in 30 churns.
    * - Soft reset with dumps waiting
      - A partition is soft reset while 64 aligned dumps of its channels wait in their mailboxes.
        No record of the old run reaches the new ring, and the reset ends within its bound.
-   * - Core reset with channels running
-     - Core reset in the middle of channel traffic, then an access on every port in the first
-       clock after reset ends.
    * - Closed loop switch under traffic
      - Open to closed loop and back with other channels running, on a lane at 80% load. The loop
        bench switches one channel alone (``loops_switch_e5``).
