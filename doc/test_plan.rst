@@ -110,11 +110,14 @@ The scenarios are listed in the following table.
        of every channel at 24.552 Msps. Each partition frees a random running channel every
        0.8 ms, allocates it on another lane that admits it, configures and starts it again.
        Before the FREE the bench reads ``STATUS`` up to 200 times for a moment with the job, dump
-       and record bits all set, and it counts the churns that met one. Two
-       slews of 30,000 samples (more than a 1 ms code period) are committed on channels at
-       24.552 Msps while their previous dump is in flight. A write from each partition to a
-       channel of the other is refused with SLVERR after every churn, and the victim's records
-       stay exact. The lane loads are read from ``LANE_LOAD`` and compared with the plan.
+       and record bits all set, and it counts the churns that met one. Two (large, 5.5 ms) or
+       four (small, 7.5 ms) slews of 30,000 samples (more than a 1 ms code period) are committed
+       on channels at 24.552 Msps while their previous dump is in flight. A write from each
+       partition to a channel of the other is refused with SLVERR after every churn, and the
+       victim's records stay exact. The lane loads are read from ``LANE_LOAD`` and compared with
+       the plan. The run must end with captures of at least two epochs, captures in a first
+       record, after a reallocation, after a slew and on a job boundary, two PPS pulses and the
+       time-mark records of both edges.
    * - ``e2e_soft_reset_large``, ``e2e_soft_reset_small``
      - Eight (large) or four (small) channels of both partitions on owned and shared lanes. With
        the memory at one beat in four clocks, the soft reset of B and then of A is written while a
