@@ -213,10 +213,16 @@ Small build (7 + 202 + 706 s)          --          922 s      --          built
 ``e2e_soft_reset_small``               4 ms        67 s       39 s        pass
 ``rated_small``                        8 ms        304 s      85 s        pass
 ``rated_large``                        7 ms        861 s      309 s       pass
+``e2e_admission_large``                3 ms        132 s      94 s        pass
+``e2e_core_reset_small``               6 ms        108 s      50 s        pass
+``e2e_cw_open_small``                  5 ms        --         --          known issue
 =====================================  ==========  =========  ==========  ==========
 
 The large build simulates at about 27 us of signal per second of CPU and the small build at about
-100 us. The tests that were not run in time are listed in the README's known issues.
+100 us. After a later merge of the RTL, the two builds took 792 s and 673 s at a lower load, and
+every small-build test above, ``e2e_admission_large`` and ``e2e_core_reset_small`` were run again
+on it with the same results. The tests that were not run are listed in the README's known
+issues.
 
 Rated Mixes
 -----------
