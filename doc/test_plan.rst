@@ -181,12 +181,19 @@ Very early, late    1/2 chip    1/2 chip    On the side peaks of the BOC check
 Phase lock          0.4         0.4         Threshold on cos 2 phi
 Code lock           0.5         0.5         Threshold on the SNR of one dump
 BOC check           1.0         off         Ratio of very-early or very-late to prompt
+SNR scale           1.135       1.135       Inverse of the 2-bit loss at a 1 sigma threshold
 ==================  ==========  ==========  ============================================
+
+The secondary-code tests of the BPSK codes (E5a, E5b, L5 and E6) use a BPSK signal with the data
+code in I and the pilot code in Q, at the E5 port's 49.104 Msps (E6 at 24.552 Msps), with the E5
+AltBOC settings of the table. Data symbols start with the secondary code. For a data code the
+prompt taps and sync use the data generator and the carrier loop is a Costas loop.
 
 The set C/N0 of the C/N0 tests is that of the pilot component, because the pilot taps correlate
 the pilot alone and it carries half the signal power. The estimate is the mean of
-``snr / 2^16 / T`` over 100 dumps from epoch 20, converted to dB-Hz, and it includes the loss of
-the 2-bit samples.
+``snr / 2^16 / T`` over 100 dumps from epoch 20, converted to dB-Hz. The bench sets ``snr_scale``
+to the inverse of the SNR loss of its 2-bit samples (0.881 at the generator's threshold of one
+noise sigma), computed from the Gaussian formula of the tracking section.
 
 The loop tests are listed in the following table. Tests in ``dv/tests/long/`` run longer than the
 per-landing suite allows and are run by ``make loops-long``.
@@ -215,14 +222,23 @@ per-landing suite allows and are run by ``make loops-long``.
    * - ``loops_ramp_e5``
      - Doppler ramp of 100 Hz/s for 500 epochs on the third-order PLL.
    * - ``loops_fll_e5``, ``loops_fll150_e5``
-     - Carrier error of 250 Hz or 150 Hz at the start, FLL assist on, 300 epochs.
+     - Carrier error of 250 Hz or 150 Hz at the start, FLL assist on, 300 epochs. Phase lock
+       reached and held from epoch 290 at the latest. Estimates are compared from epoch 200,
+       after the pull-in, because during the pull-in the two models take different paths.
    * - ``loops_step_e1``
      - C/N0 step from 45 to 30 dB-Hz at epoch 100 and signal loss at epoch 200. Code lock holds
        before the loss and drops after it, and from then on every entry is null. Estimates are
        compared over the first 200 epochs.
    * - ``loops_sec_e1``
      - E1 pilot with the lane running without its secondary code and the loops syncing to the
-       25-chip code, which the signal leads by seven chips. Sync by epoch 90.
+       25-chip code, which the signal leads by seven chips. Sync by epoch 90, and from sync on
+       every record's secondary index is that of the signal.
+   * - ``loops_sec_e5ai``, ``loops_sec_e5bi``, ``loops_sec_l5i``
+     - Sync on the data code with a Costas loop: E5a-I (20 chips), E5b-I (4) and L5 I (10),
+       seven chips off. Sync within 10 epochs of the double-precision model's, index checked.
+   * - ``loops_sec_e5aq``, ``loops_sec_e5bq``, ``loops_sec_e6c``, ``loops_sec_l5q``
+     - Sync on the pilot code with the pure PLL after sync: E5a-Q, E5b-Q, E6-C (100 chips) and
+       L5 Q (20), seven chips off, checked as above.
    * - ``e2e_e5_altboc_closed_large``
      - E5 AltBOC started in closed loop through ``sn_top``, 6 records bit-exact. The signal's
        code is placed on the channel's first chip at a fixed start sample.
@@ -250,11 +266,12 @@ E1 pilot, 60 epochs                 0.00006 chip, 0.14 deg    0.002 chip, 2 deg 
 E5 AltBOC, 60 epochs                0.00012 chip, 0.12 deg    0.002 chip, 2 deg     ``make test-loops_e5_closed``
 Doppler ramp 100 Hz/s, 500 epochs   0.00021 chip, 0.28 deg    0.002 chip, 2 deg     ``make test-loops_ramp_e5``
 C/N0 step, first 200 epochs         0.00061 chip, 1.57 deg    0.002 chip, 2 deg     ``make test-loops_step_e1``
-C/N0 E1 pilot at 45 dB-Hz           43.96 dB-Hz               45 +- 1 dB-Hz         ``make test-loops_cn0_e1_45``
-C/N0 E1 pilot at 35 dB-Hz           35.02 dB-Hz               35 +- 1 dB-Hz         ``make test-loops_cn0_e1_35``
-C/N0 E5 AltBOC at 45 dB-Hz          44.78 dB-Hz               45 +- 1 dB-Hz         ``make test-loops_cn0_e5_45``
-C/N0 E5 AltBOC at 35 dB-Hz          34.15 dB-Hz               35 +- 1 dB-Hz         ``make test-loops_cn0_e5_35``
-FLL pull-in from 250 Hz             no pull-in                pull-in               ``make test-loops_fll_e5``
+C/N0 E1 pilot at 45 dB-Hz           44.51 dB-Hz               45 +- 1 dB-Hz         ``make test-loops_cn0_e1_45``
+C/N0 E1 pilot at 35 dB-Hz           35.57 dB-Hz               35 +- 1 dB-Hz         ``make test-loops_cn0_e1_35``
+C/N0 E5 AltBOC at 45 dB-Hz          45.33 dB-Hz               45 +- 1 dB-Hz         ``make test-loops_cn0_e5_45``
+C/N0 E5 AltBOC at 35 dB-Hz          34.70 dB-Hz               35 +- 1 dB-Hz         ``make test-loops_cn0_e5_35``
+FLL pull-in from 250 Hz, from 200   0.00059 chip, 1.57 deg    0.002 chip, 2 deg     ``make test-loops_fll_e5``
+FLL pull-in from 150 Hz, from 200   0.00040 chip, 1.19 deg    0.002 chip, 2 deg     ``make test-loops_fll150_e5``
 Mode switches, first seeds          0.00045 chip, 1.35 deg    0.002 chip, 2 deg     ``make test-loops_switch_seeds_e5``
 E5 AltBOC in sn_top, 50 epochs      50 records bit-exact      bit-exact, 2.0 ms     ``make loops-long``
 ==================================  ========================  ====================  ====================================
@@ -267,15 +284,12 @@ lock. That run and the loop bench use different sample streams, so their estimat
 the fixed-point model that both match bit for bit, not sample for sample. Every record and update entry of every run listed was bit-exact with the fixed-point model,
 including the runs that miss a target.
 
-Two rows miss their target. The E1 C/N0 estimate at 45 dB-Hz is 1.04 dB low, and the
-double-precision model reads 44.08 dB-Hz on the same samples, so the shortfall comes from the
-2-bit samples (about 0.5 dB) and the spread of a noise-tap estimate over 100 dumps rather than from
-the RTL. No pull-in from 250 Hz is possible with the specified FLL discriminator, whose range is
-a quarter turn per dump, 250 Hz at a 1 ms dump. From 150 Hz (``loops_fll150_e5``) the FLL pulls
-the error to within 2 Hz in both models, but the phase error is applied only in phase lock, which
-a frequency-locked loop whose phase stands away from the lock point does not reach. Neither model
-holds phase lock within 300 epochs, so their free carrier phases drift apart (5.3 degrees rms) and
-that test is a known issue too.
+The C/N0 estimates of one seed per row scatter by about 0.4 dB (one sigma) around the set value,
+because the noise tap gives one complex value per dump, so a 1 dB bound holds for most seeds but
+not for every one. In the FLL runs the design holds phase lock from epoch 266 (250 Hz) and 227
+(150 Hz). The phase converges slowly after the frequency pull-in, because the FLL error stays
+applied until phase lock is declared and it opposes the frequency offset that the PLL needs to
+move the phase.
 
 ``loops_switch_e5`` is a known issue. The store refuses writes to configuration words 1 and 3 on a
 running channel with result STATE, so the seeds that the tracking section has the host write

@@ -104,7 +104,7 @@ epoch order.
 
 The datapath must take at most 400 clocks per dump, from the start of one record to the start of
 the next, when the queues are backlogged and every loop is enabled. This keeps 128 dumps within
-0.52 ms. With every loop enabled and no step skipped, one dump takes 348 clocks in the large build
+0.52 ms. With every loop enabled and no step skipped, one dump takes 354 clocks in the large build
 (``make test-trk_burst``).
 
 Discriminator Terms
@@ -173,7 +173,8 @@ Word  Bits     Field               Meaning
 13    31:16    ``phase_thr``       Phase lock threshold on cos 2 phi, unsigned, 16 fraction bits
 14    15:0     ``snr_thr``         Code lock threshold on the SNR, unsigned, 8 fraction bits
 14    31:16    ``boc_thr``         Side-peak ratio threshold, unsigned, 8 fraction bits
-15    31:0     reserved            Written as zero, ignored
+15    15:0     ``snr_scale``       SNR scale, unsigned, 14 fraction bits, 0 acts as 1
+15    31:16    reserved            Written as zero, ignored
 ====  =======  ==================  ============================================================
 
 A gain in coefficient format is 16 bits wide. Bits 10:0 hold an unsigned mantissa m and bits
@@ -208,7 +209,7 @@ Word  Bits     Field              Contents
 7     31:0     ``epoch``          Epoch of the last dump that wrote the state
 7     39:32    ``gen``            Generation of that dump
 7     40       ``valid``          The dump was in closed loop
-7     63:48    ``theta16``        Bits 31:16 of that dump's ``theta``
+7     63:48    ``theta16``        Bits 31:16 of that dump's wiped angle ``a`` (step 7)
 8     63:0     ``W``              Carrier frequency integrator, signed
 9     63:0     ``A``              Carrier rate integrator, signed
 10    63:0     ``V``              Code rate integrator, signed
@@ -254,12 +255,19 @@ the value that step left.
 3. **Phase lock.** ``phase_lock`` is 1 when ``PD >> 16`` is greater than
    ``(h(PP) * phase_thr) >> 16``, compared as signed numbers.
 
-4. **SNR.** With ``n = h(max(PP - PN, 0))`` and ``d = h(PN)``, the SNR is
-   ``snr = div(n, d)``, where ``div`` is the divider of the normalized early-minus-late
+4. **SNR.** With ``n = h(max(PP - PN, 0))`` and ``d = h(PN)``, the ratio is
+   ``u = div(n, d)``, where ``div`` is the divider of the normalized early-minus-late
    discriminator (records section): 0 when d is 0, ``2^31 - 1`` when ``(n * 2^16) >> 31 >= d``,
-   and ``floor(n * 2^16 / d)`` otherwise. ``snr`` has 16 fraction bits. The carrier-to-noise
-   density is ``C/N0 = snr / 2^16 / T`` with T the dump's ``sample_count`` divided by the band's
-   sample rate.
+   and ``floor(n * 2^16 / d)`` otherwise. With g = ``snr_scale``, or ``2^14`` when
+   ``snr_scale`` is 0, the SNR is ``snr = min((u * g) >> 14, 2^31 - 1)``, with 16 fraction bits.
+   The carrier-to-noise density is ``C/N0 = snr / 2^16 / T`` with T the dump's ``sample_count``
+   divided by the band's sample rate.
+
+   The scale lets the host correct the loss of the 2-bit requantizer, which lowers the SNR of
+   every tap by the same factor and depends on the threshold that the host sets in the sample
+   path. For Gaussian noise and a threshold of t noise sigmas the factor is
+   ``(2*phi(0) + 4*phi(t))^2 / (1 + 16*Q(t))``, with phi the normal density and Q its upper tail
+   (0.881 at t = 1), and ``snr_scale`` is ``2^14`` divided by it.
 
 5. **Code lock.** A dump is good when ``snr >> 8`` is at least ``snr_thr``. ``lock_count`` is
    incremented up to 15 after a good dump and decremented down to 0 after a bad one, and
@@ -283,25 +291,30 @@ the value that step left.
    every index is tried in turn. Because the settings do not change in closed loop, ``sec_index``
    is always below M.
 
-7. **Carrier discriminator.** When ``costas`` is 0 and either M is below 2 or ``sec_sync`` is 1,
-   the error is the pure PLL angle ``e = theta + w * 2^31`` (wrapping), with
-   ``w = sec_bits[j] XOR sec_pol`` when M is at least 2 and ``w = 0`` otherwise, and j the index of
-   step 6 before it advanced. In all other cases ``e = fold32(theta)``. The error used by the
-   filter is ``e16 = e >> 16``.
+7. **Carrier discriminator.** The prompt is unambiguous (``pure`` is 1) when ``costas`` is 0 and
+   either M is below 2 or ``sec_sync`` is 1 after step 6. The wiped angle is
+   ``a = theta + w * 2^31`` (wrapping), with ``w = sec_bits[j] XOR sec_pol`` when ``pure`` is 1
+   and M is at least 2, ``w = 0`` otherwise, and j the index of step 6 before it advanced. The
+   error is the pure PLL angle ``e = a`` when ``pure`` is 1 and ``e = fold32(theta)`` otherwise.
+   The error used by the filter is ``e16 = e >> 16``.
 
-8. **FLL discriminator.** When ``fll`` is 1 and the state continued in step 1,
-   ``fe16 = fold16(t1 - t0)`` with ``t1`` bits 31:16 of ``theta`` and ``t0`` the stored
-   ``theta16``, both as signed 16-bit numbers and their difference taken modulo ``2^16``.
-   Otherwise ``fe16 = 0``. It is the phase advance over one dump, so a data bit change between the
-   two dumps is folded away.
+8. **FLL discriminator.** When ``fll`` is 1 and the state continued in step 1, the phase advance
+   over one dump is ``v = t1 - t0`` modulo ``2^16``, read as a signed 16-bit number, with ``t1``
+   bits 31:16 of ``a`` and ``t0`` the stored ``theta16``. The error is ``fe16 = v`` (four
+   quadrants) when ``costas`` is 0 and either M is below 2 or ``sec_sync`` was 1 before step 6,
+   and ``fe16 = fold16(v)`` (two quadrants) otherwise. When ``fll`` is 0 or the state was
+   initialized, ``fe16 = 0``. In the first case both dumps were wiped of their secondary chips, so
+   the range is a half cycle per dump (500 Hz at a 1 ms dump). In the second a data bit or an
+   unknown secondary chip between the two dumps is folded away, and the range is a quarter cycle
+   per dump.
 
-9. **Carrier filter.** The phase error is applied only in phase lock when the FLL is enabled:
-   ``ep = e16`` when ``phase_lock`` is 1 or ``fll`` is 0, and ``ep = 0`` otherwise. Then, in this
-   order,
+9. **Carrier filter.** The phase error is always applied, and the FLL error only while phase lock
+   is not declared: ``fa = fe16`` when ``phase_lock`` is 0, and ``fa = 0`` otherwise. Then, in
+   this order,
 
-   * ``A = A + c3.ep + f2.fe16``
-   * ``W = W + A + c2.ep + f1.fe16``
-   * ``R = W + c1.ep``
+   * ``A = A + c3.e16 + f2.fa``
+   * ``W = W + A + c2.e16 + f1.fa``
+   * ``R = W + c1.e16``
    * ``carr_rate = (R + 2^31) >> 32``, the low 32 bits.
 
 10. **Code filter.** ``V = V - k2.D``. The aiding term is ``aid = r * aid_ratio``, a 64-bit
@@ -325,7 +338,8 @@ after an entry that carries a jump, and its sums restart from dump k + 2. Steps 
 the dump that carries the jump as in any other.
 
 12. **Write-back.** State words 7 to 15 are written with the results of the steps, word 7 with
-    the dump's epoch and generation, ``valid`` set and ``theta16`` = bits 31:16 of ``theta``.
+    the dump's epoch and generation, ``valid`` set and ``theta16`` = bits 31:16 of ``a``. When
+    steps 6 to 11 are skipped, ``a`` is ``theta``.
 
 Update Entries
 --------------
@@ -387,3 +401,8 @@ The following limits apply to this version.
 * Secondary sync works on the prompt of one generator, so a full AltBOC channel, whose pilot
   replica combines two secondary codes, must be started in step with its secondary codes and uses
   ``sec_length`` 0.
+* Until secondary sync the FLL folds its error into a quarter cycle per dump, so a channel that
+  syncs in the loops pulls in from 1/(4T) at most (62.5 Hz at the 4 ms E1 dump). Sync itself needs
+  a carrier that is already frequency-locked, because it compares the signs of ``Ip``.
+* The noise tap gives one complex value per dump, so over 100 dumps the noise power, and with it
+  the C/N0 estimate, has a spread of about 0.4 dB (one sigma).

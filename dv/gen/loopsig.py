@@ -14,6 +14,7 @@ chunks so that a 4 s run fits in memory.
 import argparse
 import hashlib
 import json
+import math
 import os
 import sys
 
@@ -29,6 +30,7 @@ CORE_HZ = 98.208e6
 UNITS = 2**32
 CHUNK = 1 << 20
 
+MOD_BPSK = 0
 MOD_CBOC_DATA = 2
 MOD_CBOC_PILOT = 3
 MOD_ALTBOC = 4
@@ -48,8 +50,20 @@ SIGNALS = {
                data_mod=MOD_ALTBOC, pilot_gen=1, data_gen=0, epoch_gen=1),
 }
 
+# BPSK signals with the data component in I and the pilot in Q. The E5a and E5b
+# entries stand for one AltBOC lobe tracked as BPSK(10).
+for name, band, rate_div, carrier_hz, chip_rate, length, components in (
+        ("l5", 2, 2, 1176.45e6, 10.23e6, 10230, ["l5i", "l5q"]),
+        ("e5a", 2, 2, 1176.45e6, 10.23e6, 10230, ["e5ai", "e5aq"]),
+        ("e5b", 2, 2, 1207.14e6, 10.23e6, 10230, ["e5bi", "e5bq"]),
+        ("e6", 3, 4, 1278.75e6, 5.115e6, 5115, ["e6b", "e6c"])):
+    SIGNALS[name] = dict(band=band, rate_div=rate_div, carrier_hz=carrier_hz,
+                         chip_rate=chip_rate, length=length, components=components,
+                         pilot_mod=MOD_BPSK, data_mod=MOD_BPSK, pilot_gen=1, data_gen=0,
+                         epoch_gen=1, bpsk=True)
+
 # Data symbols last this many primary periods on each data component
-SYMBOL_PERIODS = {"e1b": 1, "e5ai": 20, "e5bi": 4}
+SYMBOL_PERIODS = {"e1b": 1, "e5ai": 20, "e5bi": 4, "l5i": 10, "e6b": 1}
 
 # Early and late taps at 1/16 chip. The very-early and very-late taps sit on the
 # side peaks (1/2 chip) of the BOC check, because at 1/4 chip their powers are
@@ -145,7 +159,7 @@ class Components:
             self.primary[name] = codes.get_code(name, prn).astype(np.float64)
             self.secondary[name] = codes.get_secondary(name).astype(np.float64)
             if name in SYMBOL_PERIODS:
-                count = periods // SYMBOL_PERIODS[name] + 2
+                count = (periods + secondary_offset) // SYMBOL_PERIODS[name] + 2
                 self.symbols[name] = rng.choice([-1.0, 1.0], size=count)
 
     def chips(self, name, chip_pos):
@@ -156,13 +170,19 @@ class Components:
                                                     self.secondary[name].size)]
         if name in self.symbols:
             symbols = self.symbols[name]
-            value = value * symbols[np.mod(np.floor_divide(period, SYMBOL_PERIODS[name]),
-                                           symbols.size)]
+            # Symbols start with the secondary code, as in the signal plan
+            value = value * symbols[np.mod(np.floor_divide(period + self.secondary_offset,
+                                                           SYMBOL_PERIODS[name]), symbols.size)]
         return value
 
 
 def envelope(kind, parts, chip_pos):
     """Unit-power complex envelope at the given chip positions."""
+    if SIGNALS[kind].get("bpsk"):
+        data, pilot = SIGNALS[kind]["components"]
+        value = parts.chips(data, chip_pos) + 1j * parts.chips(pilot, chip_pos)
+        return value / np.sqrt(2.0)
+
     if kind == "e1":
         boc1 = square(chip_pos)
         boc6 = square(6.0 * chip_pos)
@@ -193,6 +213,8 @@ def dll_slope(kind):
     def replica(phase):
         whole = np.floor(phase).astype(np.int64)
         frac = phase - whole
+        if SIGNALS[kind].get("bpsk"):
+            return code["p"][whole]
         if kind == "e1":
             s1 = np.where(frac < 0.5, 1.0, -1.0)
             s6 = np.where(np.mod(np.floor(12.0 * frac), 2) == 0, 1.0, -1.0)
@@ -233,7 +255,8 @@ def loop_words(spec, args, fs):
     """Configuration words 8 to 15 from the loop bandwidths."""
     period = spec["length"] / spec["chip_rate"]
     words = [0] * 8
-    words[0] = ((1 if args.fll_bw > 0 else 0) << 1 | (1 if args.boc else 0) << 2
+    words[0] = ((1 if args.sync_data else 0) | (1 if args.fll_bw > 0 else 0) << 1
+                | (1 if args.boc else 0) << 2
                 | (args.sec_length << 8) | (AVG_SHIFT << 16) | (1 << 24))
     words[1] = int(round(spec["chip_rate"] / spec["carrier_hz"] * UNITS))
 
@@ -251,7 +274,16 @@ def loop_words(spec, args, fs):
     words[4] = coefficient(k1) << 16
     words[5] = int(round(PHASE_THRESHOLD * 65536)) << 16
     words[6] = int(round(SNR_THRESHOLD * 256)) | (int(round(BOC_THRESHOLD * 256)) << 16)
+    words[7] = int(round(2**14 / requantizer_loss(Q2_THRESHOLD)))
     return words
+
+
+def requantizer_loss(threshold):
+    """SNR factor of the 2-bit levels 1 and 3 at a threshold in noise sigmas."""
+    density = math.exp(-0.5 * threshold**2) / math.sqrt(2.0 * math.pi)
+    tail = 0.5 * math.erfc(threshold / math.sqrt(2.0))
+    gain = 2.0 / math.sqrt(2.0 * math.pi) + 4.0 * density
+    return gain**2 / (1.0 + 16.0 * tail)
 
 
 def quantize(samples):
@@ -270,7 +302,8 @@ def channel_plan(spec, args, truth):
     pilot_base, data_base = 256, 0
     fs = truth.fs
     words = [0] * 8
-    words[0] = (spec["pilot_mod"] | (spec["data_mod"] << 4) | (spec["pilot_gen"] << 8)
+    pilot_gen = spec["data_gen"] if args.sync_data else spec["pilot_gen"]
+    words[0] = (spec["pilot_mod"] | (spec["data_mod"] << 4) | (pilot_gen << 8)
                 | (spec["data_gen"] << 10) | (spec["epoch_gen"] << 12))
     nco_hz = truth.frequency(args.start) + args.carrier_error
     words[1] = int(round(nco_hz / fs * UNITS)) & 0xFFFFFFFF
@@ -297,7 +330,7 @@ def channel_plan(spec, args, truth):
 
     # For sync the pilot generator keeps its chips but runs without its secondary code
     if args.sec_length:
-        first = 12 * spec["pilot_gen"]
+        first = 12 * pilot_gen
         if (code_words[first] >> 8) & 0x7F != args.sec_length:
             raise SystemExit(f"loopsig: the pilot secondary code is not {args.sec_length} chips")
         code_words[first] &= ~(0x7F << 8)
@@ -359,6 +392,8 @@ def parse_args(argv):
                         help="the host closes the loops again without writing new seeds")
     parser.add_argument("--sec-length", type=int, default=0,
                         help="secondary code length for sync; the lane then runs without it")
+    parser.add_argument("--sync-data", action="store_true",
+                        help="prompt taps and sync on the data component, Costas loop")
     return parser.parse_args(argv)
 
 

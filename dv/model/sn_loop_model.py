@@ -159,6 +159,7 @@ class Settings:
         self.phase_thr = (cfg[13] >> 16) / 65536.0
         self.snr_thr = (cfg[14] & 0xFFFF) / 256.0
         self.boc_thr = (cfg[14] >> 16) / 256.0
+        self.snr_scale = ((cfg[15] & 0xFFFF) or 0x4000) / 16384.0
         words = cfg[16 + 12 * lane.pilot_gen + 8:16 + 12 * lane.pilot_gen + 12]
         self.sec_bits = [(words[k // 32] >> (k % 32)) & 1 for k in range(SEC_MAX)]
 
@@ -215,7 +216,7 @@ class Loops:
             self.PN += (pn - self.PN) * cfg.avg
 
         phase_lock = self.PD > self.PP * cfg.phase_thr
-        snr = max(self.PP - self.PN, 0.0) / self.PN if self.PN > 0 else 0.0
+        snr = max(self.PP - self.PN, 0.0) / self.PN * cfg.snr_scale if self.PN > 0 else 0.0
         if snr >= cfg.snr_thr:
             self.lock_count = min(self.lock_count + 1, 15)
         else:
@@ -225,12 +226,14 @@ class Loops:
         result.update(snr=snr, phase_lock=phase_lock, code_lock=self.code_lock)
 
         entry = None
+        angle = theta
         if self.code_lock:
             # Secondary sync
             b = p.real < 0
             m = cfg.sec_length
             j = self.sec_index
             bits = cfg.sec_bits
+            synced_before = self.sec_sync
             if m >= 2:
                 skip = 0
                 if continued and not self.sec_sync:
@@ -247,18 +250,21 @@ class Loops:
                 self.sec_index = (j + 1 + skip) % m
             self.sign = b
 
-            # Carrier and FLL discriminators
-            if not cfg.costas and (m < 2 or self.sec_sync):
-                flip = (bool(bits[j]) != self.sec_pol) if m >= 2 else False
-                err = wrap(theta + (0.5 if flip else 0.0))
-            else:
-                err = fold(theta)
-            ferr = fold(theta - self.theta) if (cfg.fll and continued) else 0.0
+            # Carrier and FLL discriminators, four quadrants once the prompt is unambiguous
+            pure = not cfg.costas and (m < 2 or self.sec_sync)
+            flip = pure and m >= 2 and bool(bits[j]) != self.sec_pol
+            angle = wrap(theta + (0.5 if flip else 0.0))
+            err = angle if pure else fold(theta)
+            ferr = 0.0
+            if cfg.fll and continued:
+                quad = not cfg.costas and (m < 2 or synced_before)
+                ferr = wrap(angle - self.theta) if quad else fold(angle - self.theta)
 
-            # Filters
-            ep = err if (phase_lock or not cfg.fll) else 0.0
-            self.A += cfg.c3 * ep + cfg.f2 * ferr
-            self.W += self.A + cfg.c2 * ep + cfg.f1 * ferr
+            # Filters, the FLL only until phase lock
+            ep = err
+            fa = ferr if (cfg.fll and continued and not phase_lock) else 0.0
+            self.A += cfg.c3 * ep + cfg.f2 * fa
+            self.W += self.A + cfg.c2 * ep + cfg.f1 * fa
             carr = self.W + cfg.c1 * ep
             self.V -= cfg.k2 * d
             code = max(self.V - cfg.k1 * d + (carr - cfg.carr_seed) * cfg.aid_ratio, 0.0)
@@ -284,7 +290,7 @@ class Loops:
 
         self.valid = True
         self.epoch = epoch
-        self.theta = theta
+        self.theta = angle
         return entry, result
 
 

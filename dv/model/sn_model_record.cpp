@@ -195,6 +195,7 @@ LoopSettings decode_loop_settings(const uint32_t* w) {
   s.phase_thr  = w[13] >> 16;
   s.snr_thr    = w[14] & 0xFFFFu;
   s.boc_thr    = w[14] >> 16;
+  s.snr_scale  = w[15] & 0xFFFFu;
 
   // Secondary chips of the pilot generator, 12 words per generator from word 16
   const uint32_t pilot_gen = (w[0] >> 8) & 3u;
@@ -270,8 +271,10 @@ LoopOutcome run_loop(LoopState& st, const LoopSettings& cfg, const Dump& dump) {
   out.phase_lock = (st.PD >> 16) > ((h(st.PP) * static_cast<int64_t>(cfg.phase_thr)) >> 16);
 
   // 4 SNR
-  const int64_t n = h(std::max<int64_t>(wrap_sub(st.PP, st.PN), 0));
-  out.snr         = static_cast<uint32_t>(divide(n, h(st.PN)));
+  const int64_t n     = h(std::max<int64_t>(wrap_sub(st.PP, st.PN), 0));
+  const int64_t u     = divide(n, h(st.PN));
+  const int64_t g     = cfg.snr_scale ? int64_t{cfg.snr_scale} : (int64_t{1} << 14);
+  out.snr             = static_cast<uint32_t>(std::min((u * g) >> 14, kHalfLimit));
 
   // 5 code lock
   if ((out.snr >> 8) >= cfg.snr_thr) {
@@ -282,12 +285,13 @@ LoopOutcome run_loop(LoopState& st, const LoopSettings& cfg, const Dump& dump) {
   if (st.lock_count == 0) st.code_lock = false;
   out.code_lock = st.code_lock;
 
-  const int16_t theta16 = static_cast<int16_t>(static_cast<uint32_t>(theta) >> 16);
+  int16_t angle16 = static_cast<int16_t>(static_cast<uint32_t>(theta) >> 16);
   if (st.code_lock) {
     // 6 secondary sync
     const bool     b     = ip < 0;
     const uint32_t m     = cfg.sec_length;
     const uint32_t j     = st.sec_index;
+    const bool     synced_before = st.sec_sync;
     auto           bit   = [&](uint32_t i) -> bool { return i < kSecondaryMax && cfg.sec_bits[i]; };
     if (m >= 2) {
       uint32_t skip = 0;
@@ -312,30 +316,31 @@ LoopOutcome run_loop(LoopState& st, const LoopSettings& cfg, const Dump& dump) {
     out.sec_sync  = st.sec_sync;
 
     // 7 carrier discriminator
-    int32_t e;
-    if (!cfg.costas && (m < 2 || st.sec_sync)) {
-      const bool w = (m >= 2) ? (bit(j) != st.sec_pol) : false;
-      e            = static_cast<int32_t>(static_cast<uint32_t>(theta) + (w ? 0x80000000u : 0u));
-    } else {
-      e = fold32(theta);
-    }
-    const int16_t e16 = static_cast<int16_t>(e >> 16);
-    out.e16           = e16;
+    const bool     pure = !cfg.costas && (m < 2 || st.sec_sync);
+    const bool     w    = pure && m >= 2 && (bit(j) != st.sec_pol);
+    const uint32_t a    = static_cast<uint32_t>(theta) + (w ? 0x80000000u : 0u);
+    const int32_t  e    = pure ? static_cast<int32_t>(a) : fold32(theta);
+    const int16_t  e16  = static_cast<int16_t>(e >> 16);
+    out.e16             = e16;
+    out.pll             = pure;
+    angle16             = static_cast<int16_t>(a >> 16);
 
     // 8 FLL discriminator
     int16_t fe16 = 0;
     if (cfg.fll && continued) {
-      fe16    = fold16(static_cast<int16_t>(static_cast<uint16_t>(theta16 - st.theta16)));
-      out.fll = true;
+      const int16_t v    = static_cast<int16_t>(static_cast<uint16_t>(angle16 - st.theta16));
+      const bool    quad = !cfg.costas && (m < 2 || synced_before);
+      fe16               = quad ? v : fold16(v);
     }
     out.fe16 = fe16;
 
     // 9 carrier filter
-    const bool    apply = out.phase_lock || !cfg.fll;
-    const int64_t ep    = apply ? e16 : 0;
-    out.pll             = apply;
-    st.A = wrap_add(st.A, wrap_add(gain_product(cfg.c3, ep), gain_product(cfg.f2, fe16)));
-    st.W = wrap_add(wrap_add(st.W, st.A), wrap_add(gain_product(cfg.c2, ep), gain_product(cfg.f1, fe16)));
+    const bool    apply_fll = cfg.fll && continued && !out.phase_lock;
+    const int64_t fa        = apply_fll ? fe16 : 0;
+    const int64_t ep        = e16;
+    out.fll                 = apply_fll;
+    st.A = wrap_add(st.A, wrap_add(gain_product(cfg.c3, ep), gain_product(cfg.f2, fa)));
+    st.W = wrap_add(wrap_add(st.W, st.A), wrap_add(gain_product(cfg.c2, ep), gain_product(cfg.f1, fa)));
     const int64_t r         = wrap_add(st.W, gain_product(cfg.c1, ep));
     const uint32_t carr_rate = static_cast<uint32_t>(round_rate(r));
 
@@ -381,7 +386,7 @@ LoopOutcome run_loop(LoopState& st, const LoopSettings& cfg, const Dump& dump) {
   st.valid   = true;
   st.epoch   = dump.epoch;
   st.gen     = dump.gen;
-  st.theta16 = theta16;
+  st.theta16 = angle16;
   return out;
 }
 

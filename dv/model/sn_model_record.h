@@ -54,6 +54,7 @@ struct LoopSettings {
   uint32_t phase_thr  = 0;
   uint32_t snr_thr    = 0;
   uint32_t boc_thr    = 0;
+  uint32_t snr_scale  = 0;
   uint8_t  sec_bits[kSecondaryMax] = {};
 };
 

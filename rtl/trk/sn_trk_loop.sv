@@ -46,6 +46,7 @@ module sn_trk_loop
     LOOP_AVERAGE,
     LOOP_PHASE,
     LOOP_SNR,
+    LOOP_SNR_SCALE,
     LOOP_LOCK,
     LOOP_SECONDARY,
     LOOP_GAINS,
@@ -111,6 +112,7 @@ module sn_trk_loop
   logic         [               15:0]             phase_thr;
   logic         [               15:0]             snr_thr;
   logic         [               15:0]             boc_thr;
+  logic         [               15:0]             snr_scale;
   logic         [              127:0]             sec_bits;
   sn_trk_tag_t                                    tag;
   sn_trk_misc_t                                   stored_misc;
@@ -129,6 +131,7 @@ module sn_trk_loop
   assign phase_thr   = word_q[LW_GAIN_F][63:48];
   assign snr_thr     = word_q[LW_GAIN_K][15:0];
   assign boc_thr     = word_q[LW_GAIN_K][31:16];
+  assign snr_scale   = word_q[LW_GAIN_K][47:32];
   assign sec_bits    = {28'd0, word_q[LW_SEC_HIGH][35:0], word_q[LW_SEC_LOW]};
   assign tag         = word_q[LW_TAG];
   assign stored_misc = word_q[LW_MISC];
@@ -154,6 +157,9 @@ module sn_trk_loop
   sn_trk_misc_t                     misc_q;
   logic signed         [WIDE_W-1:0] out_q;
   logic signed         [WIDE_W-1:0] aid_q;
+  logic                [WORD_W-1:0] ratio_q;
+  logic                [WORD_W-1:0] snr;
+  logic                [      15:0] angle16_q;
   sn_trk_loop_result_t              result_q;
 
   // ---------------------------------------------------------------------------
@@ -183,7 +189,7 @@ module sn_trk_loop
     return value[WORD_W+15:16];
   endfunction
 
-  logic signed [15:0] fe16_q;
+  logic signed [15:0] fa_q;
   logic signed [15:0] ep_q;
 
   always_comb begin
@@ -222,6 +228,11 @@ module sn_trk_loop
         mul_a_o    = high_part(pp_q[WIDE_W-1:16]);
         mul_b_o    = WORD_W'(phase_thr);
       end
+      LOOP_SNR_SCALE: begin
+        batch_size = PROD_SEL_W'(1);
+        mul_a_o    = ratio_q;
+        mul_b_o    = (snr_scale == '0) ? WORD_W'(SNR_UNIT) : WORD_W'(snr_scale);
+      end
       LOOP_GAINS: begin
         batch_size = PROD_SEL_W'(PRODUCTS);
         case (mul_issue_q)
@@ -231,7 +242,7 @@ module sn_trk_loop
           end
           3'd1: begin
             mul_a_o = mantissa(gain_f2[GAIN_MANT_W-1:0]);
-            mul_b_o = WORD_W'(fe16_q);
+            mul_b_o = WORD_W'(fa_q);
           end
           3'd2: begin
             mul_a_o = mantissa(gain_c2[GAIN_MANT_W-1:0]);
@@ -239,7 +250,7 @@ module sn_trk_loop
           end
           3'd3: begin
             mul_a_o = mantissa(gain_f1[GAIN_MANT_W-1:0]);
-            mul_b_o = WORD_W'(fe16_q);
+            mul_b_o = WORD_W'(fa_q);
           end
           3'd4: begin
             mul_a_o = mantissa(gain_c1[GAIN_MANT_W-1:0]);
@@ -325,10 +336,13 @@ module sn_trk_loop
   logic         [   SEC_W:0] sec_next;
   logic                      wipe;
   logic                      pure_pll;
+  logic                      four_quadrant;
+  logic         [WORD_W-1:0] wiped_angle;
   logic         [WORD_W-1:0] phase_error;
   logic         [      15:0] theta_high;
   logic         [      15:0] frequency_step;
   logic signed  [      15:0] fe16_d;
+  logic                      fll_applied;
   logic                      phase_lock_q;
 
   function automatic logic [WORD_W-1:0] fold32(logic [WORD_W-1:0] angle);
@@ -376,12 +390,17 @@ module sn_trk_loop
   end
 
   assign pure_pll       = !ctl.costas && (!sec_active || sec_misc.sec_sync);
-  assign wipe           = sec_active && (sec_chip ^ sec_misc.sec_pol);
-  assign phase_error    = pure_pll ? theta_i + {wipe, 31'd0} : fold32(theta_i);
+  assign wipe           = pure_pll && sec_active && (sec_chip ^ sec_misc.sec_pol);
+  assign wiped_angle    = theta_i + {wipe, 31'd0};
+  assign phase_error    = pure_pll ? wiped_angle : fold32(theta_i);
 
+  // The previous angle was wiped only if sync was already held before this dump
+  assign four_quadrant  = !ctl.costas && (!sec_active || misc_q.sec_sync);
   assign theta_high     = theta_i[31:16];
-  assign frequency_step = fold16(theta_high - tag.theta16);
-  assign fe16_d         = (ctl.fll && cont_q) ? $signed(frequency_step) : '0;
+  assign frequency_step = wiped_angle[31:16] - tag.theta16;
+  assign fe16_d         = !(ctl.fll && cont_q) ? '0 :
+                          four_quadrant ? $signed(frequency_step) : $signed(fold16(frequency_step));
+  assign fll_applied    = ctl.fll && cont_q && !phase_lock_q;
 
   // ---------------------------------------------------------------------------
   // Loop bank port
@@ -396,7 +415,7 @@ module sn_trk_loop
     new_tag.epoch   = epoch_i;
     new_tag.gen     = gen_i;
     new_tag.valid   = closed;
-    new_tag.theta16 = theta_high;
+    new_tag.theta16 = angle16_q;
   end
 
   // Open-loop dumps write the tag word alone
@@ -489,7 +508,9 @@ module sn_trk_loop
   assign cont_d = tag.valid && (tag.gen == gen_i) && (tag.epoch == epoch_i - 1'b1) &&
       (epoch_i != '0);
 
-  assign good = (quotient_i[WORD_W-1:8] >= 24'(snr_thr));
+  assign snr = (product_q[0][WIDE_W-1:WORD_W+SNR_FRAC_W-1] != '0) ? WORD_MAX :
+      product_q[0][WORD_W+SNR_FRAC_W-1:SNR_FRAC_W];
+  assign good = (snr[WORD_W-1:8] >= 24'(snr_thr));
   always_comb begin
     lock_count_d = misc_q.lock_count;
     if (good) begin
@@ -506,7 +527,8 @@ module sn_trk_loop
 
   // Reserved setting fields and the bits below a rounding or a shift
   assign unused_bits = ^{ctl.reserved_high, ctl.reserved_mid, ctl.reserved_low, tag.reserved,
-                         rounded[WORD_W-1:0], phase_error[15:0], signal_power[15:0]};
+                         rounded[WORD_W-1:0], phase_error[15:0], signal_power[15:0],
+                         product_q[0][SNR_FRAC_W-1:0], theta_i[15:0]};
 
   always_comb begin
     state_d = state_q;
@@ -520,7 +542,8 @@ module sn_trk_loop
       LOOP_AVERAGE_DIFF:  state_d = LOOP_AVERAGE;
       LOOP_AVERAGE:       state_d = LOOP_PHASE;
       LOOP_PHASE:         if (batch_done) state_d = LOOP_SNR;
-      LOOP_SNR:           if (div_done_i) state_d = LOOP_LOCK;
+      LOOP_SNR:           if (div_done_i) state_d = LOOP_SNR_SCALE;
+      LOOP_SNR_SCALE:     if (batch_done) state_d = LOOP_LOCK;
       LOOP_LOCK:          state_d = misc_q.code_lock ? LOOP_SECONDARY : LOOP_WRITE;
       LOOP_SECONDARY:     state_d = LOOP_GAINS;
       LOOP_GAINS:         if (batch_done) state_d = LOOP_CARRIER_RATE;
@@ -552,6 +575,7 @@ module sn_trk_loop
       LOOP_IDLE: begin
         result_q         <= '0;
         result_q.is_null <= 1'b1;
+        angle16_q        <= theta_high;
       end
 
       // Continuity and initial state
@@ -611,7 +635,12 @@ module sn_trk_loop
       // SNR and code lock
       LOOP_SNR: begin
         if (div_done_i) begin
-          result_q.snr <= quotient_i;
+          ratio_q <= quotient_i;
+        end
+      end
+      LOOP_SNR_SCALE: begin
+        if (batch_done) begin
+          result_q.snr <= snr;
           misc_q.lock_count <= lock_count_d;
           misc_q.code_lock <= misc_q.code_lock && (lock_count_d != '0);
           result_q.code_lock <= misc_q.code_lock && (lock_count_d != '0);
@@ -623,10 +652,11 @@ module sn_trk_loop
         misc_q             <= sec_misc;
         result_q.sec_sync  <= sec_misc.sec_sync;
         result_q.sec_index <= sec_j;
-        result_q.fll       <= ctl.fll && cont_q;
-        result_q.pll       <= phase_lock_q || !ctl.fll;
-        fe16_q             <= fe16_d;
-        ep_q               <= (phase_lock_q || !ctl.fll) ? $signed(phase_error[31:16]) : '0;
+        result_q.fll       <= fll_applied;
+        result_q.pll       <= pure_pll;
+        fa_q               <= fll_applied ? fe16_d : '0;
+        ep_q               <= $signed(phase_error[31:16]);
+        angle16_q          <= wiped_angle[31:16];
         result_q.e16       <= phase_error[31:16];
         result_q.fe16      <= fe16_d;
       end

@@ -354,6 +354,9 @@ module tb_loops;
   int  unlocked_before_loss = 0;
   int  jumps = 0;
   int  first_sync = -1;
+  int  lock_by;
+  int  sec_offset;
+  int  last_unlocked_phase = -1;
 
   function automatic real band_rate(int band);
     return 98.208e6 / real'(BAND_RATE_DIV[band]);
@@ -386,6 +389,16 @@ module tb_loops;
     end
     if (loop_word[40:32] != 0) jumps++;
     if (loop_word[52] && first_sync < 0) first_sync = epoch;
+
+    // The signal's secondary chip of epoch k is (k + offset) mod M
+    if (loop_word[52] && sec_offset >= 0) begin
+      int length;
+      length = int'(plan_cfg[8][14:8]);
+      check(int'(loop_word[61:55]) == (epoch + sec_offset) % length,
+            $sformatf("epoch %0d secondary index %0d, signal at %0d", epoch, loop_word[61:55],
+                      (epoch + sec_offset) % length));
+    end
+    if (!loop_word[48]) last_unlocked_phase = epoch;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -699,6 +712,8 @@ module tb_loops;
     if (!$value$plusargs("loss_epoch=%d", loss_epoch)) loss_epoch = -1;
     if (!$value$plusargs("jumps=%d", jumps_wanted)) jumps_wanted = -1;
     if (!$value$plusargs("sync_by=%d", sync_by)) sync_by = -1;
+    if (!$value$plusargs("lock_by=%d", lock_by)) lock_by = -1;
+    if (!$value$plusargs("sec_offset=%d", sec_offset)) sec_offset = -1;
     check_accuracy = !$test$plusargs("no_accuracy");
 
     samples = sn_loop_open({out_dir, "/samples.q2"}, CODE_WORDS);
@@ -776,6 +791,12 @@ module tb_loops;
     if (jumps_wanted >= 0) begin
       $display("%0d BOC jumps", jumps);
       check(jumps == jumps_wanted, $sformatf("%0d BOC jumps, %0d wanted", jumps, jumps_wanted));
+    end
+    if (lock_by >= 0) begin
+      $display("phase lock held from epoch %0d", last_unlocked_phase + 1);
+      check(last_unlocked_phase + 1 <= lock_by,
+            $sformatf("phase lock held from epoch %0d, wanted by %0d", last_unlocked_phase + 1,
+                      lock_by));
     end
     if (sync_by >= 0) begin
       $display("secondary sync at epoch %0d", first_sync);

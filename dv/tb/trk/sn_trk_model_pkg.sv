@@ -174,7 +174,11 @@ package sn_trk_model_pkg;
     int              carr_seed;
     longint unsigned code_seed;
     int              aid_ratio;
-    longint unsigned c1, c2, c3, f1, f2, k1, k2, phase_thr, snr_thr, boc_thr;
+    longint unsigned c1, c2, c3, f1, f2, k1, k2, phase_thr, snr_thr, boc_thr, snr_scale;
+    longint          scaled;
+    bit              synced_before;
+    bit              unambiguous;
+    int unsigned     angle;
     longint unsigned tag;
     bit              cont;
     longint          dp, pve, pvl;
@@ -184,7 +188,7 @@ package sn_trk_model_pkg;
     int              sec_index, sec_count, sec_sync, sec_pol, sign;
     int              shift, m, j, b, skip;
     longint          n, d;
-    int              e, e16, fe16, ep, prev16, now16, window;
+    int              e, e16, fe16, ep, prev16, window;
     longint          out, code_out, aid;
     int              carr, q, rdiff;
     bit              costas, fll, boc;
@@ -194,7 +198,6 @@ package sn_trk_model_pkg;
     r.is_null = 1;
     ip        = tap_i(dump, 2);
     qp        = tap_q(dump, 2);
-    now16     = signed16(longint'(theta) >> 16);
 
     // Open loop: the tag is written with valid clear
     if (dump.mode != MODE_CLOSED) begin
@@ -216,6 +219,8 @@ package sn_trk_model_pkg;
     phase_thr = (bank[3] >> 48) & 16'hffff;
     snr_thr   = bank[4] & 16'hffff;
     boc_thr   = (bank[4] >> 16) & 16'hffff;
+    snr_scale = (bank[4] >> 32) & 16'hffff;
+    if (snr_scale == 0) snr_scale = 16384;
     costas    = ctl[0];
     fll       = ctl[1];
     boc       = ctl[2];
@@ -273,6 +278,7 @@ package sn_trk_model_pkg;
       sign       = 0;
     end
     r.init = !cont;
+    angle  = theta;
 
     // 2. Averages
     if (cont) begin
@@ -287,7 +293,8 @@ package sn_trk_model_pkg;
     // 4. SNR
     n     = longint'(high_part((pp > pn) ? longint'(pp - pn) : 0));
     d     = longint'(high_part(pn));
-    r.snr = int'(quotient16(n, d));
+    scaled = (quotient16(n, d) * longint'(snr_scale)) >>> 14;
+    r.snr  = int'((scaled > 64'sh7fff_ffff) ? 64'sh7fff_ffff : scaled);
 
     // 5. Code lock
     if ((r.snr >> 8) >= snr_thr) begin
@@ -303,6 +310,7 @@ package sn_trk_model_pkg;
       b    = (ip < 0);
       j    = sec_index;
       skip = 0;
+      synced_before = sec_sync;
       if (m >= 2) begin
         if (cont && !sec_sync) begin
           if (j == 0 || ((b ^ sign) == (sec_chip(bank, j) ^ sec_chip(bank, (j + m - 1) % m)))) begin
@@ -323,25 +331,27 @@ package sn_trk_model_pkg;
       r.sec_sync  = sec_sync;
 
       // 7. Carrier discriminator
-      if (!costas && (m < 2 || sec_sync)) begin
-        e = int'(theta);
-        if (m >= 2 && (sec_chip(bank, j) ^ sec_pol)) e = e + 32'sh8000_0000;
-      end else begin
-        e = fold32(int'(theta));
-      end
+      unambiguous = !costas && (m < 2 || sec_sync);
+      angle = theta;
+      if (unambiguous && m >= 2 && (sec_chip(bank, j) ^ sec_pol)) angle = angle + 32'h8000_0000;
+      e     = unambiguous ? int'(angle) : fold32(int'(theta));
       e16   = e >>> 16;
       r.e16 = e16;
+      r.pll = unambiguous;
 
       // 8. FLL discriminator
-      fe16   = (fll && cont) ? fold16(signed16(longint'(now16 - prev16))) : 0;
+      fe16 = 0;
+      if (fll && cont) begin
+        fe16 = signed16(longint'((angle >> 16) - prev16));
+        if (!(!costas && (m < 2 || synced_before))) fe16 = fold16(fe16);
+      end
       r.fe16 = fe16;
-      r.fll  = fll && cont;
 
       // 9. Carrier filter
-      r.pll = r.phase_lock || !fll;
-      ep    = r.pll ? e16 : 0;
-      a     = a + gain_times(c3, ep) + gain_times(f2, fe16);
-      w     = w + a + gain_times(c2, ep) + gain_times(f1, fe16);
+      r.fll = fll && cont && !r.phase_lock;
+      ep    = e16;
+      a     = a + gain_times(c3, ep) + gain_times(f2, r.fll ? fe16 : 0);
+      w     = w + a + gain_times(c2, ep) + gain_times(f1, r.fll ? fe16 : 0);
       out   = w + gain_times(c1, ep);
       carr  = int'((out + 64'sh8000_0000) >>> 32);
 
@@ -382,7 +392,7 @@ package sn_trk_model_pkg;
     end
 
     // 12. Write-back
-    bank[7]  = (longint'(theta >> 16) << 48) | (64'd1 << 40) | (longint'(dump.gen) << 32) |
+    bank[7]  = (longint'(angle >> 16) << 48) | (64'd1 << 40) | (longint'(dump.gen) << 32) |
         longint'(dump.epoch);
     bank[8]  = w;
     bank[9]  = a;

@@ -747,7 +747,7 @@ module tb_sn_trk;
             $sformatf("dump %0d secondary index %0d", k, field(state, 55, 7)));
     end
 
-    // Phase and frequency errors against the plan, PLL and FLL in use
+    // Phase and frequency errors against the plan
     for (int k = 1; k < 40; k++) begin
       automatic longint unsigned state = record_word(seen_records[CHAN][k], 13);
       automatic longint unsigned dll = record_word(seen_records[CHAN][k], 15);
@@ -759,8 +759,9 @@ module tb_sn_trk;
       check(signed_field(dll, 48, 16) - expect_step <= 2 &&
             expect_step - signed_field(dll, 48, 16) <= 2, $sformatf(
             "dump %0d frequency error %0d, plan %0d", k, signed_field(dll, 48, 16), expect_step));
-      check(field(state, 48, 1) == 1 && field(state, 50, 1) == 1 && field(state, 51, 1) == 1,
-            $sformatf("dump %0d phase lock, PLL and FLL", k));
+      check(field(state, 48, 1) == 1 && field(state, 50, 1) == longint'(k >= sync_dump) &&
+            field(state, 51, 1) == 0,
+            $sformatf("dump %0d phase lock, pure PLL after sync, FLL off in phase lock", k));
     end
     check(field(record_word(seen_records[CHAN][0], 13), 53, 1) == 1, "first dump initializes");
     check(field(record_word(seen_records[CHAN][1], 13), 53, 1) == 0, "second dump continues");
