@@ -100,10 +100,21 @@ module sn_trk_core
   logic          [      PC_W-1:0] pc_d;
   logic          [      PC_W-1:0] pc_q;
   sn_trk_uinst_t                  inst;
+  sn_trk_uinst_t                  inst_q;
   sn_trk_uop_e                    op_q;
   logic          [TEMP_SEL_W-1:0] dst_q;
 
-  assign inst = program_rom(pc_q);
+  // The microword is read for the next counter value, so the ROM decode sits
+  // before the register and not in front of the operand select.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inst_q <= program_rom('0);
+    end else begin
+      inst_q <= program_rom(pc_d);
+    end
+  end
+
+  assign inst = inst_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -534,6 +545,7 @@ module sn_trk_core
   `SN_ASSERT(FetchedDumpValid, state_q == CORE_CHECK |-> dump_q.valid)
   `SN_ASSERT(OneUnitAtATime, $onehot0({mul_done, cordic_done, div_done}))
   `SN_ASSERT(UnitDoneOnlyWhenWaiting, unit_done |-> state_q == CORE_WAIT || state_q == CORE_LOOP)
+  `SN_ASSERT(MicrowordMatchesCounter, inst_q == program_rom(pc_q))
   `SN_ASSERT_KNOWN(StateKnown, state_q)
 
 endmodule

@@ -28,7 +28,6 @@ module sn_trk_div
   logic [ WORD_W-1:0] divisor_q;
   logic [ WORD_W-1:0] quotient_d;
   logic [ WORD_W-1:0] quotient_q;
-  logic               negative_d;
   logic               negative_q;
   logic               special_d;
   logic               special_q;
@@ -42,15 +41,32 @@ module sn_trk_div
   // ---------------------------------------------------------------------------
   // Operand preparation
   // ---------------------------------------------------------------------------
-  logic [ WORD_W-1:0] dividend_abs;
-  logic [ WORD_W-1:0] divisor_abs;
-  logic [NUMER_W-1:0] numerator;
-  logic               overflow;
+  // The operands are registered, then their magnitudes, and only then is the
+  // overflow compared, so none of the three steps shares a clock with the
+  // operand select of the datapath.
+  logic signed [ WORD_W-1:0] dividend_q;
+  logic signed [ WORD_W-1:0] divisor_in_q;
+  logic        [ WORD_W-1:0] dividend_abs_q;
+  logic        [ WORD_W-1:0] divisor_abs_q;
+  logic                      operands_q;
+  logic                      magnitudes_q;
+  logic        [NUMER_W-1:0] numerator;
+  logic                      overflow;
 
-  assign dividend_abs = dividend_i[WORD_W-1] ? $unsigned(-dividend_i) : $unsigned(dividend_i);
-  assign divisor_abs  = divisor_i[WORD_W-1] ? $unsigned(-divisor_i) : $unsigned(divisor_i);
-  assign numerator    = {dividend_abs, {DIV_FRAC_W{1'b0}}};
-  assign overflow     = (numerator >> (WORD_W - 1)) >= NUMER_W'(divisor_abs);
+  always_ff @(posedge clk_i) begin
+    if (start_i) begin
+      dividend_q   <= dividend_i;
+      divisor_in_q <= divisor_i;
+    end
+    if (operands_q) begin
+      dividend_abs_q <= dividend_q[WORD_W-1] ? $unsigned(-dividend_q) : $unsigned(dividend_q);
+      divisor_abs_q  <= divisor_in_q[WORD_W-1] ? $unsigned(-divisor_in_q) : $unsigned(divisor_in_q);
+      negative_q     <= dividend_q[WORD_W-1] ^ divisor_in_q[WORD_W-1];
+    end
+  end
+
+  assign numerator = {dividend_abs_q, {DIV_FRAC_W{1'b0}}};
+  assign overflow  = (numerator >> (WORD_W - 1)) >= NUMER_W'(divisor_abs_q);
 
   // ---------------------------------------------------------------------------
   // One quotient bit per clock
@@ -68,22 +84,19 @@ module sn_trk_div
     low_bits_d  = low_bits_q;
     divisor_d   = divisor_q;
     quotient_d  = quotient_q;
-    negative_d  = negative_q;
     special_d   = special_q;
     step_d      = step_q;
     busy_d      = busy_q;
     done_d      = 1'b0;
 
-    if (start_i) begin
-      // Zero divisor gives zero, overflow saturates
+    if (magnitudes_q) begin
       busy_d      = 1'b1;
       step_d      = '0;
-      negative_d  = dividend_i[WORD_W-1] ^ divisor_i[WORD_W-1];
-      special_d   = (divisor_abs == '0) || overflow;
-      quotient_d  = (divisor_abs == '0) ? '0 : SATURATED;
+      special_d   = (divisor_abs_q == '0) || overflow;
+      quotient_d  = (divisor_abs_q == '0) ? '0 : SATURATED;
       remainder_d = REM_W'(numerator >> WORD_W);
       low_bits_d  = numerator[WORD_W-1:0];
-      divisor_d   = divisor_abs;
+      divisor_d   = divisor_abs_q;
     end else if (busy_q) begin
       remainder_d = fits ? difference : trial;
       low_bits_d  = low_bits_q << 1;
@@ -104,20 +117,23 @@ module sn_trk_div
     low_bits_q  <= low_bits_d;
     divisor_q   <= divisor_d;
     quotient_q  <= quotient_d;
-    negative_q  <= negative_d;
     special_q   <= special_d;
   end
 
   // Control
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      step_q <= '0;
-      busy_q <= 1'b0;
-      done_q <= 1'b0;
+      step_q       <= '0;
+      busy_q       <= 1'b0;
+      done_q       <= 1'b0;
+      operands_q   <= 1'b0;
+      magnitudes_q <= 1'b0;
     end else begin
-      step_q <= step_d;
-      busy_q <= busy_d;
-      done_q <= done_d;
+      step_q       <= step_d;
+      busy_q       <= busy_d;
+      done_q       <= done_d;
+      operands_q   <= start_i;
+      magnitudes_q <= operands_q;
     end
   end
 
@@ -127,7 +143,7 @@ module sn_trk_div
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
-  `SN_ASSERT(StartWhenIdle, start_i |-> !busy_q)
+  `SN_ASSERT(StartWhenIdle, start_i |-> !busy_q && !operands_q && !magnitudes_q)
   `SN_ASSERT(QuotientInRange, done_q |-> !quotient_q[WORD_W-1])
   `SN_ASSERT_KNOWN(DoneKnown, done_o)
 

@@ -43,6 +43,7 @@ module sn_trk_loop
     LOOP_POWERS,
     LOOP_INIT,
     LOOP_AVERAGE_DIFF,
+    LOOP_AVERAGE_SHIFT,
     LOOP_AVERAGE,
     LOOP_PHASE,
     LOOP_SNR,
@@ -539,7 +540,8 @@ module sn_trk_loop
       end
       LOOP_POWERS:        if (batch_done) state_d = LOOP_INIT;
       LOOP_INIT:          state_d = LOOP_AVERAGE_DIFF;
-      LOOP_AVERAGE_DIFF:  state_d = LOOP_AVERAGE;
+      LOOP_AVERAGE_DIFF:  state_d = LOOP_AVERAGE_SHIFT;
+      LOOP_AVERAGE_SHIFT: state_d = LOOP_AVERAGE;
       LOOP_AVERAGE:       state_d = LOOP_PHASE;
       LOOP_PHASE:         if (batch_done) state_d = LOOP_SNR;
       LOOP_SNR:           if (div_done_i) state_d = LOOP_SNR_SCALE;
@@ -616,11 +618,16 @@ module sn_trk_loop
         pp_diff_q <= prompt_power_i - pp_q;
         pn_diff_q <= noise_power_i - pn_q;
       end
+      LOOP_AVERAGE_SHIFT: begin
+        pd_diff_q <= pd_diff_q >>> ctl.avg_shift;
+        pp_diff_q <= pp_diff_q >>> ctl.avg_shift;
+        pn_diff_q <= pn_diff_q >>> ctl.avg_shift;
+      end
       LOOP_AVERAGE: begin
         if (cont_q) begin
-          pd_q <= pd_q + (pd_diff_q >>> ctl.avg_shift);
-          pp_q <= pp_q + (pp_diff_q >>> ctl.avg_shift);
-          pn_q <= pn_q + (pn_diff_q >>> ctl.avg_shift);
+          pd_q <= pd_q + pd_diff_q;
+          pp_q <= pp_q + pp_diff_q;
+          pn_q <= pn_q + pn_diff_q;
         end
       end
 

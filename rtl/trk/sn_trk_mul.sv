@@ -29,16 +29,27 @@ module sn_trk_mul
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 2: partial products
+  // Stage 2: half products
   // ---------------------------------------------------------------------------
-  // b is split into bytes, the low three unsigned and the top one signed, so
-  // each product has only nine rows.
+  // b is split into bytes, the low three unsigned and the top one signed, and a
+  // into an unsigned low half and a signed high half, so each product is at
+  // most 17 by 9 bits.
   localparam int unsigned BYTES = WORD_W / 8;
+  localparam int unsigned HALF_W = WORD_W / 2;
+  localparam int unsigned LOW_W = HALF_W + 10;
+  localparam int unsigned HIGH_W = HALF_W + 9;
   localparam int unsigned PART_W = WORD_W + 9;
 
   logic signed [BYTES-1:0][       8:0] b_byte;
-  logic signed [BYTES-1:0][PART_W-1:0] part_d;
-  logic signed [BYTES-1:0][PART_W-1:0] part_q;
+  logic signed [ HALF_W:0]             a_low;
+  logic signed [HALF_W-1:0]            a_high;
+  logic signed [BYTES-1:0][ LOW_W-1:0] low_d;
+  logic signed [BYTES-1:0][ LOW_W-1:0] low_q;
+  logic signed [BYTES-1:0][HIGH_W-1:0] high_d;
+  logic signed [BYTES-1:0][HIGH_W-1:0] high_q;
+
+  assign a_low  = {1'b0, a_q[HALF_W-1:0]};
+  assign a_high = a_q[WORD_W-1:HALF_W];
 
   always_comb begin
     for (int k = 0; k < BYTES; k++) begin
@@ -47,7 +58,25 @@ module sn_trk_mul
       end else begin
         b_byte[k] = {1'b0, b_q[8*k+:8]};
       end
-      part_d[k] = PART_W'(a_q) * PART_W'($signed(b_byte[k]));
+      low_d[k]  = LOW_W'(a_low) * LOW_W'($signed(b_byte[k]));
+      high_d[k] = HIGH_W'(a_high) * HIGH_W'($signed(b_byte[k]));
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    low_q  <= low_d;
+    high_q <= high_d;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 3: byte products
+  // ---------------------------------------------------------------------------
+  logic signed [BYTES-1:0][PART_W-1:0] part_d;
+  logic signed [BYTES-1:0][PART_W-1:0] part_q;
+
+  always_comb begin
+    for (int k = 0; k < BYTES; k++) begin
+      part_d[k] = PART_W'($signed(low_q[k])) + (PART_W'($signed(high_q[k])) <<< HALF_W);
     end
   end
 
@@ -56,7 +85,7 @@ module sn_trk_mul
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 3: pair sums
+  // Stage 4: pair sums
   // ---------------------------------------------------------------------------
   logic signed [WIDE_W-1:0] low_pair_d;
   logic signed [WIDE_W-1:0] high_pair_d;
@@ -72,7 +101,7 @@ module sn_trk_mul
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 4: sum
+  // Stage 5: sum
   // ---------------------------------------------------------------------------
   logic signed [WIDE_W-1:0] product_d;
   logic signed [WIDE_W-1:0] product_q;
@@ -103,7 +132,7 @@ module sn_trk_mul
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
-  `SN_STATIC_ASSERT(LatencyMatchesStages, MUL_LATENCY == 4)
+  `SN_STATIC_ASSERT(LatencyMatchesStages, MUL_LATENCY == 5)
 
   `SN_ASSERT_KNOWN(ValidKnown, valid_o)
   `SN_ASSERT(OperandsKnown, valid_i |-> !$isunknown({a_i, b_i}))
