@@ -74,9 +74,9 @@ Word index     Byte offset    Contents
 0x98 - 0x9A    0x260 - 0x268  Partition counters
 =============  =============  ==================================================================
 
-Words not listed are unmapped. The configuration words are stored as written. Their meaning is
-given in the lane and code sections, and the store reads only the fields named in section
-`Start`_. The registers of the block are listed in the following table.
+Words not listed are unmapped. The configuration words are written as section
+`Configuration Words`_ describes. Their meaning is given in the lane and code sections, and the
+store reads only the fields named in section `Start`_. The registers of the block are listed in the following table.
 
 =======  ==================  ======  ======================================================================
 Word     Register            Access  Fields
@@ -162,6 +162,29 @@ Code   Name          Cause
 
 Each operation checks its causes in the order given in its section and reports the first that
 applies.
+
+Configuration Words
+-------------------
+
+A write to ``CFG(w)`` on a STOPPED channel stores the word at once. On a RUNNING channel only the
+loop words can be written, which are word 1 (``carr_rate``), word 3 (``code_rate``) and words 8 to
+15 (the loop settings). The lane uses words 1 and 3 only for a fresh context, so on a running
+channel they serve as the tracking processor's loop seeds. A loop word written on a RUNNING
+channel is staged in the settings bank, not stored. It becomes visible with the next command, in
+the restore that claims it (section `Commands`_), so the host can write the seeds with its current
+NCO rates and commit the switch to closed loop for the same epoch. The checks are made in cycle e
+in this order:
+
+#. STATE if the channel is FREE, or RUNNING and w is not a loop word.
+#. PENDING if w is a loop word and a command is claimed, or the channel is RUNNING and a command
+   is pending.
+
+Every claimed command copies all staged words into the configuration words, whatever its flags.
+A word stays staged until the channel is allocated again or the word is written on a STOPPED
+channel, which stores the word and withdraws it from the staged words. A later command copies a
+word that has not been staged again with the value it already has. A read of ``CFG(w)`` returns
+the stored word and never a staged one. Words other than the loop words must be written while the
+channel is STOPPED, so the checks of section `Start`_ stay valid while the channel runs.
 
 Allocation
 ----------
@@ -254,7 +277,8 @@ order:
 #. PENDING if a command is pending or claimed.
 #. LATE if an epoch has started since the channel's START and the target epoch T is not after
    it, that is when the 32-bit difference T minus the started epoch, read as a signed number, is
-   0 or less.
+   0 or less. An epoch counts as started from the cycle in which the scheduler issues its
+   epoch-start job.
 #. RATE if set_code_rate is set and ``sn_cs_rate_ok`` refuses the staged code rate.
 #. CODE unless ``sn_cs_check`` of configuration words 16 to 63 returns OK.
 
@@ -266,16 +290,18 @@ committed command until it has been read.
 The restore of a job that starts epoch E claims the pending command when its target is E, in the
 cycle the job is taken (section `Restore`_). A claimed command reads as claimed until the restore
 has read it, and then the staging words are free again. A command whose target is after E stays
-pending.
+pending. The restore of a job that claims a command first writes the staged loop words into
+configuration beats 0 and 1 and then reads them, so this restore and every later one carry them.
 
 Commit and prefetch
 ~~~~~~~~~~~~~~~~~~~
 
 The commit and the epoch-start restore pass one arbiter in the store, which holds the started
-epoch of every channel in flops. When a job that starts epoch E is taken in cycle e and a commit
-for the same channel is performed in the same cycle e, the job is ordered first. The started
-epoch is then E, the claim sees no command, and a commit for E is refused as LATE. A commit
-performed in an earlier cycle than the job is pending when the job is taken, so it is applied. No
+epoch of every channel in flops. The store takes a job in the cycle after the scheduler issues
+it. When a job that starts epoch E is issued in cycle e and a commit for the same channel is
+performed in cycle e or e + 1, the job is ordered first. The started epoch is then E, the claim
+sees no command, and a commit for E is refused as LATE. A commit performed before cycle e is
+pending when the job is taken, so it is applied. No
 commit is both accepted and lost: it is applied at its epoch, stays pending, or is discarded by a
 STOP, a FREE, an ownership change or a soft reset.
 
@@ -285,8 +311,11 @@ Update Entry Store
 Each channel has two update entries, selected by epoch parity. The tracking processor writes the
 entry of epoch k (``sn_update_t`` with the channel, partition and generation) after dump k, and
 the restore of the job that starts epoch k + 2 applies it. Each entry has a present bit and a null
-bit in flops. A write that is not dropped stores the entry of parity k mod 2, sets its present bit
-and clears its null bit. START sets both present bits and both null bits, so epochs 0 and 1 start
+bit in flops. The store raises ``update_ready_o`` only in the cycle before the shared slot of the
+configuration frame (section `Banks and Slots`_), so it takes at most one entry per frame. It
+compares the generation in the cycle it takes the entry and writes the entry in the shared slot,
+where no restore reads the bank. A write that is not dropped stores the entry of parity k mod 2,
+sets its present bit and clears its null bit at the end of that slot. START sets both present bits and both null bits, so epochs 0 and 1 start
 without waiting and apply null updates. The claim of an epoch-start job clears the present bit of
 its parity.
 
@@ -297,7 +326,8 @@ Restore
 -------
 
 The scheduler issues a job (``sn_job_t``) to the lane and to the store in the same cycle. The
-store then streams the restore to the lane as 8 ``BEAT_CFG`` beats (configuration words 0 to 63,
+store takes it in the next cycle, holds ``job_ready_o`` low in that cycle, and then streams the
+restore to the lane as 8 ``BEAT_CFG`` beats (configuration words 0 to 63,
 word w in beat w / 8 at bits 32 (w mod 8) + 31 down to 32 (w mod 8)), 5 ``BEAT_LANE`` beats (lane
 context) and one ``BEAT_CMD`` beat with ``last`` set. The beat index counts from 0 within each
 kind.
@@ -338,10 +368,17 @@ The lane bank holds 5 beats of 256 bits per channel and has fixed slots in a fra
 cycles, where N is the number of lanes. In slot 2 l lane l's restore may read, in slot 2 l + 1
 lane l's write-back may write, and the last slot and every slot its lane does not use serve the
 zeroing of a START. The configuration, command and update banks share a frame of N + 1 cycles.
-In slot l lane l's restore may read them, and the last slot and every unused slot serve the host
-and the tracking processor's update writes. A lane therefore restores one job in at most
-8 (N + 1) + 5 (2 N + 1) + 2 (N + 1) cycles and writes one back in at most 5 (2 N + 1) cycles,
+In slot l lane l's restore may read them, and the last slot and every unused slot serve the host.
+The tracking processor's update writes use the last slot. A lane therefore restores one job in at
+most 8 (N + 1) + 5 (2 N + 1) + 2 (N + 1) cycles and writes one back in at most 5 (2 N + 1) cycles,
 95 and 45 in the large build and 35 and 15 in the small build, against a job of 144 cycles.
+
+The settings bank holds the staged loop words of every channel with a staged bit per word. A
+restore that claims a command reads it twice, two cycles before its slots l (modulo the frame),
+into a holding register shared by the lanes, and in each following slot l it writes the staged
+words of beat 0 and then beat 1 into the configuration bank under the staged bits. Such a restore
+takes at most 2 (N + 1) cycles more, 105 in the large build and 39 in the small build. The host's
+writes to the settings bank share its slots on the configuration bank.
 
 Scheduling
 ----------
@@ -557,6 +594,11 @@ Port                      Dir  Type                             Description
 ``chan_live_o``           out  C                                Channel is not FREE
 ``events_o``              out  2 x ``sn_events_t``              Events of partition A and B
 ========================  ===  ===============================  =================================================
+
+The store performs a loop bank write in the cycle after it takes it, with the generation check
+of section `Generation`_ made against the generation of the cycle it was taken. It holds
+``loop_ready_o`` low in that cycle, so a read taken after a write returns the written word. A read
+is performed in the cycle it is taken.
 
 ``trk_busy_i`` must be set from the cycle the tracking processor takes a dump of the channel until
 its record has been passed to the DMA engine, and ``dma_busy_i`` from then until the record's

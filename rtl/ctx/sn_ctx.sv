@@ -68,8 +68,38 @@ module sn_ctx
   end
 
   // ---------------------------------------------------------------------------
+  // Jobs, taken one cycle after their issue
+  // ---------------------------------------------------------------------------
+  sn_ctx_job_t [N-1:0] job_q;
+  logic        [N-1:0] restore_ready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      job_q <= '0;
+    end else begin
+      for (int l = 0; l < N; l++) begin
+        job_q[l].valid       <= job_i[l].valid;
+        job_q[l].chan        <= job_i[l].chan;
+        job_q[l].gen         <= job_i[l].gen;
+        job_q[l].part        <= job_i[l].part;
+        job_q[l].epoch_start <= job_i[l].epoch_start;
+        job_q[l].epoch       <= job_i[l].epoch;
+      end
+    end
+  end
+
+  for (genvar l = 0; l < N; l++) begin : g_job_ready
+    assign job_ready_o[l] = restore_ready[l] && !job_q[l].valid;
+  end
+
+  // ---------------------------------------------------------------------------
   // Channel registers
   // ---------------------------------------------------------------------------
+  sn_ctx_update_req_t                             update_q;
+  // The write flag of the held loop write is implied by its valid bit.
+  // verilator lint_off UNUSEDSIGNAL
+  sn_ctx_loop_req_t                               loop_wr_q;
+  // verilator lint_on UNUSEDSIGNAL
   sn_ctx_op_t                                     op;
   logic                [ CHAN_W-1:0]              query_chan;
   logic                [EPOCH_W-1:0]              query_epoch;
@@ -87,6 +117,7 @@ module sn_ctx
   logic                [        1:0]              soft_rise;
   sn_chan_state_e      [      C-1:0]              state;
   logic                [      C-1:0][  GEN_W-1:0] gen;
+  logic                [      C-1:0]              bump;
   logic                [      C-1:0][ LANE_W-1:0] lane;
   logic                [      C-1:0][ BAND_W-1:0] band;
   logic                [      C-1:0][ SLOT_W-1:0] slot;
@@ -112,7 +143,8 @@ module sn_ctx
       .query_chan_i     (query_chan),
       .query_epoch_i    (query_epoch),
       .query_late_o     (query_late),
-      .take_i           (job_i),
+      .issue_i          (job_i),
+      .take_i           (job_q),
       .take_o           (take),
       .cmd_read_i       (cmd_read),
       .wb_stale_i       (wb_stale),
@@ -120,7 +152,7 @@ module sn_ctx
       .wb_epoch_start_o (wb_epoch_start),
       .update_i         (update_take),
       .loop_stale_i     (loop_stale),
-      .loop_part_i      (loop_req_i.part),
+      .loop_part_i      (loop_wr_q.part),
       .miss_i           (miss_i),
       .release_ack_i    (release_ack),
       .release_pending_o(release_pending),
@@ -128,6 +160,7 @@ module sn_ctx
       .part_stop_o      (soft_rise),
       .state_o          (state),
       .gen_o            (gen),
+      .bump_o           (bump),
       .lane_o           (lane),
       .band_o           (band),
       .slot_o           (slot),
@@ -160,6 +193,9 @@ module sn_ctx
   logic                   host_cmd_we;
   logic [      CMD_W-1:0] host_cmd_wdata;
   logic [      CMD_W-1:0] host_cmd_wmask;
+  logic                   host_set_req;
+  logic [      SET_W-1:0] host_set_wdata;
+  logic [      SET_W-1:0] host_set_wmask;
   logic                   host_lane_req;
   logic [LANE_ADDR_W-1:0] host_lane_addr;
   logic                   host_lane_gnt;
@@ -219,6 +255,9 @@ module sn_ctx
       .cmd_wdata_o      (host_cmd_wdata),
       .cmd_wmask_o      (host_cmd_wmask),
       .cmd_rdata_i      (cmd_rdata),
+      .set_req_o        (host_set_req),
+      .set_wdata_o      (host_set_wdata),
+      .set_wmask_o      (host_set_wmask),
       .lane_req_o       (host_lane_req),
       .lane_addr_o      (host_lane_addr),
       .lane_gnt_i       (host_lane_gnt)
@@ -228,7 +267,10 @@ module sn_ctx
   // Restore and write-back engines
   // ---------------------------------------------------------------------------
   logic         [N-1:0]                    rs_cfg_req;
+  logic         [N-1:0]                    rs_cfg_we;
   logic         [N-1:0][   CFG_ADDR_W-1:0] rs_cfg_addr;
+  logic         [N-1:0]                    rs_set_req;
+  logic         [N-1:0][   CMD_ADDR_W-1:0] rs_set_addr;
   logic         [N-1:0]                    rs_lane_req;
   logic         [N-1:0][  LANE_ADDR_W-1:0] rs_lane_addr;
   logic         [N-1:0]                    rs_cmd_req;
@@ -244,21 +286,25 @@ module sn_ctx
     sn_ctx_restore u_restore (
         .clk_i          (clk_i),
         .rst_ni         (rst_ni),
-        .job_valid_i    (job_i[l].valid),
-        .job_chan_i     (job_i[l].chan[CHAN_IDX_W-1:0]),
-        .job_gen_i      (job_i[l].gen),
-        .job_start_i    (job_i[l].epoch_start),
-        .job_parity_i   (job_i[l].epoch[0]),
+        .job_valid_i    (job_q[l].valid),
+        .job_chan_i     (job_q[l].chan[CHAN_IDX_W-1:0]),
+        .job_gen_i      (job_q[l].gen),
+        .job_start_i    (job_q[l].epoch_start),
+        .job_parity_i   (job_q[l].epoch[0]),
         .take_i         (take[l]),
-        .job_ready_o    (job_ready_o[l]),
+        .job_ready_o    (restore_ready[l]),
         .cfg_slot_i     (32'(cfg_slot_q) == l),
+        .set_slot_i     (32'(cfg_slot_q) == (l + 2 * CFG_FRAME - 2) % CFG_FRAME),
         .lane_slot_i    (32'(lane_slot_q) == 2 * l),
         .cfg_req_o      (rs_cfg_req[l]),
+        .cfg_we_o       (rs_cfg_we[l]),
         .cfg_addr_o     (rs_cfg_addr[l]),
         .cfg_rdata_i    (cfg_rdata),
         .lane_req_o     (rs_lane_req[l]),
         .lane_addr_o    (rs_lane_addr[l]),
         .lane_rdata_i   (lane_rdata),
+        .set_req_o      (rs_set_req[l]),
+        .set_addr_o     (rs_set_addr[l]),
         .cmd_req_o      (rs_cmd_req[l]),
         .cmd_addr_o     (rs_cmd_addr[l]),
         .cmd_rdata_i    (cmd_rdata),
@@ -277,6 +323,7 @@ module sn_ctx
         .rst_ni      (rst_ni),
         .tick_i      (tick_i),
         .gen_i       (gen),
+        .bump_i      (bump),
         .wb_i        (wb_i[l]),
         .wb_ready_o  (wb_ready_o[l]),
         .beat_i      (wb_beat_i[l]),
@@ -291,34 +338,51 @@ module sn_ctx
   end
 
   // ---------------------------------------------------------------------------
-  // Configuration, command and update banks
+  // Configuration, settings, command and update banks
   // ---------------------------------------------------------------------------
   logic                     lane_cfg_use;
   logic                     cfg_req;
   logic                     cfg_we;
   logic [   CFG_ADDR_W-1:0] cfg_addr;
+  logic [   CTX_BEAT_W-1:0] cfg_wdata;
+  logic [   CTX_BEAT_W-1:0] cfg_wmask;
+  logic                     set_req;
+  logic                     set_we;
+  logic [   CMD_ADDR_W-1:0] set_addr;
+  logic [        SET_W-1:0] set_rdata;
+  logic                     set_read_q;
+  logic [        SET_W-1:0] set_hold_q;
   logic                     cmd_req;
   logic                     cmd_we;
   logic [   CMD_ADDR_W-1:0] cmd_addr;
   logic                     update_req;
-  logic                     update_we;
   logic [UPDATE_ADDR_W-1:0] update_addr;
-  logic                     update_take_valid;
-  logic                     update_stale;
 
-  // A lane's requests are raised only in its own slot, so at most one is set
+  // A lane's requests are raised only in its own slots, so at most one is set
   always_comb begin
     lane_cfg_use = 1'b0;
     cfg_addr     = host_cfg_addr;
+    cfg_we       = host_cfg_we;
+    cfg_wdata    = host_cfg_wdata;
+    cfg_wmask    = host_cfg_wmask;
+    set_addr     = host_cfg_addr[CFG_ADDR_W-1:3];
+    set_we       = 1'b1;
     cmd_addr     = host_cfg_addr[CFG_ADDR_W-1:3];
-    update_addr  = {update_i.chan[CHAN_IDX_W-1:0], update_i.update.epoch[0]};
+    update_addr  = {update_q.chan[CHAN_IDX_W-1:0], update_q.update.epoch[0]};
     update_req   = 1'b0;
     for (int l = 0; l < N; l++) begin
-      if (rs_cfg_req[l] || rs_cmd_req[l] || rs_update_req[l]) begin
+      if (rs_cfg_req[l] || rs_set_req[l] || rs_cmd_req[l] || rs_update_req[l]) begin
         lane_cfg_use = 1'b1;
       end
       if (rs_cfg_req[l]) begin
-        cfg_addr = rs_cfg_addr[l];
+        cfg_addr  = rs_cfg_addr[l];
+        cfg_we    = rs_cfg_we[l];
+        cfg_wdata = set_beat_data(set_hold_q, rs_cfg_addr[l][0]);
+        cfg_wmask = set_beat_mask(set_hold_q, rs_cfg_addr[l][0]);
+      end
+      if (rs_set_req[l]) begin
+        set_addr = rs_set_addr[l];
+        set_we   = 1'b0;
       end
       if (rs_cmd_req[l]) begin
         cmd_addr = rs_cmd_addr[l];
@@ -330,15 +394,11 @@ module sn_ctx
     end
   end
 
-  assign host_bank_gnt     = host_bank_req && !lane_cfg_use;
-  assign cfg_req           = (|rs_cfg_req) || host_cfg_req;
-  assign cfg_we            = !(|rs_cfg_req) && host_cfg_we;
-  assign cmd_req           = (|rs_cmd_req) || host_cmd_req;
-  assign cmd_we            = !(|rs_cmd_req) && host_cmd_we;
-  assign update_ready_o    = !(|rs_update_req);
-  assign update_take_valid = update_i.valid && update_ready_o;
-  assign update_stale      = update_i.update.gen != gen[update_i.chan[CHAN_IDX_W-1:0]];
-  assign update_we         = update_take_valid && !update_stale;
+  assign host_bank_gnt = host_bank_req && !lane_cfg_use;
+  assign cfg_req       = (|rs_cfg_req) || host_cfg_req;
+  assign set_req       = (|rs_set_req) || host_set_req;
+  assign cmd_req       = (|rs_cmd_req) || host_cmd_req;
+  assign cmd_we        = !(|rs_cmd_req) && host_cmd_we;
 
   sn_ram_sp #(
       .WORDS(CFG_BANK_WORDS),
@@ -348,10 +408,38 @@ module sn_ctx
       .req_i  (cfg_req),
       .we_i   (cfg_we),
       .addr_i (cfg_addr),
-      .wdata_i(host_cfg_wdata),
-      .wmask_i(host_cfg_wmask),
+      .wdata_i(cfg_wdata),
+      .wmask_i(cfg_wmask),
       .rdata_o(cfg_rdata)
   );
+
+  // Staged loop words and their staged bits
+  sn_ram_sp #(
+      .WORDS(NUM_CHANNELS),
+      .WIDTH(SET_W)
+  ) u_set_bank (
+      .clk_i  (clk_i),
+      .req_i  (set_req),
+      .we_i   (set_we),
+      .addr_i (set_addr),
+      .wdata_i(host_set_wdata),
+      .wmask_i(host_set_wmask),
+      .rdata_o(set_rdata)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      set_read_q <= 1'b0;
+    end else begin
+      set_read_q <= |rs_set_req;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (set_read_q) begin
+      set_hold_q <= set_rdata;
+    end
+  end
 
   sn_ram_sp #(
       .WORDS(NUM_CHANNELS),
@@ -366,16 +454,40 @@ module sn_ctx
       .rdata_o(cmd_rdata)
   );
 
-  sn_ctx_update_t update_entry;
+  // ---------------------------------------------------------------------------
+  // Update entries
+  // ---------------------------------------------------------------------------
+  // An entry is taken in the cycle before the shared slot, where no lane reads
+  // the bank, and written in that slot after its generation check.
+  logic               update_stale;
+  logic               update_we;
+  logic [  GEN_W-1:0] update_gen;
+  sn_ctx_update_t     update_entry;
+
+  assign update_ready_o = 32'(cfg_slot_q) == CFG_FRAME - 2;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      update_q <= '0;
+    end else begin
+      update_q       <= update_i;
+      update_q.valid <= update_i.valid && update_ready_o;
+    end
+  end
+
+  assign update_gen = gen[update_q.chan[CHAN_IDX_W-1:0]] -
+      GEN_W'(bump[update_q.chan[CHAN_IDX_W-1:0]]);
+  assign update_stale = update_q.update.gen != update_gen;
+  assign update_we    = update_q.valid && !update_stale;
 
   always_comb begin
     update_entry                 = '0;
-    update_entry.valid           = update_i.update.valid;
-    update_entry.is_null         = update_i.update.is_null;
-    update_entry.gen             = update_i.update.gen;
-    update_entry.carr_rate       = update_i.update.carr_rate;
-    update_entry.code_rate       = update_i.update.code_rate;
-    update_entry.jump_sixteenths = update_i.update.jump_sixteenths;
+    update_entry.valid           = update_q.update.valid;
+    update_entry.is_null         = update_q.update.is_null;
+    update_entry.gen             = update_q.update.gen;
+    update_entry.carr_rate       = update_q.update.carr_rate;
+    update_entry.code_rate       = update_q.update.code_rate;
+    update_entry.jump_sixteenths = update_q.update.jump_sixteenths;
   end
 
   sn_ram_sp #(
@@ -393,10 +505,10 @@ module sn_ctx
 
   always_comb begin
     update_take        = '0;
-    update_take.valid  = update_take_valid;
-    update_take.chan   = update_i.chan;
-    update_take.part   = update_i.part;
-    update_take.parity = update_i.update.epoch[0];
+    update_take.valid  = update_q.valid;
+    update_take.chan   = update_q.chan;
+    update_take.part   = update_q.part;
+    update_take.parity = update_q.update.epoch[0];
     update_take.stale  = update_stale;
   end
 
@@ -450,32 +562,69 @@ module sn_ctx
   // ---------------------------------------------------------------------------
   // Loop bank
   // ---------------------------------------------------------------------------
-  logic loop_write;
-  logic loop_read_q;
+  // A write is checked and performed in the cycle after it is taken, and the
+  // bank takes no access in that cycle. Reads go to the macros at once.
+  logic             [  GEN_W-1:0]     loop_gen;
+  logic                               loop_write;
+  logic                               loop_read;
+  logic                               loop_read_q;
+  logic             [LOOP_ADDR_W-1:0] loop_addr;
+  logic             [LOOP_PARTS-1:0]  loop_part_q;
 
-  assign loop_ready_o = 1'b1;
-  assign loop_stale   = loop_req_i.valid && loop_req_i.write &&
-      (loop_req_i.gen != gen[loop_req_i.chan[CHAN_IDX_W-1:0]]);
-  assign loop_write = loop_req_i.valid && loop_req_i.write && !loop_stale;
-
-  sn_ram_sp #(
-      .WORDS(LOOP_BANK_WORDS),
-      .WIDTH(LOOP_WORD_W)
-  ) u_loop_bank (
-      .clk_i  (clk_i),
-      .req_i  (loop_write || (loop_req_i.valid && !loop_req_i.write)),
-      .we_i   (loop_req_i.write),
-      .addr_i ({loop_req_i.chan[CHAN_IDX_W-1:0], loop_req_i.word}),
-      .wdata_i(loop_req_i.wdata),
-      .wmask_i('1),
-      .rdata_o(loop_rsp_o.rdata)
-  );
+  assign loop_ready_o = !loop_wr_q.valid;
+  assign loop_read    = loop_req_i.valid && !loop_req_i.write && loop_ready_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      loop_wr_q   <= '0;
       loop_read_q <= 1'b0;
     end else begin
-      loop_read_q <= loop_req_i.valid && !loop_req_i.write;
+      loop_wr_q       <= loop_req_i;
+      loop_wr_q.valid <= loop_req_i.valid && loop_req_i.write && loop_ready_o;
+      loop_read_q     <= loop_read;
+    end
+  end
+
+  assign loop_gen = gen[loop_wr_q.chan[CHAN_IDX_W-1:0]] -
+      GEN_W'(bump[loop_wr_q.chan[CHAN_IDX_W-1:0]]);
+  assign loop_stale = loop_wr_q.valid && (loop_wr_q.gen != loop_gen);
+  assign loop_write = loop_wr_q.valid && !loop_stale;
+  assign loop_addr  = loop_wr_q.valid ? {loop_wr_q.chan[CHAN_IDX_W-1:0], loop_wr_q.word} :
+      {loop_req_i.chan[CHAN_IDX_W-1:0], loop_req_i.word};
+
+  // Macros of 256 words, whose access time leaves room for the output port
+  logic [LOOP_PARTS-1:0][LOOP_WORD_W-1:0] loop_part_rdata;
+
+  for (genvar k = 0; k < LOOP_PARTS; k++) begin : g_loop_part
+    logic select;
+
+    assign select = (LOOP_PARTS == 1) ||
+        (32'(loop_addr >> LOOP_PART_AW) == k);
+
+    sn_ram_sp #(
+        .WORDS(LOOP_PART_WORDS),
+        .WIDTH(LOOP_WORD_W)
+    ) u_loop_bank (
+        .clk_i  (clk_i),
+        .req_i  (select && (loop_write || loop_read)),
+        .we_i   (loop_write),
+        .addr_i (LOOP_PART_AW'(loop_addr)),
+        .wdata_i(loop_wr_q.wdata),
+        .wmask_i('1),
+        .rdata_o(loop_part_rdata[k])
+    );
+
+    always_ff @(posedge clk_i) begin
+      if (loop_read) begin
+        loop_part_q[k] <= select;
+      end
+    end
+  end
+
+  always_comb begin
+    loop_rsp_o.rdata = '0;
+    for (int k = 0; k < LOOP_PARTS; k++) begin
+      loop_rsp_o.rdata = loop_rsp_o.rdata | (loop_part_rdata[k] & {LOOP_WORD_W{loop_part_q[k]}});
     end
   end
 
@@ -515,8 +664,8 @@ module sn_ctx
       sched_wb_o                  <= done;
       sched_wb_o.next_epoch_start <= wb_epoch_start;
       sched_update_o.valid        <= update_we;
-      sched_update_o.chan         <= update_i.chan;
-      sched_update_o.parity       <= update_i.update.epoch[0];
+      sched_update_o.chan         <= update_q.chan;
+      sched_update_o.parity       <= update_q.update.epoch[0];
       part_stop_o                 <= soft_rise;
     end
   end
@@ -536,11 +685,13 @@ module sn_ctx
   // ---------------------------------------------------------------------------
   logic [N-1:0] done_valid;
   logic [N-1:0] cfg_bank_lane;
+  logic [N-1:0] set_bank_lane;
   logic [N-1:0] lane_bank_lane;
 
   for (genvar l = 0; l < N; l++) begin : g_check
     assign done_valid[l]     = wb_lane_done[l].valid;
     assign cfg_bank_lane[l]  = rs_cfg_req[l] || rs_cmd_req[l] || rs_update_req[l];
+    assign set_bank_lane[l]  = rs_set_req[l];
     assign lane_bank_lane[l] = rs_lane_req[l] || wb_lane_req[l];
     `SN_ASSERT(JobTakenWhenReady, job_i[l].valid |-> job_ready_o[l])
   end
@@ -548,9 +699,13 @@ module sn_ctx
   `SN_ASSERT_HANDSHAKE(LoopHeld, loop_req_i.valid, loop_ready_o, loop_req_i)
   `SN_ASSERT_ONEHOT0(OneWriteBackDone, done_valid)
   `SN_ASSERT_ONEHOT0(OneLaneOnConfigBanks, cfg_bank_lane)
+  `SN_ASSERT_ONEHOT0(OneLaneOnSettingsBank, set_bank_lane)
+  `SN_ASSERT(UpdateWriteInSharedSlot, update_we |-> !update_req)
+  `SN_ASSERT(LoopWriteAlone, loop_wr_q.valid |-> !loop_read)
   `SN_ASSERT_ONEHOT0(OneLaneOnLaneBank, lane_bank_lane)
   `SN_ASSERT(HostWaitsForLane, !(host_cfg_req && lane_cfg_use))
   `SN_COVER(StaleWriteBack, |wb_stale)
-  `SN_COVER(UpdateDropped, update_take_valid && update_stale)
+  `SN_COVER(UpdateDropped, update_q.valid && update_stale)
+  `SN_COVER(LoopWordsApplied, |rs_cfg_we)
 
 endmodule

@@ -20,7 +20,11 @@ module sn_ctx_chan
     input  logic                [      CHAN_W-1:0]              query_chan_i,
     input  logic                [     EPOCH_W-1:0]              query_epoch_i,
     output logic                                                query_late_o,
-    input  sn_job_t             [   NUM_LANES-1:0]              take_i,
+    // Only the valid, epoch start and channel fields of an issued job are used here.
+    // verilator lint_off UNUSEDSIGNAL
+    input  sn_job_t             [   NUM_LANES-1:0]              issue_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input  sn_ctx_job_t         [   NUM_LANES-1:0]              take_i,
     output sn_ctx_take_t        [   NUM_LANES-1:0]              take_o,
     input  sn_ctx_chan_event_t  [   NUM_LANES-1:0]              cmd_read_i,
     input  sn_ctx_chan_event_t  [   NUM_LANES-1:0]              wb_stale_i,
@@ -36,6 +40,7 @@ module sn_ctx_chan
     output logic                [             1:0]              part_stop_o,
     output sn_chan_state_e      [NUM_CHANNELS-1:0]              state_o,
     output logic                [NUM_CHANNELS-1:0][  GEN_W-1:0] gen_o,
+    output logic                [NUM_CHANNELS-1:0]              bump_o,
     output logic                [NUM_CHANNELS-1:0][ LANE_W-1:0] lane_o,
     output logic                [NUM_CHANNELS-1:0][ BAND_W-1:0] band_o,
     output logic                [NUM_CHANNELS-1:0][ SLOT_W-1:0] slot_o,
@@ -112,31 +117,42 @@ module sn_ctx_chan
   end
 
   // ---------------------------------------------------------------------------
-  // Command arbiter: started epoch with this cycle's epoch-start takes first
+  // Command arbiter
   // ---------------------------------------------------------------------------
-  logic                  query_taken;
-  logic [   EPOCH_W-1:0] query_started;
-  logic                  query_started_valid;
-  logic [   EPOCH_W-1:0] query_distance;
+  // Jobs are taken one cycle after their issue. A commit is late for a job
+  // issued in its own cycle or the one before, which has not reached the
+  // started epoch yet. Such a job starts the epoch after the started one.
   logic [CHAN_IDX_W-1:0] query_index;
+  logic [   EPOCH_W-1:0] query_started;
+  logic [   EPOCH_W-1:0] query_distance;
+  logic [   EPOCH_W-1:0] query_next_distance;
+  logic                  query_started_late;
+  logic                  query_next_late;
+  logic                  query_taking;
+  logic                  query_issued;
 
-  assign query_index = query_chan_i[CHAN_IDX_W-1:0];
+  assign query_index         = query_chan_i[CHAN_IDX_W-1:0];
+  assign query_started       = started_epoch_q[query_index];
+  assign query_distance      = query_epoch_i - query_started;
+  assign query_next_distance = started_q[query_index] ? (query_distance - 1'b1) : query_epoch_i;
+  assign query_started_late  = started_q[query_index] &&
+      (query_distance[EPOCH_W-1] || (query_distance == '0));
+  assign query_next_late = query_next_distance[EPOCH_W-1] || (query_next_distance == '0);
 
   always_comb begin
-    query_taken   = 1'b0;
-    query_started = started_epoch_q[query_index];
+    query_taking = 1'b0;
+    query_issued = 1'b0;
     for (int l = 0; l < NUM_LANES; l++) begin
       if (take_i[l].valid && take_i[l].epoch_start && (take_i[l].chan == query_chan_i)) begin
-        query_taken   = 1'b1;
-        query_started = take_i[l].epoch;
+        query_taking = 1'b1;
+      end
+      if (issue_i[l].valid && issue_i[l].epoch_start && (issue_i[l].chan == query_chan_i)) begin
+        query_issued = 1'b1;
       end
     end
   end
 
-  assign query_started_valid = query_taken || started_q[query_index];
-  assign query_distance = query_epoch_i - query_started;
-  assign query_late_o        = query_started_valid &&
-      (query_distance[EPOCH_W-1] || (query_distance == '0));
+  assign query_late_o = query_started_late || ((query_taking || query_issued) && query_next_late);
 
   // Restore takes
   for (genvar l = 0; l < NUM_LANES; l++) begin : g_take
@@ -327,6 +343,18 @@ module sn_ctx_chan
     end
   end
 
+  // Bumps of the previous cycle, so that a request registered on its way in is
+  // compared with the generation of the cycle it was taken
+  logic [C-1:0] bump_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bump_q <= '0;
+    end else begin
+      bump_q <= bump;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Registers
   // ---------------------------------------------------------------------------
@@ -455,6 +483,7 @@ module sn_ctx_chan
   assign part_stop_o       = soft_rise;
   assign state_o           = state_q;
   assign gen_o             = gen_q;
+  assign bump_o            = bump_q;
   assign lane_o            = lane_q;
   assign band_o            = band_q;
   assign slot_o            = slot_q;
@@ -476,17 +505,23 @@ module sn_ctx_chan
   // Assertions
   // ---------------------------------------------------------------------------
 `ifdef SN_ASSERTIONS_ON
-  // State and generation of the decision cycle, one cycle before the take
+  // State and generation of the decision cycle, two cycles before the take
+  sn_chan_state_e [C-1:0]            state_issue_q;
+  logic           [C-1:0][GEN_W-1:0] gen_issue_q;
   sn_chan_state_e [C-1:0]            state_decided_q;
   logic           [C-1:0][GEN_W-1:0] gen_decided_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      state_issue_q   <= '{default: CHAN_FREE};
+      gen_issue_q     <= '0;
       state_decided_q <= '{default: CHAN_FREE};
       gen_decided_q   <= '0;
     end else begin
-      state_decided_q <= state_q;
-      gen_decided_q   <= gen_q;
+      state_issue_q   <= state_q;
+      gen_issue_q     <= gen_q;
+      state_decided_q <= state_issue_q;
+      gen_decided_q   <= gen_issue_q;
     end
   end
 `endif
@@ -499,6 +534,10 @@ module sn_ctx_chan
     `SN_ASSERT(TakeOnlyPresent,
                take_i[l].valid && take_i[l].epoch_start |->
                present_q[take_i[l].chan[CHAN_IDX_W-1:0]][take_i[l].epoch[0]])
+    `SN_ASSERT(TakeStartsNextEpoch,
+               take_i[l].valid && take_i[l].epoch_start |->
+               take_i[l].epoch == (started_q[take_i[l].chan[CHAN_IDX_W-1:0]] ?
+               started_epoch_q[take_i[l].chan[CHAN_IDX_W-1:0]] + 1'b1 : '0))
     `SN_ASSERT(
         ReadOnlyClaimed,
         cmd_read_i[l].valid |-> cmd_state_q[cmd_read_i[l].chan[CHAN_IDX_W-1:0]] == CMD_CLAIMED)

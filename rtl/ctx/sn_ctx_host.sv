@@ -67,6 +67,9 @@ module sn_ctx_host
     output logic [      CMD_W-1:0] cmd_wdata_o,
     output logic [      CMD_W-1:0] cmd_wmask_o,
     input  logic [      CMD_W-1:0] cmd_rdata_i,
+    output logic                   set_req_o,
+    output logic [      SET_W-1:0] set_wdata_o,
+    output logic [      SET_W-1:0] set_wmask_o,
     output logic                   lane_req_o,
     output logic [LANE_ADDR_W-1:0] lane_addr_o,
     input  logic                   lane_gnt_i
@@ -104,6 +107,7 @@ module sn_ctx_host
 
   // Word decode
   logic is_cfg;
+  logic is_set;
   logic is_cmd;
   logic is_commit;
   logic is_lane_load;
@@ -112,6 +116,7 @@ module sn_ctx_host
   logic is_writable;
 
   assign is_cfg       = addr <= REG_CFG_LAST;
+  assign is_set       = is_set_word(addr);
   assign is_cmd       = (addr >= REG_CMD_FLAGS) && (addr <= REG_CMD_LAST);
   assign is_commit    = addr == REG_CMD_COMMIT;
   assign is_lane_load = (addr >= REG_LANE_LOAD) && (32'(addr - REG_LANE_LOAD) < NUM_LANES);
@@ -260,7 +265,7 @@ module sn_ctx_host
       end else if (!is_cfg && !is_cmd) begin
         decode_effect = 1'b1;
       end
-    end else if (!is_cfg && !is_cmd) begin
+    end else if (!is_cfg && !is_cmd && (addr != REG_RESULT)) begin
       decode_effect = 1'b1;
     end
   end
@@ -270,7 +275,12 @@ module sn_ctx_host
     if (!is_mapped || !is_writable) begin
       result = RESULT_ADDRESS;
     end else if (is_cfg) begin
-      if (chan_state != CHAN_STOPPED) result = RESULT_STATE;
+      if ((chan_state == CHAN_FREE) || ((chan_state == CHAN_RUNNING) && !is_set)) begin
+        result = RESULT_STATE;
+      end else if (is_set && ((cmd_state_i[chan] == CMD_CLAIMED) ||
+                              ((chan_state == CHAN_RUNNING) && (cmd_state_i[chan] != CMD_NONE)))) begin
+        result = RESULT_PENDING;
+      end
     end else if (is_cmd) begin
       if (chan_state == CHAN_FREE) result = RESULT_STATE;
       else if (cmd_state_i[chan] != CMD_NONE) result = RESULT_PENDING;
@@ -334,6 +344,8 @@ module sn_ctx_host
         end else if (is_commit) begin
           state_d = HOST_READ;
           beat_d  = 4'(CS_CFG_FIRST_BEAT);
+        end else if (!req_q.write && (addr == REG_RESULT)) begin
+          state_d = HOST_EFFECT;
         end
       end
       HOST_ACCESS: begin
@@ -391,7 +403,15 @@ module sn_ctx_host
   assign word_in_beat = addr[2:0];
 
   always_comb begin
-    bank_req_o  = 1'b0;
+    case (state_q)
+      HOST_ACCESS:   bank_req_o = !blocked;
+      HOST_READ:     bank_req_o = beat_q < 4'(CHAN_CFG_BEATS);
+      HOST_ZERO_CFG: bank_req_o = 1'b1;
+      default:       bank_req_o = 1'b0;
+    endcase
+  end
+
+  always_comb begin
     cfg_req_o   = 1'b0;
     cfg_we_o    = 1'b0;
     cfg_addr_o  = {chan, 3'b000};
@@ -401,14 +421,25 @@ module sn_ctx_host
     cmd_we_o    = 1'b0;
     cmd_wdata_o = '0;
     cmd_wmask_o = '0;
+    set_req_o   = 1'b0;
+    set_wdata_o = '0;
+    set_wmask_o = '0;
     lane_req_o  = 1'b0;
     lane_addr_o = LANE_ADDR_W'(chan * LANE_CTX_BEATS) + LANE_ADDR_W'(beat_q);
     case (state_q)
       HOST_ACCESS: begin
-        bank_req_o = !blocked;
         if (is_cfg) begin
-          cfg_req_o   = bank_gnt_i && (!req_q.write || write_ok);
+          // A loop word of a running channel is staged, and a direct write
+          // withdraws the word from the staged set.
+          cfg_req_o   = bank_gnt_i && (!req_q.write || (write_ok && (chan_state != CHAN_RUNNING)));
           cfg_we_o    = req_q.write;
+          set_req_o   = bank_gnt_i && req_q.write && write_ok && is_set;
+          set_wdata_o[SET_MASK_LSB+:SET_WORDS] = {SET_WORDS{chan_state == CHAN_RUNNING}};
+          set_wdata_o[SET_MASK_LSB-1:0]        = {SET_WORDS{req_q.wdata}};
+          set_wmask_o[SET_MASK_LSB+32'(set_index(addr))] = 1'b1;
+          if (chan_state == CHAN_RUNNING) begin
+            set_wmask_o[32*set_index(addr)+:32] = '1;
+          end
           cfg_addr_o  = {chan, addr[5:3]};
           cfg_wdata_o = {(CTX_BEAT_W / 32) {req_q.wdata}};
           cfg_wmask_o = CTX_BEAT_W'(32'hFFFF_FFFF) << (32 * word_in_beat);
@@ -420,7 +451,6 @@ module sn_ctx_host
         end
       end
       HOST_READ: begin
-        bank_req_o = beat_q < 4'(CHAN_CFG_BEATS);
         cfg_req_o  = bank_gnt_i && bank_req_o;
         cfg_addr_o = {chan, beat_q[2:0]};
         cmd_req_o  = bank_gnt_i && bank_req_o && (beat_q == 4'(CS_CFG_FIRST_BEAT));
@@ -429,7 +459,6 @@ module sn_ctx_host
         lane_req_o = 1'b1;
       end
       HOST_ZERO_CFG: begin
-        bank_req_o  = 1'b1;
         cfg_req_o   = bank_gnt_i;
         cfg_we_o    = 1'b1;
         cfg_addr_o  = {chan, beat_q[2:0]};
@@ -437,6 +466,8 @@ module sn_ctx_host
         cmd_req_o   = bank_gnt_i && (beat_q == '0);
         cmd_we_o    = 1'b1;
         cmd_wmask_o = '1;
+        set_req_o   = bank_gnt_i && (beat_q == '0);
+        set_wmask_o = '1;
       end
       default: ;
     endcase
@@ -522,8 +553,11 @@ module sn_ctx_host
   // ---------------------------------------------------------------------------
   // Operations, results and responses
   // ---------------------------------------------------------------------------
-  logic [C-1:0][18:0] result_q;
-  logic [  2:0]       result_check;
+  localparam int unsigned RESULT_W = 3 + CHAN_REG_W + 8;
+
+  logic [       C-1:0] result_valid_q;
+  logic [RESULT_W-1:0] result_rdata;
+  logic [         2:0] result_check;
 
   // The lane takes CM/CL epochs from generator 0 only, so a pair timed by
   // generator 1 is refused with the MODE code check status.
@@ -566,7 +600,7 @@ module sn_ctx_host
           rdata[17:16] = lane_i[chan];
           rdata[21:20] = band_i[chan];
         end
-        REG_RESULT:      rdata = 32'(result_q[chan]);
+        REG_RESULT:      rdata = result_valid_q[chan] ? 32'(result_rdata) : '0;
         REG_GEN:         rdata = 32'(gen_i[chan]);
         REG_EPOCH:       rdata = started_epoch_i[chan];
         REG_CMD_EPOCH:   rdata = cmd_epoch_i[chan];
@@ -651,7 +685,6 @@ module sn_ctx_host
       rsp_valid_q <= 1'b0;
       rsp_error_q <= 1'b0;
       rsp_rdata_q <= '0;
-      result_q    <= '0;
       start_lo_q  <= '0;
     end else begin
       state_q <= state_d;
@@ -667,7 +700,6 @@ module sn_ctx_host
         rsp_error_q <= !owner_ok || (req_q.write ? (result != RESULT_OK) : read_error);
         rsp_rdata_q <= req_q.write ? '0 : rdata;
         if (req_q.write && owner_ok) begin
-          result_q[chan] <= {result_check, addr, 4'd0, result};
           if ((addr == REG_START_LO) && (result == RESULT_OK)) begin
             start_lo_q[part] <= req_q.wdata;
           end
@@ -678,6 +710,38 @@ module sn_ctx_host
           start_lo_q[p] <= '0;
         end
       end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Result words
+  // ---------------------------------------------------------------------------
+  // The words are kept in a RAM with a valid bit per channel in flops, so they
+  // read as zero after core reset.
+  logic result_write;
+  logic result_read;
+
+  assign result_write = effect && req_q.write && owner_ok;
+  assign result_read  = (state_q == HOST_DECODE) && !req_q.write && (addr == REG_RESULT);
+
+  sn_ram_sp #(
+      .WORDS(NUM_CHANNELS),
+      .WIDTH(RESULT_W)
+  ) u_result (
+      .clk_i  (clk_i),
+      .req_i  (result_write || result_read),
+      .we_i   (result_write),
+      .addr_i (chan),
+      .wdata_i({result_check, addr, 4'd0, result}),
+      .wmask_i('1),
+      .rdata_o(result_rdata)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      result_valid_q <= '0;
+    end else if (result_write) begin
+      result_valid_q[chan] <= 1'b1;
     end
   end
 
@@ -699,5 +763,6 @@ module sn_ctx_host
   `SN_ASSERT(NoRequestInSoftReset, chan_rsp_o.ready |-> !soft_reset_i[chan_req_i.part])
   `SN_ASSERT(EffectNotBlocked, effect && !access_effect |-> !blocked)
   `SN_ASSERT(OpOnlyWhenReleased, op_o.valid |-> !(|release_pending_i))
+  `SN_ASSERT(ResultReadBeforeEffect, result_read |-> !effect)
 
 endmodule

@@ -28,6 +28,18 @@ package sn_ctx_pkg;
   localparam int unsigned UPDATE_ADDR_W   = $clog2(2 * NUM_CHANNELS);
   localparam int unsigned LOOP_ADDR_W     = $clog2(LOOP_BANK_WORDS);
 
+  // Loop bank split into shallow macros, because its read data goes to a port
+  localparam int unsigned LOOP_PART_WORDS = (LOOP_BANK_WORDS > 256) ? 256 : LOOP_BANK_WORDS;
+  localparam int unsigned LOOP_PART_AW    = $clog2(LOOP_PART_WORDS);
+  localparam int unsigned LOOP_PARTS      = LOOP_BANK_WORDS / LOOP_PART_WORDS;
+  localparam int unsigned LOOP_PART_W     = (LOOP_PARTS > 1) ? $clog2(LOOP_PARTS) : 1;
+
+  // Loop words a running channel may stage: configuration words 1, 3 and 8 to 15
+  localparam int unsigned SET_WORDS       = 10;
+  localparam int unsigned SET_INDEX_W     = $clog2(SET_WORDS);
+  localparam int unsigned SET_W           = 33 * SET_WORDS;
+  localparam int unsigned SET_MASK_LSB    = 32 * SET_WORDS;
+
   // Slot frames: one read slot per lane plus a shared slot, and a read and a
   // write slot per lane plus a shared slot on the lane bank
   localparam int unsigned CFG_FRAME       = NUM_LANES + 1;
@@ -220,6 +232,16 @@ package sn_ctx_pkg;
     logic [CHAN_W-1:0]          chan;
   } sn_ctx_chan_event_t;
 
+  // Registered job of one lane, taken by the store one cycle after its issue
+  typedef struct packed {
+    logic                       valid;
+    logic [CHAN_W-1:0]          chan;
+    logic [GEN_W-1:0]           gen;
+    sn_part_e                   part;
+    logic                       epoch_start;
+    logic [EPOCH_W-1:0]         epoch;
+  } sn_ctx_job_t;
+
   // Write-back done inside the store
   typedef struct packed {
     logic                       valid;
@@ -239,6 +261,50 @@ package sn_ctx_pkg;
     logic                       parity;
     logic                       stale;
   } sn_ctx_update_take_t;
+
+  // ---------------------------------------------------------------------------
+  // Staged loop words
+  // ---------------------------------------------------------------------------
+  function automatic logic is_set_word(input logic [CHAN_REG_W-1:0] addr);
+    return (addr == 8'd1) || (addr == 8'd3) || ((addr >= 8'd8) && (addr <= 8'd15));
+  endfunction
+
+  function automatic logic [SET_INDEX_W-1:0] set_index(input logic [CHAN_REG_W-1:0] addr);
+    if (addr == 8'd1) return '0;
+    if (addr == 8'd3) return SET_INDEX_W'(1);
+    return SET_INDEX_W'(addr[2:0]) + SET_INDEX_W'(2);
+  endfunction
+
+  // Staged words of configuration beat 0 or 1 in beat position, with their write mask
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic [CTX_BEAT_W-1:0] set_beat_data(input logic [SET_W-1:0] entry,
+                                                          input logic beat);
+    logic [CTX_BEAT_W-1:0] data;
+    data = '0;
+    if (beat) begin
+      data = entry[64+:256];
+    end else begin
+      data[32+:32] = entry[0+:32];
+      data[96+:32] = entry[32+:32];
+    end
+    return data;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  function automatic logic [CTX_BEAT_W-1:0] set_beat_mask(input logic [SET_W-1:0] entry,
+                                                          input logic beat);
+    logic [CTX_BEAT_W-1:0] mask;
+    mask = '0;
+    if (beat) begin
+      for (int w = 0; w < 8; w++) begin
+        mask[32*w+:32] = {32{entry[SET_MASK_LSB+2+w]}};
+      end
+    end else begin
+      mask[32+:32] = {32{entry[SET_MASK_LSB]}};
+      mask[96+:32] = {32{entry[SET_MASK_LSB+1]}};
+    end
+    return mask;
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Staged command words to a command

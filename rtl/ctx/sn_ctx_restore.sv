@@ -19,13 +19,17 @@ module sn_ctx_restore
     input  sn_ctx_take_t                           take_i,
     output logic                                   job_ready_o,
     input  logic                                   cfg_slot_i,
+    input  logic                                   set_slot_i,
     input  logic                                   lane_slot_i,
     output logic                                   cfg_req_o,
+    output logic                                   cfg_we_o,
     output logic               [   CFG_ADDR_W-1:0] cfg_addr_o,
     input  logic               [   CTX_BEAT_W-1:0] cfg_rdata_i,
     output logic                                   lane_req_o,
     output logic               [  LANE_ADDR_W-1:0] lane_addr_o,
     input  logic               [   CTX_BEAT_W-1:0] lane_rdata_i,
+    output logic                                   set_req_o,
+    output logic               [   CMD_ADDR_W-1:0] set_addr_o,
     output logic                                   cmd_req_o,
     output logic               [   CMD_ADDR_W-1:0] cmd_addr_o,
     input  logic               [        CMD_W-1:0] cmd_rdata_i,
@@ -37,8 +41,9 @@ module sn_ctx_restore
     input  logic                                   restore_ready_i
 );
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     PHASE_IDLE,
+    PHASE_SET,
     PHASE_CFG,
     PHASE_LANE,
     PHASE_CMD
@@ -89,8 +94,21 @@ module sn_ctx_restore
   assign issue = room && (((phase_q == PHASE_CFG) || (phase_q == PHASE_CMD)) ? cfg_slot_i :
                           (phase_q == PHASE_LANE) ? lane_slot_i : 1'b0);
 
-  assign cfg_req_o = issue && (phase_q == PHASE_CFG);
-  assign cfg_addr_o = {chan_q, beat_q[2:0]};
+  // Staged loop words of a claimed command are copied into configuration
+  // beats 0 and 1 before they are read. Each settings read lands in the
+  // store's shared holding register two cycles before the lane's next slot,
+  // which writes it.
+  logic set_read;
+  logic set_write;
+
+  assign set_read  = (phase_q == PHASE_SET) && !beat_q[0] && set_slot_i;
+  assign set_write = (phase_q == PHASE_SET) && beat_q[0] && cfg_slot_i;
+  assign set_req_o = set_read;
+  assign set_addr_o = chan_q;
+
+  assign cfg_req_o = (issue && (phase_q == PHASE_CFG)) || set_write;
+  assign cfg_we_o = set_write;
+  assign cfg_addr_o = {chan_q, (phase_q == PHASE_SET) ? {2'b00, beat_q[1]} : beat_q[2:0]};
   assign lane_req_o = issue && (phase_q == PHASE_LANE);
   assign lane_addr_o = LANE_ADDR_W'(chan_q * LANE_CTX_BEATS) + LANE_ADDR_W'(beat_q);
   assign cmd_req_o = issue && (phase_q == PHASE_CMD) && take_q.claim;
@@ -110,8 +128,17 @@ module sn_ctx_restore
     case (phase_q)
       PHASE_IDLE: begin
         if (job_valid_i) begin
-          phase_d = PHASE_CFG;
+          phase_d = (job_start_i && take_i.claim) ? PHASE_SET : PHASE_CFG;
           beat_d  = '0;
+        end
+      end
+      PHASE_SET: begin
+        if (set_read || set_write) begin
+          beat_d = beat_q + 4'd1;
+          if (set_write && beat_q[1]) begin
+            phase_d = PHASE_CFG;
+            beat_d  = '0;
+          end
         end
       end
       PHASE_CFG: begin

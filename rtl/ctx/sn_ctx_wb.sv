@@ -15,6 +15,7 @@ module sn_ctx_wb
     input  logic                                             rst_ni,
     input  logic               [      TICK_W-1:0]            tick_i,
     input  logic               [NUM_CHANNELS-1:0][GEN_W-1:0] gen_i,
+    input  logic               [NUM_CHANNELS-1:0]            bump_i,
     input  sn_wb_t                                           wb_i,
     output logic                                             wb_ready_o,
     input  sn_ctx_beat_t                                     beat_i,
@@ -39,15 +40,22 @@ module sn_ctx_wb
   logic [EPOCH_W-1:0] next_epoch_q;
   logic               stale_q;
   logic [ TICK_W-1:0] tick_q;
+  logic [  GEN_W-1:0] gen_q;
+  logic               check_q;
   logic               take_header;
+  logic [  GEN_W-1:0] taken_gen;
   logic               stale;
 
   assign wb_ready_o    = !active_q;
   assign take_header   = wb_i.valid && wb_ready_o;
-  assign stale         = wb_i.gen != gen_i[wb_i.chan[CHAN_IDX_W-1:0]];
 
-  assign stale_o.valid = take_header && stale;
-  assign stale_o.chan  = wb_i.chan;
+  // Generation check in the cycle after the take, against the generation of
+  // the take cycle. No beat is written before then.
+  assign taken_gen = gen_i[chan_q[CHAN_IDX_W-1:0]] - GEN_W'(bump_i[chan_q[CHAN_IDX_W-1:0]]);
+  assign stale     = gen_q != taken_gen;
+
+  assign stale_o.valid = check_q && stale;
+  assign stale_o.chan  = chan_q;
 
   // ---------------------------------------------------------------------------
   // Beats, one written per lane bank frame
@@ -81,6 +89,8 @@ module sn_ctx_wb
       next_epoch_q       <= '0;
       stale_q            <= 1'b0;
       tick_q             <= '0;
+      gen_q              <= '0;
+      check_q            <= 1'b0;
       hold_q             <= 1'b0;
       taken_q            <= '0;
       written_q          <= '0;
@@ -93,10 +103,14 @@ module sn_ctx_wb
         next_start_q       <= wb_i.next_start;
         next_epoch_start_q <= wb_i.next_epoch_start;
         next_epoch_q       <= wb_i.next_epoch;
-        stale_q            <= stale;
+        gen_q              <= wb_i.gen;
         tick_q             <= tick_i;
         taken_q            <= '0;
         written_q          <= '0;
+      end
+      check_q <= take_header;
+      if (check_q) begin
+        stale_q <= stale;
       end
       if (take_beat) begin
         hold_q  <= 1'b1;
@@ -139,6 +153,7 @@ module sn_ctx_wb
   // ---------------------------------------------------------------------------
   `SN_ASSERT_HANDSHAKE(HeaderHeld, wb_i.valid, wb_ready_o, wb_i)
   `SN_ASSERT_HANDSHAKE(BeatHeld, beat_i.valid, beat_ready_o, beat_i)
+  `SN_ASSERT(CheckedBeforeWrite, check_q |-> !write_beat)
   `SN_ASSERT(BeatIsLane, take_beat |-> beat_i.kind == BEAT_LANE)
   `SN_ASSERT(BeatInOrder, take_beat |-> beat_i.index == 4'(taken_q))
   `SN_ASSERT_KNOWN(HeaderValidKnown, wb_i.valid)
