@@ -176,142 +176,197 @@ module sn_ctx_chan
   // ---------------------------------------------------------------------------
   logic [C-1:0] bump;
 
-  always_comb begin
-    state_d         = state_q;
-    lane_d          = lane_q;
-    band_d          = band_q;
-    slot_d          = slot_q;
-    part_d          = part_q;
-    started_d       = started_q;
-    started_epoch_d = started_epoch_q;
-    cmd_state_d     = cmd_state_q;
-    cmd_epoch_d     = cmd_epoch_q;
-    present_d       = present_q;
-    null_d          = null_q;
-    closed_d        = closed_q;
-    inject_d        = inject_q;
-    flags_d         = flags_q;
-    release_d       = release_q;
-    job_part_d      = job_part_q;
-    bump            = '0;
+  // Channel decodes of this cycle's events
+  localparam int unsigned N = NUM_LANES;
 
-    // Flag clear, so an event in the same cycle wins
-    if (op_i.valid && (op_i.op == OP_FLAGS_CLEAR)) begin
-      flags_d[op_i.chan[CHAN_IDX_W-1:0]] = flags_q[op_i.chan[CHAN_IDX_W-1:0]] & ~op_i.flags;
+  logic [N-1:0][C-1:0] take_hit;
+  logic [N-1:0][C-1:0] start_hit;
+  logic [N-1:0][C-1:0] read_hit;
+  logic [N-1:0][C-1:0] stale_hit;
+  logic [N-1:0][C-1:0] miss_hit;
+  logic [C-1:0]        update_hit;
+  logic [C-1:0]        update_stale_hit;
+  logic [C-1:0]        wb_hit;
+  logic [C-1:0]        op_hit;
+  logic [C-1:0]        ack_hit;
+  sn_ctx_op_e          op_kind;
+
+  assign op_kind = op_i.op;
+
+  for (genvar c = 0; c < C; c++) begin : g_decode
+    for (genvar l = 0; l < N; l++) begin : g_lane
+      assign take_hit[l][c]  = take_i[l].valid && (take_i[l].chan[CHAN_IDX_W-1:0] == c);
+      assign start_hit[l][c] = take_hit[l][c] && take_i[l].epoch_start;
+      assign read_hit[l][c]  = cmd_read_i[l].valid && (cmd_read_i[l].chan[CHAN_IDX_W-1:0] == c);
+      assign stale_hit[l][c] = wb_stale_i[l].valid && (wb_stale_i[l].chan[CHAN_IDX_W-1:0] == c);
+      assign miss_hit[l][c]  = miss_i[l].valid && (miss_i[l].chan[CHAN_IDX_W-1:0] == c);
     end
+    assign update_hit[c]       = update_i.valid && (update_i.chan[CHAN_IDX_W-1:0] == c);
+    assign update_stale_hit[c] = update_hit[c] && update_i.stale && (part_q[c] == update_i.part);
+    assign wb_hit[c]           = wb_done_i.valid && !wb_done_i.dropped && (wb_index == c);
+    assign op_hit[c]           = op_i.valid && (op_i.chan[CHAN_IDX_W-1:0] == c);
+    assign ack_hit[c]          = release_ack_i.valid && (release_ack_i.chan[CHAN_IDX_W-1:0] == c);
+  end
 
-    // Takes, and epoch-start takes
-    for (int l = 0; l < NUM_LANES; l++) begin
-      if (take_i[l].valid) begin
-        job_part_d[take_i[l].chan[CHAN_IDX_W-1:0]] = take_i[l].part;
-      end
-      if (take_i[l].valid && take_i[l].epoch_start) begin
-        started_d[take_i[l].chan[CHAN_IDX_W-1:0]]                     = 1'b1;
-        started_epoch_d[take_i[l].chan[CHAN_IDX_W-1:0]]               = take_i[l].epoch;
-        present_d[take_i[l].chan[CHAN_IDX_W-1:0]][take_i[l].epoch[0]] = 1'b0;
-        inject_d[take_i[l].chan[CHAN_IDX_W-1:0]]                      = 1'b0;
-        if (take_o[l].claim) begin
-          cmd_state_d[take_i[l].chan[CHAN_IDX_W-1:0]] = CMD_CLAIMED;
+  // ---------------------------------------------------------------------------
+  // Next state of each channel
+  // ---------------------------------------------------------------------------
+  for (genvar c = 0; c < C; c++) begin : g_next
+    logic                taken;
+    logic                started;
+    logic                claimed;
+    logic                read;
+    logic                stale_flag;
+    logic                missed;
+    logic                taken_part;
+    logic                started_parity;
+    logic [EPOCH_W-1:0]  started_epoch;
+
+    always_comb begin
+      taken          = 1'b0;
+      started        = 1'b0;
+      claimed        = 1'b0;
+      read           = 1'b0;
+      stale_flag     = update_stale_hit[c];
+      missed         = 1'b0;
+      taken_part     = 1'b0;
+      started_parity = 1'b0;
+      started_epoch  = '0;
+      for (int l = 0; l < N; l++) begin
+        taken          = taken || take_hit[l][c];
+        started        = started || start_hit[l][c];
+        claimed        = claimed || (start_hit[l][c] && take_o[l].claim);
+        read           = read || read_hit[l][c];
+        missed         = missed || miss_hit[l][c];
+        taken_part     = taken_part || (take_hit[l][c] && (take_i[l].part == PART_B));
+        started_parity = started_parity || (start_hit[l][c] && take_i[l].epoch[0]);
+        started_epoch  = started_epoch | (take_i[l].epoch & {EPOCH_W{start_hit[l][c]}});
+        if (stale_hit[l][c] && (job_part_q[c] == part_q[c])) begin
+          stale_flag = 1'b1;
         end
       end
     end
 
-    // Claimed commands read by their restore
-    for (int l = 0; l < NUM_LANES; l++) begin
-      if (cmd_read_i[l].valid) begin
-        cmd_state_d[cmd_read_i[l].chan[CHAN_IDX_W-1:0]] = CMD_NONE;
-      end
-    end
+    always_comb begin
+      state_d[c]         = state_q[c];
+      lane_d[c]          = lane_q[c];
+      band_d[c]          = band_q[c];
+      slot_d[c]          = slot_q[c];
+      part_d[c]          = part_q[c];
+      started_d[c]       = started_q[c];
+      started_epoch_d[c] = started_epoch_q[c];
+      cmd_state_d[c]     = cmd_state_q[c];
+      cmd_epoch_d[c]     = cmd_epoch_q[c];
+      present_d[c]       = present_q[c];
+      null_d[c]          = null_q[c];
+      closed_d[c]        = closed_q[c];
+      inject_d[c]        = inject_q[c];
+      flags_d[c]         = flags_q[c];
+      release_d[c]       = release_q[c];
+      job_part_d[c]      = job_part_q[c];
+      bump[c]            = 1'b0;
 
-    // Update entries
-    if (update_i.valid && !update_i.stale) begin
-      present_d[update_i.chan[CHAN_IDX_W-1:0]][update_i.parity] = 1'b1;
-      null_d[update_i.chan[CHAN_IDX_W-1:0]][update_i.parity]    = 1'b0;
-    end
+      // Flag clear, so an event in the same cycle wins
+      if (op_hit[c] && (op_kind == OP_FLAGS_CLEAR)) begin
+        flags_d[c] = flags_q[c] & ~op_i.flags;
+      end
 
-    // Write-backs
-    for (int l = 0; l < NUM_LANES; l++) begin
-      if (wb_stale_i[l].valid && (job_part_q[wb_stale_i[l].chan[CHAN_IDX_W-1:0]] ==
-                                  part_q[wb_stale_i[l].chan[CHAN_IDX_W-1:0]])) begin
-        flags_d[wb_stale_i[l].chan[CHAN_IDX_W-1:0]][FLAG_STALE] = 1'b1;
+      // Takes, and epoch-start takes
+      if (taken) begin
+        job_part_d[c] = taken_part;
       end
-    end
-    if (wb_done_i.valid && !wb_done_i.dropped) begin
-      if ((wb_done_i.stopped || wb_done_i.overrun) && (state_q[wb_index] == CHAN_RUNNING)) begin
-        state_d[wb_index] = CHAN_STOPPED;
+      if (started) begin
+        started_d[c]                 = 1'b1;
+        started_epoch_d[c]           = started_epoch;
+        present_d[c][started_parity] = 1'b0;
+        inject_d[c]                  = 1'b0;
       end
-      if (wb_done_i.overrun) begin
-        flags_d[wb_index][FLAG_OVERRUN] = 1'b1;
+      if (claimed) begin
+        cmd_state_d[c] = CMD_CLAIMED;
       end
-    end
-    if (update_i.valid && update_i.stale &&
-        (part_q[update_i.chan[CHAN_IDX_W-1:0]] == update_i.part)) begin
-      flags_d[update_i.chan[CHAN_IDX_W-1:0]][FLAG_STALE] = 1'b1;
-    end
 
-    // Deadline misses
-    for (int l = 0; l < NUM_LANES; l++) begin
-      if (miss_i[l].valid) begin
-        flags_d[miss_i[l].chan[CHAN_IDX_W-1:0]][FLAG_MISS] = 1'b1;
+      // Claimed commands read by their restore
+      if (read) begin
+        cmd_state_d[c] = CMD_NONE;
       end
-    end
 
-    // Host operation
-    if (op_i.valid) begin
-      case (op_i.op)
-        OP_ALLOC: begin
-          state_d[op_i.chan[CHAN_IDX_W-1:0]]   = CHAN_STOPPED;
-          lane_d[op_i.chan[CHAN_IDX_W-1:0]]    = op_i.lane;
-          band_d[op_i.chan[CHAN_IDX_W-1:0]]    = op_i.band;
-          slot_d[op_i.chan[CHAN_IDX_W-1:0]]    = op_i.slot;
-          part_d[op_i.chan[CHAN_IDX_W-1:0]]    = op_i.part;
-          started_d[op_i.chan[CHAN_IDX_W-1:0]] = 1'b0;
-          present_d[op_i.chan[CHAN_IDX_W-1:0]] = '0;
-          null_d[op_i.chan[CHAN_IDX_W-1:0]]    = '0;
-          closed_d[op_i.chan[CHAN_IDX_W-1:0]]  = 1'b0;
-          inject_d[op_i.chan[CHAN_IDX_W-1:0]]  = 1'b0;
-          flags_d[op_i.chan[CHAN_IDX_W-1:0]]   = '0;
-          if (cmd_state_q[op_i.chan[CHAN_IDX_W-1:0]] == CMD_PENDING) begin
-            cmd_state_d[op_i.chan[CHAN_IDX_W-1:0]] = CMD_NONE;
+      // Update entries
+      if (update_hit[c] && !update_i.stale) begin
+        present_d[c][update_i.parity] = 1'b1;
+        null_d[c][update_i.parity]    = 1'b0;
+      end
+
+      // Write-backs, stale drops and deadline misses
+      if (wb_hit[c]) begin
+        if ((wb_done_i.stopped || wb_done_i.overrun) && (state_q[c] == CHAN_RUNNING)) begin
+          state_d[c] = CHAN_STOPPED;
+        end
+        if (wb_done_i.overrun) begin
+          flags_d[c][FLAG_OVERRUN] = 1'b1;
+        end
+      end
+      if (stale_flag) begin
+        flags_d[c][FLAG_STALE] = 1'b1;
+      end
+      if (missed) begin
+        flags_d[c][FLAG_MISS] = 1'b1;
+      end
+
+      // Host operation
+      if (op_hit[c]) begin
+        case (op_kind)
+          OP_ALLOC: begin
+            state_d[c]   = CHAN_STOPPED;
+            lane_d[c]    = op_i.lane;
+            band_d[c]    = op_i.band;
+            slot_d[c]    = op_i.slot;
+            part_d[c]    = op_i.part;
+            started_d[c] = 1'b0;
+            present_d[c] = '0;
+            null_d[c]    = '0;
+            closed_d[c]  = 1'b0;
+            inject_d[c]  = 1'b0;
+            flags_d[c]   = '0;
+            if (cmd_state_q[c] == CMD_PENDING) begin
+              cmd_state_d[c] = CMD_NONE;
+            end
+            bump[c] = 1'b1;
           end
-          bump[op_i.chan[CHAN_IDX_W-1:0]] = 1'b1;
-        end
-        OP_START: begin
-          state_d[op_i.chan[CHAN_IDX_W-1:0]]   = CHAN_RUNNING;
-          started_d[op_i.chan[CHAN_IDX_W-1:0]] = 1'b0;
-          present_d[op_i.chan[CHAN_IDX_W-1:0]] = 2'b11;
-          null_d[op_i.chan[CHAN_IDX_W-1:0]]    = 2'b11;
-          closed_d[op_i.chan[CHAN_IDX_W-1:0]]  = op_i.closed;
-          inject_d[op_i.chan[CHAN_IDX_W-1:0]]  = op_i.closed;
-        end
-        OP_STOP: begin
-          if (state_q[op_i.chan[CHAN_IDX_W-1:0]] == CHAN_RUNNING) begin
-            state_d[op_i.chan[CHAN_IDX_W-1:0]] = CHAN_STOPPED;
+          OP_START: begin
+            state_d[c]   = CHAN_RUNNING;
+            started_d[c] = 1'b0;
+            present_d[c] = 2'b11;
+            null_d[c]    = 2'b11;
+            closed_d[c]  = op_i.closed;
+            inject_d[c]  = op_i.closed;
           end
-          if (cmd_state_q[op_i.chan[CHAN_IDX_W-1:0]] == CMD_PENDING) begin
-            cmd_state_d[op_i.chan[CHAN_IDX_W-1:0]] = CMD_NONE;
+          OP_STOP: begin
+            if (state_q[c] == CHAN_RUNNING) begin
+              state_d[c] = CHAN_STOPPED;
+            end
+            if (cmd_state_q[c] == CMD_PENDING) begin
+              cmd_state_d[c] = CMD_NONE;
+            end
           end
-        end
-        OP_FREE: begin
-          state_d[op_i.chan[CHAN_IDX_W-1:0]] = CHAN_FREE;
-          if (cmd_state_q[op_i.chan[CHAN_IDX_W-1:0]] == CMD_PENDING) begin
-            cmd_state_d[op_i.chan[CHAN_IDX_W-1:0]] = CMD_NONE;
+          OP_FREE: begin
+            state_d[c] = CHAN_FREE;
+            if (cmd_state_q[c] == CMD_PENDING) begin
+              cmd_state_d[c] = CMD_NONE;
+            end
+            bump[c] = 1'b1;
           end
-          bump[op_i.chan[CHAN_IDX_W-1:0]] = 1'b1;
-        end
-        OP_COMMIT: begin
-          cmd_state_d[op_i.chan[CHAN_IDX_W-1:0]] = CMD_PENDING;
-          cmd_epoch_d[op_i.chan[CHAN_IDX_W-1:0]] = op_i.epoch;
-        end
-        OP_LATE: begin
-          flags_d[op_i.chan[CHAN_IDX_W-1:0]][FLAG_LATE] = 1'b1;
-        end
-        default: ;
-      endcase
-    end
+          OP_COMMIT: begin
+            cmd_state_d[c] = CMD_PENDING;
+            cmd_epoch_d[c] = op_i.epoch;
+          end
+          OP_LATE: begin
+            flags_d[c][FLAG_LATE] = 1'b1;
+          end
+          default: ;
+        endcase
+      end
 
-    // Soft reset and ownership changes
-    for (int c = 0; c < C; c++) begin
+      // Soft reset and ownership changes
       if (soft_hit[c]) begin
         bump[c] = 1'b1;
         if (state_d[c] == CHAN_RUNNING) begin
@@ -331,14 +386,10 @@ module sn_ctx_chan
           cmd_state_d[c] = CMD_NONE;
         end
       end
-    end
-    if (release_ack_i.valid) begin
-      release_d[release_ack_i.chan[CHAN_IDX_W-1:0]] = 1'b0;
-    end
-  end
+      if (ack_hit[c]) begin
+        release_d[c] = 1'b0;
+      end
 
-  always_comb begin
-    for (int c = 0; c < C; c++) begin
       gen_d[c] = gen_q[c] + GEN_W'(bump[c]);
     end
   end
