@@ -291,9 +291,11 @@ not for every one. In the FLL runs the design holds phase lock from epoch 266 (2
 applied until phase lock is declared and it opposes the frequency offset that the PLL needs to
 move the phase.
 
-``loops_switch_e5`` is a known issue. The store refuses writes to configuration words 1 and 3 on a
-running channel with result STATE, so the seeds that the tracking section has the host write
-before it closes the loops never reach the loop bank.
+``loops_switch_e5`` is a known issue. The store now accepts the seeds on a running channel and
+stages them until the command that closes the loops, but it lowers its loop port's ready for one
+clock after a loop bank write, and the loop port select of ``sn_trk`` replaces a waiting request
+of the loop engine with a settings copy while ready is low. The handshake assertion of the store
+fires at epoch 75.
 
 Planned Tests
 =============
