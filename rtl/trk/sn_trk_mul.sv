@@ -29,37 +29,35 @@ module sn_trk_mul
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 2: half products
+  // Stage 2: nibble products
   // ---------------------------------------------------------------------------
-  // b is split into bytes, the low three unsigned and the top one signed, and a
-  // into an unsigned low half and a signed high half, so each product is at
-  // most 17 by 9 bits.
+  // a is split into an unsigned low half and a signed high half, and b into
+  // nibbles, unsigned except the top one, so each product has five rows.
   localparam int unsigned BYTES = WORD_W / 8;
   localparam int unsigned HALF_W = WORD_W / 2;
-  localparam int unsigned LOW_W = HALF_W + 10;
-  localparam int unsigned HIGH_W = HALF_W + 9;
+  localparam int unsigned LOW_W = HALF_W + 6;
+  localparam int unsigned HIGH_W = HALF_W + 5;
   localparam int unsigned PART_W = WORD_W + 9;
 
-  logic signed [BYTES-1:0][       8:0] b_byte;
-  logic signed [ HALF_W:0]             a_low;
-  logic signed [HALF_W-1:0]            a_high;
-  logic signed [BYTES-1:0][ LOW_W-1:0] low_d;
-  logic signed [BYTES-1:0][ LOW_W-1:0] low_q;
-  logic signed [BYTES-1:0][HIGH_W-1:0] high_d;
-  logic signed [BYTES-1:0][HIGH_W-1:0] high_q;
+  logic signed [BYTES-1:0][1:0][       4:0] nibble;
+  logic signed [ HALF_W:0]                  a_low;
+  logic signed [HALF_W-1:0]                 a_high;
+  logic signed [BYTES-1:0][1:0][ LOW_W-1:0] low_d;
+  logic signed [BYTES-1:0][1:0][ LOW_W-1:0] low_q;
+  logic signed [BYTES-1:0][1:0][HIGH_W-1:0] high_d;
+  logic signed [BYTES-1:0][1:0][HIGH_W-1:0] high_q;
 
   assign a_low  = {1'b0, a_q[HALF_W-1:0]};
   assign a_high = a_q[WORD_W-1:HALF_W];
 
   always_comb begin
     for (int k = 0; k < BYTES; k++) begin
-      if (k == BYTES - 1) begin
-        b_byte[k] = {b_q[8*k+7], b_q[8*k+:8]};
-      end else begin
-        b_byte[k] = {1'b0, b_q[8*k+:8]};
+      nibble[k][0] = {1'b0, b_q[8*k+:4]};
+      nibble[k][1] = {(k == BYTES - 1) ? b_q[WORD_W-1] : 1'b0, b_q[8*k+4+:4]};
+      for (int n = 0; n < 2; n++) begin
+        low_d[k][n]  = LOW_W'(a_low) * LOW_W'($signed(nibble[k][n]));
+        high_d[k][n] = HIGH_W'(a_high) * HIGH_W'($signed(nibble[k][n]));
       end
-      low_d[k]  = LOW_W'(a_low) * LOW_W'($signed(b_byte[k]));
-      high_d[k] = HIGH_W'(a_high) * HIGH_W'($signed(b_byte[k]));
     end
   end
 
@@ -76,7 +74,9 @@ module sn_trk_mul
 
   always_comb begin
     for (int k = 0; k < BYTES; k++) begin
-      part_d[k] = PART_W'($signed(low_q[k])) + (PART_W'($signed(high_q[k])) <<< HALF_W);
+      part_d[k] = PART_W'($signed(low_q[k][0])) + (PART_W'($signed(low_q[k][1])) <<< 4) +
+          (PART_W'($signed(high_q[k][0])) <<< HALF_W) +
+          (PART_W'($signed(high_q[k][1])) <<< (HALF_W + 4));
     end
   end
 
