@@ -232,7 +232,7 @@ module sn_trk_loop
       LOOP_SNR_SCALE: begin
         batch_size = PROD_SEL_W'(1);
         mul_a_o    = ratio_q;
-        mul_b_o    = (snr_scale == '0) ? WORD_W'(SNR_UNIT) : WORD_W'(snr_scale);
+        mul_b_o    = (snr_scale == '0) ? SNR_UNIT : WORD_W'(snr_scale);
       end
       LOOP_GAINS: begin
         batch_size = PROD_SEL_W'(PRODUCTS);

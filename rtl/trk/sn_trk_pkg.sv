@@ -49,7 +49,7 @@ package sn_trk_pkg;
   localparam int unsigned CORDIC_PRESHIFT = 4;
   localparam int unsigned DIV_FRAC_W = 16;
   localparam int unsigned SNR_FRAC_W = 14;
-  localparam int unsigned SNR_UNIT = 2 ** SNR_FRAC_W;
+  localparam logic [WORD_W-1:0] SNR_UNIT = 1 << SNR_FRAC_W;
 
   // Reciprocal of the CORDIC gain after 24 iterations, unsigned Q1.31
   localparam logic [WORD_W-1:0] CORDIC_GAIN_INV = 32'd1304065748;
