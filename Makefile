@@ -142,6 +142,10 @@ SYNTH_SOURCES_sched := $(SYNTH_BASE) rtl/cs/sn_cs_pkg.sv -f rtl/sched/sched.f
 SYNTH_SOURCES_ctx   := $(SYNTH_BASE) rtl/cs/sn_cs_pkg.sv -f rtl/sched/sched.f -f rtl/ctx/ctx.f
 SYNTH_SOURCES_acq   := $(SYNTH_BASE) rtl/cs/sn_cs_pkg.sv -f rtl/acq/acq.f
 SYNTH_SOURCES_reg   := $(SYNTH_BASE) rtl/cs/sn_cs_pkg.sv rtl/acq/sn_acq_pkg.sv -f rtl/reg/reg.f
+
+# The tracking datapath and loops alone, without the mailbox and the settings
+# copies (make synth-trk_core)
+SYNTH_SOURCES_trk_core := $(SYNTH_BASE) -f rtl/trk/trk.f
 SYNTH_SOURCES_top   := -f rtl/sn_$(SYNTH_BUILD).f
 SYNTH_HIER_top      := 1
 

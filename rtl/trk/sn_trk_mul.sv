@@ -67,16 +67,37 @@ module sn_trk_mul
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 3: byte products
+  // Stage 3: half-by-byte products
+  // ---------------------------------------------------------------------------
+  logic signed [BYTES-1:0][ LOW_W+3:0] low_byte_d;
+  logic signed [BYTES-1:0][ LOW_W+3:0] low_byte_q;
+  logic signed [BYTES-1:0][HIGH_W+3:0] high_byte_d;
+  logic signed [BYTES-1:0][HIGH_W+3:0] high_byte_q;
+
+  always_comb begin
+    for (int k = 0; k < BYTES; k++) begin
+      low_byte_d[k]  = (LOW_W + 4)'($signed(low_q[k][0])) +
+          ((LOW_W + 4)'($signed(low_q[k][1])) <<< 4);
+      high_byte_d[k] = (HIGH_W + 4)'($signed(high_q[k][0])) +
+          ((HIGH_W + 4)'($signed(high_q[k][1])) <<< 4);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    low_byte_q  <= low_byte_d;
+    high_byte_q <= high_byte_d;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 4: byte products
   // ---------------------------------------------------------------------------
   logic signed [BYTES-1:0][PART_W-1:0] part_d;
   logic signed [BYTES-1:0][PART_W-1:0] part_q;
 
   always_comb begin
     for (int k = 0; k < BYTES; k++) begin
-      part_d[k] = PART_W'($signed(low_q[k][0])) + (PART_W'($signed(low_q[k][1])) <<< 4) +
-          (PART_W'($signed(high_q[k][0])) <<< HALF_W) +
-          (PART_W'($signed(high_q[k][1])) <<< (HALF_W + 4));
+      part_d[k] = PART_W'($signed(low_byte_q[k])) +
+          (PART_W'($signed(high_byte_q[k])) <<< HALF_W);
     end
   end
 
@@ -85,7 +106,7 @@ module sn_trk_mul
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 4: pair sums
+  // Stage 5: pair sums
   // ---------------------------------------------------------------------------
   logic signed [WIDE_W-1:0] low_pair_d;
   logic signed [WIDE_W-1:0] high_pair_d;
@@ -101,7 +122,7 @@ module sn_trk_mul
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 5: sum
+  // Stage 6: sum
   // ---------------------------------------------------------------------------
   logic signed [WIDE_W-1:0] product_d;
   logic signed [WIDE_W-1:0] product_q;
@@ -132,7 +153,7 @@ module sn_trk_mul
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
-  `SN_STATIC_ASSERT(LatencyMatchesStages, MUL_LATENCY == 5)
+  `SN_STATIC_ASSERT(LatencyMatchesStages, MUL_LATENCY == 6)
 
   `SN_ASSERT_KNOWN(ValidKnown, valid_o)
   `SN_ASSERT(OperandsKnown, valid_i |-> !$isunknown({a_i, b_i}))
