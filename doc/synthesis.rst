@@ -77,24 +77,32 @@ Cells and area are the Yosys counts before repair, SRAM macros included. Failing
 slack are after pre-placement repair. Worst slack covers every path, port paths included, and the
 register column covers register (and macro) to register paths only.
 
-=====  =====  =======  =========  ======  =========  =========  =========  =======
-Unit   Size   Cells    Area       SRAM    Failing    Worst      Register   Sizing
-                       (mm²)      macros  endpoints  slack      slack
-                                                     (ns)       (ns)
-=====  =====  =======  =========  ======  =========  =========  =========  =======
-fe     full    94,533      1.216       0          0      0.722      0.860  done
-im     full    41,227      0.472       0          0      0.895      0.895  done
-ring   full     4,502      4.498       9          0      0.528      0.528  done
-meas   full    21,666      0.376       0          0      0.847      4.144  done
-reg    full    65,470      0.898       0          0      0.583      0.833  done
-dma    full   169,773      3.268      12      2,842    -52.189    -50.269  skipped
-trk    full   140,281      2.737      11      1,724    -70.190    -70.190  skipped
-sched  full    74,340      1.147       3         34     -0.727     -0.127  done
-lane   full   537,619      5.932       0      5,834    -25.721    -25.721  skipped
-cs     small  169,819      3.665       4      1,159     -0.466     -0.466  done
-ctx    small   92,864      2.760      14      4,443     -4.722     -2.577  done
-acq    full   268,169     10.997      21          0      0.013      0.013  done
-=====  =====  =======  =========  ======  =========  =========  =========  =======
+========  =====  =======  =========  ======  =========  =========  =========  =======
+Unit      Size   Cells    Area       SRAM    Failing    Worst      Register   Sizing
+                          (mm²)      macros  endpoints  slack      slack
+                                                        (ns)       (ns)
+========  =====  =======  =========  ======  =========  =========  =========  =======
+fe        full    94,533      1.216       0          0      0.722      0.860  done
+im        full    41,227      0.472       0          0      0.895      0.895  done
+ring      full     4,502      4.498       9          0      0.528      0.528  done
+meas      full    21,666      0.376       0          0      0.847      4.144  done
+reg       full    65,470      0.898       0          0      0.583      0.833  done
+dma       full   169,773      3.268      12      2,842    -52.189    -50.269  skipped
+trk       full   140,281      2.737      11      1,724    -70.190    -70.190  skipped
+trk_core  full   111,277      1.379       0          0      0.462      0.462  done
+sched     full    74,340      1.147       3         34     -0.727     -0.127  done
+lane      full   537,619      5.932       0      5,834    -25.721    -25.721  skipped
+cs        small  169,819      3.665       4      1,159     -0.466     -0.466  done
+ctx       small   92,864      2.760      14      4,443     -4.722     -2.577  done
+acq       full   268,169     10.997      21          0      0.013      0.013  done
+========  =====  =======  =========  ======  =========  =========  =========  =======
+
+The trk_core row is the tracking datapath with its loops (``sn_trk_core``), without the mailbox
+and the settings copies. It was measured with the scripts, sources and top of
+``make synth-trk_core``. Its worst path runs from the prompt power average through the signal
+power subtraction into the divider's operand register, 59 cells deep. The multiplier, CORDIC and
+microcode paths of the trk rows in section 5 were measured before the loops were added, and in
+trk_core they meet timing.
 
 The trk row was measured with the tracking loops. Its worst path runs from a mailbox holding
 register (``u_mailbox.hold_q``) through the lane select of the mailbox writer into a queue tail
