@@ -114,9 +114,23 @@ module sn_trk
       .ready_i        (copy_ready)
   );
 
-  assign loop_o          = copy_loop.valid ? copy_loop : core_loop;
-  assign copy_ready      = loop_ready_i;
-  assign core_loop_grant = loop_ready_i && !copy_loop.valid;
+  // A datapath request that the store has not taken keeps the port, so that a
+  // copy arriving meanwhile cannot replace it while ready is low.
+  logic core_held_q;
+  logic pick_copy;
+
+  assign pick_copy       = copy_loop.valid && !core_held_q;
+  assign loop_o          = pick_copy ? copy_loop : core_loop;
+  assign copy_ready      = loop_ready_i && pick_copy;
+  assign core_loop_grant = loop_ready_i && !pick_copy;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      core_held_q <= 1'b0;
+    end else begin
+      core_held_q <= !pick_copy && core_loop.valid && !loop_ready_i;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Stale drop counters

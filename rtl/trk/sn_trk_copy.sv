@@ -117,6 +117,12 @@ module sn_trk_copy
     assign lane_pending[l] = |pending_q[l];
   end
 
+  // A request that was not taken is offered again unchanged, because the store
+  // checks that a waiting request holds.
+  logic                  held_q;
+  logic [LANE_SEL_W-1:0] held_lane_q;
+  logic [LOOP_SEL_W-1:0] held_word_q;
+
   always_comb begin
     pick       = turn_q;
     pick_valid = 1'b0;
@@ -128,6 +134,10 @@ module sn_trk_copy
         pick_valid = 1'b1;
       end
     end
+    if (held_q) begin
+      pick       = held_lane_q;
+      pick_valid = 1'b1;
+    end
   end
 
   always_comb begin
@@ -136,6 +146,21 @@ module sn_trk_copy
       if (pending_q[pick][w]) begin
         pick_word = LOOP_SEL_W'(w);
       end
+    end
+    if (held_q) begin
+      pick_word = held_word_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q      <= 1'b0;
+      held_lane_q <= '0;
+      held_word_q <= '0;
+    end else begin
+      held_q      <= pick_valid && !ready_i;
+      held_lane_q <= pick;
+      held_word_q <= pick_word;
     end
   end
 
