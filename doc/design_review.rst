@@ -74,7 +74,7 @@ The first review produced the following findings.
        ahead of the other partition's next job and make it miss its deadline.
      - High
      - A channel can only start at or after the ring's write index.
-     - ``ctx_start_checks`` (one sample in the past refused, at the write index accepted)
+     - ``ctx_start_checks`` (one sample in the past refused, at the write index accepted), ``e2e_admission_large`` (the same through ``sn_top``, and no epoch held after the start)
    * - 8
      - A backward BOC correction of half a chip at an epoch start moves the prompt back across the
        code wrap, which is then crossed again 12 samples later, producing a runt dump or a

@@ -215,13 +215,14 @@ Small build (7 + 202 + 706 s)          --          922 s      --          built
 ``rated_large``                        7 ms        861 s      309 s       pass
 ``e2e_admission_large``                3 ms        132 s      94 s        pass
 ``e2e_core_reset_small``               6 ms        108 s      50 s        pass
+``e2e_core_reset_large``               6 ms        247 s      170 s       pass
 ``e2e_cw_open_small``                  5 ms        --         --          known issue
 =====================================  ==========  =========  ==========  ==========
 
 The large build simulates at about 27 us of signal per second of CPU and the small build at about
 100 us. After a later merge of the RTL, the two builds took 792 s and 673 s at a lower load, and
-the small-build tests above except ``e2e_e1_pilot_small`` were run again on it with the same
-results, as was ``e2e_admission_large``. The tests that were not run are listed in the README's known
+the small-build tests above except ``e2e_e1_pilot_small`` were run on it with the results
+shown, and ``e2e_admission_large`` and ``e2e_core_reset_large`` were run only on it. The tests that were not run are listed in the README's known
 issues.
 
 Rated Mixes
