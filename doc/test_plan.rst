@@ -222,7 +222,8 @@ Small build (7 + 202 + 706 s)          --          922 s      --          built
 The large build simulates at about 27 us of signal per second of CPU and the small build at about
 100 us. After a later merge of the RTL, the two builds took 792 s and 673 s at a lower load, and
 the small-build tests above except ``e2e_e1_pilot_small`` were run on it with the results
-shown, and ``e2e_admission_large`` and ``e2e_core_reset_large`` were run only on it. The tests that were not run are listed in the README's known
+shown, and ``e2e_admission_large`` and ``e2e_core_reset_large`` were run only on it. After the
+last merge, ``rated_small``, ``e2e_core_reset_small`` and ``e2e_soft_reset_small`` passed again. The tests that were not run are listed in the README's known
 issues.
 
 Rated Mixes
