@@ -4,6 +4,8 @@
 `include "sn_assert.svh"
 
 module sn_cs_generator
+  import sn_build_pkg::*;
+  import sn_pkg::*;
   import sn_cs_pkg::*;
 #(
     parameter bit MEMORY = 1'b0
@@ -28,10 +30,13 @@ module sn_cs_generator
 
   localparam int unsigned POS_W = CS_OFFSET_W + 1;
 
-  // The started and slot bits of a record are resolved by the engine
-  sn_cs_record_t unused_record;
+  // The started and slot bits of a record are resolved by the engine, and the
+  // memory base by the fetch buffers
+  sn_cs_record_t          unused_record;
+  logic [CODE_ADDR_W-1:0] unused_base;
 
   assign unused_record = load_record_i;
+  assign unused_base   = cfg_i.base;
 
   logic is_lfsr;
   logic is_memory;
@@ -42,39 +47,78 @@ module sn_cs_generator
   // ---------------------------------------------------------------------------
   // Generator state
   // ---------------------------------------------------------------------------
-  logic            [CS_CHIP_W-1:0]                chip_d;
-  logic            [CS_CHIP_W-1:0]                chip_q;
-  sn_cs_distance_t                                distance_d;
-  sn_cs_distance_t                                distance_q;
-  logic            [ CS_SEC_W-1:0]                sec_index_d;
-  logic            [ CS_SEC_W-1:0]                sec_index_q;
-  logic            [CS_LFSR_W-1:0]                reg_a_d;
-  logic            [CS_LFSR_W-1:0]                reg_a_q;
-  logic            [CS_LFSR_W-1:0]                reg_b_d;
-  logic            [CS_LFSR_W-1:0]                reg_b_q;
+  logic            [CS_CHIP_W-1:0] chip_d;
+  logic            [CS_CHIP_W-1:0] chip_q;
+  sn_cs_distance_t                 distance_d;
+  sn_cs_distance_t                 distance_q;
+  logic            [ CS_SEC_W-1:0] sec_index_d;
+  logic            [ CS_SEC_W-1:0] sec_index_q;
+  logic            [CS_LFSR_W-1:0] reg_a_d;
+  logic            [CS_LFSR_W-1:0] reg_a_q;
+  logic            [CS_LFSR_W-1:0] reg_b_d;
+  logic            [CS_LFSR_W-1:0] reg_b_q;
 
-  logic            [ CS_BLOCK-1:0]                near_primary;
-  logic            [ CS_BLOCK-1:0]                near_secondary;
-  logic            [ CS_BLOCK-1:0]                near_primary_start;
-  logic            [ CS_BLOCK-1:0]                near_secondary_start;
-  sn_cs_state_t                                   near_step;
-  sn_cs_state_t                                   near_block;
+  function automatic logic reached(input logic [CS_CHIP_W-1:0] distance,
+                                  input logic [CS_ADVANCE_W-1:0] count);
+    return (distance != '0) && (distance <= CS_CHIP_W'(count));
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Events of the window
+  // ---------------------------------------------------------------------------
+  // A wrap and each register's restart fall at most once in any 16 chips, and
+  // every distance is at least 1 while a generator runs, so the event at
+  // window chip k is found by comparing a distance with k.
+  logic [CS_WINDOW-1:0] wrap_at;
+  logic [CS_WINDOW-1:1] restart_a_at;
+  logic [CS_WINDOW-1:1] restart_b_at;
+  logic [CS_WINDOW-1:0] wrapped;
+
+  always_comb begin
+    for (int k = 0; k < CS_WINDOW; k++) begin
+      wrap_at[k] = (k != 0) && (distance_q.wrap == CS_CHIP_W'(k));
+      wrapped[k] = (k != 0) && (distance_q.wrap <= CS_CHIP_W'(k));
+    end
+    for (int k = 1; k < CS_WINDOW; k++) begin
+      restart_a_at[k] = (distance_q.restart_a == CS_CHIP_W'(k));
+      restart_b_at[k] = (distance_q.restart_b == CS_CHIP_W'(k));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Near chain, chips 0..7 and the register states after 0..8 steps
+  // ---------------------------------------------------------------------------
+  logic [CS_BLOCK:0][CS_LFSR_W-1:0] near_a;
+  logic [CS_BLOCK:0][CS_LFSR_W-1:0] near_b;
+  logic [ CS_BLOCK-1:0]             near_primary;
 
   sn_cs_block u_near (
-      .cfg_i            (cfg_i),
-      .chip_i           (chip_q),
-      .distance_i       (distance_q),
-      .sec_index_i      (sec_index_q),
-      .reg_a_i          (reg_a_q),
-      .reg_b_i          (reg_b_q),
-      .steps_i          (steps_i),
-      .primary_o        (near_primary),
-      .secondary_o      (near_secondary),
-      .primary_start_o  (near_primary_start),
-      .secondary_start_o(near_secondary_start),
-      .step_o           (near_step),
-      .block_o          (near_block)
+      .taps_a_i   (cfg_i.taps_a),
+      .taps_b_i   (cfg_i.taps_b),
+      .start_a_i  (cfg_i.start_a),
+      .start_b_i  (cfg_i.start_b),
+      .reg_a_i    (reg_a_q),
+      .reg_b_i    (reg_b_q),
+      .restart_a_i(restart_a_at[CS_BLOCK:1]),
+      .restart_b_i(restart_b_at[CS_BLOCK:1]),
+      .reg_a_o    (near_a),
+      .reg_b_o    (near_b),
+      .primary_o  (near_primary)
   );
+
+  // ---------------------------------------------------------------------------
+  // State after the requested steps
+  // ---------------------------------------------------------------------------
+  logic [    CS_SEC_W-1:0] sec_index_next;
+  logic [CS_ADVANCE_W-1:0] wrap_beyond;
+  logic [   CS_CHIP_W-1:0] first_a;
+  logic [   CS_CHIP_W-1:0] first_b;
+
+  assign sec_index_next = ((32'(sec_index_q) + 1) >= 32'(cfg_i.sec_length)) ? '0 :
+      sec_index_q + CS_SEC_W'(1);
+  assign wrap_beyond = steps_i - CS_ADVANCE_W'(distance_q.wrap);
+  assign first_a = (cfg_i.restart_a != '0) ? cfg_i.restart_a : cfg_i.period;
+  assign first_b = (cfg_i.restart_b != '0) ? cfg_i.restart_b : cfg_i.period;
 
   always_comb begin
     chip_d      = chip_q;
@@ -89,11 +133,22 @@ module sn_cs_generator
       reg_a_d     = load_record_i.reg_a;
       reg_b_d     = load_record_i.reg_b;
     end else if (steps_i != '0) begin
-      chip_d      = near_step.chip;
-      distance_d  = near_step.distance;
-      sec_index_d = near_step.sec_index;
-      reg_a_d     = is_lfsr ? near_step.reg_a : '0;
-      reg_b_d     = is_lfsr ? near_step.reg_b : '0;
+      reg_a_d = is_lfsr ? near_a[steps_i] : '0;
+      reg_b_d = is_lfsr ? near_b[steps_i] : '0;
+      if (reached(distance_q.wrap, steps_i)) begin
+        chip_d               = CS_CHIP_W'(wrap_beyond);
+        sec_index_d          = sec_index_next;
+        distance_d.wrap      = cfg_i.period - CS_CHIP_W'(wrap_beyond);
+        distance_d.restart_a = first_a - CS_CHIP_W'(wrap_beyond);
+        distance_d.restart_b = first_b - CS_CHIP_W'(wrap_beyond);
+      end else begin
+        chip_d               = chip_q + CS_CHIP_W'(steps_i);
+        distance_d.wrap      = distance_q.wrap - CS_CHIP_W'(steps_i);
+        distance_d.restart_a = (reached(distance_q.restart_a, steps_i) ? distance_q.wrap :
+            distance_q.restart_a) - CS_CHIP_W'(steps_i);
+        distance_d.restart_b = (reached(distance_q.restart_b, steps_i) ? distance_q.wrap :
+            distance_q.restart_b) - CS_CHIP_W'(steps_i);
+      end
     end
   end
 
@@ -110,6 +165,27 @@ module sn_cs_generator
       sec_index_q <= sec_index_d;
       reg_a_q     <= reg_a_d;
       reg_b_q     <= reg_b_d;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Flags and secondary chips of the whole window
+  // ---------------------------------------------------------------------------
+  logic                 sec_chip;
+  logic                 sec_chip_next;
+  logic [CS_WINDOW-1:0] secondary;
+  logic [CS_WINDOW-1:0] primary_start;
+  logic [CS_WINDOW-1:0] secondary_start;
+
+  assign sec_chip      = cfg_i.sec_bits[sec_index_q];
+  assign sec_chip_next = cfg_i.sec_bits[sec_index_next];
+
+  always_comb begin
+    for (int k = 0; k < CS_WINDOW; k++) begin
+      secondary[k]       = wrapped[k] ? sec_chip_next : sec_chip;
+      primary_start[k]   = (k == 0) ? (chip_q == '0) : wrap_at[k];
+      secondary_start[k] = primary_start[k] &&
+          ((wrapped[k] ? sec_index_next : sec_index_q) == '0);
     end
   end
 
@@ -167,45 +243,45 @@ module sn_cs_generator
   end
 
   // ---------------------------------------------------------------------------
-  // Window stage 1, chips 0..7 and the state eight chips on
+  // Window stage 1, chips 0..7 and the registers eight chips on
   // ---------------------------------------------------------------------------
-  logic            [CS_CHIP_W-1:0] far_chip_q;
-  sn_cs_distance_t                 far_distance_q;
-  logic            [ CS_SEC_W-1:0] far_sec_index_q;
-  logic            [CS_LFSR_W-1:0] far_reg_a_q;
-  logic            [CS_LFSR_W-1:0] far_reg_b_q;
-  logic            [ CS_BLOCK-1:0] near_chip_q;
-  logic            [ CS_BLOCK-1:0] near_primary_start_q;
-  logic            [ CS_BLOCK-1:0] near_secondary_start_q;
-  logic            [ CS_BLOCK-1:0] far_memory_q;
-  logic            [ CS_BLOCK-1:0] near_source;
-  logic                            enabled_q;
+  logic [CS_LFSR_W-1:0] far_reg_a_q;
+  logic [CS_LFSR_W-1:0] far_reg_b_q;
+  logic [ CS_BLOCK-1:0] far_restart_a_q;
+  logic [ CS_BLOCK-1:0] far_restart_b_q;
+  logic [ CS_BLOCK-1:0] far_secondary_q;
+  logic [ CS_BLOCK-1:0] far_memory_q;
+  logic [ CS_BLOCK-1:0] near_chip_q;
+  logic [CS_WINDOW-1:0] primary_start_q;
+  logic [CS_WINDOW-1:0] secondary_start_q;
+  logic [ CS_BLOCK-1:0] near_source;
+  logic                 enabled_q;
 
   assign near_source = is_memory ? memory_chip[CS_BLOCK-1:0] : near_primary;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      far_chip_q             <= '0;
-      far_distance_q         <= '0;
-      far_sec_index_q        <= '0;
-      far_reg_a_q            <= '0;
-      far_reg_b_q            <= '0;
-      near_chip_q            <= '0;
-      near_primary_start_q   <= '0;
-      near_secondary_start_q <= '0;
-      far_memory_q           <= '0;
-      enabled_q              <= 1'b0;
+      far_reg_a_q       <= '0;
+      far_reg_b_q       <= '0;
+      far_restart_a_q   <= '0;
+      far_restart_b_q   <= '0;
+      far_secondary_q   <= '0;
+      far_memory_q      <= '0;
+      near_chip_q       <= '0;
+      primary_start_q   <= '0;
+      secondary_start_q <= '0;
+      enabled_q         <= 1'b0;
     end else begin
-      far_chip_q             <= near_block.chip;
-      far_distance_q         <= near_block.distance;
-      far_sec_index_q        <= near_block.sec_index;
-      far_reg_a_q            <= near_block.reg_a;
-      far_reg_b_q            <= near_block.reg_b;
-      near_chip_q            <= near_source ^ near_secondary;
-      near_primary_start_q   <= near_primary_start;
-      near_secondary_start_q <= near_secondary_start;
-      far_memory_q           <= memory_chip[CS_WINDOW-1:CS_BLOCK];
-      enabled_q              <= is_lfsr || is_memory;
+      far_reg_a_q       <= near_a[CS_BLOCK];
+      far_reg_b_q       <= near_b[CS_BLOCK];
+      far_restart_a_q   <= {1'b0, restart_a_at[CS_WINDOW-1:CS_BLOCK+1]};
+      far_restart_b_q   <= {1'b0, restart_b_at[CS_WINDOW-1:CS_BLOCK+1]};
+      far_secondary_q   <= secondary[CS_WINDOW-1:CS_BLOCK];
+      far_memory_q      <= memory_chip[CS_WINDOW-1:CS_BLOCK];
+      near_chip_q       <= near_source ^ secondary[CS_BLOCK-1:0];
+      primary_start_q   <= primary_start;
+      secondary_start_q <= secondary_start;
+      enabled_q         <= is_lfsr || is_memory;
     end
   end
 
@@ -213,27 +289,22 @@ module sn_cs_generator
   // Window stage 2, chips 8..15
   // ---------------------------------------------------------------------------
   logic [CS_BLOCK-1:0] far_primary;
-  logic [CS_BLOCK-1:0] far_secondary;
-  logic [CS_BLOCK-1:0] far_primary_start;
-  logic [CS_BLOCK-1:0] far_secondary_start;
   logic [CS_BLOCK-1:0] far_source;
 
-  // The far block's advanced states are not needed, only its chips and flags
+  // Only the chips of the far chain are needed, not its register states
   // verilator lint_off PINCONNECTEMPTY
   sn_cs_block u_far (
-      .cfg_i            (cfg_i),
-      .chip_i           (far_chip_q),
-      .distance_i       (far_distance_q),
-      .sec_index_i      (far_sec_index_q),
-      .reg_a_i          (far_reg_a_q),
-      .reg_b_i          (far_reg_b_q),
-      .steps_i          ('0),
-      .primary_o        (far_primary),
-      .secondary_o      (far_secondary),
-      .primary_start_o  (far_primary_start),
-      .secondary_start_o(far_secondary_start),
-      .step_o           (),
-      .block_o          ()
+      .taps_a_i   (cfg_i.taps_a),
+      .taps_b_i   (cfg_i.taps_b),
+      .start_a_i  (cfg_i.start_a),
+      .start_b_i  (cfg_i.start_b),
+      .reg_a_i    (far_reg_a_q),
+      .reg_b_i    (far_reg_b_q),
+      .restart_a_i(far_restart_a_q),
+      .restart_b_i(far_restart_b_q),
+      .reg_a_o    (),
+      .reg_b_o    (),
+      .primary_o  (far_primary)
   );
   // verilator lint_on PINCONNECTEMPTY
 
@@ -249,9 +320,9 @@ module sn_cs_generator
       primary_start_o   <= '0;
       secondary_start_o <= '0;
     end else begin
-      chip_o            <= {far_source ^ far_secondary, near_chip_q};
-      primary_start_o   <= {far_primary_start, near_primary_start_q};
-      secondary_start_o <= {far_secondary_start, near_secondary_start_q};
+      chip_o            <= {far_source ^ far_secondary_q, near_chip_q};
+      primary_start_o   <= primary_start_q;
+      secondary_start_o <= secondary_start_q;
     end
   end
 
