@@ -3,10 +3,15 @@
 // =============================================================================
 `include "sn_assert.svh"
 
+// With BANK_FLOPS set, the read data of every macro is registered before the
+// bank select, so rdata_o follows a read by two clocks instead of one. Users of
+// arrays deeper than one macro set it where the macro access and the select do
+// not fit in one clock.
 module sn_ram_sp #(
-    parameter  int unsigned WORDS  = 256,
-    parameter  int unsigned WIDTH  = 64,
-    localparam int unsigned ADDR_W = (WORDS > 1) ? $clog2(WORDS) : 1
+    parameter  int unsigned WORDS      = 256,
+    parameter  int unsigned WIDTH      = 64,
+    parameter  bit          BANK_FLOPS = 1'b0,
+    localparam int unsigned ADDR_W     = (WORDS > 1) ? $clog2(WORDS) : 1
 ) (
     input  logic              clk_i,
     input  logic              req_i,
@@ -34,7 +39,17 @@ module sn_ram_sp #(
     end
   end
 
-  assign rdata_o = rdata_q;
+  if (BANK_FLOPS) begin : g_late
+    logic [WIDTH-1:0] rdata_late_q;
+
+    always_ff @(posedge clk_i) begin
+      rdata_late_q <= rdata_q;
+    end
+
+    assign rdata_o = rdata_late_q;
+  end else begin : g_early
+    assign rdata_o = rdata_q;
+  end
 
 `else
 
@@ -103,11 +118,32 @@ module sn_ram_sp #(
     end
   end
 
+  logic [BANKS-1:0]            select_bank;
+  logic [BANKS-1:0][PAD_W-1:0] select_rdata;
+
+  // Bank flops take every macro output unconditionally, so no gate lies
+  // between the macro and its flop
+  if (BANK_FLOPS) begin : g_bank_flops
+    logic [BANKS-1:0]            read_bank_late_q;
+    logic [BANKS-1:0][PAD_W-1:0] bank_rdata_q;
+
+    always_ff @(posedge clk_i) begin
+      read_bank_late_q <= read_bank_q;
+      bank_rdata_q     <= bank_rdata;
+    end
+
+    assign select_bank  = read_bank_late_q;
+    assign select_rdata = bank_rdata_q;
+  end else begin : g_bank_direct
+    assign select_bank  = read_bank_q;
+    assign select_rdata = bank_rdata;
+  end
+
   always_comb begin
     logic [PAD_W-1:0] selected;
     selected = '0;
     for (int unsigned b = 0; b < BANKS; b++) begin
-      selected = selected | (bank_rdata[b] & {PAD_W{read_bank_q[b]}});
+      selected = selected | (select_rdata[b] & {PAD_W{select_bank[b]}});
     end
     rdata_o = WIDTH'(selected);
   end

@@ -77,9 +77,12 @@ module sn_cs_code_ram
     end
   end
 
+  // The code SRAM is two or three macros deep, and their 9.0 ns access leaves
+  // no room for the bank select, so every macro output is registered first
   sn_ram_sp #(
-      .WORDS(CODE_WORDS),
-      .WIDTH(CS_WORD_W)
+      .WORDS     (CODE_WORDS),
+      .WIDTH     (CS_WORD_W),
+      .BANK_FLOPS(1'b1)
   ) u_ram (
       .clk_i  (clk_i),
       .req_i  (ram_req),
@@ -91,15 +94,18 @@ module sn_cs_code_ram
   );
 
   // ---------------------------------------------------------------------------
-  // Lane responses
+  // Lane responses, read data two clocks after the grant
   // ---------------------------------------------------------------------------
+  logic [NUM_LANES-1:0] lane_access_q;
   logic [NUM_LANES-1:0] lane_rvalid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      lane_access_q <= '0;
       lane_rvalid_q <= '0;
     end else begin
-      lane_rvalid_q <= lane_grant;
+      lane_access_q <= lane_grant;
+      lane_rvalid_q <= lane_access_q;
     end
   end
 
@@ -114,11 +120,10 @@ module sn_cs_code_ram
   // ---------------------------------------------------------------------------
   // Host write and acquisition read
   // ---------------------------------------------------------------------------
-  logic                 acq_pending_q;
-  logic                 acq_error_q;
-  logic                 acq_rvalid_q;
-  logic                 acq_rerror_q;
-  logic [CS_WORD_W-1:0] acq_rdata_q;
+  logic acq_pending_q;
+  logic acq_error_q;
+  logic acq_rvalid_q;
+  logic acq_rerror_q;
 
   assign host_rsp_o.ready = host_slot;
   assign host_rsp_o.error = host_slot && !host_ok;
@@ -129,24 +134,21 @@ module sn_cs_code_ram
       acq_error_q   <= 1'b0;
       acq_rvalid_q  <= 1'b0;
       acq_rerror_q  <= 1'b0;
-      acq_rdata_q   <= '0;
     end else begin
       acq_pending_q <= acq_slot;
       acq_error_q   <= acq_slot && !acq_ok;
       acq_rvalid_q  <= acq_pending_q;
       acq_rerror_q  <= acq_error_q;
-      if (acq_pending_q) begin
-        acq_rdata_q <= acq_error_q ? '0 : ram_rdata;
-      end
     end
   end
 
+  // The read data is valid with rvalid only, as later slots read the SRAM again
   always_comb begin
     acq_rsp_o        = '0;
     acq_rsp_o.ready  = acq_slot;
     acq_rsp_o.rvalid = acq_rvalid_q;
     acq_rsp_o.error  = acq_rerror_q;
-    acq_rsp_o.rdata  = acq_rdata_q;
+    acq_rsp_o.rdata  = (acq_rvalid_q && !acq_rerror_q) ? ram_rdata : '0;
   end
 
   // ---------------------------------------------------------------------------

@@ -91,17 +91,31 @@ module sn_cs_engine
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      active_words_q <= '0;
       active_valid_q <= 1'b0;
     end else if (start) begin
-      // A start without a restored context only retires the active one
-      active_words_q <= next_loaded_q ? next_words_q : '0;
       active_valid_q <= next_loaded_q;
     end
   end
 
-  assign active_cfg = sn_cs_decode(active_words_q);
-  assign next_cfg   = sn_cs_decode(next_words_q);
+  // A start without a restored context only retires the active one. Its words
+  // stay, and the cleared valid turns every generator off.
+  always_ff @(posedge clk_i) begin
+    if (start && next_loaded_q) begin
+      active_words_q <= next_words_q;
+    end
+  end
+
+  always_comb begin
+    active_cfg = sn_cs_decode(active_words_q);
+    if (!active_valid_q) begin
+      active_cfg.interleave = 1'b0;
+      for (int g = 0; g < CS_GENS; g++) begin
+        active_cfg.gen[g].mode = CS_MODE_OFF;
+      end
+    end
+  end
+
+  assign next_cfg = sn_cs_decode(next_words_q);
 
   // ---------------------------------------------------------------------------
   // Restored records, a cleared started bit means the code start
@@ -112,10 +126,11 @@ module sn_cs_engine
 
   assign restored = next_state_q;
 
-  // Position of the next context, valid from its last beat on
-  logic [CS_GENS-1:0][CS_CHIP_W-1:0] restored_chip;
+  // Position of the next context for the fetch buffers, valid from its last
+  // beat on
+  logic [1:0][CS_CHIP_W-1:0] restored_chip;
 
-  for (genvar g = 0; g < CS_GENS; g++) begin : g_restored_chip
+  for (genvar g = 0; g < 2; g++) begin : g_restored_chip
     assign restored_chip[g] = restored[g].started ? restored[g].chip : '0;
   end
 
@@ -149,25 +164,6 @@ module sn_cs_engine
           load_record[g].reg_a = '0;
           load_record[g].reg_b = '0;
         end
-      end
-    end
-  end
-
-  // Distances of the next context are taken when its last beat arrives, one
-  // clock ahead of the earliest start, to keep the subtractions off the start
-  sn_cs_distance_t [CS_GENS-1:0] load_distance_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      load_distance_q <= '0;
-    end else if (arm) begin
-      for (int g = 0; g < CS_GENS; g++) begin
-        load_distance_q[g] <= sn_cs_distance(
-            next_cfg.gen[g].period,
-            next_cfg.gen[g].restart_a,
-            next_cfg.gen[g].restart_b,
-            restored_chip[g]
-        );
       end
     end
   end
@@ -272,7 +268,6 @@ module sn_cs_engine
         .cfg_i            (active_cfg.gen[g]),
         .load_i           (start),
         .load_record_i    (load_record[g]),
-        .load_distance_i  (load_distance_q[g]),
         .steps_i          (start ? '0 : steps[g]),
         .word_current_i   (gen_word_current),
         .word_next_i      (gen_word_next),

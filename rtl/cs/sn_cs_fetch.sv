@@ -41,7 +41,7 @@ module sn_cs_fetch
   logic                                                               inflight_drop_q;
   logic                                                               arrived_q;
   logic                                                               arrived_buffer_q;
-  logic                                  [CS_WORD_W-1:0]              arrived_word_q;
+  logic                                  [CS_WORD_W-1:0]              arrived_word;
 
   logic                                                               standby;
 
@@ -93,11 +93,12 @@ module sn_cs_fetch
   logic returned;
 
   assign granted  = fetch_req_o.valid && fetch_rsp_i.grant;
-  assign returned = fetch_rsp_i.rvalid && inflight_q && !inflight_drop_q &&
-      !(arm_i && (inflight_buffer_q == standby)) && !(start_i && (inflight_buffer_q == active_q));
+  assign returned = inflight_q && !inflight_drop_q && !(arm_i && (inflight_buffer_q == standby)) &&
+      !(start_i && (inflight_buffer_q == active_q));
 
-  // The word is registered on arrival and enters its buffer a clock later,
-  // because the SRAM access time leaves no room for the buffer's write select.
+  // The word arrives from the SRAM's bank flops a clock after the access and
+  // enters its buffer a clock later, because the bank select leaves no room for
+  // the buffer's write select
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       arrived_q        <= 1'b0;
@@ -108,9 +109,7 @@ module sn_cs_fetch
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    arrived_word_q <= fetch_rsp_i.rdata;
-  end
+  assign arrived_word = fetch_rsp_i.rdata;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -172,7 +171,7 @@ module sn_cs_fetch
   always_ff @(posedge clk_i) begin
     if (arrived_q) begin
       data_q[arrived_buffer_q][head_q[arrived_buffer_q]+SLOT_W'(count_q[arrived_buffer_q])] <=
-          arrived_word_q;
+          arrived_word;
     end
   end
 
@@ -181,9 +180,9 @@ module sn_cs_fetch
   logic arriving;
 
   assign arriving = arrived_q && (arrived_buffer_q == active_q);
-  assign word_current_o = (arriving && (count_q[active_q] == '0)) ? arrived_word_q :
+  assign word_current_o = (arriving && (count_q[active_q] == '0)) ? arrived_word :
       data_q[active_q][head_q[active_q]];
-  assign word_next_o = (arriving && (count_q[active_q] == COUNT_W'(1))) ? arrived_word_q :
+  assign word_next_o = (arriving && (count_q[active_q] == COUNT_W'(1))) ? arrived_word :
       data_q[active_q][head_q[active_q]+SLOT_W'(1)];
   assign words_o = count_q[active_q] + COUNT_W'(arriving);
 
@@ -196,7 +195,8 @@ module sn_cs_fetch
   assign room = (count_q[arrived_buffer_q] < COUNT_W'(CS_FIFO_WORDS));
 
   `SN_ASSERT(NoOverflow, arrived_q |-> room)
-  `SN_ASSERT(DataOnlyWhenAsked, fetch_rsp_i.rvalid |-> inflight_q)
+  `SN_ASSERT(DataOnlyWhenAsked, fetch_rsp_i.rvalid |-> $past(inflight_q))
+  `SN_ASSERT(DataWithArrival, arrived_q |-> fetch_rsp_i.rvalid)
   `SN_ASSERT(GrantOnlyWhenAsked, fetch_rsp_i.grant |-> fetch_req_o.valid)
   `SN_ASSERT(NoArmAndStart, !(arm_i && start_i))
   `SN_ASSERT_KNOWN(RequestKnown, fetch_req_o.valid)

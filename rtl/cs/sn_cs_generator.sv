@@ -15,7 +15,6 @@ module sn_cs_generator
     input  sn_cs_gen_cfg_t                     cfg_i,
     input  logic                               load_i,
     input  sn_cs_record_t                      load_record_i,
-    input  sn_cs_distance_t                    load_distance_i,
     input  logic            [CS_ADVANCE_W-1:0] steps_i,
     input  logic            [   CS_WORD_W-1:0] word_current_i,
     input  logic            [   CS_WORD_W-1:0] word_next_i,
@@ -28,7 +27,8 @@ module sn_cs_generator
     output logic            [   CS_WINDOW-1:0] secondary_start_o
 );
 
-  localparam int unsigned POS_W = CS_OFFSET_W + 1;
+  localparam int unsigned POS_W    = CS_OFFSET_W + 1;
+  localparam int unsigned WINDOW_W = $clog2(CS_WINDOW);
 
   // The started and slot bits of a record are resolved by the engine, and the
   // memory base by the fetch buffers
@@ -47,28 +47,43 @@ module sn_cs_generator
   // ---------------------------------------------------------------------------
   // Generator state
   // ---------------------------------------------------------------------------
-  logic            [CS_CHIP_W-1:0] chip_d;
-  logic            [CS_CHIP_W-1:0] chip_q;
-  sn_cs_distance_t                 distance_d;
-  sn_cs_distance_t                 distance_q;
-  logic            [ CS_SEC_W-1:0] sec_index_d;
-  logic            [ CS_SEC_W-1:0] sec_index_q;
-  logic            [CS_LFSR_W-1:0] reg_a_d;
-  logic            [CS_LFSR_W-1:0] reg_a_q;
-  logic            [CS_LFSR_W-1:0] reg_b_d;
-  logic            [CS_LFSR_W-1:0] reg_b_q;
+  logic [CS_CHIP_W-1:0] chip_d;
+  logic [CS_CHIP_W-1:0] chip_q;
+  logic [ CS_SEC_W-1:0] sec_index_d;
+  logic [ CS_SEC_W-1:0] sec_index_q;
+  logic [CS_LFSR_W-1:0] reg_a_d;
+  logic [CS_LFSR_W-1:0] reg_a_q;
+  logic [CS_LFSR_W-1:0] reg_b_d;
+  logic [CS_LFSR_W-1:0] reg_b_q;
 
-  function automatic logic reached(input logic [CS_CHIP_W-1:0] distance,
-                                  input logic [CS_ADVANCE_W-1:0] count);
-    return (distance != '0) && (distance <= CS_CHIP_W'(count));
-  endfunction
+  // ---------------------------------------------------------------------------
+  // Distances to the wrap and to each register's restart
+  // ---------------------------------------------------------------------------
+  // The distances are taken from the position and the configuration in every
+  // clock, so they need neither registers nor a computation at restore.
+  logic [CS_CHIP_W-1:0] to_wrap;
+  logic [  CS_CHIP_W:0] to_restart_a;
+  logic [  CS_CHIP_W:0] to_restart_b;
+  logic                 near_wrap;
+  logic                 near_restart_a;
+  logic                 near_restart_b;
+
+  assign to_wrap        = cfg_i.period - chip_q;
+  assign to_restart_a   = {1'b0, cfg_i.restart_a} - {1'b0, chip_q};
+  assign to_restart_b   = {1'b0, cfg_i.restart_b} - {1'b0, chip_q};
+
+  // Only distances below the window length can mark a window chip
+  assign near_wrap      = (to_wrap[CS_CHIP_W-1:WINDOW_W] == '0);
+  assign near_restart_a = (cfg_i.restart_a != '0) &&
+      (to_restart_a[CS_CHIP_W:WINDOW_W] == '0);
+  assign near_restart_b = (cfg_i.restart_b != '0) &&
+      (to_restart_b[CS_CHIP_W:WINDOW_W] == '0);
 
   // ---------------------------------------------------------------------------
   // Events of the window
   // ---------------------------------------------------------------------------
   // A wrap and each register's restart fall at most once in any 16 chips, and
-  // every distance is at least 1 while a generator runs, so the event at
-  // window chip k is found by comparing a distance with k.
+  // a register also restarts at the wrap.
   logic [CS_WINDOW-1:0] wrap_at;
   logic [CS_WINDOW-1:1] restart_a_at;
   logic [CS_WINDOW-1:1] restart_b_at;
@@ -76,12 +91,15 @@ module sn_cs_generator
 
   always_comb begin
     for (int k = 0; k < CS_WINDOW; k++) begin
-      wrap_at[k] = (k != 0) && (distance_q.wrap == CS_CHIP_W'(k));
-      wrapped[k] = (k != 0) && (distance_q.wrap <= CS_CHIP_W'(k));
+      wrap_at[k] = (k != 0) && near_wrap && (to_wrap[WINDOW_W-1:0] == WINDOW_W'(k));
+      wrapped[k] = (k != 0) && near_wrap && (to_wrap[WINDOW_W-1:0] <= WINDOW_W'(k)) &&
+          (to_wrap != '0);
     end
     for (int k = 1; k < CS_WINDOW; k++) begin
-      restart_a_at[k] = (distance_q.restart_a == CS_CHIP_W'(k));
-      restart_b_at[k] = (distance_q.restart_b == CS_CHIP_W'(k));
+      restart_a_at[k] = wrap_at[k] || (near_restart_a &&
+          (to_restart_a[WINDOW_W-1:0] == WINDOW_W'(k)));
+      restart_b_at[k] = wrap_at[k] || (near_restart_b &&
+          (to_restart_b[WINDOW_W-1:0] == WINDOW_W'(k)));
     end
   end
 
@@ -111,43 +129,31 @@ module sn_cs_generator
   // ---------------------------------------------------------------------------
   logic [    CS_SEC_W-1:0] sec_index_next;
   logic [CS_ADVANCE_W-1:0] wrap_beyond;
-  logic [   CS_CHIP_W-1:0] first_a;
-  logic [   CS_CHIP_W-1:0] first_b;
+  logic                    wrap_reached;
 
   assign sec_index_next = ((32'(sec_index_q) + 1) >= 32'(cfg_i.sec_length)) ? '0 :
       sec_index_q + CS_SEC_W'(1);
-  assign wrap_beyond = steps_i - CS_ADVANCE_W'(distance_q.wrap);
-  assign first_a = (cfg_i.restart_a != '0) ? cfg_i.restart_a : cfg_i.period;
-  assign first_b = (cfg_i.restart_b != '0) ? cfg_i.restart_b : cfg_i.period;
+  assign wrap_beyond = steps_i - CS_ADVANCE_W'(to_wrap);
+  assign wrap_reached = (to_wrap != '0) && (to_wrap <= CS_CHIP_W'(steps_i));
 
   always_comb begin
     chip_d      = chip_q;
-    distance_d  = distance_q;
     sec_index_d = sec_index_q;
     reg_a_d     = reg_a_q;
     reg_b_d     = reg_b_q;
     if (load_i) begin
       chip_d      = load_record_i.chip;
-      distance_d  = load_distance_i;
       sec_index_d = load_record_i.sec_index;
       reg_a_d     = load_record_i.reg_a;
       reg_b_d     = load_record_i.reg_b;
     end else if (steps_i != '0) begin
       reg_a_d = is_lfsr ? near_a[steps_i] : '0;
       reg_b_d = is_lfsr ? near_b[steps_i] : '0;
-      if (reached(distance_q.wrap, steps_i)) begin
-        chip_d               = CS_CHIP_W'(wrap_beyond);
-        sec_index_d          = sec_index_next;
-        distance_d.wrap      = cfg_i.period - CS_CHIP_W'(wrap_beyond);
-        distance_d.restart_a = first_a - CS_CHIP_W'(wrap_beyond);
-        distance_d.restart_b = first_b - CS_CHIP_W'(wrap_beyond);
+      if (wrap_reached) begin
+        chip_d      = CS_CHIP_W'(wrap_beyond);
+        sec_index_d = sec_index_next;
       end else begin
-        chip_d               = chip_q + CS_CHIP_W'(steps_i);
-        distance_d.wrap      = distance_q.wrap - CS_CHIP_W'(steps_i);
-        distance_d.restart_a = (reached(distance_q.restart_a, steps_i) ? distance_q.wrap :
-            distance_q.restart_a) - CS_CHIP_W'(steps_i);
-        distance_d.restart_b = (reached(distance_q.restart_b, steps_i) ? distance_q.wrap :
-            distance_q.restart_b) - CS_CHIP_W'(steps_i);
+        chip_d = chip_q + CS_CHIP_W'(steps_i);
       end
     end
   end
@@ -155,13 +161,11 @@ module sn_cs_generator
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       chip_q      <= '0;
-      distance_q  <= '0;
       sec_index_q <= '0;
       reg_a_q     <= '0;
       reg_b_q     <= '0;
     end else begin
       chip_q      <= chip_d;
-      distance_q  <= distance_d;
       sec_index_q <= sec_index_d;
       reg_a_q     <= reg_a_d;
       reg_b_q     <= reg_b_d;
@@ -173,19 +177,22 @@ module sn_cs_generator
   // ---------------------------------------------------------------------------
   logic                 sec_chip;
   logic                 sec_chip_next;
+  logic                 sec_first;
+  logic                 sec_first_next;
   logic [CS_WINDOW-1:0] secondary;
   logic [CS_WINDOW-1:0] primary_start;
   logic [CS_WINDOW-1:0] secondary_start;
 
-  assign sec_chip      = cfg_i.sec_bits[sec_index_q];
-  assign sec_chip_next = cfg_i.sec_bits[sec_index_next];
+  assign sec_chip       = cfg_i.sec_bits[sec_index_q];
+  assign sec_chip_next  = cfg_i.sec_bits[sec_index_next];
+  assign sec_first      = (sec_index_q == '0);
+  assign sec_first_next = (sec_index_next == '0);
 
   always_comb begin
     for (int k = 0; k < CS_WINDOW; k++) begin
       secondary[k]       = wrapped[k] ? sec_chip_next : sec_chip;
       primary_start[k]   = (k == 0) ? (chip_q == '0) : wrap_at[k];
-      secondary_start[k] = primary_start[k] &&
-          ((wrapped[k] ? sec_index_next : sec_index_q) == '0);
+      secondary_start[k] = primary_start[k] && (wrapped[k] ? sec_first_next : sec_first);
     end
   end
 
@@ -329,20 +336,16 @@ module sn_cs_generator
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
-  logic            running;
-  logic            words_cover;
-  sn_cs_distance_t distance_expected;
+  logic running;
+  logic words_cover;
 
   assign running = (cfg_i.mode != CS_MODE_OFF) && !load_i;
   assign words_cover       = (words_i >= 3'd2) || ((words_i == 3'd1) &&
       ((POS_W'(offset) + POS_W'(CS_WINDOW - 1)) < segment));
-  assign distance_expected = sn_cs_distance(cfg_i.period, cfg_i.restart_a, cfg_i.restart_b, chip_q);
 
   `SN_ASSERT_KNOWN(StepsKnown, steps_i)
   `SN_ASSERT(StepsInRange, 32'(steps_i) <= CS_MAX_ADVANCE)
   `SN_ASSERT(ChipInPeriod, running |-> (chip_q < cfg_i.period))
-  `SN_ASSERT(WrapDistance, running |-> (distance_q.wrap == distance_expected.wrap))
-  `SN_ASSERT(RestartDistance, running && is_lfsr |-> (distance_q == distance_expected))
   `SN_ASSERT(SecondaryInRange,
              running && (cfg_i.sec_length > 1) |-> (sec_index_q < cfg_i.sec_length))
   `SN_ASSERT(MemoryWordsCover, is_memory && words_checked_i |-> words_cover)

@@ -95,22 +95,6 @@ package sn_cs_pkg;
     sn_cs_gen_cfg_t [CS_GENS-1:0] gen;
   } sn_cs_cfg_t;
 
-  // Chips to the next wrap and to the next restart of each register
-  typedef struct packed {
-    logic [CS_CHIP_W-1:0] wrap;
-    logic [CS_CHIP_W-1:0] restart_a;
-    logic [CS_CHIP_W-1:0] restart_b;
-  } sn_cs_distance_t;
-
-  // Generator position after a number of steps
-  typedef struct packed {
-    logic [CS_CHIP_W-1:0] chip;
-    sn_cs_distance_t      distance;
-    logic [CS_SEC_W-1:0]  sec_index;
-    logic [CS_LFSR_W-1:0] reg_a;
-    logic [CS_LFSR_W-1:0] reg_b;
-  } sn_cs_state_t;
-
   // ---------------------------------------------------------------------------
   // Saved generator record, one per generator in lane context beats 3..4
   // ---------------------------------------------------------------------------
@@ -200,23 +184,6 @@ package sn_cs_pkg;
   function automatic logic [CS_LFSR_W-1:0] sn_cs_galois(input logic [CS_LFSR_W-1:0] state,
                                                         input logic [CS_LFSR_W-1:0] taps);
     return (state >> 1) ^ (state[0] ? taps : '0);
-  endfunction
-
-  // Distances of a restored position, a restart at or behind it counts from the wrap
-  function automatic sn_cs_distance_t sn_cs_distance(
-      input logic [CS_CHIP_W-1:0] period, input logic [CS_CHIP_W-1:0] restart_a,
-      input logic [CS_CHIP_W-1:0] restart_b, input logic [CS_CHIP_W-1:0] chip);
-    sn_cs_distance_t distance;
-    distance.wrap      = period - chip;
-    distance.restart_a = distance.wrap;
-    distance.restart_b = distance.wrap;
-    if ((restart_a != '0) && (restart_a > chip)) begin
-      distance.restart_a = restart_a - chip;
-    end
-    if ((restart_b != '0) && (restart_b > chip)) begin
-      distance.restart_b = restart_b - chip;
-    end
-    return distance;
   endfunction
 
   // ---------------------------------------------------------------------------

@@ -2,9 +2,10 @@
 // sn_ram_sp_bench.sv : random masked traffic against one RAM
 // =============================================================================
 module sn_ram_sp_bench #(
-    parameter int unsigned WORDS  = 256,
-    parameter int unsigned WIDTH  = 64,
-    parameter int unsigned CYCLES = 20000
+    parameter int unsigned WORDS      = 256,
+    parameter int unsigned WIDTH      = 64,
+    parameter bit          BANK_FLOPS = 1'b0,
+    parameter int unsigned CYCLES     = 20000
 ) (
     input  logic        clk_i,
     input  int unsigned seed_i,
@@ -23,8 +24,9 @@ module sn_ram_sp_bench #(
   logic [ WIDTH-1:0] rdata;
 
   sn_ram_sp #(
-      .WORDS(WORDS),
-      .WIDTH(WIDTH)
+      .WORDS     (WORDS),
+      .WIDTH     (WIDTH),
+      .BANK_FLOPS(BANK_FLOPS)
   ) u_ram (
       .clk_i  (clk_i),
       .req_i  (req),
@@ -40,6 +42,8 @@ module sn_ram_sp_bench #(
   logic [WIDTH-1:0] written      [WORDS];
   logic [WIDTH-1:0] expect_data;
   logic [WIDTH-1:0] expect_known;
+  logic [WIDTH-1:0] check_data;
+  logic [WIDTH-1:0] check_known;
 
   function automatic logic [WIDTH-1:0] random_word();
     logic [WIDTH-1:0] word;
@@ -72,6 +76,8 @@ module sn_ram_sp_bench #(
     wmask        = '0;
     expect_known = '0;
     expect_data  = '0;
+    check_known  = '0;
+    check_data   = '0;
     for (int w = 0; w < WORDS; w++) begin
       written[w] = '0;
       model[w]   = '0;
@@ -94,6 +100,10 @@ module sn_ram_sp_bench #(
       @(posedge clk_i);
       #1;
 
+      // Bank flops delay the read data by one more clock
+      check_data  = expect_data;
+      check_known = expect_known;
+
       // Model update
       if (req && we) begin
         model[addr]   = (model[addr] & ~wmask) | (wdata & wmask);
@@ -103,12 +113,16 @@ module sn_ram_sp_bench #(
         expect_known = written[addr];
       end
 
+      if (!BANK_FLOPS) begin
+        check_data  = expect_data;
+        check_known = expect_known;
+      end
+
       // Read data checked on every clock, so a held value is checked too
       checks_o++;
-      if ((rdata & expect_known) !== (expect_data & expect_known)) begin
+      if ((rdata & check_known) !== (check_data & check_known)) begin
         errors_o++;
-        $error("%m: word %0d read %h, expected %h under %h", addr, rdata, expect_data,
-               expect_known);
+        $error("%m: read %h, expected %h under %h", rdata, check_data, check_known);
       end
     end
     req    = 1'b0;

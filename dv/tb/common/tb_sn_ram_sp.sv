@@ -7,7 +7,7 @@ module tb_sn_ram_sp;
 
   import sn_tb_pkg::*;
 
-  localparam int unsigned BENCHES = 5;
+  localparam int unsigned BENCHES = 6;
   localparam int unsigned WATCHDOG_LIMIT = 200000;
 
   logic                      clk;
@@ -73,6 +73,17 @@ module tb_sn_ram_sp;
       .done_o(done[4]),
       .checks_o(checks[4]),
       .errors_o(errors[4])
+  );
+  sn_ram_sp_bench #(
+      .WORDS     (6144),
+      .WIDTH     (64),
+      .BANK_FLOPS(1'b1)
+  ) u_bank_flops (
+      .clk_i(clk),
+      .seed_i(seed + 6),
+      .done_o(done[5]),
+      .checks_o(checks[5]),
+      .errors_o(errors[5])
   );
 
   // Cycle watchdog
