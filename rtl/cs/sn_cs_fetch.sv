@@ -175,8 +175,8 @@ module sn_cs_fetch
     end
   end
 
-  // A word in the arrival register already counts, and it is taken from there
-  // until it is stored, so the extra register adds no fill time
+  // An arriving word already counts and is served from the SRAM's bank flops
+  // until it is stored
   logic arriving;
 
   assign arriving = arrived_q && (arrived_buffer_q == active_q);
