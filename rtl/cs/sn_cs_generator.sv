@@ -15,6 +15,9 @@ module sn_cs_generator
     input  sn_cs_gen_cfg_t                     cfg_i,
     input  logic                               load_i,
     input  sn_cs_record_t                      load_record_i,
+    input  logic            [   CS_CHIP_W-1:0] next_period_i,
+    input  logic            [   CS_CHIP_W-1:0] next_restart_a_i,
+    input  logic            [   CS_CHIP_W-1:0] next_restart_b_i,
     input  logic            [CS_ADVANCE_W-1:0] steps_i,
     input  logic            [   CS_WORD_W-1:0] word_current_i,
     input  logic            [   CS_WORD_W-1:0] word_next_i,
@@ -28,7 +31,7 @@ module sn_cs_generator
 );
 
   localparam int unsigned POS_W    = CS_OFFSET_W + 1;
-  localparam int unsigned WINDOW_W = $clog2(CS_WINDOW);
+  localparam int unsigned NEAR_W   = $clog2(CS_WINDOW) + 1;
 
   // The started and slot bits of a record are resolved by the engine, and the
   // memory base by the fetch buffers
@@ -59,25 +62,44 @@ module sn_cs_generator
   // ---------------------------------------------------------------------------
   // Distances to the wrap and to each register's restart
   // ---------------------------------------------------------------------------
-  // The distances are taken from the position and the configuration in every
-  // clock, so they need neither registers nor a computation at restore.
-  logic [CS_CHIP_W-1:0] to_wrap;
-  logic [  CS_CHIP_W:0] to_restart_a;
-  logic [  CS_CHIP_W:0] to_restart_b;
-  logic                 near_wrap;
-  logic                 near_restart_a;
-  logic                 near_restart_b;
+  // Only a distance of 1 to 31 chips can mark a window chip in this clock or
+  // the next. Whether a distance is that short is decided a clock ahead from
+  // the full subtraction and registered, and its value is then the difference
+  // of the low bits, so the events reach the chains early in the clock. At a
+  // load the next context's position and lengths enter the subtractions.
+  logic [CS_CHIP_W-1:0] base_chip;
+  logic [CS_CHIP_W-1:0] end_wrap;
+  logic [CS_CHIP_W-1:0] end_a;
+  logic [CS_CHIP_W-1:0] end_b;
+  logic [  CS_CHIP_W:0] full_wrap;
+  logic [  CS_CHIP_W:0] full_a;
+  logic [  CS_CHIP_W:0] full_b;
+  logic                 near_wrap_q;
+  logic                 near_a_q;
+  logic                 near_b_q;
+  logic [ NEAR_W-1:0]   low_wrap;
+  logic [ NEAR_W-1:0]   low_a;
+  logic [ NEAR_W-1:0]   low_b;
 
-  assign to_wrap        = cfg_i.period - chip_q;
-  assign to_restart_a   = {1'b0, cfg_i.restart_a} - {1'b0, chip_q};
-  assign to_restart_b   = {1'b0, cfg_i.restart_b} - {1'b0, chip_q};
+  function automatic logic near_after(input logic [CS_CHIP_W:0] distance,
+                                      input logic [CS_ADVANCE_W-1:0] count);
+    logic [NEAR_W+1:0] rest;
+    rest = {1'b0, distance[NEAR_W:0]} - (NEAR_W + 2)'(count);
+    return (distance[CS_CHIP_W:NEAR_W+1] == '0) && (rest[NEAR_W+1:NEAR_W] == '0) &&
+        (rest[NEAR_W-1:0] != '0);
+  endfunction
 
-  // Only distances below the window length can mark a window chip
-  assign near_wrap      = (to_wrap[CS_CHIP_W-1:WINDOW_W] == '0);
-  assign near_restart_a = (cfg_i.restart_a != '0) &&
-      (to_restart_a[CS_CHIP_W:WINDOW_W] == '0);
-  assign near_restart_b = (cfg_i.restart_b != '0) &&
-      (to_restart_b[CS_CHIP_W:WINDOW_W] == '0);
+  assign base_chip = load_i ? load_record_i.chip : chip_q;
+  assign end_wrap  = load_i ? next_period_i : cfg_i.period;
+  assign end_a     = load_i ? next_restart_a_i : cfg_i.restart_a;
+  assign end_b     = load_i ? next_restart_b_i : cfg_i.restart_b;
+  assign full_wrap = {1'b0, end_wrap} - {1'b0, base_chip};
+  assign full_a    = {1'b0, end_a} - {1'b0, base_chip};
+  assign full_b    = {1'b0, end_b} - {1'b0, base_chip};
+
+  assign low_wrap  = cfg_i.period[NEAR_W-1:0] - chip_q[NEAR_W-1:0];
+  assign low_a     = cfg_i.restart_a[NEAR_W-1:0] - chip_q[NEAR_W-1:0];
+  assign low_b     = cfg_i.restart_b[NEAR_W-1:0] - chip_q[NEAR_W-1:0];
 
   // ---------------------------------------------------------------------------
   // Events of the window
@@ -91,15 +113,12 @@ module sn_cs_generator
 
   always_comb begin
     for (int k = 0; k < CS_WINDOW; k++) begin
-      wrap_at[k] = (k != 0) && near_wrap && (to_wrap[WINDOW_W-1:0] == WINDOW_W'(k));
-      wrapped[k] = (k != 0) && near_wrap && (to_wrap[WINDOW_W-1:0] <= WINDOW_W'(k)) &&
-          (to_wrap != '0);
+      wrap_at[k] = (k != 0) && near_wrap_q && (low_wrap == NEAR_W'(k));
+      wrapped[k] = (k != 0) && near_wrap_q && (low_wrap <= NEAR_W'(k));
     end
     for (int k = 1; k < CS_WINDOW; k++) begin
-      restart_a_at[k] = wrap_at[k] || (near_restart_a &&
-          (to_restart_a[WINDOW_W-1:0] == WINDOW_W'(k)));
-      restart_b_at[k] = wrap_at[k] || (near_restart_b &&
-          (to_restart_b[WINDOW_W-1:0] == WINDOW_W'(k)));
+      restart_a_at[k] = wrap_at[k] || (near_a_q && (low_a == NEAR_W'(k)));
+      restart_b_at[k] = wrap_at[k] || (near_b_q && (low_b == NEAR_W'(k)));
     end
   end
 
@@ -133,8 +152,8 @@ module sn_cs_generator
 
   assign sec_index_next = ((32'(sec_index_q) + 1) >= 32'(cfg_i.sec_length)) ? '0 :
       sec_index_q + CS_SEC_W'(1);
-  assign wrap_beyond = steps_i - CS_ADVANCE_W'(to_wrap);
-  assign wrap_reached = (to_wrap != '0) && (to_wrap <= CS_CHIP_W'(steps_i));
+  assign wrap_beyond  = steps_i - CS_ADVANCE_W'(low_wrap);
+  assign wrap_reached = near_wrap_q && (low_wrap <= NEAR_W'(steps_i));
 
   always_comb begin
     chip_d      = chip_q;
@@ -169,6 +188,23 @@ module sn_cs_generator
       sec_index_q <= sec_index_d;
       reg_a_q     <= reg_a_d;
       reg_b_q     <= reg_b_d;
+    end
+  end
+
+  // Short distances of the next clock, after a wrap counted from the new period
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      near_wrap_q <= 1'b0;
+      near_a_q    <= 1'b0;
+      near_b_q    <= 1'b0;
+    end else begin
+      near_wrap_q <= near_after(full_wrap, steps_i);
+      near_a_q    <= (end_a != '0) && near_after(full_a, steps_i);
+      near_b_q    <= (end_b != '0) && near_after(full_b, steps_i);
+      if (!load_i && wrap_reached) begin
+        near_a_q <= (cfg_i.restart_a != '0) && near_after({1'b0, cfg_i.restart_a}, wrap_beyond);
+        near_b_q <= (cfg_i.restart_b != '0) && near_after({1'b0, cfg_i.restart_b}, wrap_beyond);
+      end
     end
   end
 
@@ -345,7 +381,19 @@ module sn_cs_generator
 
   `SN_ASSERT_KNOWN(StepsKnown, steps_i)
   `SN_ASSERT(StepsInRange, 32'(steps_i) <= CS_MAX_ADVANCE)
+  logic [CS_CHIP_W:0] exact_wrap;
+  logic [CS_CHIP_W:0] exact_a;
+  logic [CS_CHIP_W:0] exact_b;
+
+  assign exact_wrap = {1'b0, cfg_i.period} - {1'b0, chip_q};
+  assign exact_a    = {1'b0, cfg_i.restart_a} - {1'b0, chip_q};
+  assign exact_b    = {1'b0, cfg_i.restart_b} - {1'b0, chip_q};
+
   `SN_ASSERT(ChipInPeriod, running |-> (chip_q < cfg_i.period))
+  `SN_ASSERT(NearWrapExact, running |-> (near_wrap_q == (exact_wrap < 32)))
+  `SN_ASSERT(NearRestartExact, running && is_lfsr |->
+             (near_a_q == ((cfg_i.restart_a != '0) && (exact_a >= 1) && (exact_a < 32))) &&
+             (near_b_q == ((cfg_i.restart_b != '0) && (exact_b >= 1) && (exact_b < 32))))
   `SN_ASSERT(SecondaryInRange,
              running && (cfg_i.sec_length > 1) |-> (sec_index_q < cfg_i.sec_length))
   `SN_ASSERT(MemoryWordsCover, is_memory && words_checked_i |-> words_cover)
