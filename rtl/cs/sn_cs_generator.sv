@@ -67,13 +67,13 @@ module sn_cs_generator
   // the full subtraction and registered, and its value is then the difference
   // of the low bits, so the events reach the chains early in the clock. At a
   // load the next context's position and lengths enter the subtractions.
+  localparam int unsigned HIGH_W = CS_CHIP_W - NEAR_W - 1;
+
   logic [CS_CHIP_W-1:0] base_chip;
+  logic [   HIGH_W:0]   base_high_next;
   logic [CS_CHIP_W-1:0] end_wrap;
   logic [CS_CHIP_W-1:0] end_a;
   logic [CS_CHIP_W-1:0] end_b;
-  logic [  CS_CHIP_W:0] full_wrap;
-  logic [  CS_CHIP_W:0] full_a;
-  logic [  CS_CHIP_W:0] full_b;
   logic                 near_wrap_q;
   logic                 near_a_q;
   logic                 near_b_q;
@@ -81,21 +81,27 @@ module sn_cs_generator
   logic [ NEAR_W-1:0]   low_a;
   logic [ NEAR_W-1:0]   low_b;
 
-  function automatic logic near_after(input logic [CS_CHIP_W:0] distance,
+  // A distance below 64 has equal high parts of end and base, or a high part
+  // of the end one above that of the base with a borrow from the low part
+  function automatic logic near_after(input logic [CS_CHIP_W-1:0] end_chip,
+                                      input logic [CS_CHIP_W-1:0] base,
+                                      input logic [HIGH_W:0] base_high_plus,
                                       input logic [CS_ADVANCE_W-1:0] count);
-    logic [NEAR_W+1:0] rest;
-    rest = {1'b0, distance[NEAR_W:0]} - (NEAR_W + 2)'(count);
-    return (distance[CS_CHIP_W:NEAR_W+1] == '0) && (rest[NEAR_W+1:NEAR_W] == '0) &&
-        (rest[NEAR_W-1:0] != '0);
+    logic [NEAR_W+1:0] low;
+    logic              short;
+    logic [NEAR_W+2:0] rest;
+    low   = {1'b0, end_chip[NEAR_W:0]} - {1'b0, base[NEAR_W:0]};
+    short = low[NEAR_W+1] ? ({1'b0, end_chip[CS_CHIP_W-1:NEAR_W+1]} == base_high_plus) :
+        (end_chip[CS_CHIP_W-1:NEAR_W+1] == base[CS_CHIP_W-1:NEAR_W+1]);
+    rest  = {2'b0, low[NEAR_W:0]} - (NEAR_W + 3)'(count);
+    return short && (rest[NEAR_W+2:NEAR_W] == '0) && (rest[NEAR_W-1:0] != '0);
   endfunction
 
-  assign base_chip = load_i ? load_record_i.chip : chip_q;
-  assign end_wrap  = load_i ? next_period_i : cfg_i.period;
-  assign end_a     = load_i ? next_restart_a_i : cfg_i.restart_a;
-  assign end_b     = load_i ? next_restart_b_i : cfg_i.restart_b;
-  assign full_wrap = {1'b0, end_wrap} - {1'b0, base_chip};
-  assign full_a    = {1'b0, end_a} - {1'b0, base_chip};
-  assign full_b    = {1'b0, end_b} - {1'b0, base_chip};
+  assign base_chip      = load_i ? load_record_i.chip : chip_q;
+  assign base_high_next = {1'b0, base_chip[CS_CHIP_W-1:NEAR_W+1]} + (HIGH_W + 1)'(1);
+  assign end_wrap       = load_i ? next_period_i : cfg_i.period;
+  assign end_a          = load_i ? next_restart_a_i : cfg_i.restart_a;
+  assign end_b          = load_i ? next_restart_b_i : cfg_i.restart_b;
 
   assign low_wrap  = cfg_i.period[NEAR_W-1:0] - chip_q[NEAR_W-1:0];
   assign low_a     = cfg_i.restart_a[NEAR_W-1:0] - chip_q[NEAR_W-1:0];
@@ -198,12 +204,14 @@ module sn_cs_generator
       near_a_q    <= 1'b0;
       near_b_q    <= 1'b0;
     end else begin
-      near_wrap_q <= near_after(full_wrap, steps_i);
-      near_a_q    <= (end_a != '0) && near_after(full_a, steps_i);
-      near_b_q    <= (end_b != '0) && near_after(full_b, steps_i);
+      near_wrap_q <= near_after(end_wrap, base_chip, base_high_next, steps_i);
+      near_a_q    <= (end_a != '0) && near_after(end_a, base_chip, base_high_next, steps_i);
+      near_b_q    <= (end_b != '0) && near_after(end_b, base_chip, base_high_next, steps_i);
       if (!load_i && wrap_reached) begin
-        near_a_q <= (cfg_i.restart_a != '0) && near_after({1'b0, cfg_i.restart_a}, wrap_beyond);
-        near_b_q <= (cfg_i.restart_b != '0) && near_after({1'b0, cfg_i.restart_b}, wrap_beyond);
+        near_a_q <= (cfg_i.restart_a != '0) &&
+            near_after(cfg_i.restart_a, '0, (HIGH_W + 1)'(1), wrap_beyond);
+        near_b_q <= (cfg_i.restart_b != '0) &&
+            near_after(cfg_i.restart_b, '0, (HIGH_W + 1)'(1), wrap_beyond);
       end
     end
   end
