@@ -31,7 +31,8 @@ module sn_cs_generator
 );
 
   localparam int unsigned POS_W    = CS_OFFSET_W + 1;
-  localparam int unsigned NEAR_W   = $clog2(CS_WINDOW) + 1;
+  localparam int unsigned WINDOW_W = $clog2(CS_WINDOW);
+  localparam int unsigned NEAR_W   = WINDOW_W + 1;
 
   // The started and slot bits of a record are resolved by the engine, and the
   // memory base by the fetch buffers
@@ -118,9 +119,11 @@ module sn_cs_generator
   logic [CS_WINDOW-1:0] wrapped;
 
   always_comb begin
-    for (int k = 0; k < CS_WINDOW; k++) begin
-      wrap_at[k] = (k != 0) && near_wrap_q && (low_wrap == NEAR_W'(k));
-      wrapped[k] = (k != 0) && near_wrap_q && (low_wrap <= NEAR_W'(k));
+    wrap_at[0] = 1'b0;
+    wrapped[0] = 1'b0;
+    for (int k = 1; k < CS_WINDOW; k++) begin
+      wrap_at[k] = near_wrap_q && (low_wrap == NEAR_W'(k));
+      wrapped[k] = near_wrap_q && (low_wrap <= NEAR_W'(k));
     end
     for (int k = 1; k < CS_WINDOW; k++) begin
       restart_a_at[k] = wrap_at[k] || (near_a_q && (low_a == NEAR_W'(k)));
@@ -156,6 +159,23 @@ module sn_cs_generator
   logic [CS_ADVANCE_W-1:0] wrap_beyond;
   logic                    wrap_reached;
 
+  // Step counts of 0 to 8 select a chain state through a tree of two-way
+  // selects, as bit 3 is only set for a count of 8
+  function automatic logic [CS_LFSR_W-1:0] after_steps(
+      input logic [CS_BLOCK:0][CS_LFSR_W-1:0] states, input logic [CS_ADVANCE_W-1:0] count);
+    logic [3:0][CS_LFSR_W-1:0] pairs;
+    logic [1:0][CS_LFSR_W-1:0] quads;
+    logic      [CS_LFSR_W-1:0] octet;
+    for (int i = 0; i < 4; i++) begin
+      pairs[i] = count[0] ? states[2*i+1] : states[2*i];
+    end
+    for (int i = 0; i < 2; i++) begin
+      quads[i] = count[1] ? pairs[2*i+1] : pairs[2*i];
+    end
+    octet = count[2] ? quads[1] : quads[0];
+    return count[3] ? states[CS_BLOCK] : octet;
+  endfunction
+
   assign sec_index_next = ((32'(sec_index_q) + 1) >= 32'(cfg_i.sec_length)) ? '0 :
       sec_index_q + CS_SEC_W'(1);
   assign wrap_beyond  = steps_i - CS_ADVANCE_W'(low_wrap);
@@ -171,9 +191,9 @@ module sn_cs_generator
       sec_index_d = load_record_i.sec_index;
       reg_a_d     = load_record_i.reg_a;
       reg_b_d     = load_record_i.reg_b;
-    end else if (steps_i != '0) begin
-      reg_a_d = is_lfsr ? near_a[steps_i] : '0;
-      reg_b_d = is_lfsr ? near_b[steps_i] : '0;
+    end else if ((steps_i != '0) && (cfg_i.mode != CS_MODE_OFF)) begin
+      reg_a_d = is_lfsr ? after_steps(near_a, steps_i) : '0;
+      reg_b_d = is_lfsr ? after_steps(near_b, steps_i) : '0;
       if (wrap_reached) begin
         chip_d      = CS_CHIP_W'(wrap_beyond);
         sec_index_d = sec_index_next;
@@ -241,14 +261,14 @@ module sn_cs_generator
   end
 
   always_comb begin
-    record_o = '0;
-    if (cfg_i.mode != CS_MODE_OFF) begin
-      record_o.started   = 1'b1;
-      record_o.sec_index = sec_index_q;
-      record_o.chip      = chip_q;
-      record_o.reg_a     = reg_a_q;
-      record_o.reg_b     = reg_b_q;
-    end
+    // A generator that is off loads a zero state and never steps, so its
+    // record is zero without gating
+    record_o           = '0;
+    record_o.started   = (cfg_i.mode != CS_MODE_OFF);
+    record_o.sec_index = sec_index_q;
+    record_o.chip      = chip_q;
+    record_o.reg_a     = reg_a_q;
+    record_o.reg_b     = reg_b_q;
   end
 
   // ---------------------------------------------------------------------------
@@ -269,14 +289,22 @@ module sn_cs_generator
     assign segment   = (partial && (chip_q[CS_CHIP_W-1:CS_OFFSET_W] == last_word)) ?
         {1'b0, cfg_i.period[CS_OFFSET_W-1:0]} : POS_W'(CS_WORD_CHIPS);
 
+    // Chips past the segment come from the first 15 chips of the next word
+    logic [          POS_W-1:0] remaining;
+    logic [      CS_WINDOW-1:0] next_head;
+    logic [CS_WORD_W-1:CS_WINDOW] unused_next_tail;
+
+    assign remaining        = segment - POS_W'(offset);
+    assign next_head        = word_next_i[CS_WINDOW-1:0];
+    assign unused_next_tail = word_next_i[CS_WORD_W-1:CS_WINDOW];
+
     always_comb begin
       for (int k = 0; k < CS_WINDOW; k++) begin
-        logic [      POS_W-1:0] position;
-        logic [CS_OFFSET_W-1:0] beyond;
-        position = POS_W'(offset) + POS_W'(k);
-        beyond = position[CS_OFFSET_W-1:0] - segment[CS_OFFSET_W-1:0];
-        memory_chip[k] = (position < segment) ? word_current_i[position[CS_OFFSET_W-1:0]] :
-            word_next_i[beyond];
+        logic [CS_OFFSET_W-1:0] position;
+        logic [   WINDOW_W-1:0] beyond;
+        position       = offset + CS_OFFSET_W'(k);
+        beyond         = WINDOW_W'(k) - WINDOW_W'(remaining);
+        memory_chip[k] = (POS_W'(k) < remaining) ? word_current_i[position] : next_head[beyond];
       end
     end
 
@@ -398,6 +426,8 @@ module sn_cs_generator
   assign exact_b    = {1'b0, cfg_i.restart_b} - {1'b0, chip_q};
 
   `SN_ASSERT(ChipInPeriod, running |-> (chip_q < cfg_i.period))
+  `SN_ASSERT(OffStateZero, (cfg_i.mode == CS_MODE_OFF) |->
+             ({chip_q, sec_index_q, reg_a_q, reg_b_q} == '0))
   `SN_ASSERT(NearWrapExact, running |-> (near_wrap_q == (exact_wrap < 32)))
   `SN_ASSERT(NearRestartExact, running && is_lfsr |->
              (near_a_q == ((cfg_i.restart_a != '0) && (exact_a >= 1) && (exact_a < 32))) &&
