@@ -261,9 +261,10 @@ data     64      word, chip k of the word in bit k
 
 The host and acquisition ports each serve at most one request per frame, for either code SRAM.
 The acquisition read port has the same ``valid``, ``pilot``, ``part`` and ``addr`` fields and is
-accepted with ``ready`` in the acquisition slot. ``rvalid`` is set two clocks after acceptance with
-``rdata`` and ``error``. A request errs when the address is not below ``CODE_WORDS`` or lies outside
-the region of its partition, and an erroneous read returns zeros.
+accepted with ``ready`` in the acquisition slot. ``rvalid`` is set for one clock, two clocks after
+acceptance, with ``rdata`` and ``error``, and ``rdata`` is valid only in that clock. A request errs
+when the address is not below ``CODE_WORDS`` or lies outside the region of its partition, and an
+erroneous read returns zeros.
 
 Reset
 -----
