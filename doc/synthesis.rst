@@ -91,7 +91,7 @@ dma    full   169,773      3.268      12      2,842    -52.189    -50.269  skipp
 trk    full   140,281      2.737      11      1,724    -70.190    -70.190  skipped
 sched  full    74,340      1.147       3         34     -0.727     -0.127  done
 lane   full   537,619      5.932       0      5,834    -25.721    -25.721  skipped
-cs     small  169,819      3.665       4      1,159     -0.466     -0.466  done
+cs     full   284,536      6.300       6          1     -0.659      0.005  done
 ctx    small   92,864      2.760      14      4,443     -4.722     -2.577  done
 acq    full   268,169     10.997      21          0      0.013      0.013  done
 =====  =====  =======  =========  ======  =========  =========  =========  =======
@@ -108,9 +108,19 @@ sequenced and have not been measured since, so they are out of date. Of the 74,3
 sched, 39,866 are buffers (28,756 of them ``sg13g2_buf_1``) that ABC's speed script inserts for
 fanout, and 5,141 are flops. The scheduler misses its budget of 40,000 cells.
 
-The lane and cs rows were measured on the RTL that preceded the correlator and code engine of
-section 4. ``make synth-lane`` and ``make synth-cs`` were started on the current RTL and were
-stopped before they completed, so these two rows are not yet remeasured.
+The lane row was measured on the RTL that preceded the correlator of section 4. ``make
+synth-lane`` was started on the current RTL and was stopped before it completed, so this row is
+not yet remeasured.
+
+The cs row holds four code engines and two code SRAMs of 6,144 words. It misses the budget of
+240,000 cells (60,000 per lane) by 44,536 cells. Of its cells, 152,482 are ``sg13g2_buf_1`` that
+ABC's speed script inserts, and 19,881 are flops, most of them configuration words and saved
+state. Its one failing endpoint is ``host_rsp_o``. The ownership check of a host write compares
+the address with the code split of ``lock_i`` and drives the error flag in the same clock, a path
+from input to output 17 cells deep. Every register path meets the clock. The worst, with 0.005 ns
+to spare and 74 cells deep, runs from a generator's position through the window events, its
+register chain and the state select. The code SRAM read data, registered in the bank flops with no
+gate in front of them, meets the clock.
 
 Sizing is skipped for a unit that is short by more than one clock period, because sizing cannot
 close it. Without sizing, nets with fanouts in the hundreds or thousands are left unbuffered, so
@@ -135,7 +145,7 @@ show fanout rather than logic depth. The worst paths that do not pass through th
 listed in the failing-path table.
 
 The SRAM macros account for 4.420 mm² of ring (nine 2048x64), 1.120 mm² of dma (twelve),
-0.958 mm² of trk (eleven), 1.970 mm² of cs (four 2048x64), 1.574 mm² of ctx (fourteen),
+0.958 mm² of trk (eleven), 2.950 mm² of cs (six 2048x64), 1.574 mm² of ctx (fourteen),
 8.071 mm² of acq (fifteen 2048x64 and six smaller) and 0.151 mm² of sched (three 64x64, the
 record table).
 
@@ -145,7 +155,11 @@ leaves in the netlist, and the twiddle tables of the six rotators are logic.
 
 The SG13G2 2048x64 macro needs 9.0 ns from clock to read data at the slow corner, and the
 1024x64 macro 7.3 ns, so read data must be registered with at most a few gates in front of the
-flop. The ring's worst path (0.528 ns) is such a path.
+flop. The ring's worst path (0.528 ns) is such a path. An array deeper than one macro needs a
+bank select after the macros. With the parameter ``BANK_FLOPS`` set, ``sn_ram_sp`` registers the
+output of every macro with no gate in front of the flop and selects the bank after it, which adds
+one clock of read latency. The code SRAMs of ``sn_cs`` (three 2048x64 macros each) set it, and
+every other user keeps the default.
 
 Cell Breakdown
 ==============
@@ -194,20 +208,26 @@ table for the large build, per instance.
 Module                                Instances   Cells   Flop bits   Arithmetic   Select bits
                                                                             bits
 ====================================  =========  ======  ==========  ===========  ============
-``sn_cs_engine``                              4     302       4,286          420         2,809
-``sn_cs_block``                              32     259           0          607         1,393
-``sn_cs_generator`` (memory codes)            8     158         363          341           505
-``sn_cs_generator`` (LFSR only)               8      47         355            0           466
-``sn_cs_fetch``                               8     132         622           66           549
-``sn_cs_code_ram``                            2      52          72           78           157
+``sn_cs_engine``                              4     250       4,046           20         1,150
+``sn_cs_generator`` (memory codes)            8     438         257          514           884
+``sn_cs_generator`` (LFSR only)               8     327         249          213           845
+``sn_cs_block``                              32      56           0            0           864
+``sn_cs_fetch``                               8     130         558           66           549
+``sn_ram_sp`` (code SRAM)                     2      27         198            0             0
+``sn_cs_code_ram``                            2      54          12           78           157
 ``sn_cs``                                     1      16           5            3           138
 ====================================  =========  ======  ==========  ===========  ============
 
-The step networks (``sn_cs_block``, two per generator) are the largest contributor. Each computes
-the eight chips of its half of the window and the generator state only after the requested step
-count and after a full block. The engine itself is mostly the next and active configuration words
-and the saved state. Every restore beat is written into its own slice of the next configuration.
-The far block's state outputs are unused, so flat synthesis removes them.
+The four generators of each engine are the largest contributor. Each has two register chains
+(``sn_cs_block``), one for window chips 0 to 7 and the states after 0 to 8 steps, and one for chips
+8 to 15 a clock later, whose unused high bits flat synthesis removes. A restart loads the start
+state inside the chain, and the step count selects one of the nine chain states that one clock can
+reach. The distances to the wrap and to the restarts are derived in every clock from the position,
+and only whether each is shorter than 32 chips is registered. The memory-code generators add the
+window select from the current and next code words. The engine is mostly flops: the next and active
+configuration words (about 1,100 bits each), the restored and the saved state. The fetch buffers
+hold four code words for the active and four for the next context. The code SRAM wrapper holds the
+bank flops of the registered read data.
 
 Failing Paths
 =============
@@ -297,20 +317,10 @@ failing register group. Depth counts the combinational cells on the path, buffer
      - 59
      - pointer-indexed read of the fetch buffer, unbuffered select
    * - cs
-     - code SRAM read data to the fetch register
-     - -0.466
-     - 10
-     - 9.0 ns macro access followed by the wrapper's bank mux
-   * - cs
-     - generator distance to the next distance
-     - -0.264
-     - 37
-     - distance compared with every chip offset, then selected by the step count
-   * - cs
      - ``lock_i`` to ``host_rsp_o``
-     - -0.228
-     - 16
-     - combinational from an input to an output
+     - -0.659
+     - 17
+     - ownership check of a host write from the inputs to the error flag in one clock
    * - ctx
      - ``job_i`` to the channel state
      - -4.722
@@ -327,11 +337,10 @@ failing register group. Depth counts the combinational cells on the path, buffer
      - 79
      - settings select and interval arithmetic in one clock
 
-These are missed targets and are fixed in the RTL, not in the constraints. The lane and cs rows
-were measured on the earlier RTL. The current lane runs the job-end and capture arithmetic one
-clock after the mask stage, detects accumulator overflow from the two top bits of a one-bit-wider
-sum, and keeps the oldest ring word in entry 0 of the fetch buffer. The code unit registers code
-words on arrival behind a one-hot bank select in ``sn_ram_sp``. None of these paths has been timed
+These are missed targets and are fixed in the RTL, not in the constraints. The lane row was
+measured on the earlier RTL. The current lane runs the job-end and capture arithmetic one clock
+after the mask stage, detects accumulator overflow from the two top bits of a one-bit-wider sum,
+and keeps the oldest ring word in entry 0 of the fetch buffer. None of these paths has been timed
 again yet.
 
 Not Run
@@ -343,16 +352,15 @@ The following checks were not run.
   optimistic by the wire delay that placement adds.
 * Hold analysis and the fast corner. The clocks are ideal before clock-tree synthesis, so hold
   cannot be judged yet.
-* Synthesis of the whole ``sn_top``, and of the small build except for the two units below.
+* Synthesis of the whole ``sn_top``, and of the small build except for ``sn_ctx`` below.
 * Gate-level simulation of the netlists.
 * Minimum input and output delays, which only matter for hold.
 * ``make breakdown-sched`` and ``make breakdown-ctx``, so the per-module breakdown of both
   units is not given, and ``make synth-ctx`` after the interval check was sequenced.
-* ``make synth-lane`` and ``make synth-cs`` on the current lane and code unit. Both were started
-  at full size and stopped before they completed, so no cell count or slack of the current RTL is
-  given. Only the word-level breakdown of section 4 was measured.
-* ``sn_cs`` and ``sn_ctx`` at full size. Their Yosys runs took more than 15 minutes (``sn_ctx``
-  was still in ABC after 68 minutes), so both were synthesized with the small build package
-  (48 channels, one lane). The full-size ``sn_lane`` and ``sn_sched`` took 52 and 24 minutes on
-  a shared machine.
+* ``make synth-lane`` on the current lane. It was started at full size and stopped before it
+  completed, so no cell count or slack of the current lane RTL is given. Only the word-level
+  breakdown of section 4 was measured.
+* ``sn_ctx`` at full size. Its Yosys run was still in ABC after 68 minutes, so it was synthesized
+  with the small build package (48 channels, one lane). The full-size ``sn_lane``, ``sn_sched``
+  and ``sn_cs`` took 52, 24 and 80 minutes on a shared machine.
 * The other three rings. Only the E5 ring (``BAND`` = 2) was synthesized.
