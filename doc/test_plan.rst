@@ -30,13 +30,15 @@ Prefix             Scope
 ``cs_``            Code generators, memory codes, rated-mix code load, refusals, reset
 ``lane_``          Lane against its testbench model: every modulation, masks, commands, rate
 ``cluster_``       Code unit and lanes against the reference model for every signal type
-``sched_``         Admission, EDF order, deadline key wrap and late ranks, hold, resume, churn
+``sched_``         Admission, EDF order, deadline key wrap and late ranks, hold, resume, churn,
+                   control register forced to an ALLOC in reset
 ``ctx_``           Commit race, start checks, null entries, free and reallocate, lock change
 ``trk_``           Records and loop state against the testbench model, stale drops, aligned
                    bursts with every loop enabled, alternate service, reset, directed loop
                    cases (secondary sync, BOC hold-off, loss of lock, reopened loop), settings
                    copy from restore beats
-``acq_``           FFT bit-exact at every size, E1 CBOC acquisition, weighted sharing
+``acq_``           FFT bit-exact at every size, E1 CBOC acquisition, weighted sharing,
+                   detection and false-alarm rates, code regions and code read errors
 ``dma_``           Dump, peak and snapshot rings, dumps first, token buckets per class and
                    partition, window-checked reads, snapshot capture with overrun, channel
                    release by generation under a halted ring, soft reset fencing writes and reads
@@ -87,6 +89,17 @@ Test                      Case and check
 ``acq_rate``              50 seeded E1 CBOC pilot trials at 48 dB-Hz. Every record is compared with
                           the job model, and the detection rate must lie within five points of the
                           float model's rate (section 3.1).
+``acq_false_alarm``       20 trials of noise alone with the job of ``acq_rate``. Every record is
+                          compared with the job model, the false alarms at the threshold must agree
+                          with the float model's within one trial, and the mean peak-to-mean ratio
+                          must lie within 1% of the float model's (section 3.1).
+``acq_region``            Nine submissions of A and B against the code regions: inside, one word
+                          past the split, below B's split, past the end of the SRAM, exactly up to
+                          the split and in the pilot SRAM with its own split. Refusal codes come
+                          from the job model's submission check. After a job of A is accepted, the
+                          data split is moved below its code, so its reads fail and its record must
+                          carry status 3 with no peaks, while B's job on the same words runs. The
+                          code SRAM model answers with ``error`` as ``sn_cs`` does.
 ``top_acq_large``,        Through ``sn_top``: a GPS L1 C/A signal at 48 or 50 dB-Hz is played into
 ``top_acq_small``         the L1/E1 port, 193 ring words are captured into partition A's snapshot
                           ring and every record header is checked against the request. The sample
@@ -97,6 +110,17 @@ Test                      Case and check
                           of the generated delay and within one bin of the generated Doppler.
                           Counters, ``ACQ_STATUS``, the ``acq_done`` and ``snapshot_done`` interrupts
                           and the absence of any record or interrupt on partition B are checked.
+``top_acq_share``         Through ``sn_top`` (small build): weights 3 and 1 on the lock page, a
+                          noise snapshot in both memory windows and one code in both code regions.
+                          B's job on A's code words is refused with REGION, A fills its queue with
+                          four jobs of 16 bins and a fifth is refused with FULL, then B queues four
+                          jobs of 8 bins. The host polls ``ACQ_BINS_SERVED`` of both pages, and from
+                          B's first job until one partition is done the bins must meet the sharing
+                          bound of the specification. All eight records must match the job model.
+``top_acq_reset``         Through ``sn_top`` (large build): B's first job is in its bins and its
+                          second waits when B's page writes ``SOFT_RESET``. B must end with no
+                          queued job and no record, A's job in service must write the record of the
+                          job model, and a job of B submitted after the reset must do so too.
 ========================  ==========================================================================
 
 Detection Rate
@@ -112,34 +136,42 @@ field of the job is 0, so all four peaks are reported. The C/N0 of 48 dB-Hz was 
 float model alone, and the generator stops when the float model passes in fewer than 40% or more
 than 90% of the trials.
 
-Both models are judged on the ratio of the largest value to the mean value of the 73,728 cells,
-which for the RTL is the largest peak times the cell count over the noise sum of the record. The
-ratio threshold of 15.808 is the one that noise alone, with exponential cell values, exceeds in
-1% of jobs. It is computed in the same way for both models. A trial is a hit when its largest
-peak passes the threshold within half a point of the true delay and within one bin of the true
-Doppler. An RTL peak that passes the threshold elsewhere fails the test unless the float model
-has such a peak in the same trial. The bench prints a table of every trial and the lists of
-misses of both models.
+Both models are judged on the ratio of the largest value to the mean value of the 73,728 cells.
+For the RTL this is 16 times the largest peak times the cell count over the noise sum of the
+record, because the noise sum is taken before the shift by 4. The ratio threshold of 15.808 is
+the one that noise alone, with exponential cell values, exceeds in 1% of jobs. It is computed in
+the same way for both models. A trial is a hit when its largest peak passes the threshold within
+half a point of the true delay and within one bin of the true Doppler. An RTL peak that passes
+the threshold elsewhere fails the test unless the float model has such a peak in the same trial.
+The bench prints a table of every trial and the lists of misses of both models.
 
-The result of ``make test-acq_rate`` is given in the following table. With the build reused the
-run took 1 min 12 s, of which 16 s is stimulus generation, and a fresh build adds about 30 s.
+The results of ``make test-acq_rate`` and ``make test-acq_false_alarm`` are given in the
+following table. With the build reused, ``acq_rate`` took 1 min 53 s and ``acq_false_alarm``
+59 s, of which 29 s and 12 s are stimulus generation.
 
-======================  ==============  ==============
-Quantity                Float model     RTL
-======================  ==============  ==============
-Trials detected         30              33
-Detection rate          60.0%           66.0%
-======================  ==============  ==============
+============================================  ==============  ==============
+Quantity                                      Float model     RTL
+============================================  ==============  ==============
+Trials detected, 50 trials at 48 dB-Hz        30              30
+Detection rate                                60.0%           60.0%
+False alarms, 20 trials of noise alone        0               0
+Mean ratio against the float model            (reference)     -0.69%
+============================================  ==============  ==============
 
-The rates differ by 6.0 points against the limit of 5.0, so the test fails and is listed as a
-known issue. The three trials that only the RTL detects lie just above the threshold in the RTL
-and just below it in the float model, and the RTL records match the job model word for word. The
-noncoherent value is shifted right by 4 while the mean cell holds only about 16.5, and the
-truncation lowers the noise sum and raises the ratio. This was seen in runs of the job model
-outside the suite, without the shift and on noise-only snapshots, and no test in the suite
-measures the false alarm rate of either model. Trial 23 is missed by both models with a ratio
-above 20 because its largest peak lies 1.07 bins from the true Doppler, which a sign change of
-the pilot inside the snapshot can cause.
+The two models miss 19 trials in common. The float model misses trial 0 (ratio 14.91, 15.88 in
+the RTL), and the RTL misses trial 5 (15.57, 16.08 in the float model). Trial 23 is missed by both models with a ratio above 20
+because its largest peak lies 1.07 bins from the true Doppler, which a sign change of the pilot
+inside the snapshot can cause.
+
+``acq_false_alarm`` runs the same job on 20 snapshots of noise alone (seeds
+``acq_false_alarm_trial_00`` to ``acq_false_alarm_trial_19``) and compares every record with the
+job model. The false alarms of the two models at the threshold may differ by at most one trial,
+which is the five points of the detection rate. Twenty trials cannot resolve a rate of 1%, so
+the test also bounds the mean of the RTL's ratio over the float model's ratio, trial by trial, to
+1%. At 73,728 cells a ratio 1% high moves the false-alarm rate at the threshold from 1.0% to
+1.2%, and the truncated noise sum of the earlier arithmetic raised the ratio by about 2%. Single
+trials differ by up to 8%, because the noise cells of the inverse transform hold only about
+16 units of V and the peak falls on different cells in the two models.
 
 Loop Tests
 ==========
@@ -181,12 +213,19 @@ Very early, late    1/2 chip    1/2 chip    On the side peaks of the BOC check
 Phase lock          0.4         0.4         Threshold on cos 2 phi
 Code lock           0.5         0.5         Threshold on the SNR of one dump
 BOC check           1.0         off         Ratio of very-early or very-late to prompt
+SNR scale           1.135       1.135       Inverse of the 2-bit loss at a 1 sigma threshold
 ==================  ==========  ==========  ============================================
+
+The secondary-code tests of the BPSK codes (E5a, E5b, L5 and E6) use a BPSK signal with the data
+code in I and the pilot code in Q, at the E5 port's 49.104 Msps (E6 at 24.552 Msps), with the E5
+AltBOC settings of the table. Data symbols start with the secondary code. For a data code the
+prompt taps and sync use the data generator and the carrier loop is a Costas loop.
 
 The set C/N0 of the C/N0 tests is that of the pilot component, because the pilot taps correlate
 the pilot alone and it carries half the signal power. The estimate is the mean of
-``snr / 2^16 / T`` over 100 dumps from epoch 20, converted to dB-Hz, and it includes the loss of
-the 2-bit samples.
+``snr / 2^16 / T`` over 100 dumps from epoch 20, converted to dB-Hz. The bench sets ``snr_scale``
+to the inverse of the SNR loss of its 2-bit samples (0.881 at the generator's threshold of one
+noise sigma), computed from the Gaussian formula of the tracking section.
 
 The loop tests are listed in the following table. Tests in ``dv/tests/long/`` run longer than the
 per-landing suite allows and are run by ``make loops-long``.
@@ -215,14 +254,23 @@ per-landing suite allows and are run by ``make loops-long``.
    * - ``loops_ramp_e5``
      - Doppler ramp of 100 Hz/s for 500 epochs on the third-order PLL.
    * - ``loops_fll_e5``, ``loops_fll150_e5``
-     - Carrier error of 250 Hz or 150 Hz at the start, FLL assist on, 300 epochs.
+     - Carrier error of 250 Hz or 150 Hz at the start, FLL assist on, 300 epochs. Phase lock
+       reached and held from epoch 290 at the latest. Estimates are compared from epoch 200,
+       after the pull-in, because during the pull-in the two models take different paths.
    * - ``loops_step_e1``
      - C/N0 step from 45 to 30 dB-Hz at epoch 100 and signal loss at epoch 200. Code lock holds
        before the loss and drops after it, and from then on every entry is null. Estimates are
        compared over the first 200 epochs.
    * - ``loops_sec_e1``
      - E1 pilot with the lane running without its secondary code and the loops syncing to the
-       25-chip code, which the signal leads by seven chips. Sync by epoch 90.
+       25-chip code, which the signal leads by seven chips. Sync by epoch 90, and from sync on
+       every record's secondary index is that of the signal.
+   * - ``loops_sec_e5ai``, ``loops_sec_e5bi``, ``loops_sec_l5i``
+     - Sync on the data code with a Costas loop: E5a-I (20 chips), E5b-I (4) and L5 I (10),
+       seven chips off. Sync within 10 epochs of the double-precision model's, index checked.
+   * - ``loops_sec_e5aq``, ``loops_sec_e5bq``, ``loops_sec_e6c``, ``loops_sec_l5q``
+     - Sync on the pilot code with the pure PLL after sync: E5a-Q, E5b-Q, E6-C (100 chips) and
+       L5 Q (20), seven chips off, checked as above.
    * - ``e2e_e5_altboc_closed_large``
      - E5 AltBOC started in closed loop through ``sn_top``, 6 records bit-exact. The signal's
        code is placed on the channel's first chip at a fixed start sample.
@@ -250,11 +298,12 @@ E1 pilot, 60 epochs                 0.00006 chip, 0.14 deg    0.002 chip, 2 deg 
 E5 AltBOC, 60 epochs                0.00012 chip, 0.12 deg    0.002 chip, 2 deg     ``make test-loops_e5_closed``
 Doppler ramp 100 Hz/s, 500 epochs   0.00021 chip, 0.28 deg    0.002 chip, 2 deg     ``make test-loops_ramp_e5``
 C/N0 step, first 200 epochs         0.00061 chip, 1.57 deg    0.002 chip, 2 deg     ``make test-loops_step_e1``
-C/N0 E1 pilot at 45 dB-Hz           43.96 dB-Hz               45 +- 1 dB-Hz         ``make test-loops_cn0_e1_45``
-C/N0 E1 pilot at 35 dB-Hz           35.02 dB-Hz               35 +- 1 dB-Hz         ``make test-loops_cn0_e1_35``
-C/N0 E5 AltBOC at 45 dB-Hz          44.78 dB-Hz               45 +- 1 dB-Hz         ``make test-loops_cn0_e5_45``
-C/N0 E5 AltBOC at 35 dB-Hz          34.15 dB-Hz               35 +- 1 dB-Hz         ``make test-loops_cn0_e5_35``
-FLL pull-in from 250 Hz             no pull-in                pull-in               ``make test-loops_fll_e5``
+C/N0 E1 pilot at 45 dB-Hz           44.51 dB-Hz               45 +- 1 dB-Hz         ``make test-loops_cn0_e1_45``
+C/N0 E1 pilot at 35 dB-Hz           35.57 dB-Hz               35 +- 1 dB-Hz         ``make test-loops_cn0_e1_35``
+C/N0 E5 AltBOC at 45 dB-Hz          45.33 dB-Hz               45 +- 1 dB-Hz         ``make test-loops_cn0_e5_45``
+C/N0 E5 AltBOC at 35 dB-Hz          34.70 dB-Hz               35 +- 1 dB-Hz         ``make test-loops_cn0_e5_35``
+FLL pull-in from 250 Hz, from 200   0.00059 chip, 1.57 deg    0.002 chip, 2 deg     ``make test-loops_fll_e5``
+FLL pull-in from 150 Hz, from 200   0.00040 chip, 1.19 deg    0.002 chip, 2 deg     ``make test-loops_fll150_e5``
 Mode switches, first seeds          0.00045 chip, 1.35 deg    0.002 chip, 2 deg     ``make test-loops_switch_seeds_e5``
 E5 AltBOC in sn_top, 50 epochs      50 records bit-exact      bit-exact, 2.0 ms     ``make loops-long``
 ==================================  ========================  ====================  ====================================
@@ -267,19 +316,18 @@ lock. That run and the loop bench use different sample streams, so their estimat
 the fixed-point model that both match bit for bit, not sample for sample. Every record and update entry of every run listed was bit-exact with the fixed-point model,
 including the runs that miss a target.
 
-Two rows miss their target. The E1 C/N0 estimate at 45 dB-Hz is 1.04 dB low, and the
-double-precision model reads 44.08 dB-Hz on the same samples, so the shortfall comes from the
-2-bit samples (about 0.5 dB) and the spread of a noise-tap estimate over 100 dumps rather than from
-the RTL. No pull-in from 250 Hz is possible with the specified FLL discriminator, whose range is
-a quarter turn per dump, 250 Hz at a 1 ms dump. From 150 Hz (``loops_fll150_e5``) the FLL pulls
-the error to within 2 Hz in both models, but the phase error is applied only in phase lock, which
-a frequency-locked loop whose phase stands away from the lock point does not reach. Neither model
-holds phase lock within 300 epochs, so their free carrier phases drift apart (5.3 degrees rms) and
-that test is a known issue too.
+The C/N0 estimates of one seed per row scatter by about 0.4 dB (one sigma) around the set value,
+because the noise tap gives one complex value per dump, so a 1 dB bound holds for most seeds but
+not for every one. In the FLL runs the design holds phase lock from epoch 266 (250 Hz) and 227
+(150 Hz). The phase converges slowly after the frequency pull-in, because the FLL error stays
+applied until phase lock is declared and it opposes the frequency offset that the PLL needs to
+move the phase.
 
-``loops_switch_e5`` is a known issue. The store refuses writes to configuration words 1 and 3 on a
-running channel with result STATE, so the seeds that the tracking section has the host write
-before it closes the loops never reach the loop bank.
+``loops_switch_e5`` is a known issue. The store now accepts the seeds on a running channel and
+stages them until the command that closes the loops, but it lowers its loop port's ready for one
+clock after a loop bank write, and the loop port select of ``sn_trk`` replaces a waiting request
+of the loop engine with a settings copy while ready is low. The handshake assertion of the store
+fires at epoch 75.
 
 Planned Tests
 =============
@@ -333,9 +381,8 @@ The following tests wait for features that are not built or for runs that are no
      - A partition soft reset in the replica part of the prologue, in a flush and while a
        record waits, beyond the two cases of ``acq_reset`` and ``acq_reset_prologue``.
    * - Acquisition under load through ``sn_top``
-     - Jobs of both partitions with unequal weights while channels are tracked, a soft reset of
-       one partition in mid-job through ``SOFT_RESET``, and a read refused by the memory window.
-       ``top_acq_large`` and ``top_acq_small`` cover one job of partition A on an idle engine.
+     - Jobs of both partitions while channels are tracked, and a read refused by the memory
+       window. ``top_acq_share`` and ``top_acq_reset`` run the engine with no channel tracked.
 
 Proofs
 ======
