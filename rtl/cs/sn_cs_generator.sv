@@ -4,6 +4,8 @@
 `include "sn_assert.svh"
 
 module sn_cs_generator
+  import sn_build_pkg::*;
+  import sn_pkg::*;
   import sn_cs_pkg::*;
 #(
     parameter bit MEMORY = 1'b0
@@ -13,7 +15,9 @@ module sn_cs_generator
     input  sn_cs_gen_cfg_t                     cfg_i,
     input  logic                               load_i,
     input  sn_cs_record_t                      load_record_i,
-    input  sn_cs_distance_t                    load_distance_i,
+    input  logic            [   CS_CHIP_W-1:0] next_period_i,
+    input  logic            [   CS_CHIP_W-1:0] next_restart_a_i,
+    input  logic            [   CS_CHIP_W-1:0] next_restart_b_i,
     input  logic            [CS_ADVANCE_W-1:0] steps_i,
     input  logic            [   CS_WORD_W-1:0] word_current_i,
     input  logic            [   CS_WORD_W-1:0] word_next_i,
@@ -26,12 +30,17 @@ module sn_cs_generator
     output logic            [   CS_WINDOW-1:0] secondary_start_o
 );
 
-  localparam int unsigned POS_W = CS_OFFSET_W + 1;
+  localparam int unsigned POS_W    = CS_OFFSET_W + 1;
+  localparam int unsigned WINDOW_W = $clog2(CS_WINDOW);
+  localparam int unsigned NEAR_W   = WINDOW_W + 1;
 
-  // The started and slot bits of a record are resolved by the engine
-  sn_cs_record_t unused_record;
+  // The started and slot bits of a record are resolved by the engine, and the
+  // memory base by the fetch buffers
+  sn_cs_record_t          unused_record;
+  logic [CODE_ADDR_W-1:0] unused_base;
 
   assign unused_record = load_record_i;
+  assign unused_base   = cfg_i.base;
 
   logic is_lfsr;
   logic is_memory;
@@ -42,86 +51,224 @@ module sn_cs_generator
   // ---------------------------------------------------------------------------
   // Generator state
   // ---------------------------------------------------------------------------
-  logic            [CS_CHIP_W-1:0]                chip_d;
-  logic            [CS_CHIP_W-1:0]                chip_q;
-  sn_cs_distance_t                                distance_d;
-  sn_cs_distance_t                                distance_q;
-  logic            [ CS_SEC_W-1:0]                sec_index_d;
-  logic            [ CS_SEC_W-1:0]                sec_index_q;
-  logic            [CS_LFSR_W-1:0]                reg_a_d;
-  logic            [CS_LFSR_W-1:0]                reg_a_q;
-  logic            [CS_LFSR_W-1:0]                reg_b_d;
-  logic            [CS_LFSR_W-1:0]                reg_b_q;
+  logic [CS_CHIP_W-1:0] chip_d;
+  logic [CS_CHIP_W-1:0] chip_q;
+  logic [ CS_SEC_W-1:0] sec_index_d;
+  logic [ CS_SEC_W-1:0] sec_index_q;
+  logic [CS_LFSR_W-1:0] reg_a_d;
+  logic [CS_LFSR_W-1:0] reg_a_q;
+  logic [CS_LFSR_W-1:0] reg_b_d;
+  logic [CS_LFSR_W-1:0] reg_b_q;
 
-  logic            [ CS_BLOCK-1:0]                near_primary;
-  logic            [ CS_BLOCK-1:0]                near_secondary;
-  logic            [ CS_BLOCK-1:0]                near_primary_start;
-  logic            [ CS_BLOCK-1:0]                near_secondary_start;
-  sn_cs_state_t                                   near_step;
-  sn_cs_state_t                                   near_block;
+  // ---------------------------------------------------------------------------
+  // Distances to the wrap and to each register's restart
+  // ---------------------------------------------------------------------------
+  // Only a distance of 1 to 31 chips can mark a window chip in this clock or
+  // the next. Whether a distance is that short is decided a clock ahead from
+  // the full subtraction and registered, and its value is then the difference
+  // of the low bits, so the events reach the chains early in the clock. At a
+  // load the next context's position and lengths enter the subtractions.
+  localparam int unsigned HIGH_W = CS_CHIP_W - NEAR_W - 1;
+
+  logic [CS_CHIP_W-1:0] base_chip;
+  logic [   HIGH_W:0]   base_high_next;
+  logic [CS_CHIP_W-1:0] end_wrap;
+  logic [CS_CHIP_W-1:0] end_a;
+  logic [CS_CHIP_W-1:0] end_b;
+  logic                 near_wrap_q;
+  logic                 near_a_q;
+  logic                 near_b_q;
+  logic [ NEAR_W-1:0]   low_wrap;
+  logic [ NEAR_W-1:0]   low_a;
+  logic [ NEAR_W-1:0]   low_b;
+
+  // A distance below 64 has equal high parts of end and base, or a high part
+  // of the end one above that of the base with a borrow from the low part
+  function automatic logic near_after(input logic [CS_CHIP_W-1:0] end_chip,
+                                      input logic [CS_CHIP_W-1:0] base,
+                                      input logic [HIGH_W:0] base_high_plus,
+                                      input logic [CS_ADVANCE_W-1:0] count);
+    logic [NEAR_W+1:0] low;
+    logic              short;
+    logic [NEAR_W+2:0] rest;
+    low   = {1'b0, end_chip[NEAR_W:0]} - {1'b0, base[NEAR_W:0]};
+    short = low[NEAR_W+1] ? ({1'b0, end_chip[CS_CHIP_W-1:NEAR_W+1]} == base_high_plus) :
+        (end_chip[CS_CHIP_W-1:NEAR_W+1] == base[CS_CHIP_W-1:NEAR_W+1]);
+    rest  = {2'b0, low[NEAR_W:0]} - (NEAR_W + 3)'(count);
+    return short && (rest[NEAR_W+2:NEAR_W] == '0) && (rest[NEAR_W-1:0] != '0);
+  endfunction
+
+  assign base_chip      = load_i ? load_record_i.chip : chip_q;
+  assign base_high_next = {1'b0, base_chip[CS_CHIP_W-1:NEAR_W+1]} + (HIGH_W + 1)'(1);
+  assign end_wrap       = load_i ? next_period_i : cfg_i.period;
+  assign end_a          = load_i ? next_restart_a_i : cfg_i.restart_a;
+  assign end_b          = load_i ? next_restart_b_i : cfg_i.restart_b;
+
+  assign low_wrap  = cfg_i.period[NEAR_W-1:0] - chip_q[NEAR_W-1:0];
+  assign low_a     = cfg_i.restart_a[NEAR_W-1:0] - chip_q[NEAR_W-1:0];
+  assign low_b     = cfg_i.restart_b[NEAR_W-1:0] - chip_q[NEAR_W-1:0];
+
+  // ---------------------------------------------------------------------------
+  // Events of the window
+  // ---------------------------------------------------------------------------
+  // A wrap and each register's restart fall at most once in any 16 chips, and
+  // a register also restarts at the wrap.
+  logic [CS_WINDOW-1:0] wrap_at;
+  logic [CS_WINDOW-1:1] restart_a_at;
+  logic [CS_WINDOW-1:1] restart_b_at;
+  logic [CS_WINDOW-1:0] wrapped;
+
+  always_comb begin
+    wrap_at[0] = 1'b0;
+    wrapped[0] = 1'b0;
+    for (int k = 1; k < CS_WINDOW; k++) begin
+      wrap_at[k] = near_wrap_q && (low_wrap == NEAR_W'(k));
+      wrapped[k] = near_wrap_q && (low_wrap <= NEAR_W'(k));
+    end
+    for (int k = 1; k < CS_WINDOW; k++) begin
+      restart_a_at[k] = wrap_at[k] || (near_a_q && (low_a == NEAR_W'(k)));
+      restart_b_at[k] = wrap_at[k] || (near_b_q && (low_b == NEAR_W'(k)));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Near chain, chips 0..7 and the register states after 0..8 steps
+  // ---------------------------------------------------------------------------
+  logic [CS_BLOCK:0][CS_LFSR_W-1:0] near_a;
+  logic [CS_BLOCK:0][CS_LFSR_W-1:0] near_b;
+  logic [ CS_BLOCK-1:0]             near_primary;
 
   sn_cs_block u_near (
-      .cfg_i            (cfg_i),
-      .chip_i           (chip_q),
-      .distance_i       (distance_q),
-      .sec_index_i      (sec_index_q),
-      .reg_a_i          (reg_a_q),
-      .reg_b_i          (reg_b_q),
-      .steps_i          (steps_i),
-      .primary_o        (near_primary),
-      .secondary_o      (near_secondary),
-      .primary_start_o  (near_primary_start),
-      .secondary_start_o(near_secondary_start),
-      .step_o           (near_step),
-      .block_o          (near_block)
+      .taps_a_i   (cfg_i.taps_a),
+      .taps_b_i   (cfg_i.taps_b),
+      .start_a_i  (cfg_i.start_a),
+      .start_b_i  (cfg_i.start_b),
+      .reg_a_i    (reg_a_q),
+      .reg_b_i    (reg_b_q),
+      .restart_a_i(restart_a_at[CS_BLOCK:1]),
+      .restart_b_i(restart_b_at[CS_BLOCK:1]),
+      .reg_a_o    (near_a),
+      .reg_b_o    (near_b),
+      .primary_o  (near_primary)
   );
+
+  // ---------------------------------------------------------------------------
+  // State after the requested steps
+  // ---------------------------------------------------------------------------
+  logic [    CS_SEC_W-1:0] sec_index_next;
+  logic [CS_ADVANCE_W-1:0] wrap_beyond;
+  logic                    wrap_reached;
+
+  // Step counts of 0 to 8 select a chain state through a tree of two-way
+  // selects, as bit 3 is only set for a count of 8
+  function automatic logic [CS_LFSR_W-1:0] after_steps(
+      input logic [CS_BLOCK:0][CS_LFSR_W-1:0] states, input logic [CS_ADVANCE_W-1:0] count);
+    logic [3:0][CS_LFSR_W-1:0] pairs;
+    logic [1:0][CS_LFSR_W-1:0] quads;
+    logic      [CS_LFSR_W-1:0] octet;
+    for (int i = 0; i < 4; i++) begin
+      pairs[i] = count[0] ? states[2*i+1] : states[2*i];
+    end
+    for (int i = 0; i < 2; i++) begin
+      quads[i] = count[1] ? pairs[2*i+1] : pairs[2*i];
+    end
+    octet = count[2] ? quads[1] : quads[0];
+    return count[3] ? states[CS_BLOCK] : octet;
+  endfunction
+
+  assign sec_index_next = ((32'(sec_index_q) + 1) >= 32'(cfg_i.sec_length)) ? '0 :
+      sec_index_q + CS_SEC_W'(1);
+  assign wrap_beyond  = steps_i - CS_ADVANCE_W'(low_wrap);
+  assign wrap_reached = near_wrap_q && (low_wrap <= NEAR_W'(steps_i));
 
   always_comb begin
     chip_d      = chip_q;
-    distance_d  = distance_q;
     sec_index_d = sec_index_q;
     reg_a_d     = reg_a_q;
     reg_b_d     = reg_b_q;
     if (load_i) begin
       chip_d      = load_record_i.chip;
-      distance_d  = load_distance_i;
       sec_index_d = load_record_i.sec_index;
       reg_a_d     = load_record_i.reg_a;
       reg_b_d     = load_record_i.reg_b;
-    end else if (steps_i != '0) begin
-      chip_d      = near_step.chip;
-      distance_d  = near_step.distance;
-      sec_index_d = near_step.sec_index;
-      reg_a_d     = is_lfsr ? near_step.reg_a : '0;
-      reg_b_d     = is_lfsr ? near_step.reg_b : '0;
+    end else if ((steps_i != '0) && (cfg_i.mode != CS_MODE_OFF)) begin
+      reg_a_d = is_lfsr ? after_steps(near_a, steps_i) : '0;
+      reg_b_d = is_lfsr ? after_steps(near_b, steps_i) : '0;
+      if (wrap_reached) begin
+        chip_d      = CS_CHIP_W'(wrap_beyond);
+        sec_index_d = sec_index_next;
+      end else begin
+        chip_d = chip_q + CS_CHIP_W'(steps_i);
+      end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       chip_q      <= '0;
-      distance_q  <= '0;
       sec_index_q <= '0;
       reg_a_q     <= '0;
       reg_b_q     <= '0;
     end else begin
       chip_q      <= chip_d;
-      distance_q  <= distance_d;
       sec_index_q <= sec_index_d;
       reg_a_q     <= reg_a_d;
       reg_b_q     <= reg_b_d;
     end
   end
 
-  always_comb begin
-    record_o = '0;
-    if (cfg_i.mode != CS_MODE_OFF) begin
-      record_o.started   = 1'b1;
-      record_o.sec_index = sec_index_q;
-      record_o.chip      = chip_q;
-      record_o.reg_a     = reg_a_q;
-      record_o.reg_b     = reg_b_q;
+  // Short distances of the next clock, after a wrap counted from the new period
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      near_wrap_q <= 1'b0;
+      near_a_q    <= 1'b0;
+      near_b_q    <= 1'b0;
+    end else begin
+      near_wrap_q <= near_after(end_wrap, base_chip, base_high_next, steps_i);
+      near_a_q    <= (end_a != '0) && near_after(end_a, base_chip, base_high_next, steps_i);
+      near_b_q    <= (end_b != '0) && near_after(end_b, base_chip, base_high_next, steps_i);
+      if (!load_i && wrap_reached) begin
+        near_a_q <= (cfg_i.restart_a != '0) &&
+            near_after(cfg_i.restart_a, '0, (HIGH_W + 1)'(1), wrap_beyond);
+        near_b_q <= (cfg_i.restart_b != '0) &&
+            near_after(cfg_i.restart_b, '0, (HIGH_W + 1)'(1), wrap_beyond);
+      end
     end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Flags and secondary chips of the whole window
+  // ---------------------------------------------------------------------------
+  logic                 sec_chip;
+  logic                 sec_chip_next;
+  logic                 sec_first;
+  logic                 sec_first_next;
+  logic [CS_WINDOW-1:0] secondary;
+  logic [CS_WINDOW-1:0] primary_start;
+  logic [CS_WINDOW-1:0] secondary_start;
+
+  assign sec_chip       = cfg_i.sec_bits[sec_index_q];
+  assign sec_chip_next  = cfg_i.sec_bits[sec_index_next];
+  assign sec_first      = (sec_index_q == '0);
+  assign sec_first_next = (sec_index_next == '0);
+
+  always_comb begin
+    for (int k = 0; k < CS_WINDOW; k++) begin
+      secondary[k]       = wrapped[k] ? sec_chip_next : sec_chip;
+      primary_start[k]   = (k == 0) ? (chip_q == '0) : wrap_at[k];
+      secondary_start[k] = primary_start[k] && (wrapped[k] ? sec_first_next : sec_first);
+    end
+  end
+
+  always_comb begin
+    // A generator that is off loads a zero state and never steps, so its
+    // record is zero without gating
+    record_o           = '0;
+    record_o.started   = (cfg_i.mode != CS_MODE_OFF);
+    record_o.sec_index = sec_index_q;
+    record_o.chip      = chip_q;
+    record_o.reg_a     = reg_a_q;
+    record_o.reg_b     = reg_b_q;
   end
 
   // ---------------------------------------------------------------------------
@@ -142,14 +289,22 @@ module sn_cs_generator
     assign segment   = (partial && (chip_q[CS_CHIP_W-1:CS_OFFSET_W] == last_word)) ?
         {1'b0, cfg_i.period[CS_OFFSET_W-1:0]} : POS_W'(CS_WORD_CHIPS);
 
+    // Chips past the segment come from the first 15 chips of the next word
+    logic [          POS_W-1:0] remaining;
+    logic [      CS_WINDOW-1:0] next_head;
+    logic [CS_WORD_W-1:CS_WINDOW] unused_next_tail;
+
+    assign remaining        = segment - POS_W'(offset);
+    assign next_head        = word_next_i[CS_WINDOW-1:0];
+    assign unused_next_tail = word_next_i[CS_WORD_W-1:CS_WINDOW];
+
     always_comb begin
       for (int k = 0; k < CS_WINDOW; k++) begin
-        logic [      POS_W-1:0] position;
-        logic [CS_OFFSET_W-1:0] beyond;
-        position = POS_W'(offset) + POS_W'(k);
-        beyond = position[CS_OFFSET_W-1:0] - segment[CS_OFFSET_W-1:0];
-        memory_chip[k] = (position < segment) ? word_current_i[position[CS_OFFSET_W-1:0]] :
-            word_next_i[beyond];
+        logic [CS_OFFSET_W-1:0] position;
+        logic [   WINDOW_W-1:0] beyond;
+        position       = offset + CS_OFFSET_W'(k);
+        beyond         = WINDOW_W'(k) - WINDOW_W'(remaining);
+        memory_chip[k] = (POS_W'(k) < remaining) ? word_current_i[position] : next_head[beyond];
       end
     end
 
@@ -167,45 +322,45 @@ module sn_cs_generator
   end
 
   // ---------------------------------------------------------------------------
-  // Window stage 1, chips 0..7 and the state eight chips on
+  // Window stage 1, chips 0..7 and the registers eight chips on
   // ---------------------------------------------------------------------------
-  logic            [CS_CHIP_W-1:0] far_chip_q;
-  sn_cs_distance_t                 far_distance_q;
-  logic            [ CS_SEC_W-1:0] far_sec_index_q;
-  logic            [CS_LFSR_W-1:0] far_reg_a_q;
-  logic            [CS_LFSR_W-1:0] far_reg_b_q;
-  logic            [ CS_BLOCK-1:0] near_chip_q;
-  logic            [ CS_BLOCK-1:0] near_primary_start_q;
-  logic            [ CS_BLOCK-1:0] near_secondary_start_q;
-  logic            [ CS_BLOCK-1:0] far_memory_q;
-  logic            [ CS_BLOCK-1:0] near_source;
-  logic                            enabled_q;
+  logic [CS_LFSR_W-1:0] far_reg_a_q;
+  logic [CS_LFSR_W-1:0] far_reg_b_q;
+  logic [ CS_BLOCK-1:0] far_restart_a_q;
+  logic [ CS_BLOCK-1:0] far_restart_b_q;
+  logic [ CS_BLOCK-1:0] far_secondary_q;
+  logic [ CS_BLOCK-1:0] far_memory_q;
+  logic [ CS_BLOCK-1:0] near_chip_q;
+  logic [CS_WINDOW-1:0] primary_start_q;
+  logic [CS_WINDOW-1:0] secondary_start_q;
+  logic [ CS_BLOCK-1:0] near_source;
+  logic                 enabled_q;
 
   assign near_source = is_memory ? memory_chip[CS_BLOCK-1:0] : near_primary;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      far_chip_q             <= '0;
-      far_distance_q         <= '0;
-      far_sec_index_q        <= '0;
-      far_reg_a_q            <= '0;
-      far_reg_b_q            <= '0;
-      near_chip_q            <= '0;
-      near_primary_start_q   <= '0;
-      near_secondary_start_q <= '0;
-      far_memory_q           <= '0;
-      enabled_q              <= 1'b0;
+      far_reg_a_q       <= '0;
+      far_reg_b_q       <= '0;
+      far_restart_a_q   <= '0;
+      far_restart_b_q   <= '0;
+      far_secondary_q   <= '0;
+      far_memory_q      <= '0;
+      near_chip_q       <= '0;
+      primary_start_q   <= '0;
+      secondary_start_q <= '0;
+      enabled_q         <= 1'b0;
     end else begin
-      far_chip_q             <= near_block.chip;
-      far_distance_q         <= near_block.distance;
-      far_sec_index_q        <= near_block.sec_index;
-      far_reg_a_q            <= near_block.reg_a;
-      far_reg_b_q            <= near_block.reg_b;
-      near_chip_q            <= near_source ^ near_secondary;
-      near_primary_start_q   <= near_primary_start;
-      near_secondary_start_q <= near_secondary_start;
-      far_memory_q           <= memory_chip[CS_WINDOW-1:CS_BLOCK];
-      enabled_q              <= is_lfsr || is_memory;
+      far_reg_a_q       <= near_a[CS_BLOCK];
+      far_reg_b_q       <= near_b[CS_BLOCK];
+      far_restart_a_q   <= {1'b0, restart_a_at[CS_WINDOW-1:CS_BLOCK+1]};
+      far_restart_b_q   <= {1'b0, restart_b_at[CS_WINDOW-1:CS_BLOCK+1]};
+      far_secondary_q   <= secondary[CS_WINDOW-1:CS_BLOCK];
+      far_memory_q      <= memory_chip[CS_WINDOW-1:CS_BLOCK];
+      near_chip_q       <= near_source ^ secondary[CS_BLOCK-1:0];
+      primary_start_q   <= primary_start;
+      secondary_start_q <= secondary_start;
+      enabled_q         <= is_lfsr || is_memory;
     end
   end
 
@@ -213,27 +368,22 @@ module sn_cs_generator
   // Window stage 2, chips 8..15
   // ---------------------------------------------------------------------------
   logic [CS_BLOCK-1:0] far_primary;
-  logic [CS_BLOCK-1:0] far_secondary;
-  logic [CS_BLOCK-1:0] far_primary_start;
-  logic [CS_BLOCK-1:0] far_secondary_start;
   logic [CS_BLOCK-1:0] far_source;
 
-  // The far block's advanced states are not needed, only its chips and flags
+  // Only the chips of the far chain are needed, not its register states
   // verilator lint_off PINCONNECTEMPTY
   sn_cs_block u_far (
-      .cfg_i            (cfg_i),
-      .chip_i           (far_chip_q),
-      .distance_i       (far_distance_q),
-      .sec_index_i      (far_sec_index_q),
-      .reg_a_i          (far_reg_a_q),
-      .reg_b_i          (far_reg_b_q),
-      .steps_i          ('0),
-      .primary_o        (far_primary),
-      .secondary_o      (far_secondary),
-      .primary_start_o  (far_primary_start),
-      .secondary_start_o(far_secondary_start),
-      .step_o           (),
-      .block_o          ()
+      .taps_a_i   (cfg_i.taps_a),
+      .taps_b_i   (cfg_i.taps_b),
+      .start_a_i  (cfg_i.start_a),
+      .start_b_i  (cfg_i.start_b),
+      .reg_a_i    (far_reg_a_q),
+      .reg_b_i    (far_reg_b_q),
+      .restart_a_i(far_restart_a_q),
+      .restart_b_i(far_restart_b_q),
+      .reg_a_o    (),
+      .reg_b_o    (),
+      .primary_o  (far_primary)
   );
   // verilator lint_on PINCONNECTEMPTY
 
@@ -249,29 +399,39 @@ module sn_cs_generator
       primary_start_o   <= '0;
       secondary_start_o <= '0;
     end else begin
-      chip_o            <= {far_source ^ far_secondary, near_chip_q};
-      primary_start_o   <= {far_primary_start, near_primary_start_q};
-      secondary_start_o <= {far_secondary_start, near_secondary_start_q};
+      chip_o            <= {far_source ^ far_secondary_q, near_chip_q};
+      primary_start_o   <= primary_start_q;
+      secondary_start_o <= secondary_start_q;
     end
   end
 
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
-  logic            running;
-  logic            words_cover;
-  sn_cs_distance_t distance_expected;
+  logic running;
+  logic words_cover;
 
   assign running = (cfg_i.mode != CS_MODE_OFF) && !load_i;
   assign words_cover       = (words_i >= 3'd2) || ((words_i == 3'd1) &&
       ((POS_W'(offset) + POS_W'(CS_WINDOW - 1)) < segment));
-  assign distance_expected = sn_cs_distance(cfg_i.period, cfg_i.restart_a, cfg_i.restart_b, chip_q);
 
   `SN_ASSERT_KNOWN(StepsKnown, steps_i)
   `SN_ASSERT(StepsInRange, 32'(steps_i) <= CS_MAX_ADVANCE)
+  logic [CS_CHIP_W:0] exact_wrap;
+  logic [CS_CHIP_W:0] exact_a;
+  logic [CS_CHIP_W:0] exact_b;
+
+  assign exact_wrap = {1'b0, cfg_i.period} - {1'b0, chip_q};
+  assign exact_a    = {1'b0, cfg_i.restart_a} - {1'b0, chip_q};
+  assign exact_b    = {1'b0, cfg_i.restart_b} - {1'b0, chip_q};
+
   `SN_ASSERT(ChipInPeriod, running |-> (chip_q < cfg_i.period))
-  `SN_ASSERT(WrapDistance, running |-> (distance_q.wrap == distance_expected.wrap))
-  `SN_ASSERT(RestartDistance, running && is_lfsr |-> (distance_q == distance_expected))
+  `SN_ASSERT(OffStateZero, (cfg_i.mode == CS_MODE_OFF) |->
+             ({chip_q, sec_index_q, reg_a_q, reg_b_q} == '0))
+  `SN_ASSERT(NearWrapExact, running |-> (near_wrap_q == (exact_wrap < 32)))
+  `SN_ASSERT(NearRestartExact, running && is_lfsr |->
+             (near_a_q == ((cfg_i.restart_a != '0) && (exact_a >= 1) && (exact_a < 32))) &&
+             (near_b_q == ((cfg_i.restart_b != '0) && (exact_b >= 1) && (exact_b < 32))))
   `SN_ASSERT(SecondaryInRange,
              running && (cfg_i.sec_length > 1) |-> (sec_index_q < cfg_i.sec_length))
   `SN_ASSERT(MemoryWordsCover, is_memory && words_checked_i |-> words_cover)
