@@ -60,7 +60,7 @@ LaneConfig decode_lane_config(const uint32_t* w) {
   cfg.code_phase   = w[4];
   cfg.early_offset = w[5] & 0xFFFFu;
   cfg.very_offset  = (w[5] >> 16) & 0xFFFFu;
-  cfg.dump_periods = w[6] & 0xFFFFu;
+  cfg.dump_periods = w[6] & kPeriodsMask;
   cfg.noise_seed   = w[7] & kNoiseMask;
   if (cfg.pilot_mod > kModAltboc) cfg.pilot_mod = kModBpsk;
   if (cfg.data_mod > kModAltboc) cfg.data_mod = kModBpsk;

@@ -23,6 +23,7 @@ constexpr int      kWordSamples = 128;
 constexpr int64_t  kAccMax      = (1 << 23) - 1;
 constexpr int64_t  kAccMin      = -(1 << 23);
 constexpr uint32_t kNoiseMask   = (1u << 20) - 1;
+constexpr uint32_t kPeriodsMask = (1u << 12) - 1;
 
 enum Tap { kTapVE = 0, kTapE, kTapP, kTapL, kTapVL, kTapD, kTapN };
 enum Modulation { kModBpsk = 0, kModBoc11, kModCbocData, kModCbocPilot, kModAltboc };

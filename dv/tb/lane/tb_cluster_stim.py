@@ -180,7 +180,7 @@ class Channel:
     def __init__(self, chan, lane, band, kind, prn, start, build, part=0, dumps=2,
                  early=0x4000, very=0x8000, code_phase=0, doppler_hz=0.0, dump_periods=1,
                  sec_align=False, noise_seed=None, bases=(0, 0), deadline_zero=False,
-                 roles=None, pilot_mod=None, data_mod=None):
+                 roles=None, pilot_mod=None, data_mod=None, reserved=0):
         self.chan = chan
         self.lane = lane
         self.band = band
@@ -223,7 +223,7 @@ class Channel:
         words[3] = s32(self.code_rate)
         words[4] = s32(code_phase)
         words[5] = (early & 0xFFFF) | ((very & 0xFFFF) << 16)
-        words[6] = dump_periods
+        words[6] = dump_periods | (reserved << 12)
         words[7] = (noise_seed if noise_seed is not None else (0x5A5A5 ^ chan * 0x1357)) & 0xFFFFF
 
         entries = []
@@ -422,7 +422,7 @@ def first_epoch(channel, q2):
                                       (words[0] >> 12) & 3)
     name = spec["gens"][epoch_gen]
     length = codes.SIGNALS[name].length * (2 if spec.get("interleave") else 1)
-    periods = max(1, words[6] & 0xFFFF)
+    periods = max(1, words[6] & 0xFFF)
     end = channel.start + -(-(length * periods * UNITS - channel.psi) // channel.code_rate)
     s = np.arange(channel.start, end, dtype=np.int64)
     rel = s - channel.start
@@ -571,7 +571,7 @@ class Plan:
                 self.base[g] += -(-codes.SIGNALS[name].length // 64)
         self.sc.add(ch, amplitude=amplitude, signal=signal)
         if dumps:
-            periods = max(1, ch.words[6])
+            periods = max(1, ch.words[6] & 0xFFF)
             self.sc.need(band, samples if samples else epoch_samples(ch, dumps + 0.3, periods))
         self.chan += 1
         return ch
@@ -617,9 +617,11 @@ def scenario_epoch_edges(build):
     for seq, mark in zip((21, 22, 23), marks):
         tick = mark * rates[band]
         plan.sc.meas.append((seq, meas_samples(build, tick)))
-    # A pilot code on an odd generator with its own secondary code as epoch generator
+    # A pilot code on an odd generator with its own secondary code as epoch generator,
+    # with reserved bits set above the dump interval
     plan.channel(1 % BUILDS[build]["lanes"], band, "e5a", 14, 16 * 90 + 15, 4,
-                 roles=(1, 0, 1), sec_align=True, dump_periods=3, code_phase=0x7FFF_FFFF)
+                 roles=(1, 0, 1), sec_align=True, dump_periods=3, code_phase=0x7FFF_FFFF,
+                 reserved=0x5)
     return plan.fillers()
 
 
