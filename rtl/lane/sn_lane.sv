@@ -177,7 +177,7 @@ module sn_lane
   logic           [LANE_BLOCK-1:0][    WIPE_W-1:0]                wipe_q_e;
   sn_lane_rep_t   [  NUM_TAPS-1:0][LANE_BLOCK-1:0]                replica_i_e;
   sn_lane_rep_t   [  NUM_TAPS-1:0][LANE_BLOCK-1:0]                replica_q_e;
-  sn_lane_weight_t[  NUM_TAPS-1:0]                                weight_e;
+  sn_lane_weight_e[  NUM_TAPS-1:0]                                weight_e;
 
   sn_lane_replica u_replica (
       .clk_i      (clk_i),

@@ -16,7 +16,7 @@ module sn_lane_corr
     input  logic           [LANE_BLOCK-1:0][    WIPE_W-1:0]                wipe_q_i,
     input  sn_lane_rep_t   [  NUM_TAPS-1:0][LANE_BLOCK-1:0]                replica_i_i,
     input  sn_lane_rep_t   [  NUM_TAPS-1:0][LANE_BLOCK-1:0]                replica_q_i,
-    input  sn_lane_weight_t[  NUM_TAPS-1:0]                                weight_i,
+    input  sn_lane_weight_e[  NUM_TAPS-1:0]                                weight_i,
     input  logic                                                           activate_i,
     input  logic                                                           activate_slot_i,
     input  logic           [  NUM_TAPS-1:0][   2*ACC_W-1:0]                activate_acc_i,
@@ -36,33 +36,55 @@ module sn_lane_corr
   // ---------------------------------------------------------------------------
   // Class sums over the block
   // ---------------------------------------------------------------------------
-  // Each output adds its 32 terms, the wipe-off times the replica's sign and
-  // doubling, into the sum of the replica's weight class. A negative term enters
-  // as its complement plus a carry in the same sum. Each sum is written as one
-  // chain of additions, so synthesis builds it as a single carry-save tree.
+  // The I and Q replicas of a sample never fall into the same weight class, as
+  // AltBOC takes its sine and cosine levels from opposite classes and no other
+  // modulation has a Q replica. Each class sum of an output therefore adds one
+  // term per sample, taken from whichever replica is in the class. A term is
+  // seven bits and enters the carry-save tree with its sign bit inverted, so no
+  // sign extension widens the tree, and the bias of 16 * 64 is taken off after
+  // it. A negative term enters as its complement plus a carry in the same sum.
+  localparam int unsigned TERM_W = WIPE_W + 1;
+  localparam logic [CLASS_W-1:0] TERM_BIAS = CLASS_W'(LANE_BLOCK * (1 << (TERM_W - 1)));
+
+  typedef struct packed {
+    logic [TERM_W-1:0] value;
+    logic              carry;
+  } term_t;
+
   sn_lane_flags_t                           flags_e_q;
   class_sum_t      [NUM_TAPS-1:0][1:0][1:0] class_q;
-  sn_lane_weight_t [NUM_TAPS-1:0]           weight_e_q;
+  sn_lane_weight_e [NUM_TAPS-1:0]           weight_e_q;
   logic            [ COUNT_W-1:0]           count_e_q;
   logic            [ COUNT_W-1:0]           count_e_d;
   class_sum_t      [NUM_TAPS-1:0][1:0][1:0] class_d;
+  logic                                     class_clash;
 
-  function automatic class_sum_t term(input logic [WIPE_W-1:0] wipe, input sn_lane_rep_t rep,
-                                      input logic negate, input logic low, input logic integ);
-    class_sum_t value;
-    logic       used;
-    used  = integ && rep.active && (rep.low == low);
-    value = CLASS_W'(signed'(wipe));
-    if (rep.twice) begin
-      value = value <<< 1;
+  function automatic term_t term(input logic [WIPE_W-1:0] wipe_a, input sn_lane_rep_t rep_a,
+                                 input logic negate_a, input logic [WIPE_W-1:0] wipe_b,
+                                 input sn_lane_rep_t rep_b, input logic negate_b,
+                                 input logic low, input logic integ);
+    term_t             result;
+    logic [WIPE_W-1:0] wipe;
+    logic              twice;
+    logic              negative;
+    logic              used;
+    logic [TERM_W-1:0] value;
+    if (rep_a.active && (rep_a.low == low)) begin
+      wipe     = wipe_a;
+      twice    = rep_a.twice;
+      negative = rep_a.negative ^ negate_a;
+      used     = integ;
+    end else begin
+      wipe     = wipe_b;
+      twice    = rep_b.twice;
+      negative = rep_b.negative ^ negate_b;
+      used     = integ && rep_b.active && (rep_b.low == low);
     end
-    return used ? (value ^ {CLASS_W{rep.negative ^ negate}}) : '0;
-  endfunction
-
-  function automatic class_sum_t carry(input logic active, input logic negative,
-                                       input logic rep_low, input logic negate, input logic low,
-                                       input logic integ);
-    return CLASS_W'(integ && active && (rep_low == low) && (negative ^ negate));
+    value        = twice ? {wipe, 1'b0} : {wipe[WIPE_W-1], wipe};
+    value        = used ? (value ^ {TERM_W{negative}}) : '0;
+    result.value = value ^ {1'b1, (TERM_W - 1)'(0)};
+    result.carry = used && negative;
+    return result;
   endfunction
 
   always_comb begin
@@ -72,28 +94,30 @@ module sn_lane_corr
     end
 
     // re = wipe_re * rep_re + wipe_im * rep_im, im = wipe_im * rep_re - wipe_re * rep_im
+    class_clash = 1'b0;
     for (int unsigned t = 0; t < NUM_TAPS; t++) begin
       for (int unsigned w = 0; w < 2; w++) begin
-        class_d[t][0][w] = '0;
-        class_d[t][1][w] = '0;
+        logic [CLASS_W-1:0] sum_re;
+        logic [CLASS_W-1:0] sum_im;
+        sum_re = '0;
+        sum_im = '0;
         for (int unsigned k = 0; k < LANE_BLOCK; k++) begin
           sn_lane_rep_t rep_re;
           sn_lane_rep_t rep_im;
-          logic         low;
-          rep_re = replica_i_i[t][k];
-          rep_im = replica_q_i[t][k];
-          low    = 1'(w);
-          class_d[t][0][w] = class_d[t][0][w] +
-              term(wipe_i_i[k], rep_re, 1'b0, low, integ_i[k]) +
-              term(wipe_q_i[k], rep_im, 1'b0, low, integ_i[k]) +
-              carry(rep_re.active, rep_re.negative, rep_re.low, 1'b0, low, integ_i[k]) +
-              carry(rep_im.active, rep_im.negative, rep_im.low, 1'b0, low, integ_i[k]);
-          class_d[t][1][w] = class_d[t][1][w] +
-              term(wipe_q_i[k], rep_re, 1'b0, low, integ_i[k]) +
-              term(wipe_i_i[k], rep_im, 1'b1, low, integ_i[k]) +
-              carry(rep_re.active, rep_re.negative, rep_re.low, 1'b0, low, integ_i[k]) +
-              carry(rep_im.active, rep_im.negative, rep_im.low, 1'b1, low, integ_i[k]);
+          term_t        term_re;
+          term_t        term_im;
+          rep_re  = replica_i_i[t][k];
+          rep_im  = replica_q_i[t][k];
+          term_re = term(wipe_i_i[k], rep_re, 1'b0, wipe_q_i[k], rep_im, 1'b0, 1'(w), integ_i[k]);
+          term_im = term(wipe_q_i[k], rep_re, 1'b0, wipe_i_i[k], rep_im, 1'b1, 1'(w), integ_i[k]);
+          sum_re  = sum_re + CLASS_W'(term_re.value) + CLASS_W'(term_re.carry);
+          sum_im  = sum_im + CLASS_W'(term_im.value) + CLASS_W'(term_im.carry);
+          if (integ_i[k] && rep_re.active && rep_im.active && (rep_re.low == rep_im.low)) begin
+            class_clash = 1'b1;
+          end
         end
+        class_d[t][0][w] = class_sum_t'(sum_re - TERM_BIAS);
+        class_d[t][1][w] = class_sum_t'(sum_im - TERM_BIAS);
       end
     end
   end
@@ -131,8 +155,19 @@ module sn_lane_corr
         for (int unsigned c = 0; c < 2; c++) begin
           // The weighted total is the exact block sum, which fits SUM16_W, so the
           // arithmetic wraps at that width without loss
-          sum16_q[t][c] <= SUM16_W'(class_q[t][c][0]) * SUM16_W'({1'b0, weight_e_q[t].high}) +
-              SUM16_W'(class_q[t][c][1]) * SUM16_W'({1'b0, weight_e_q[t].low});
+          case (weight_e_q[t])
+            WEIGHT_CBOC: begin
+              sum16_q[t][c] <= SUM16_W'(class_q[t][c][0]) * SUM16_W'(CBOC_ALPHA + CBOC_BETA) +
+                  SUM16_W'(class_q[t][c][1]) * SUM16_W'(CBOC_ALPHA - CBOC_BETA);
+            end
+            WEIGHT_ALTBOC: begin
+              sum16_q[t][c] <= SUM16_W'(class_q[t][c][0]) * SUM16_W'(SIDEBAND_HIGH) +
+                  SUM16_W'(class_q[t][c][1]) * SUM16_W'(SIDEBAND_LOW);
+            end
+            default: begin
+              sum16_q[t][c] <= SUM16_W'(class_q[t][c][0]);
+            end
+          endcase
         end
       end
     end
@@ -238,6 +273,7 @@ module sn_lane_corr
     end
   end
 
+  `SN_ASSERT(a_one_replica_per_class, flags_i.valid |-> !class_clash)
   `SN_ASSERT(a_first_opens_job, flags_g_q.valid |-> (flags_g_q.first == !in_job_q))
   `SN_ASSERT_KNOWN(a_result_known, result_valid_o)
   `SN_COVER(c_saturated, flags_g_q.valid && sat_next && !sat_base)

@@ -162,7 +162,7 @@ module sn_lane_mask
   logic        [            3:0] meas_pos;
   logic                          meas_block;
   logic        [   CODE_X_W-1:0] meas_phase;
-  logic signed [CODE_CHIP_W+1:0] meas_chip_sum;
+  logic        [  CODE_CHIP_W:0] meas_chip_sum;
   logic        [CODE_CHIP_W-1:0] meas_chip;
   logic        [  PERIODS_W-1:0] meas_periods;
   logic        [     CARR_W-1:0] meas_carr;
@@ -173,20 +173,14 @@ module sn_lane_mask
   assign meas_block = (meas_sample[SIDX_W-1:4] == blk_a_q.block_start[SIDX_W-1:4]);
   assign meas_hit = meas_epoch_i.valid && !blk_a_q.phantom && meas_block && included[meas_pos];
   assign meas_phase = blk_a_q.held[meas_pos] ? blk_a_q.epoch_phase : blk_a_q.prompt[meas_pos];
-  assign meas_chip_sum = (CODE_CHIP_W + 2)'(signed'({1'b0, capture_q.chip})) +
-      (CODE_CHIP_W + 2)'(signed'(capture_q.phase[37:32]));
+  assign meas_chip_sum = {1'b0, capture_q.chip} + (CODE_CHIP_W + 1)'(capture_q.phase[37:32]);
   assign meas_periods = dump_count_q + PERIODS_W'(wrap_any && (wrap_pos <= 5'(meas_pos)));
   assign meas_carr = capture_q.carr_base + CARR_W'(signed'(capture_q.meas_step));
 
-  always_comb begin
-    if (meas_chip_sum < 0) begin
-      meas_chip = CODE_CHIP_W'(meas_chip_sum + (CODE_CHIP_W + 2)'(cfg.period));
-    end else if (meas_chip_sum >= (CODE_CHIP_W + 2)'(cfg.period)) begin
-      meas_chip = CODE_CHIP_W'(meas_chip_sum - (CODE_CHIP_W + 2)'(cfg.period));
-    end else begin
-      meas_chip = CODE_CHIP_W'(meas_chip_sum);
-    end
-  end
+  // A capture phase is the prompt or the epoch start phase, both at least the tap
+  // lead above the window base chip, so the chip sum is never below zero
+  assign meas_chip = (meas_chip_sum >= {1'b0, cfg.period}) ?
+      CODE_CHIP_W'(meas_chip_sum - {1'b0, cfg.period}) : CODE_CHIP_W'(meas_chip_sum);
 
   // ---------------------------------------------------------------------------
   // Mask-stage next state
@@ -450,7 +444,7 @@ module sn_lane_mask
   `SN_ASSERT(a_advance_range, cs_advance_o <= ADVANCE_W'(MAX_ADVANCE))
   `SN_ASSERT(a_one_wrap_per_block, $onehot0(wrap))
   `SN_ASSERT(a_load_after_capture, load_i |-> !capture_q.hit && !capture_q.ended)
-  `SN_ASSERT(a_capture_after_base, capture_q.hit |-> meas_chip_sum >= 0)
+  `SN_ASSERT(a_capture_after_base, capture_q.hit |-> !capture_q.phase[CODE_X_W-1])
   `SN_ASSERT(a_taps_in_window, fire |-> (outside & integ) == '0)
   `SN_ASSERT_KNOWN(a_fire_known, fire)
   `SN_COVER(c_wrap_and_dump, fire && dump)

@@ -22,7 +22,6 @@ package sn_lane_pkg;
   localparam int unsigned ADVANCE_W = 4;
   localparam int unsigned MAX_ADVANCE = 8;
   localparam int unsigned TAG_W = 2;
-  localparam int unsigned REPLICA_W = 6;
   localparam int unsigned WIPE_W = 6;
   localparam int unsigned CLASS_W = WIPE_W + 7;
   localparam int unsigned SUM16_W = CLASS_W + 4;
@@ -69,10 +68,12 @@ package sn_lane_pkg;
     logic twice;
   } sn_lane_rep_t;
 
-  typedef struct packed {
-    logic [4:0] high;
-    logic [3:0] low;
-  } sn_lane_weight_t;
+  // Weights of the two classes, 1 and 0, 25 and 13, or 12 and 5
+  typedef enum logic [1:0] {
+    WEIGHT_UNIT   = 2'd0,
+    WEIGHT_CBOC   = 2'd1,
+    WEIGHT_ALTBOC = 2'd2
+  } sn_lane_weight_e;
 
   typedef enum logic [1:0] {
     KIND_RUN  = 2'd0,
@@ -296,37 +297,13 @@ package sn_lane_pkg;
     return carrier_cos(index - 4'd4);
   endfunction
 
-  function automatic logic signed [4:0] sideband_cos(input logic [2:0] segment);
-    case (segment)
-      3'd0, 3'd7: return 5'(SIDEBAND_HIGH);
-      3'd1, 3'd6: return 5'(SIDEBAND_LOW);
-      3'd2, 3'd5: return -5'(SIDEBAND_LOW);
-      default:    return -5'(SIDEBAND_HIGH);
-    endcase
-  endfunction
-
-  function automatic logic signed [4:0] sideband_sin(input logic [2:0] segment);
-    return sideband_cos(segment - 3'd2);
-  endfunction
-
   // Class weights of a modulation
-  function automatic sn_lane_weight_t weight_of(input sn_lane_mod_e mod);
-    sn_lane_weight_t weight;
+  function automatic sn_lane_weight_e weight_of(input sn_lane_mod_e mod);
     case (mod)
-      MOD_CBOC_DATA, MOD_CBOC_PILOT: begin
-        weight.high = 5'(CBOC_ALPHA + CBOC_BETA);
-        weight.low  = 4'(CBOC_ALPHA - CBOC_BETA);
-      end
-      MOD_ALTBOC: begin
-        weight.high = 5'(SIDEBAND_HIGH);
-        weight.low  = 4'(SIDEBAND_LOW);
-      end
-      default: begin
-        weight.high = 5'd1;
-        weight.low  = 4'd0;
-      end
+      MOD_CBOC_DATA, MOD_CBOC_PILOT: return WEIGHT_CBOC;
+      MOD_ALTBOC:                    return WEIGHT_ALTBOC;
+      default:                       return WEIGHT_UNIT;
     endcase
-    return weight;
   endfunction
 
   function automatic logic signed [2:0] sample_value(input logic sign, input logic mag);

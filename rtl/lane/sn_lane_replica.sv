@@ -20,7 +20,7 @@ module sn_lane_replica
     output logic           [LANE_BLOCK-1:0][    WIPE_W-1:0]                wipe_q_o,
     output sn_lane_rep_t   [  NUM_TAPS-1:0][LANE_BLOCK-1:0]                replica_i_o,
     output sn_lane_rep_t   [  NUM_TAPS-1:0][LANE_BLOCK-1:0]                replica_q_o,
-    output sn_lane_weight_t[  NUM_TAPS-1:0]                                weight_o
+    output sn_lane_weight_e[  NUM_TAPS-1:0]                                weight_o
 );
 
   typedef struct packed {
@@ -89,14 +89,17 @@ module sn_lane_replica
   // ---------------------------------------------------------------------------
   // Chip values from the code windows
   // ---------------------------------------------------------------------------
-  function automatic logic signed [1:0] chip_value(input logic [WINDOW-1:0] chip,
-                                                   input logic [WINDOW-1:0] zero,
-                                                   input logic enabled, input logic [3:0] index);
-    if (!enabled || zero[index]) begin
-      return 2'sd0;
-    end
-    return chip[index] ? -2'sd1 : 2'sd1;
-  endfunction
+  // A chip is zero, +1 or -1, kept as a nonzero flag and a sign
+  typedef struct packed {
+    logic nonzero;
+    logic negative;
+  } chip_t;
+
+  // Windows of the block, a chip window and a nonzero window each
+  typedef struct packed {
+    logic [WINDOW-1:0] chip;
+    logic [WINDOW-1:0] nonzero;
+  } lane_window_t;
 
   // Period starts are counted by the lane itself
   logic unused_window;
@@ -108,104 +111,136 @@ module sn_lane_replica
     end
   end
 
-  function automatic logic signed [REPLICA_W-1:0] widen(input logic [1:0] value);
-    return REPLICA_W'(signed'(value));
+  function automatic lane_window_t window_of(input logic [WINDOW-1:0] chip,
+                                             input logic [WINDOW-1:0] zero, input logic enabled);
+    lane_window_t result;
+    result.chip    = chip;
+    result.nonzero = enabled ? ~zero : '0;
+    return result;
   endfunction
 
-  // One tap's replica, I in the upper half and Q in the lower
-  function automatic logic [2*REPLICA_W-1:0] replica_of(
-      input sn_lane_mod_e mod, input logic pilot, input logic [1:0] first,
-      input logic [1:0] second, input logic half, input logic [2:0] twelfth, input logic parity);
-    logic signed [REPLICA_W-1:0] rep_i;
-    logic signed [REPLICA_W-1:0] rep_q;
-    logic signed [REPLICA_W-1:0] c;
-    logic signed [REPLICA_W-1:0] boc1;
-    logic signed [REPLICA_W-1:0] boc6;
-    logic signed [REPLICA_W-1:0] side_cos;
-    logic signed [REPLICA_W-1:0] side_sin;
-    logic [2:0] segment;
+  function automatic chip_t chip_at(input lane_window_t window, input logic [3:0] index);
+    chip_t chip;
+    chip.nonzero  = window.nonzero[index];
+    chip.negative = window.chip[index];
+    return chip;
+  endfunction
 
-    c        = widen(first);
-    boc1     = half ? -REPLICA_W'(signed'(CBOC_ALPHA)) : REPLICA_W'(signed'(CBOC_ALPHA));
-    boc6     = twelfth[0] ? -REPLICA_W'(signed'(CBOC_BETA)) : REPLICA_W'(signed'(CBOC_BETA));
-    segment  = twelfth + {parity, 2'b00};
-    side_cos = REPLICA_W'(sideband_cos(segment));
-    side_sin = REPLICA_W'(sideband_sin(segment));
-    rep_q    = '0;
+  // Sum or difference of two chips, zero or one or two in magnitude
+  function automatic sn_lane_rep_t combine(input chip_t first, input chip_t second,
+                                           input logic subtract);
+    sn_lane_rep_t rep;
+    logic         second_negative;
+    second_negative = second.negative ^ subtract;
+    rep             = '0;
+    if (first.nonzero && second.nonzero) begin
+      rep.active   = (first.negative == second_negative);
+      rep.negative = rep.active && first.negative;
+      rep.twice    = rep.active;
+    end else if (first.nonzero) begin
+      rep.active   = 1'b1;
+      rep.negative = first.negative;
+    end else if (second.nonzero) begin
+      rep.active   = 1'b1;
+      rep.negative = second_negative;
+    end
+    return rep;
+  endfunction
+
+  // Level of the AltBOC subcarrier in segment s: 12, 5, -5, -12, -12, -5, 5, 12
+  function automatic sn_lane_rep_t sideband(input sn_lane_rep_t value, input logic [2:0] segment);
+    sn_lane_rep_t rep;
+    rep          = value;
+    rep.low      = value.active && (segment[1] != segment[0]);
+    rep.negative = value.active && (value.negative ^ (segment[2] != segment[1]));
+    return rep;
+  endfunction
+
+  // One tap's replica as sign, class and doubling, I first. CBOC and AltBOC
+  // values are 25 or 13 and 12 or 5 times the chip term, which follows from the
+  // subcarrier signs without arithmetic.
+  function automatic logic [1:0][$bits(sn_lane_rep_t)-1:0] replica_of(
+      input sn_lane_mod_e mod, input logic pilot, input chip_t first, input chip_t second,
+      input logic half, input logic [2:0] twelfth, input logic parity);
+    sn_lane_rep_t rep_i;
+    sn_lane_rep_t rep_q;
+    logic [2:0]   segment;
+
+    segment       = twelfth + {parity, 2'b00};
+    rep_i         = '0;
+    rep_q         = '0;
+    rep_i.active  = first.nonzero;
     case (mod)
-      MOD_BOC11:      rep_i = half ? -c : c;
-      MOD_CBOC_DATA:  rep_i = (c == 0) ? '0 : ((c > 0) ? boc1 + boc6 : -(boc1 + boc6));
-      MOD_CBOC_PILOT: rep_i = (c == 0) ? '0 : ((c > 0) ? boc1 - boc6 : -(boc1 - boc6));
+      MOD_BOC11: begin
+        rep_i.negative = first.nonzero && (first.negative ^ half);
+      end
+      MOD_CBOC_DATA: begin
+        rep_i.negative = first.nonzero && (first.negative ^ half);
+        rep_i.low      = first.nonzero && (half != twelfth[0]);
+      end
+      MOD_CBOC_PILOT: begin
+        rep_i.negative = first.nonzero && (first.negative ^ half);
+        rep_i.low      = first.nonzero && (half == twelfth[0]);
+      end
       MOD_ALTBOC: begin
+        // Pilot (p - q) sin, (p + q) cos and data (a + b) cos, (b - a) sin
         if (pilot) begin
-          rep_i = (widen(first) - widen(second)) * side_sin;
-          rep_q = (widen(first) + widen(second)) * side_cos;
+          rep_i = sideband(combine(first, second, 1'b1), segment - 3'd2);
+          rep_q = sideband(combine(first, second, 1'b0), segment);
         end else begin
-          rep_i = (widen(first) + widen(second)) * side_cos;
-          rep_q = (widen(second) - widen(first)) * side_sin;
+          rep_i = sideband(combine(first, second, 1'b0), segment);
+          rep_q = sideband(combine(second, first, 1'b1), segment - 3'd2);
         end
       end
-      default:        rep_i = c;
+      default: begin
+        rep_i.negative = first.nonzero && first.negative;
+      end
     endcase
     return {rep_i, rep_q};
-  endfunction
-
-  // Sign, class and doubling of a replica value. Every modulation uses at most
-  // the two magnitudes of its weights and their doubles, so the encoding does not
-  // depend on the modulation.
-  function automatic sn_lane_rep_t encode(input logic signed [REPLICA_W-1:0] value);
-    sn_lane_rep_t         rep;
-    logic [REPLICA_W-1:0] magnitude;
-    rep.negative = value[REPLICA_W-1];
-    magnitude    = rep.negative ? -value : value;
-    rep.active   = 1'b1;
-    rep.low      = 1'b0;
-    rep.twice    = 1'b0;
-    case (magnitude)
-      REPLICA_W'(1), REPLICA_W'(CBOC_ALPHA + CBOC_BETA), REPLICA_W'(SIDEBAND_HIGH): rep.low = 1'b0;
-      REPLICA_W'(2 * SIDEBAND_HIGH): rep.twice = 1'b1;
-      REPLICA_W'(CBOC_ALPHA - CBOC_BETA), REPLICA_W'(SIDEBAND_LOW): rep.low = 1'b1;
-      REPLICA_W'(2 * SIDEBAND_LOW): begin
-        rep.low   = 1'b1;
-        rep.twice = 1'b1;
-      end
-      default: begin
-        rep.active   = 1'b0;
-        rep.negative = 1'b0;
-      end
-    endcase
-    return rep;
   endfunction
 
   // ---------------------------------------------------------------------------
   // Replicas of the seven taps
   // ---------------------------------------------------------------------------
-  logic            [  NUM_TAPS-1:0][LANE_BLOCK-1:0][REPLICA_W-1:0] replica_i_d;
-  logic            [  NUM_TAPS-1:0][LANE_BLOCK-1:0][REPLICA_W-1:0] replica_q_d;
+  lane_window_t                                                    pilot_first;
+  lane_window_t                                                    pilot_second;
+  lane_window_t                                                    data_first;
+  lane_window_t                                                    data_second;
+  sn_lane_rep_t    [  NUM_TAPS-1:0][LANE_BLOCK-1:0]                replica_i_d;
+  sn_lane_rep_t    [  NUM_TAPS-1:0][LANE_BLOCK-1:0]                replica_q_d;
   sn_lane_rep_t    [  NUM_TAPS-1:0][LANE_BLOCK-1:0]                replica_i_q;
   sn_lane_rep_t    [  NUM_TAPS-1:0][LANE_BLOCK-1:0]                replica_q_q;
-  sn_lane_weight_t [  NUM_TAPS-1:0]                                weight_q;
+  sn_lane_weight_e [  NUM_TAPS-1:0]                                weight_q;
   sn_lane_flags_t                                                  flags_q;
   logic            [LANE_BLOCK-1:0]                                integ_q;
   logic            [LANE_BLOCK-1:0][   WIPE_W-1:0]                 wipe_i_q;
   logic            [LANE_BLOCK-1:0][   WIPE_W-1:0]                 wipe_q_q;
 
+  // AltBOC takes generators 1 and 3 for the pilot and 0 and 2 for the data
+  always_comb begin
+    logic [1:0] pilot_gen;
+    logic [1:0] data_gen;
+    pilot_gen    = (blk_w_q.pilot_mod == MOD_ALTBOC) ? 2'd1 : blk_w_q.pilot_gen;
+    data_gen     = (blk_w_q.data_mod == MOD_ALTBOC) ? 2'd0 : blk_w_q.data_gen;
+    pilot_first  = window_of(window_i[pilot_gen].chip, window_i[pilot_gen].zero,
+                             enabled_i[pilot_gen]);
+    data_first   = window_of(window_i[data_gen].chip, window_i[data_gen].zero, enabled_i[data_gen]);
+    pilot_second = window_of(window_i[3].chip, window_i[3].zero, enabled_i[3]);
+    data_second  = window_of(window_i[2].chip, window_i[2].zero, enabled_i[2]);
+  end
+
   always_comb begin
     for (int unsigned k = 0; k < LANE_BLOCK; k++) begin
       for (int unsigned t = 0; t < PILOT_TAPS; t++) begin
-        logic [GENS-1:0][1:0] chips;
-        logic [     3:0]      index;
-        logic                 parity;
+        logic [3:0] index;
+        logic       parity;
         index  = blk_w_q.tap_chip[t][k];
         parity = blk_w_q.parity ^ index[0];
-        for (int unsigned g = 0; g < GENS; g++) begin
-          chips[g] = chip_value(window_i[g].chip, window_i[g].zero, enabled_i[g], index);
-        end
         {replica_i_d[t][k], replica_q_d[t][k]} = replica_of(
           blk_w_q.pilot_mod,
           1'b1,
-          (blk_w_q.pilot_mod == MOD_ALTBOC) ? chips[1] : chips[blk_w_q.pilot_gen],
-          chips[3],
+          chip_at(pilot_first, index),
+          chip_at(pilot_second, index),
           blk_w_q.half[t][k],
           blk_w_q.twelfth[t][k][2:0],
           parity
@@ -214,18 +249,20 @@ module sn_lane_replica
           {replica_i_d[TAP_D][k], replica_q_d[TAP_D][k]} = replica_of(
             blk_w_q.data_mod,
             1'b0,
-            (blk_w_q.data_mod == MOD_ALTBOC) ? chips[0] : chips[blk_w_q.data_gen],
-            chips[2],
+            chip_at(data_first, index),
+            chip_at(data_second, index),
             blk_w_q.half[t][k],
             blk_w_q.twelfth[t][k][2:0],
             parity
           );
         end
       end
-      replica_i_d[TAP_N][k] = blk_w_q.noise_sign[k] ? -replica_i_d[TAP_P][k] :
-          replica_i_d[TAP_P][k];
-      replica_q_d[TAP_N][k] = blk_w_q.noise_sign[k] ? -replica_q_d[TAP_P][k] :
-          replica_q_d[TAP_P][k];
+      replica_i_d[TAP_N][k] = replica_i_d[TAP_P][k];
+      replica_q_d[TAP_N][k] = replica_q_d[TAP_P][k];
+      replica_i_d[TAP_N][k].negative = replica_i_d[TAP_P][k].negative ^
+          (blk_w_q.noise_sign[k] && replica_i_d[TAP_P][k].active);
+      replica_q_d[TAP_N][k].negative = replica_q_d[TAP_P][k].negative ^
+          (blk_w_q.noise_sign[k] && replica_q_d[TAP_P][k].active);
     end
   end
 
@@ -245,10 +282,8 @@ module sn_lane_replica
       wipe_q_q    <= blk_w_q.wipe_q;
       for (int unsigned t = 0; t < NUM_TAPS; t++) begin
         weight_q[t] <= weight_of((t == TAP_D) ? blk_w_q.data_mod : blk_w_q.pilot_mod);
-        for (int unsigned k = 0; k < LANE_BLOCK; k++) begin
-          replica_i_q[t][k] <= encode(replica_i_d[t][k]);
-          replica_q_q[t][k] <= encode(replica_q_d[t][k]);
-        end
+        replica_i_q[t] <= replica_i_d[t];
+        replica_q_q[t] <= replica_q_d[t];
       end
     end
   end
