@@ -374,17 +374,30 @@ module sn_lane_mask
   // ---------------------------------------------------------------------------
   // Tap phases, carrier look-up and block register towards the correlator
   // ---------------------------------------------------------------------------
-  sn_lane_blk_c_t                                blk_c_d;
-  sn_lane_blk_c_t                                blk_c_q;
-  logic           [PILOT_TAPS-1:0][CODE_X_W-1:0] tap_offset;
-  logic           [LANE_BLOCK-1:0]               outside;
+  localparam int unsigned THIRDS_W = 20;
+
+  typedef logic signed [THIRDS_W-1:0] thirds_t;
+
+  sn_lane_blk_c_t                          blk_c_d;
+  sn_lane_blk_c_t                          blk_c_q;
+  thirds_t        [PILOT_TAPS-1:0]         offset_thirds;
+  logic           [LANE_BLOCK-1:0]         outside;
+
+  // Tap offsets are below one chip, so a tap lies at most one chip from the
+  // prompt and only the upper half of the fraction is added. Each tap works on
+  // three times its fraction, in units of 2**-48 chip over the 16 bits, because
+  // twelfths of a chip are then its top bits. A sum below zero or at twelve
+  // twelfths or more moves the tap one chip down or up.
+  function automatic thirds_t thirds(input logic [15:0] offset);
+    return THIRDS_W'(offset) + THIRDS_W'({offset, 1'b0});
+  endfunction
 
   always_comb begin
-    tap_offset[TAP_VE]  = -CODE_X_W'({cfg.very, 16'h0});
-    tap_offset[TAP_E]   = -CODE_X_W'({cfg.early, 16'h0});
-    tap_offset[TAP_P]   = '0;
-    tap_offset[TAP_L]   = CODE_X_W'({cfg.early, 16'h0});
-    tap_offset[TAP_VL]  = CODE_X_W'({cfg.very, 16'h0});
+    offset_thirds[TAP_VE] = -thirds(cfg.very);
+    offset_thirds[TAP_E]  = -thirds(cfg.early);
+    offset_thirds[TAP_P]  = '0;
+    offset_thirds[TAP_L]  = thirds(cfg.early);
+    offset_thirds[TAP_VL] = thirds(cfg.very);
 
     blk_c_d             = '0;
     blk_c_d.flags.valid = fire;
@@ -401,24 +414,39 @@ module sn_lane_mask
     blk_c_d.pilot_gen   = cfg.pilot_gen;
     blk_c_d.data_gen    = cfg.data_gen;
     for (int unsigned k = 0; k < LANE_BLOCK; k++) begin
-      logic [1:0] low_carry;
+      logic    [15:0] upper;
+      logic    [15:0] lower;
+      logic    [ 1:0] lower_carry;
+      thirds_t        prompt_thirds;
       blk_c_d.cos[k] = carrier_cos(blk_a_q.carr_low[k][31:28]);
       blk_c_d.sin[k] = carrier_sin(blk_a_q.carr_low[k][31:28]);
       outside[k]     = 1'b0;
 
-      // Twelfths of a chip, floor(12 f / 2**32), from the upper half of the
-      // fraction plus the carry of the lower half, which every tap shares
-      // because the offsets have no lower half
-      low_carry = 2'(({2'b00, blk_a_q.prompt[k][15:0]} + {1'b0, blk_a_q.prompt[k][15:0], 1'b0}) >>
-          16);
+      // Three times the prompt fraction, the lower half entering as its carry,
+      // which every tap shares because the offsets have no lower half
+      upper          = blk_a_q.prompt[k][31:16];
+      lower          = blk_a_q.prompt[k][15:0];
+      lower_carry    = 2'(({2'b00, lower} + {1'b0, lower, 1'b0}) >> 16);
+      prompt_thirds  = thirds(upper) + THIRDS_W'(lower_carry);
+
       for (int unsigned t = 0; t < PILOT_TAPS; t++) begin
-        logic [CODE_X_W-17:0] tap_high;
-        tap_high = blk_a_q.prompt[k][CODE_X_W-1:16] + tap_offset[t][CODE_X_W-1:16];
-        blk_c_d.tap_chip[t][k]    = tap_high[19:16];
-        blk_c_d.tap_half[t][k]    = tap_high[15];
-        blk_c_d.tap_twelfth[t][k] = 4'(({2'b00, tap_high[15:0]} + {1'b0, tap_high[15:0], 1'b0} +
-                                        18'(low_carry)) >> 14);
-        if (tap_high[CODE_X_W-17:20] != '0) begin
+        thirds_t           sum;
+        logic signed [5:0] twelfths;
+        logic        [5:0] chip;
+        sum      = prompt_thirds + offset_thirds[t];
+        twelfths = 6'(sum >>> 14);
+        chip     = blk_a_q.prompt[k][CODE_X_W-1:32];
+        if (twelfths < 0) begin
+          twelfths = twelfths + 6'sd12;
+          chip     = chip - 6'd1;
+        end else if (twelfths >= 6'sd12) begin
+          twelfths = twelfths - 6'sd12;
+          chip     = chip + 6'd1;
+        end
+        blk_c_d.tap_chip[t][k]    = chip[3:0];
+        blk_c_d.tap_half[t][k]    = (twelfths >= 6'sd6);
+        blk_c_d.tap_twelfth[t][k] = twelfths[3:0];
+        if (chip[5:4] != '0) begin
           outside[k] = 1'b1;
         end
       end

@@ -173,6 +173,39 @@ module sn_lane_nco
   assign chip_sum = {1'b0, chip_q} + (CODE_CHIP_W + 1)'(advance);
 
   // ---------------------------------------------------------------------------
+  // Step tables
+  // ---------------------------------------------------------------------------
+  // Multiples of the rates by doubling, and odd multiples one addition or
+  // subtraction away from an even one, so no multiple is more than two adders deep
+  logic [PHASES-1:0][   CODE_X_W-1:0] code_table;
+  logic [PHASES-1:0][CARR_STEP_W-1:0] carr_table;
+  logic [   CODE_X_W-1:0]             code_rate;
+  logic [CARR_STEP_W-1:0]             carr_rate;
+
+  assign code_rate = CODE_X_W'(act_q.ctx.code_rate);
+  assign carr_rate = CARR_STEP_W'(signed'(act_q.ctx.carr_rate));
+
+  always_comb begin
+    code_table[0] = '0;
+    carr_table[0] = '0;
+    for (int unsigned k = 1; k < PHASES; k++) begin
+      if (k == 1) begin
+        code_table[k] = code_rate;
+        carr_table[k] = carr_rate;
+      end else if (k % 2 == 0) begin
+        code_table[k] = code_table[k/2] << 1;
+        carr_table[k] = carr_table[k/2] << 1;
+      end else if (k % 4 == 3) begin
+        code_table[k] = (code_table[(k+1)/2] << 1) - code_rate;
+        carr_table[k] = (carr_table[(k+1)/2] << 1) - carr_rate;
+      end else begin
+        code_table[k] = code_table[k-1] + code_rate;
+        carr_table[k] = carr_table[k-1] + carr_rate;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Sequencer and bases
   // ---------------------------------------------------------------------------
   logic [3:0] start_offset;
@@ -249,10 +282,8 @@ module sn_lane_nco
 
       // Step tables from the job's rates
       if (state_q == SEQ_FILL_TABLES) begin
-        for (int unsigned k = 0; k < PHASES; k++) begin
-          code_step_q[k] <= CODE_X_W'(act_q.ctx.code_rate) * CODE_X_W'(k);
-          carr_step_q[k] <= CARR_STEP_W'(signed'(act_q.ctx.carr_rate)) * CARR_STEP_W'(k);
-        end
+        code_step_q <= code_table;
+        carr_step_q <= carr_table;
       end
 
       // Bases of the job's first block, which starts before b by the offset
