@@ -23,7 +23,7 @@ package sn_lane_pkg;
   localparam int unsigned MAX_ADVANCE = 8;
   localparam int unsigned TAG_W = 2;
   localparam int unsigned WIPE_W = 6;
-  localparam int unsigned CLASS_W = WIPE_W + 7;
+  localparam int unsigned CLASS_W = WIPE_W + 5;
   localparam int unsigned SUM16_W = CLASS_W + 4;
   localparam int unsigned COUNT_W = 5;
   localparam int unsigned JUMP_LIMIT = 128;
