@@ -236,14 +236,11 @@ module sn_lane_corr
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      acc_q              <= '0;
-      sat_q              <= 1'b0;
-      count_q            <= '0;
-      result_valid_o     <= 1'b0;
-      result_dump_o      <= 1'b0;
-      result_acc_o       <= '0;
-      result_saturated_o <= 1'b0;
-      result_count_o     <= '0;
+      acc_q          <= '0;
+      sat_q          <= 1'b0;
+      count_q        <= '0;
+      result_valid_o <= 1'b0;
+      result_dump_o  <= 1'b0;
     end else begin
       result_valid_o <= flags_g_q.valid && flags_g_q.last;
       if (flags_g_q.valid) begin
@@ -252,13 +249,16 @@ module sn_lane_corr
         count_q <= count_next;
       end
       if (flags_g_q.valid && flags_g_q.last) begin
-        result_dump_o      <= flags_g_q.dump;
-        result_acc_o       <= acc_next;
-        result_saturated_o <= sat_next;
-        result_count_o     <= count_next;
+        result_dump_o <= flags_g_q.dump;
       end
     end
   end
+
+  // The result is read in the clock after the job's last block, before the
+  // first block of the next job can change the accumulators
+  assign result_acc_o       = acc_q;
+  assign result_saturated_o = sat_q;
+  assign result_count_o     = count_q;
 
   // ---------------------------------------------------------------------------
   // Checks

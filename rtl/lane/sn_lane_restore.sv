@@ -51,7 +51,6 @@ module sn_lane_restore
   logic             [        GENS-1:0][CODE_CHIP_W-1:0] gen_period_q;
   logic             [        GENS-1:0][      SEC_W-1:0] gen_sec_q;
   logic                                                 interleave_q;
-  logic             [LANE_STATE_W-1:0]                  state_bits_q;
   sn_ctx_cmd_beat_t                                     cmd_beat_q;
   sn_lane_job_t                                         record_q;
   sn_lane_job_t                                         record_d;
@@ -93,7 +92,6 @@ module sn_lane_restore
       gen_period_q <= '0;
       gen_sec_q    <= '0;
       interleave_q <= 1'b0;
-      state_bits_q <= '0;
       cmd_beat_q   <= '0;
     end else begin
       if (job_i.valid && job_ready_o) begin
@@ -119,10 +117,8 @@ module sn_lane_restore
               interleave_q <= beat_i.data[32*(CS_FIRST%8)+31];
             end
           end
+          // Lane state beats go to the record
           BEAT_LANE: begin
-            if (32'(beat_i.index) < LANE_BEATS) begin
-              state_bits_q[CTX_BEAT_W*beat_i.index+:CTX_BEAT_W] <= beat_i.data;
-            end
           end
           default: begin
             cmd_beat_q <= beat_i.data;
@@ -185,7 +181,7 @@ module sn_lane_restore
   logic         [     SIDX_W:0] meas_offset;
   logic         [CODE_CHIP_W:0] chip_sum;
 
-  assign restored = sn_lane_ctx_t'(state_bits_q);
+  assign restored = record_q.ctx;
   assign fresh    = (restored.noise == '0);
 
   always_comb begin
@@ -359,6 +355,11 @@ module sn_lane_restore
     end else begin
       state_q <= state_d;
       push_q  <= (state_q == REST_PREP) && (record_d.kind == KIND_RUN);
+      // The record's context holds the lane state beats, as it is free from the
+      // take of the previous job until the preparation
+      if (beat_take && (beat_i.kind == BEAT_LANE) && (32'(beat_i.index) < LANE_BEATS)) begin
+        record_q.ctx[CTX_BEAT_W*beat_i.index+:CTX_BEAT_W] <= beat_i.data;
+      end
       if (state_q == REST_PREP) begin
         record_q       <= record_d;
         slew_capture_q <= slew_capture_d;
