@@ -108,9 +108,9 @@ sequenced and have not been measured since, so they are out of date. Of the 74,3
 sched, 39,866 are buffers (28,756 of them ``sg13g2_buf_1``) that ABC's speed script inserts for
 fanout, and 5,141 are flops. The scheduler misses its budget of 40,000 cells.
 
-The lane and cs rows were measured on the RTL that preceded the correlator and code engine of
-section 4. ``make synth-lane`` and ``make synth-cs`` were started on the current RTL and were
-stopped before they completed, so these two rows are not yet remeasured.
+The cs row was measured on the RTL that preceded the code engine of section 4. ``make synth-cs``
+was started on the current RTL and was stopped before it completed, so the row is not yet
+remeasured.
 
 Sizing is skipped for a unit that is short by more than one clock period, because sizing cannot
 close it. Without sizing, nets with fanouts in the hundreds or thousands are left unbuffered, so
@@ -167,25 +167,31 @@ table.
 Module                    Cells   Flop bits   Arithmetic   Select bits
                                                     bits
 ======================  =======  ==========  ===========  ============
-``sn_lane_corr``          5,483       2,131       24,090        15,768
-``sn_lane_replica``      11,116       2,887        7,008         9,280
-``sn_lane_mask``          1,117       1,512        5,640         2,129
-``sn_lane_nco``             504       3,885        3,610         1,112
-``sn_lane_restore``         247       2,648          692         4,222
+``sn_lane_corr``          5,679       1,637       11,378        10,840
+``sn_lane_replica``       5,750       2,777        1,056         2,372
+``sn_lane_mask``          1,740       1,512        5,833         3,709
+``sn_lane_nco``             496       3,914        3,329         1,112
+``sn_lane_restore``         254       1,880          692         5,187
 ``sn_lane_retire``          127       2,262            3         3,649
-``sn_lane_fetch``           114       1,987          137         2,661
+``sn_lane_fetch``           114       1,987          164         2,661
 ``sn_lane_mul`` (two)        19         166           70           396
 ======================  =======  ==========  ===========  ============
 
-By arithmetic and select bits the correlator is the largest contributor, while the replica stage
-has the most word-level cells, nearly all of them small per-sample replica terms. The correlator
-multiplies no sample. Each tap and output adds its
-32 wipe-off terms, negated and doubled as the replica says, into one of two sums by the weight
-class of the replica value. The class weights (1 for BPSK and BOC(1,1), 25 and 13 for CBOC, 12 and
-5 for AltBOC) are applied once per block. Each class sum is one chain of additions, which synthesis builds as a
-single carry-save tree. The replica stage selects the code chip of every tap and sample from four
-windows. The mask stage holds the tap phases and the twelfth-chip indexes of
-BOC(6,1) and AltBOC, and the phase stage (``sn_lane_nco``) the per-sample code and carrier phases.
+The correlator is the largest contributor by arithmetic and select bits, most of them in its
+carry-save trees and their term selection. The mask stage with the tap phases comes next, followed by the
+phase stage (``sn_lane_nco``) with the per-sample code and carrier phases. The replica stage has
+the most word-level cells, but they are single-bit sign and class terms.
+
+The correlator multiplies no sample. Each replica value is encoded as a sign, a weight class and
+a doubling, without arithmetic, from the chip signs and subcarrier signs. Each tap and output then
+adds one seven-bit term per sample into each of two class sums, 28 carry-save trees of 16 terms.
+The I and Q replicas of a sample never share a class (AltBOC takes its sine and cosine levels from
+opposite classes), so each class takes the term of whichever replica is in it. The class weights
+(1 for BPSK and BOC(1,1), 25 and 13 for CBOC, 12 and 5 for AltBOC) are constants applied once per
+block. The replica stage selects the code windows of the pilot and data taps once per block and
+looks up the chips of every tap and sample in them. The mask stage derives the chip, half-chip
+and twelfth-chip indexes of every tap from three times the upper half of its fraction, and the
+phase stage fills its step tables by doubling, with one adder for each odd multiple.
 
 The breakdown of ``sn_cs`` was measured by ``make breakdown-cs`` and is given in the following
 table for the large build, per instance.
@@ -327,12 +333,9 @@ failing register group. Depth counts the combinational cells on the path, buffer
      - 79
      - settings select and interval arithmetic in one clock
 
-These are missed targets and are fixed in the RTL, not in the constraints. The lane and cs rows
-were measured on the earlier RTL. The current lane runs the job-end and capture arithmetic one
-clock after the mask stage, detects accumulator overflow from the two top bits of a one-bit-wider
-sum, and keeps the oldest ring word in entry 0 of the fetch buffer. The code unit registers code
-words on arrival behind a one-hot bank select in ``sn_ram_sp``. None of these paths has been timed
-again yet.
+These are missed targets and are fixed in the RTL, not in the constraints. The cs row was
+measured on the earlier RTL. The code unit now registers code words on arrival behind a one-hot
+bank select in ``sn_ram_sp``, and its paths have not been timed again yet.
 
 Not Run
 =======
@@ -348,9 +351,9 @@ The following checks were not run.
 * Minimum input and output delays, which only matter for hold.
 * ``make breakdown-sched`` and ``make breakdown-ctx``, so the per-module breakdown of both
   units is not given, and ``make synth-ctx`` after the interval check was sequenced.
-* ``make synth-lane`` and ``make synth-cs`` on the current lane and code unit. Both were started
-  at full size and stopped before they completed, so no cell count or slack of the current RTL is
-  given. Only the word-level breakdown of section 4 was measured.
+* ``make synth-cs`` on the current code unit. It was started at full size and stopped before it
+  completed, so no cell count or slack of the current RTL is given. Only the word-level breakdown
+  of section 4 was measured.
 * ``sn_cs`` and ``sn_ctx`` at full size. Their Yosys runs took more than 15 minutes (``sn_ctx``
   was still in ABC after 68 minutes), so both were synthesized with the small build package
   (48 channels, one lane). The full-size ``sn_lane`` and ``sn_sched`` took 52 and 24 minutes on

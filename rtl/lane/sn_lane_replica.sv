@@ -147,7 +147,8 @@ module sn_lane_replica
     return rep;
   endfunction
 
-  // Level of the AltBOC subcarrier in segment s: 12, 5, -5, -12, -12, -5, 5, 12
+  // AltBOC subcarrier cosine by segment (12, 5, -5, -12, -12, -5, 5, 12), whose
+  // sine is the cosine two segments earlier
   function automatic sn_lane_rep_t sideband(input sn_lane_rep_t value, input logic [2:0] segment);
     sn_lane_rep_t rep;
     rep          = value;
