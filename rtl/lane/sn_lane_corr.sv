@@ -195,34 +195,38 @@ module sn_lane_corr
   // ---------------------------------------------------------------------------
   // Accumulate and saturate once per block
   // ---------------------------------------------------------------------------
+  // A job's first block follows the previous job's last block by several idle
+  // clocks, so the accumulators take the restored values in the clock before
+  // the first block, and every block adds to the accumulator registers with no
+  // select in front. The saturation flag is kept as the flag before the latest
+  // block and that block's overflows, to keep their OR out of the loop.
   logic [NUM_TAPS-1:0][2*ACC_W-1:0] acc_q;
-  logic                             sat_q;
+  logic                             sat_before_q;
+  logic [NUM_TAPS-1:0][        1:0] overflow_q;
   logic [SCOUNT_W-1:0]              count_q;
-  logic [NUM_TAPS-1:0][2*ACC_W-1:0] acc_base;
-  logic                             sat_base;
-  logic [SCOUNT_W-1:0]              count_base;
+  logic                             preload;
+  logic                             saturated;
   logic [NUM_TAPS-1:0][2*ACC_W-1:0] acc_next;
-  logic                             sat_next;
+  logic [NUM_TAPS-1:0][        1:0] overflow;
   logic [  SCOUNT_W:0]              count_sum;
   logic [SCOUNT_W-1:0]              count_next;
 
   localparam logic signed [SUM_W-1:0] ACC_MAX = SUM_W'((1 << (ACC_W - 1)) - 1);
   localparam logic signed [SUM_W-1:0] ACC_MIN = -SUM_W'(1 << (ACC_W - 1));
 
+  assign preload   = flags_e_q.valid && flags_e_q.first;
+  assign saturated = sat_before_q || (overflow_q != '0);
+
   always_comb begin
-    acc_base   = flags_g_q.first ? partial_acc_q[flags_g_q.slot] : acc_q;
-    sat_base   = flags_g_q.first ? partial_sat_q[flags_g_q.slot] : sat_q;
-    count_base = flags_g_q.first ? partial_count_q[flags_g_q.slot] : count_q;
-    sat_next   = sat_base;
     for (int unsigned t = 0; t < NUM_TAPS; t++) begin
       for (int unsigned c = 0; c < 2; c++) begin
         logic signed [SUM_W-1:0] sum;
-        sum = SUM_W'(signed'(acc_base[t][ACC_W*(1-c)+:ACC_W])) + SUM_W'(signed'(sum16_q[t][c]));
+        sum = SUM_W'(signed'(acc_q[t][ACC_W*(1-c)+:ACC_W])) + SUM_W'(signed'(sum16_q[t][c]));
         // The sum is one bit wider than the accumulator, so it overflowed when
         // its two top bits differ
-        if (sum[SUM_W-1] != sum[SUM_W-2]) begin
+        overflow[t][c] = (sum[SUM_W-1] != sum[SUM_W-2]);
+        if (overflow[t][c]) begin
           acc_next[t][ACC_W*(1-c)+:ACC_W] = sum[SUM_W-1] ? ACC_MIN[ACC_W-1:0] : ACC_MAX[ACC_W-1:0];
-          sat_next = 1'b1;
         end else begin
           acc_next[t][ACC_W*(1-c)+:ACC_W] = sum[ACC_W-1:0];
         end
@@ -230,23 +234,30 @@ module sn_lane_corr
     end
 
     // Sample count saturates rather than wraps
-    count_sum  = {1'b0, count_base} + (SCOUNT_W + 1)'(count_g_q);
+    count_sum  = {1'b0, count_q} + (SCOUNT_W + 1)'(count_g_q);
     count_next = count_sum[SCOUNT_W] ? '1 : count_sum[SCOUNT_W-1:0];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       acc_q          <= '0;
-      sat_q          <= 1'b0;
+      sat_before_q   <= 1'b0;
+      overflow_q     <= '0;
       count_q        <= '0;
       result_valid_o <= 1'b0;
       result_dump_o  <= 1'b0;
     end else begin
       result_valid_o <= flags_g_q.valid && flags_g_q.last;
-      if (flags_g_q.valid) begin
-        acc_q   <= acc_next;
-        sat_q   <= sat_next;
-        count_q <= count_next;
+      if (preload) begin
+        acc_q        <= partial_acc_q[flags_e_q.slot];
+        sat_before_q <= partial_sat_q[flags_e_q.slot];
+        overflow_q   <= '0;
+        count_q      <= partial_count_q[flags_e_q.slot];
+      end else if (flags_g_q.valid) begin
+        acc_q        <= acc_next;
+        sat_before_q <= saturated;
+        overflow_q   <= overflow;
+        count_q      <= count_next;
       end
       if (flags_g_q.valid && flags_g_q.last) begin
         result_dump_o <= flags_g_q.dump;
@@ -254,10 +265,15 @@ module sn_lane_corr
     end
   end
 
+  // The slot is taken one stage earlier, by the load
+  logic unused_slot;
+
+  assign unused_slot = flags_g_q.slot;
+
   // The result is read in the clock after the job's last block, before the
-  // first block of the next job can change the accumulators
+  // next job's accumulators are loaded
   assign result_acc_o       = acc_q;
-  assign result_saturated_o = sat_q;
+  assign result_saturated_o = saturated;
   assign result_count_o     = count_q;
 
   // ---------------------------------------------------------------------------
@@ -276,6 +292,7 @@ module sn_lane_corr
   `SN_ASSERT(a_one_replica_per_class, flags_i.valid |-> !class_clash)
   `SN_ASSERT(a_first_opens_job, flags_g_q.valid |-> (flags_g_q.first == !in_job_q))
   `SN_ASSERT_KNOWN(a_result_known, result_valid_o)
-  `SN_COVER(c_saturated, flags_g_q.valid && sat_next && !sat_base)
+  `SN_ASSERT(a_gap_before_first, preload |-> !flags_g_q.valid)
+  `SN_COVER(c_saturated, flags_g_q.valid && (overflow != '0) && !saturated)
 
 endmodule
