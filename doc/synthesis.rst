@@ -90,7 +90,7 @@ reg    full    65,470      0.898       0          0      0.583      0.833  done
 dma    full   169,773      3.268      12      2,842    -52.189    -50.269  skipped
 trk    full   140,281      2.737      11      1,724    -70.190    -70.190  skipped
 sched  full    74,340      1.147       3         34     -0.727     -0.127  done
-lane   full   537,619      5.932       0      5,834    -25.721    -25.721  skipped
+lane   full   270,976      3.241       0      1,262     -8.091     -8.091  stopped
 cs     small  169,819      3.665       4      1,159     -0.466     -0.466  done
 ctx    small   92,864      2.760      14      4,443     -4.722     -2.577  done
 acq    full   268,169     10.997      21          0      0.013      0.013  done
@@ -107,6 +107,25 @@ The ctx row and its failing paths were measured before the interval check of the
 sequenced and have not been measured since, so they are out of date. Of the 74,340 cells of
 sched, 39,866 are buffers (28,756 of them ``sg13g2_buf_1``) that ABC's speed script inserts for
 fanout, and 5,141 are flops. The scheduler misses its budget of 40,000 cells.
+
+The lane row was measured on the correlator of section 4, with the accumulators as they were
+before the change described below. It misses its budget of 200,000 cells. Of its 270,976 cells,
+143,398 are buffers that ABC's speed script inserts for fanout (88,102 of them
+``sg13g2_buf_1`` and 50,704 ``sg13g2_buf_2``), and 15,226 are flops, so its logic gates and
+flops alone come to about 128,000 cells. The slack and failing endpoints
+were taken after ``repair_design``, from the first line of the sizing log, because
+``repair_timing`` had not completed when this table was written, which the sizing column gives
+as stopped. The worst path is the accumulator loop of the correlator, 94 cells deep from the slot flag of the
+block through the select of the restored accumulators, the add and the saturation into the
+accumulator registers. The worst paths into the other failing register groups were read from the
+same netlist after the same ``repair_design`` in a separate OpenROAD session, and they are given
+in the failing-path table.
+
+The lane accumulators were changed after that run. They now take the restored values in the idle
+clock before a job's first block, so every block adds to the accumulator registers with no select
+in front, and the saturation flag is kept as the flag before the latest block and that block's
+overflows, so their OR is no longer in the loop. ``make synth-lane`` was not run again on that
+RTL.
 
 The cs row was measured on the RTL that preceded the code engine of section 4. ``make synth-cs``
 was started on the current RTL and was stopped before it completed, so the row is not yet
@@ -288,20 +307,28 @@ failing register group. Depth counts the combinational cells on the path, buffer
      - 69
      - release word, distance compare and slot decode of the far start check in one clock
    * - lane
-     - ``meas_epoch_i`` to the job end state in retire
-     - -11.552
-     - 148
-     - measurement latch and end state combinational from the mask stage into retire
+     - correlator slot flag to the accumulators
+     - -8.091
+     - 94
+     - restored-accumulator select, add and saturation in one clock. Changed after the run
+       (accumulators loaded before the first block, not timed yet)
    * - lane
-     - correlator flags to the accumulators
-     - -8.933
-     - 95
-     - slot select, add and saturation compares of every tap in one clock
+     - mask-stage block register to the phase-stage block register
+     - -5.854
+     - 119
+     - end decision of the block into the issue enable of about 2,000 flops, 85 of the cells
+       are buffers before sizing
    * - lane
-     - fetch read pointer to the queue head
-     - -21.704
-     - 59
-     - pointer-indexed read of the fetch buffer, unbuffered select
+     - ``meas_epoch_i`` to the slew capture flag of the restore stage
+     - -4.542
+     - 86
+     - 48-bit offset subtract and compare behind an input port
+   * - lane
+     - restored context to the prepared record
+     - -2.561
+     - 112
+     - fresh-channel select of the whole context, then jump and hold arithmetic, in the one
+       preparation clock
    * - cs
      - code SRAM read data to the fetch register
      - -0.466
@@ -351,11 +378,12 @@ The following checks were not run.
 * Minimum input and output delays, which only matter for hold.
 * ``make breakdown-sched`` and ``make breakdown-ctx``, so the per-module breakdown of both
   units is not given, and ``make synth-ctx`` after the interval check was sequenced.
+* ``make synth-lane`` on the lane with the accumulator change of section 3.
 * ``make synth-cs`` on the current code unit. It was started at full size and stopped before it
   completed, so no cell count or slack of the current RTL is given. Only the word-level breakdown
   of section 4 was measured.
 * ``sn_cs`` and ``sn_ctx`` at full size. Their Yosys runs took more than 15 minutes (``sn_ctx``
   was still in ABC after 68 minutes), so both were synthesized with the small build package
-  (48 channels, one lane). The full-size ``sn_lane`` and ``sn_sched`` took 52 and 24 minutes on
-  a shared machine.
+  (48 channels, one lane). The full-size ``sn_lane`` took 82 minutes in Yosys and
+  ``sn_sched`` 24 minutes on a shared machine.
 * The other three rings. Only the E5 ring (``BAND`` = 2) was synthesized.
