@@ -77,24 +77,32 @@ Cells and area are the Yosys counts before repair, SRAM macros included. Failing
 slack are after pre-placement repair. Worst slack covers every path, port paths included, and the
 register column covers register (and macro) to register paths only.
 
-=====  =====  =======  =========  ======  =========  =========  =========  =======
-Unit   Size   Cells    Area       SRAM    Failing    Worst      Register   Sizing
-                       (mm²)      macros  endpoints  slack      slack
-                                                     (ns)       (ns)
-=====  =====  =======  =========  ======  =========  =========  =========  =======
-fe     full    94,533      1.216       0          0      0.722      0.860  done
-im     full    41,227      0.472       0          0      0.895      0.895  done
-ring   full     4,502      4.498       9          0      0.528      0.528  done
-meas   full    21,666      0.376       0          0      0.847      4.144  done
-reg    full    65,470      0.898       0          0      0.583      0.833  done
-dma    full   169,773      3.268      12      2,842    -52.189    -50.269  skipped
-trk    full   140,281      2.737      11      1,724    -70.190    -70.190  skipped
-sched  full    74,340      1.147       3         34     -0.727     -0.127  done
-lane   full   270,976      3.241       0      1,262     -8.091     -8.091  stopped
-cs     small  169,819      3.665       4      1,159     -0.466     -0.466  done
-ctx    small   92,864      2.760      14      4,443     -4.722     -2.577  done
-acq    full   268,169     10.997      21          0      0.013      0.013  done
-=====  =====  =======  =========  ======  =========  =========  =========  =======
+========  =====  =======  =========  ======  =========  =========  =========  =======
+Unit      Size   Cells    Area       SRAM    Failing    Worst      Register   Sizing
+                          (mm²)      macros  endpoints  slack      slack
+                                                        (ns)       (ns)
+========  =====  =======  =========  ======  =========  =========  =========  =======
+fe        full    94,533      1.216       0          0      0.722      0.860  done
+im        full    41,227      0.472       0          0      0.895      0.895  done
+ring      full     4,502      4.498       9          0      0.528      0.528  done
+meas      full    21,666      0.376       0          0      0.847      4.144  done
+reg       full    65,470      0.898       0          0      0.583      0.833  done
+dma       full   169,773      3.268      12      2,842    -52.189    -50.269  skipped
+trk       full   140,281      2.737      11      1,724    -70.190    -70.190  skipped
+trk_core  full   111,277      1.379       0          0      0.462      0.462  done
+sched     full    15,995      0.556       5          0      0.458      0.458  done
+lane      full   270,976      3.241       0      1,262     -8.091     -8.091  stopped
+cs        small  169,819      3.665       4      1,159     -0.466     -0.466  done
+ctx       small   92,864      2.760      14      4,443     -4.722     -2.577  done
+acq       full   269,657     11.022      21          0      0.009      0.009  done
+========  =====  =======  =========  ======  =========  =========  =========  =======
+
+The trk_core row is the tracking datapath with its loops (``sn_trk_core``), without the mailbox
+and the settings copies. It was measured with the scripts, sources and top of
+``make synth-trk_core``. Its worst path runs from the prompt power average through the signal
+power subtraction into the divider's operand register, 59 cells deep. The multiplier, CORDIC and
+microcode paths of the trk rows in section 5 were measured before the loops were added, and in
+trk_core they meet timing.
 
 The trk row was measured with the tracking loops. Its worst path runs from a mailbox holding
 register (``u_mailbox.hold_q``) through the lane select of the mailbox writer into a queue tail
@@ -104,20 +112,23 @@ fanout rather than logic depth. The failing-path table below still gives the pat
 before the loops were added.
 
 The ctx row and its failing paths were measured before the interval check of the store was
-sequenced and have not been measured since, so they are out of date. Of the 74,340 cells of
-sched, 39,866 are buffers (28,756 of them ``sg13g2_buf_1``) that ABC's speed script inserts for
-fanout, and 5,141 are flops. The scheduler misses its budget of 40,000 cells.
+sequenced and have not been measured since, so they are out of date.
+
+The sched row is one lane's scheduler at full size (64 slots), and it meets its budget of
+40,000 cells and the clock. Of its 15,995 cells, 2,961 are flops, 2,181 are buffers and five are
+SRAM macros. Its worst path runs from the key table's read data through the first pair compare
+of the comparator tree, 25 cells deep.
 
 The lane row was measured on the correlator of section 4, with the accumulators as they were
 before the change described below. It misses its budget of 200,000 cells. Of its 270,976 cells,
 143,398 are buffers that ABC's speed script inserts for fanout (88,102 of them
 ``sg13g2_buf_1`` and 50,704 ``sg13g2_buf_2``), and 15,226 are flops, so its logic gates and
-flops alone come to about 128,000 cells. The slack and failing endpoints
-were taken after ``repair_design``, from the first line of the sizing log, because
-``repair_timing`` had not completed when this table was written, which the sizing column gives
-as stopped. The worst path is the accumulator loop of the correlator, 94 cells deep from the slot flag of the
-block through the select of the restored accumulators, the add and the saturation into the
-accumulator registers. The worst paths into the other failing register groups were read from the
+flops alone come to about 128,000 cells. The slack and failing endpoints were taken after
+``repair_design``, from the first line of the sizing log, because ``repair_timing`` had not
+completed when this table was written, which the sizing column gives as stopped. The worst path
+is the accumulator loop of the correlator, 94 cells deep from the slot flag of the block through
+the select of the restored accumulators, the add and the saturation into the accumulator
+registers. The worst paths into the other failing register groups were read from the
 same netlist after the same ``repair_design`` in a separate OpenROAD session, and they are given
 in the failing-path table.
 
@@ -155,12 +166,18 @@ listed in the failing-path table.
 
 The SRAM macros account for 4.420 mm² of ring (nine 2048x64), 1.120 mm² of dma (twelve),
 0.958 mm² of trk (eleven), 1.970 mm² of cs (four 2048x64), 1.574 mm² of ctx (fourteen),
-8.071 mm² of acq (fifteen 2048x64 and six smaller) and 0.151 mm² of sched (three 64x64, the
-record table).
+8.071 mm² of acq (fifteen 2048x64 and six smaller) and 0.252 mm² of sched (five 64x64, three for
+the record table and two for the key table).
 
-The worst path of acq is a twiddle partial product of the FFT (16 x 8 bits, 76 cells deep), which
-meets the clock by 0.013 ns before any wire delay. About half of its cells are buffers that Yosys
-leaves in the netlist, and the twiddle tables of the six rotators are logic.
+The acq row was measured with the code region check at submission, the code read error and the
+unshifted noise sum. Its worst path is a twiddle partial product of the FFT (16 x 8 bits, 71
+cells deep), which meets the clock by 0.009 ns before any wire delay. About half of its cells are
+buffers that Yosys leaves in the netlist, and the twiddle tables of the six rotators are logic. A
+first run of these changes was 20.372 ns short, so sizing was skipped. Its worst paths ran through
+two gates that drove the select and the enable of the 284-bit job register, each with 288 loads
+that ``repair_design`` left unbuffered. The job register is now loaded from a registered copy of
+the head job under the registered serve decision, and the queue slot write no longer waits for
+the submission checks.
 
 The SG13G2 2048x64 macro needs 9.0 ns from clock to read data at the slow corner, and the
 1024x64 macro 7.3 ns, so read data must be registered with at most a few gates in front of the
@@ -197,8 +214,8 @@ Module                    Cells   Flop bits   Arithmetic   Select bits
 ======================  =======  ==========  ===========  ============
 
 The correlator is the largest contributor by arithmetic and select bits, most of them in its
-carry-save trees and their term selection. The mask stage with the tap phases comes next, followed by the
-phase stage (``sn_lane_nco``) with the per-sample code and carrier phases. The replica stage has
+carry-save trees and their term selection. The mask stage with the tap phases comes next,
+followed by the phase stage (``sn_lane_nco``) with the per-sample code and carrier phases. The replica stage has
 the most word-level cells, but they are single-bit sign and class terms.
 
 The correlator multiplies no sample. Each replica value is encoded as a sign, a weight class and
@@ -233,6 +250,29 @@ the eight chips of its half of the window and the generator state only after the
 count and after a full block. The engine itself is mostly the next and active configuration words
 and the saved state. Every restore beat is written into its own slice of the next configuration.
 The far block's state outputs are unused, so flat synthesis removes them.
+
+The breakdown of ``sn_sched`` was measured by ``make breakdown-sched`` and is given in the
+following table.
+
+==============================  ======  ==========  ===========  ============
+Module                           Cells   Flop bits   Arithmetic   Select bits
+                                                          bits
+==============================  ======  ==========  ===========  ============
+``sn_sched``                     6,863       2,863          588         3,921
+``sn_sched_tree``                  153         135          124           406
+``sn_ram_sp`` (record table)         6           0            0             0
+``sn_ram_sp`` (key table)            5           0            0             0
+==============================  ======  ==========  ===========  ============
+
+The slot table is the largest contributor. Its 64 slots hold 1,408 of the flop bits, 22 per slot
+(12 flag bits, the partition, the channel and the band), with their next-state logic and the
+compare of each slot's channel with the registered write-back and update entry. The time base of
+the four bands (registered ring word and step tick, 420 bits), the input and record pipeline
+registers and the job register hold most of the other flop bits. The select bits are mostly the
+slot-indexed reads of a few flags each (candidate, band, partition) and the one-hot selects of
+the write-back's slot. The comparator tree is small because it compares one row of four keys per
+cycle, and the start, epoch, deadline and key of every slot are held in the record and key tables,
+which are SRAM macros.
 
 Failing Paths
 =============
@@ -296,16 +336,6 @@ failing register group. Depth counts the combinational cells on the path, buffer
      - -0.510
      - 72
      - ROM decode, operand select and arithmetic in one clock
-   * - sched
-     - ``chan_run_i`` to ``claim_o``
-     - -0.727
-     - 20
-     - running flag of the decided channel read from an input port straight to an output
-   * - sched
-     - far check slot to the far flags
-     - -0.127
-     - 69
-     - release word, distance compare and slot decode of the far start check in one clock
    * - lane
      - correlator slot flag to the accumulators
      - -8.091
@@ -376,14 +406,14 @@ The following checks were not run.
 * Synthesis of the whole ``sn_top``, and of the small build except for the two units below.
 * Gate-level simulation of the netlists.
 * Minimum input and output delays, which only matter for hold.
-* ``make breakdown-sched`` and ``make breakdown-ctx``, so the per-module breakdown of both
-  units is not given, and ``make synth-ctx`` after the interval check was sequenced.
+* ``make breakdown-ctx``, so the per-module breakdown of ctx is not given, and
+  ``make synth-ctx`` after the interval check was sequenced.
 * ``make synth-lane`` on the lane with the accumulator change of section 3.
 * ``make synth-cs`` on the current code unit. It was started at full size and stopped before it
   completed, so no cell count or slack of the current RTL is given. Only the word-level breakdown
   of section 4 was measured.
 * ``sn_cs`` and ``sn_ctx`` at full size. Their Yosys runs took more than 15 minutes (``sn_ctx``
   was still in ABC after 68 minutes), so both were synthesized with the small build package
-  (48 channels, one lane). The full-size ``sn_lane`` took 82 minutes in Yosys and
-  ``sn_sched`` 24 minutes on a shared machine.
+  (48 channels, one lane). On a shared machine the full-size ``sn_lane`` took 82 minutes in Yosys
+  and ``sn_sched`` 10 to 25 minutes.
 * The other three rings. Only the E5 ring (``BAND`` = 2) was synthesized.

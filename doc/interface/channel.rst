@@ -74,9 +74,9 @@ Word index     Byte offset    Contents
 0x98 - 0x9A    0x260 - 0x268  Partition counters
 =============  =============  ==================================================================
 
-Words not listed are unmapped. The configuration words are stored as written. Their meaning is
-given in the lane and code sections, and the store reads only the fields named in section
-`Start`_. The registers of the block are listed in the following table.
+Words not listed are unmapped. The configuration words are written as section
+`Configuration Words`_ describes. Their meaning is given in the lane and code sections, and the
+store reads only the fields named in section `Start`_. The registers of the block are listed in the following table.
 
 =======  ==================  ======  ======================================================================
 Word     Register            Access  Fields
@@ -162,6 +162,29 @@ Code   Name          Cause
 
 Each operation checks its causes in the order given in its section and reports the first that
 applies.
+
+Configuration Words
+-------------------
+
+A write to ``CFG(w)`` on a STOPPED channel stores the word at once. On a RUNNING channel only the
+loop words can be written, which are word 1 (``carr_rate``), word 3 (``code_rate``) and words 8 to
+15 (the loop settings). The lane uses words 1 and 3 only for a fresh context, so on a running
+channel they serve as the tracking processor's loop seeds. A loop word written on a RUNNING
+channel is staged in the settings bank, not stored. It becomes visible with the next command, in
+the restore that claims it (section `Commands`_), so the host can write the seeds with its current
+NCO rates and commit the switch to closed loop for the same epoch. The checks are made in cycle e
+in this order:
+
+#. STATE if the channel is FREE, or RUNNING and w is not a loop word.
+#. PENDING if w is a loop word and a command is claimed, or the channel is RUNNING and a command
+   is pending.
+
+Every claimed command copies all staged words into the configuration words, whatever its flags.
+A word stays staged until the channel is allocated again or the word is written on a STOPPED
+channel, which stores the word and withdraws it from the staged words. A later command copies a
+word that has not been staged again with the value it already has. A read of ``CFG(w)`` returns
+the stored word and never a staged one. Words other than the loop words must be written while the
+channel is STOPPED, so the checks of section `Start`_ stay valid while the channel runs.
 
 Allocation
 ----------
@@ -254,7 +277,8 @@ order:
 #. PENDING if a command is pending or claimed.
 #. LATE if an epoch has started since the channel's START and the target epoch T is not after
    it, that is when the 32-bit difference T minus the started epoch, read as a signed number, is
-   0 or less.
+   0 or less. An epoch counts as started from the cycle in which the scheduler issues its
+   epoch-start job.
 #. RATE if set_code_rate is set and ``sn_cs_rate_ok`` refuses the staged code rate.
 #. CODE unless ``sn_cs_check`` of configuration words 16 to 63 returns OK.
 
@@ -266,16 +290,18 @@ committed command until it has been read.
 The restore of a job that starts epoch E claims the pending command when its target is E, in the
 cycle the job is taken (section `Restore`_). A claimed command reads as claimed until the restore
 has read it, and then the staging words are free again. A command whose target is after E stays
-pending.
+pending. The restore of a job that claims a command first writes the staged loop words into
+configuration beats 0 and 1 and then reads them, so this restore and every later one carry them.
 
 Commit and prefetch
 ~~~~~~~~~~~~~~~~~~~
 
 The commit and the epoch-start restore pass one arbiter in the store, which holds the started
-epoch of every channel in flops. When a job that starts epoch E is taken in cycle e and a commit
-for the same channel is performed in the same cycle e, the job is ordered first. The started
-epoch is then E, the claim sees no command, and a commit for E is refused as LATE. A commit
-performed in an earlier cycle than the job is pending when the job is taken, so it is applied. No
+epoch of every channel in flops. The store takes a job in the cycle after the scheduler issues
+it. When a job that starts epoch E is issued in cycle e and a commit for the same channel is
+performed in cycle e or e + 1, the job is ordered first. The started epoch is then E, the claim
+sees no command, and a commit for E is refused as LATE. A commit performed before cycle e is
+pending when the job is taken, so it is applied. No
 commit is both accepted and lost: it is applied at its epoch, stays pending, or is discarded by a
 STOP, a FREE, an ownership change or a soft reset.
 
@@ -285,8 +311,11 @@ Update Entry Store
 Each channel has two update entries, selected by epoch parity. The tracking processor writes the
 entry of epoch k (``sn_update_t`` with the channel, partition and generation) after dump k, and
 the restore of the job that starts epoch k + 2 applies it. Each entry has a present bit and a null
-bit in flops. A write that is not dropped stores the entry of parity k mod 2, sets its present bit
-and clears its null bit. START sets both present bits and both null bits, so epochs 0 and 1 start
+bit in flops. The store raises ``update_ready_o`` only in the cycle before the shared slot of the
+configuration frame (section `Banks and Slots`_), so it takes at most one entry per frame. It
+compares the generation in the cycle it takes the entry and writes the entry in the shared slot,
+where no restore reads the bank. A write that is not dropped stores the entry of parity k mod 2,
+sets its present bit and clears its null bit at the end of that slot. START sets both present bits and both null bits, so epochs 0 and 1 start
 without waiting and apply null updates. The claim of an epoch-start job clears the present bit of
 its parity.
 
@@ -297,7 +326,8 @@ Restore
 -------
 
 The scheduler issues a job (``sn_job_t``) to the lane and to the store in the same cycle. The
-store then streams the restore to the lane as 8 ``BEAT_CFG`` beats (configuration words 0 to 63,
+store takes it in the next cycle, holds ``job_ready_o`` low in that cycle, and then streams the
+restore to the lane as 8 ``BEAT_CFG`` beats (configuration words 0 to 63,
 word w in beat w / 8 at bits 32 (w mod 8) + 31 down to 32 (w mod 8)), 5 ``BEAT_LANE`` beats (lane
 context) and one ``BEAT_CMD`` beat with ``last`` set. The beat index counts from 0 within each
 kind.
@@ -338,19 +368,26 @@ The lane bank holds 5 beats of 256 bits per channel and has fixed slots in a fra
 cycles, where N is the number of lanes. In slot 2 l lane l's restore may read, in slot 2 l + 1
 lane l's write-back may write, and the last slot and every slot its lane does not use serve the
 zeroing of a START. The configuration, command and update banks share a frame of N + 1 cycles.
-In slot l lane l's restore may read them, and the last slot and every unused slot serve the host
-and the tracking processor's update writes. A lane therefore restores one job in at most
-8 (N + 1) + 5 (2 N + 1) + 2 (N + 1) cycles and writes one back in at most 5 (2 N + 1) cycles,
+In slot l lane l's restore may read them, and the last slot and every unused slot serve the host.
+The tracking processor's update writes use the last slot. A lane therefore restores one job in at
+most 8 (N + 1) + 5 (2 N + 1) + 2 (N + 1) cycles and writes one back in at most 5 (2 N + 1) cycles,
 95 and 45 in the large build and 35 and 15 in the small build, against a job of 144 cycles.
+
+The settings bank holds the staged loop words of every channel with a staged bit per word. A
+restore that claims a command reads it twice, two cycles before its slots l (modulo the frame),
+into a holding register shared by the lanes, and in each following slot l it writes the staged
+words of beat 0 and then beat 1 into the configuration bank under the staged bits. Such a restore
+takes at most 2 (N + 1) cycles more, 105 in the large build and 39 in the small build. The host's
+writes to the settings bank share its slots on the configuration bank.
 
 Scheduling
 ----------
 
-Each lane's scheduler holds a slot table of 64 entries. The flags and narrow copies that the
-comparator tree and the release check read every cycle are kept in flops. The full start sample,
-epoch and deadline of each slot are kept in a record table of 64 words, a single-port RAM behind
-``sn_ram_sp``, which is read only for the winner of the tree. The fields of a slot are listed in
-the following table.
+Each lane's scheduler holds a slot table of 64 entries. The flags that decide whether a slot is a
+candidate are kept in flops. The start sample, epoch, deadline and channel of each slot's next
+job are kept in a record table of 64 words, and the slot's rank key in a key table of 16 rows of
+four keys. Both tables are single-port RAMs behind ``sn_ram_sp``. The fields of a slot are listed
+in the following table.
 
 ==============  ======  =======  ==================================================================
 Field           Bits    Storage  Meaning
@@ -360,7 +397,6 @@ run             1       flops    Channel RUNNING as seen by the scheduler
 busy            1       flops    A job of the slot is in flight
 pending         1       flops    Record not yet written after ALLOC, START or a write-back
 released        1       flops    Job released, kept until the start sample changes
-far             1       flops    Start sample too far ahead for the narrow release compare
 late            1       flops    t is above D
 stale           1       flops    t is above D + 2^14
 resuming        1       flops    Rank below every job that is not resuming
@@ -368,13 +404,14 @@ epoch_start     1       flops    The next job starts an epoch
 parity          1       flops    Epoch of the next job, bit 0
 present         2       flops    Present bits of the update entries, by parity
 part            1       flops    Owner partition
-chan            7       flops    Channel number
+chan            7       flops    Channel number, matched against write-backs and update entries
 band            2       flops    Band
-release_word    9       flops    Ring word that completes the job, mod 2^9
-deadline_low    16      flops    D mod 2^16, the deadline key
-start           48      table    s
-epoch           32      table    Epoch of the next job
-deadline        64      table    D
+start           48      record   s
+epoch           32      record   Epoch of the next job
+deadline        64      record   D
+chan            7       record   Channel number
+deadline key    16      key      D mod 2^16
+chan            7       key      Channel number
 ==============  ======  =======  ==================================================================
 
 The scheduler registers ``ctl_i``, ``update_i`` and ``wb_i``. A change that the store drives in
@@ -383,82 +420,78 @@ cycle c is applied by the scheduler in cycle c + 1, and the text below counts fr
 Release and deadline
 ~~~~~~~~~~~~~~~~~~~~
 
-A slot's job is released in cycle c + 3 when W(b) in cycle c is at least s + 2,048, and it stays
-released until the start sample changes. Because W(b) is a multiple of 128, the check is made on
-ring words. The slot keeps its release word r = ceil((s + 2,048) / 128) mod 2^9, the scheduler
-keeps w(b) = W(b) / 128 of two cycles earlier, and the job is released when (w(b) - r) mod 2^9 is
-below 2^8. This is exact while the release word lies less than 2^8 words (32,768 samples) above
-w(b), and a start further ahead is handled as a far start (section `Deadline key`_).
-
-The scheduler keeps a tick base B(b) per band. When W(b) differs from its value in the previous
-cycle, B(b) becomes t(c) minus R(b) W(b), both of that cycle c, so B(b) + R(b) n is the tick at
-which the ring's write index passes sample n. B(b) is 0 from core reset until W(b) first
-changes. A job's deadline is
+The scheduler registers W(b) and keeps a step tick T(b) per band. In every cycle in which bit 7 of
+W(b) differs from its value in the previous cycle, T(b) takes t of that cycle. W(b) must advance
+by one ring word (128 samples) at a time, so T(b) is the tick at which W(b) last changed. The tick
+base is B(b) = T(b) - R(b) W(b), which is 0 from core reset until W(b) first changes, so
+B(b) + R(b) n is the tick at which the ring's write index passes sample n. A job's deadline is
 
     D = B(b) + R(b) (s + 4,096),
 
 the tick at which its last sample reaches the ring (its release tick) plus 2,048 R(b) ticks.
 
-A START or a write-back that is not dropped enters a two-stage record pipeline in the cycle a in
-which the scheduler applies it. D is computed in cycle a + 1 with the value of B(b) in that
-cycle. In cycle a + 2 the record is written to the table, the slot's narrow copies are loaded,
-and late, stale, released and far are set from the full 64-bit and 48-bit values of that cycle.
-The slot is pending from a until the write and is not a candidate while pending. A START that
-the scheduler applies in the same cycle as a write-back waits one cycle.
+A job is released when W(b) is at least s + 2,048, which is checked as (W(b) - s - 2,048) mod 2^48
+below 2^47, with the registered W(b) of the previous cycle. A job is late when t is above D and
+stale when t is above D + 2^14. Released, late and stale are evaluated from the full values when a
+record is written and again by the scan below. The scan only sets them, and all three keep their
+value until the record is written again, except that released is cleared when the start sample
+changes.
 
-Deadline key
-~~~~~~~~~~~~
+A START or a write-back that is not dropped enters a record pipeline in the cycle a in which the
+scheduler applies it. D is computed in cycle a + 1 with B(b) of that cycle. In cycle a + 2 the
+record is written to the record table and the key to the key table, and released, late and stale
+are evaluated. In cycle a + 3 the slot takes them, with epoch_start and parity, and pending is
+cleared. The slot is not a candidate while pending. A START that the scheduler applies in the
+same cycle as a write-back waits one cycle, and two STARTs are never applied in consecutive
+cycles. An ALLOC or START of the slot in the cycle of an evaluation drops the evaluation.
 
-The deadline key of a slot is D mod 2^16. While a slot is released, late is set in the cycle
-after t mod 2^16 equals the key, and stale is set in the cycle after t mod 2^16 equals
-(key + 2^14) mod 2^16 while late is already set. Both stay set until the record is written
-again. This tracking relies on t advancing by one every cycle and on a released job's deadline
-lying no more than 2,048 R(b) ticks (8,192 at most) ahead, so the key cannot wrap before the
-deadline passes. The slot's rank is given in the following table.
-
-=====  ========  ============================================
-Rank   Name      Condition
-=====  ========  ============================================
-0      stale     stale set
-1      late      late set, stale clear
-2      on time   late clear
-=====  ========  ============================================
-
-A far start is a start whose full release word lies 2^8 or more words above w(b) when its record
-is written. The slot is not released while far is set. In every cycle in which the record table
-is neither written nor read for the winner, the scheduler reads the record of one slot in turn
-(slot 0, 1, ..., 63, 0), and when that slot is far and its full release word lies less than 2^8 words
-above w(b) two cycles later, far is cleared. The narrow release check applies from then on. A
-far start therefore waits for at most 64 idle table cycles after it comes within 2^8 words, which
-is more than 1.3 ms before its release.
+The record table is scanned for jobs that become released, late or stale while they wait. In every
+cycle in which the record table is not written, not read for a decision or a deadline miss, and
+not written in the next cycle, the scheduler reads the record of one slot in turn (slot 0, 1, ...,
+63, 0). It evaluates the record in the next cycle, and the cycle after that the slot's released,
+late and stale flags are set where the evaluation is true, unless the slot is then pending or the
+evaluation was dropped as above. A slot is therefore checked at least once in every 64 scan
+reads, and a scan of the table takes 64 cycles plus the cycles in which the table serves the
+record pipeline, decisions and deadline misses.
 
 Candidates and rank
 ~~~~~~~~~~~~~~~~~~~
 
 A slot is a candidate in a cycle when it is allocated, RUNNING, released, not pending, not busy
-and not held. Candidates are ranked by the key {resuming, rank, deadline key, channel}, smallest
+and not held. Candidates are ranked by the key {resuming, stale, deadline key, channel}, smallest
 first:
 
 * every resuming job ranks below every job that is not resuming;
-* a lower rank goes first, so a stale job before a late job and a late job before one on time;
-* within the late and the on-time rank, deadline keys a and b are compared modulo 2^16, and a is
+* a stale job goes before a job that is not stale;
+* between two jobs that are not stale, deadline keys a and b are compared modulo 2^16, and a is
   earlier when (a - b) mod 2^16 is 2^15 or more;
 * a tie, and any pair of stale jobs, goes to the lower channel number.
 
-The modulo compare gives the deadline order exactly, because the deadlines of one rank lie within
-2^15 ticks of each other. The order among stale jobs ignores their deadlines. A pipelined
-comparator tree of 6 levels, registered after every second level, takes the candidates of cycle
-c and presents the winner in cycle c + 3.
+The modulo compare gives the deadline order exactly. A released job's deadline lies at most
+2,048 R(b) ticks (8,192 at most) above t, and a job that is not marked stale has a deadline less
+than 2^14 ticks plus one scan of the table below t, so the deadlines that are compared lie within
+2^15 ticks of each other. A job that is late ranks by its deadline ahead of every job on time. The
+order among stale jobs ignores their deadlines.
 
-In a cycle d0 in which the tree presents a winner whose slot is still a candidate with the same
-key, and the record table is not written, the scheduler reads the winner's record. In cycle
-d = d0 + 1 it decides for the winner when the slot is still a candidate, the store shows the
-channel RUNNING, the lane's and the store's job ready inputs are high and no job is being
-issued. The job is issued in cycle d + 1 for exactly one cycle, with the generation of cycle d and
-the start, epoch and deadline of the record. The slot and the channel's ``busy`` bit are set in
-d, and for an epoch-start job the slot's present bit of parity E mod 2 is cleared. Both ready
-inputs must stay high from d until the job is issued. A decision is therefore made while the lane
-runs its current job, once per job.
+The comparator tree is shared in time. In every cycle in which the key table is not written, it
+reads one row of four keys (rows 0 to 15 in turn), and in the next cycle it takes the candidate,
+resuming and stale flags of those four slots and compares them in two pairs. The cycle after, the
+row's winner is compared with the best of the pass so far. After row 15 the winner of the pass
+becomes the tree's result and replaces any result not yet taken. A pass therefore takes 16 cycles
+plus one for each key write, and it ranks each slot as it was when its row was read.
+
+In a cycle d0 in which the tree holds a result, the result's slot is still a candidate, both
+job ready inputs are high, no job is being decided or issued, and the record table is not written
+or read for a deadline miss, the scheduler reads the winner's record and takes the result. In
+cycle d = d0 + 1 it decides for the winner when the slot is still a candidate, the record's
+channel and deadline key equal those the tree ranked, the store shows the channel RUNNING, both
+ready inputs are high and no job is being issued. The job is issued in cycle d + 1 for exactly
+one cycle, with the generation of cycle d and the start, epoch and deadline of the record, and
+``claim_o`` carries its channel in the same cycle. The slot's busy flag is set at the end of
+d + 1, and for an epoch-start job the slot's present bit of parity E mod 2 is cleared. The
+channel's ``busy`` bit shows from d + 1. Both ready inputs must stay high from d until the job is
+issued. A result that fails a check at d0 or d is dropped, and the next pass gives a new one. A
+decision is therefore made while the lane runs its current job, once per job.
 
 Resume from a hold
 ~~~~~~~~~~~~~~~~~~
@@ -467,22 +500,22 @@ A channel that was held for its update entry can come back with released jobs wh
 have passed, and earliest-deadline-first would run all of them before the on-time jobs of the
 other channels. Such a channel is ranked as resuming. A slot becomes resuming when the scheduler
 applies the entry write that ends its hold in a cycle in which its job is released and late is
-set (t above the job's deadline). It stays resuming until the record write of a write-back leaves
-it with a next job that is not yet released (W(b) below s + 2,048), which means the channel has
-caught up with the ring. START and ALLOC clear it.
+set. It stays resuming until the record write of a write-back leaves it with a next job that is
+not yet released (W(b) below s + 2,048), which means the channel has caught up with the ring.
+START and ALLOC clear it.
 
 Deadline misses
 ~~~~~~~~~~~~~~~
 
-A job misses its deadline when its write-back header is taken at a tick above D. The scheduler
-checks this in the cycle in which it applies the write-back, from the slot's late and stale
-flags and the difference of the header tick and the deadline key modulo 2^16, read as a signed
-number. The check is exact when the header was taken less than 2^14 ticks earlier, which the
-store's write-back sequence guarantees. The scheduler reports the miss on ``miss_o`` in the next
-cycle, and the store then sets ``FLAGS`` bit 1, increments the partition's miss counter and
-raises ``deadline_miss``. A dropped write-back is not checked. The job carries D, and the lane
-sets ``deadline_miss`` in a dump that it offers at a tick above D, so a job whose dump leaves
-before D and whose header follows after D is counted without a flag in the dump.
+A job misses its deadline when its write-back header is taken at a tick above D. In the cycle in
+which the scheduler applies a write-back that is not dropped, or in the next cycle when a record
+write takes the table, it reads the slot's record, which still holds the finished job. It
+compares the header tick with the record's D in the cycle after the read and reports a miss on
+``miss_o`` in the cycle after that. The store then sets ``FLAGS`` bit 1, increments the
+partition's miss counter and raises ``deadline_miss``. A dropped write-back is not checked. The
+job carries D, and the lane sets ``deadline_miss`` in a dump that it offers at a tick above D, so
+a job whose dump leaves before D and whose header follows after D is counted without a flag in
+the dump.
 
 Concurrent Requests
 -------------------
@@ -501,7 +534,7 @@ The outcome of requests that meet on one channel is fixed as follows.
   owner. Releasing the lane loads and slots of changed channels takes one cycle each, and no
   host write is performed until they are all released. Until its slot is released, a changed
   channel can still win a lane's comparator tree and be refused at the decision, so the lane may
-  wait up to one cycle per changed channel.
+  wait up to one pass of the tree per changed channel.
 * Free with a job, a dump and a record in flight. The FREE is accepted. The write-back is
   dropped and counted by the store, the dump and the record by the tracking processor and the DMA
   engine. The channel can be allocated again at once, on any lane, but START answers BUSY until
@@ -558,6 +591,11 @@ Port                      Dir  Type                             Description
 ``events_o``              out  2 x ``sn_events_t``              Events of partition A and B
 ========================  ===  ===============================  =================================================
 
+The store performs a loop bank write in the cycle after it takes it, with the generation check
+of section `Generation`_ made against the generation of the cycle it was taken. It holds
+``loop_ready_o`` low in that cycle, so a read taken after a write returns the written word. A read
+is performed in the cycle it is taken.
+
 ``trk_busy_i`` must be set from the cycle the tracking processor takes a dump of the channel until
 its record has been passed to the DMA engine, and ``dma_busy_i`` from then until the record's
 write response or drop, so that every dump and record of the channel is covered by one of the two
@@ -584,13 +622,13 @@ Port                      Dir  Type                             Description
 ``lane_ready_i``          in   1                                Lane can take a job
 ``ctx_ready_i``           in   1                                Store can take a job (``job_ready_o``)
 ``job_o``                 out  ``sn_job_t``                     Job, valid for one cycle
-``claim_o``               out  ``sn_sched_claim_t``             Channel decided in this cycle, to ``sn_sched_busy``
+``claim_o``               out  ``sn_sched_claim_t``             Channel of the job issued in this cycle, to ``sn_sched_busy``
 ``miss_o``                out  ``sn_sched_miss_t``              Deadline miss
 ========================  ===  ===============================  =================================================
 
-``sn_sched_busy`` holds the ``busy`` bit of every channel. It sets the bit at the end of the
-cycle of a claim from any lane and clears it at the end of the cycle in which ``sched_wb_o`` is
-valid for the channel. Its ports are listed in the following table.
+``sn_sched_busy`` holds the ``busy`` bit of every channel. A claim from any lane shows on
+``busy_o`` in its own cycle and sets the bit at the end of that cycle. The bit is cleared at the
+end of the cycle in which ``sched_wb_o`` is valid for the channel. Its ports are listed in the following table.
 
 ========================  ===  ===============================  =================================================
 Port                      Dir  Type                             Description
