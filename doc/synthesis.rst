@@ -91,7 +91,7 @@ dma       full   169,773      3.268      12      2,842    -52.189    -50.269  sk
 trk       full   140,281      2.737      11      1,724    -70.190    -70.190  skipped
 trk_core  full   111,277      1.379       0          0      0.462      0.462  done
 sched     full    15,995      0.556       5          0      0.458      0.458  done
-lane      full   537,619      5.932       0      5,834    -25.721    -25.721  skipped
+lane      full   270,976      3.241       0      1,262     -8.091     -8.091  stopped
 cs        full   284,536      6.300       6          1     -0.659      0.005  done
 ctx       small   92,864      2.760      14      4,443     -4.722     -2.577  done
 acq       full   269,657     11.022      21          0      0.009      0.009  done
@@ -119,9 +119,24 @@ The sched row is one lane's scheduler at full size (64 slots), and it meets its 
 SRAM macros. Its worst path runs from the key table's read data through the first pair compare
 of the comparator tree, 25 cells deep.
 
-The lane row was measured on the RTL that preceded the correlator of section 4. ``make
-synth-lane`` was started on the current RTL and was stopped before it completed, so this row is
-not yet remeasured.
+The lane row was measured on the correlator of section 4, with the accumulators as they were
+before the change described below. It misses its budget of 200,000 cells. Of its 270,976 cells,
+143,398 are buffers that ABC's speed script inserts for fanout (88,102 of them
+``sg13g2_buf_1`` and 50,704 ``sg13g2_buf_2``), and 15,226 are flops, so its logic gates and
+flops alone come to about 128,000 cells. The slack and failing endpoints were taken after
+``repair_design``, from the first line of the sizing log, because ``repair_timing`` had not
+completed when this table was written, which the sizing column gives as stopped. The worst path
+is the accumulator loop of the correlator, 94 cells deep from the slot flag of the block through
+the select of the restored accumulators, the add and the saturation into the accumulator
+registers. The worst paths into the other failing register groups were read from the
+same netlist after the same ``repair_design`` in a separate OpenROAD session, and they are given
+in the failing-path table.
+
+The lane accumulators were changed after that run. They now take the restored values in the idle
+clock before a job's first block, so every block adds to the accumulator registers with no select
+in front, and the saturation flag is kept as the flag before the latest block and that block's
+overflows, so their OR is no longer in the loop. ``make synth-lane`` was not run again on that
+RTL.
 
 The cs row holds four code engines and two code SRAMs of 6,144 words. It misses the budget of
 240,000 cells (60,000 per lane) by 44,536 cells. Of its cells, 152,482 are ``sg13g2_buf_1`` that
@@ -198,25 +213,31 @@ table.
 Module                    Cells   Flop bits   Arithmetic   Select bits
                                                     bits
 ======================  =======  ==========  ===========  ============
-``sn_lane_corr``          5,483       2,131       24,090        15,768
-``sn_lane_replica``      11,116       2,887        7,008         9,280
-``sn_lane_mask``          1,117       1,512        5,640         2,129
-``sn_lane_nco``             504       3,885        3,610         1,112
-``sn_lane_restore``         247       2,648          692         4,222
+``sn_lane_corr``          5,679       1,637       11,378        10,840
+``sn_lane_replica``       5,750       2,777        1,056         2,372
+``sn_lane_mask``          1,740       1,512        5,833         3,709
+``sn_lane_nco``             496       3,914        3,329         1,112
+``sn_lane_restore``         254       1,880          692         5,187
 ``sn_lane_retire``          127       2,262            3         3,649
-``sn_lane_fetch``           114       1,987          137         2,661
+``sn_lane_fetch``           114       1,987          164         2,661
 ``sn_lane_mul`` (two)        19         166           70           396
 ======================  =======  ==========  ===========  ============
 
-By arithmetic and select bits the correlator is the largest contributor, while the replica stage
-has the most word-level cells, nearly all of them small per-sample replica terms. The correlator
-multiplies no sample. Each tap and output adds its
-32 wipe-off terms, negated and doubled as the replica says, into one of two sums by the weight
-class of the replica value. The class weights (1 for BPSK and BOC(1,1), 25 and 13 for CBOC, 12 and
-5 for AltBOC) are applied once per block. Each class sum is one chain of additions, which synthesis builds as a
-single carry-save tree. The replica stage selects the code chip of every tap and sample from four
-windows. The mask stage holds the tap phases and the twelfth-chip indexes of
-BOC(6,1) and AltBOC, and the phase stage (``sn_lane_nco``) the per-sample code and carrier phases.
+The correlator is the largest contributor by arithmetic and select bits, most of them in its
+carry-save trees and their term selection. The mask stage with the tap phases comes next,
+followed by the phase stage (``sn_lane_nco``) with the per-sample code and carrier phases. The replica stage has
+the most word-level cells, but they are single-bit sign and class terms.
+
+The correlator multiplies no sample. Each replica value is encoded as a sign, a weight class and
+a doubling, without arithmetic, from the chip signs and subcarrier signs. Each tap and output then
+adds one seven-bit term per sample into each of two class sums, 28 carry-save trees of 16 terms.
+The I and Q replicas of a sample never share a class (AltBOC takes its sine and cosine levels from
+opposite classes), so each class takes the term of whichever replica is in it. The class weights
+(1 for BPSK and BOC(1,1), 25 and 13 for CBOC, 12 and 5 for AltBOC) are constants applied once per
+block. The replica stage selects the code windows of the pilot and data taps once per block and
+looks up the chips of every tap and sample in them. The mask stage derives the chip, half-chip
+and twelfth-chip indexes of every tap from three times the upper half of its fraction, and the
+phase stage fills its step tables by doubling, with one adder for each odd multiple.
 
 The breakdown of ``sn_cs`` was measured by ``make breakdown-cs`` and is given in the following
 table for the large build, per instance.
@@ -332,20 +353,28 @@ failing register group. Depth counts the combinational cells on the path, buffer
      - 72
      - ROM decode, operand select and arithmetic in one clock
    * - lane
-     - ``meas_epoch_i`` to the job end state in retire
-     - -11.552
-     - 148
-     - measurement latch and end state combinational from the mask stage into retire
+     - correlator slot flag to the accumulators
+     - -8.091
+     - 94
+     - restored-accumulator select, add and saturation in one clock. Changed after the run
+       (accumulators loaded before the first block, not timed yet)
    * - lane
-     - correlator flags to the accumulators
-     - -8.933
-     - 95
-     - slot select, add and saturation compares of every tap in one clock
+     - mask-stage block register to the phase-stage block register
+     - -5.854
+     - 119
+     - end decision of the block into the issue enable of about 2,000 flops, 85 of the cells
+       are buffers before sizing
    * - lane
-     - fetch read pointer to the queue head
-     - -21.704
-     - 59
-     - pointer-indexed read of the fetch buffer, unbuffered select
+     - ``meas_epoch_i`` to the slew capture flag of the restore stage
+     - -4.542
+     - 86
+     - 48-bit offset subtract and compare behind an input port
+   * - lane
+     - restored context to the prepared record
+     - -2.561
+     - 112
+     - fresh-channel select of the whole context, then jump and hold arithmetic, in the one
+       preparation clock
    * - cs
      - ``lock_i`` to ``host_rsp_o``
      - -0.659
@@ -367,11 +396,17 @@ failing register group. Depth counts the combinational cells on the path, buffer
      - 79
      - settings select and interval arithmetic in one clock
 
+<<<<<<< HEAD
 These are missed targets and are fixed in the RTL, not in the constraints. The lane row was
 measured on the earlier RTL. The current lane runs the job-end and capture arithmetic one clock
 after the mask stage, detects accumulator overflow from the two top bits of a one-bit-wider sum,
 and keeps the oldest ring word in entry 0 of the fetch buffer. None of these paths has been timed
 again yet.
+=======
+These are missed targets and are fixed in the RTL, not in the constraints. The cs row was
+measured on the earlier RTL. The code unit now registers code words on arrival behind a one-hot
+bank select in ``sn_ram_sp``, and its paths have not been timed again yet.
+>>>>>>> lane2
 
 Not Run
 =======
@@ -387,10 +422,21 @@ The following checks were not run.
 * Minimum input and output delays, which only matter for hold.
 * ``make breakdown-ctx``, so the per-module breakdown of ctx is not given, and
   ``make synth-ctx`` after the interval check was sequenced.
+<<<<<<< HEAD
 * ``make synth-lane`` on the current lane. It was started at full size and stopped before it
   completed, so no cell count or slack of the current lane RTL is given. Only the word-level
   breakdown of section 4 was measured.
 * ``sn_ctx`` at full size. Its Yosys run was still in ABC after 68 minutes, so it was synthesized
   with the small build package (48 channels, one lane). On a shared machine the full-size
   ``sn_lane`` took 52 minutes, ``sn_sched`` 10 to 25 minutes and ``sn_cs`` 80 minutes.
+=======
+* ``make synth-lane`` on the lane with the accumulator change of section 3.
+* ``make synth-cs`` on the current code unit. It was started at full size and stopped before it
+  completed, so no cell count or slack of the current RTL is given. Only the word-level breakdown
+  of section 4 was measured.
+* ``sn_cs`` and ``sn_ctx`` at full size. Their Yosys runs took more than 15 minutes (``sn_ctx``
+  was still in ABC after 68 minutes), so both were synthesized with the small build package
+  (48 channels, one lane). On a shared machine the full-size ``sn_lane`` took 82 minutes in Yosys
+  and ``sn_sched`` 10 to 25 minutes.
+>>>>>>> lane2
 * The other three rings. Only the E5 ring (``BAND`` = 2) was synthesized.
