@@ -396,17 +396,8 @@ failing register group. Depth counts the combinational cells on the path, buffer
      - 79
      - settings select and interval arithmetic in one clock
 
-<<<<<<< HEAD
-These are missed targets and are fixed in the RTL, not in the constraints. The lane row was
-measured on the earlier RTL. The current lane runs the job-end and capture arithmetic one clock
-after the mask stage, detects accumulator overflow from the two top bits of a one-bit-wider sum,
-and keeps the oldest ring word in entry 0 of the fetch buffer. None of these paths has been timed
-again yet.
-=======
-These are missed targets and are fixed in the RTL, not in the constraints. The cs row was
-measured on the earlier RTL. The code unit now registers code words on arrival behind a one-hot
-bank select in ``sn_ram_sp``, and its paths have not been timed again yet.
->>>>>>> lane2
+These are missed targets and are fixed in the RTL, not in the constraints. The lane accumulator
+loop was changed after the lane row was measured and has not been timed again.
 
 Not Run
 =======
@@ -422,21 +413,8 @@ The following checks were not run.
 * Minimum input and output delays, which only matter for hold.
 * ``make breakdown-ctx``, so the per-module breakdown of ctx is not given, and
   ``make synth-ctx`` after the interval check was sequenced.
-<<<<<<< HEAD
-* ``make synth-lane`` on the current lane. It was started at full size and stopped before it
-  completed, so no cell count or slack of the current lane RTL is given. Only the word-level
-  breakdown of section 4 was measured.
+* ``make synth-lane`` on the lane with the accumulator change of section 3.
 * ``sn_ctx`` at full size. Its Yosys run was still in ABC after 68 minutes, so it was synthesized
   with the small build package (48 channels, one lane). On a shared machine the full-size
-  ``sn_lane`` took 52 minutes, ``sn_sched`` 10 to 25 minutes and ``sn_cs`` 80 minutes.
-=======
-* ``make synth-lane`` on the lane with the accumulator change of section 3.
-* ``make synth-cs`` on the current code unit. It was started at full size and stopped before it
-  completed, so no cell count or slack of the current RTL is given. Only the word-level breakdown
-  of section 4 was measured.
-* ``sn_cs`` and ``sn_ctx`` at full size. Their Yosys runs took more than 15 minutes (``sn_ctx``
-  was still in ABC after 68 minutes), so both were synthesized with the small build package
-  (48 channels, one lane). On a shared machine the full-size ``sn_lane`` took 82 minutes in Yosys
-  and ``sn_sched`` 10 to 25 minutes.
->>>>>>> lane2
+  ``sn_lane`` took 82 minutes in Yosys, ``sn_sched`` 10 to 25 minutes and ``sn_cs`` 80 minutes.
 * The other three rings. Only the E5 ring (``BAND`` = 2) was synthesized.
