@@ -120,9 +120,10 @@ in every clock. The settings pass when all of the conditions below hold:
 * ``base`` is at or above the window base;
 * ``base + 128 * size`` is at or below the window base plus the window size.
 
-The check is registered, so the result follows the settings by one clock. A ring becomes active
-in the first clock in which it is enabled, its settings pass and no write of its partition is
-outstanding. Activation sets both indices to 0. A ring stops being active when its enable bit is
+The ring registers and the windows are sampled into flops, and the check is registered, so its
+result follows the settings by two clocks. A ring becomes active in the first clock in which its
+sampled enable bit is set, its settings pass and no write of its partition is outstanding. The
+full decision uses the sampled read index, one clock old. Activation sets both indices to 0. A ring stops being active when its enable bit is
 cleared or its settings fail. Software must change ``base`` and ``size`` only while the ring is
 disabled, because an active ring does not restart when they change.
 
@@ -136,19 +137,25 @@ Record input
 ``record_i`` carries dump records and ``peak_i`` peak records, with word w of the record in
 ``data`` bits 64w + 63 : 64w. The ``part`` field must equal the port's partition and ``cls`` must
 be ``CLASS_DUMP`` or ``CLASS_PEAK``. The ``chan`` and ``gen`` fields of a dump record name its
-channel and generation. They are not used for peak records. A port is ready when its class's
-staging register is empty and the queue has a free slot, and for dumps also when no time-mark
-record waits. A taken record is staged and written into the queue SRAM in eight 128-bit words
-over 16 clocks, so each class of a partition takes at most one record every 17 clocks. Snapshot
-records enter their queue from the capture engine by the same rule.
+channel and generation. They are not used for peak records.
+
+A queue writes an offered record into its SRAM straight from the port, in eight 128-bit words,
+one in every second clock. A write starts in a clock in which the queue has a free slot and no
+other write of the queue is under way, and for dumps a waiting time-mark record is written
+first. The port is ready in the clock of the last word only, so the record is taken when it has
+been written, and the producer holds it unchanged until then, as the valid and ready rule
+requires. A record therefore takes 17 clocks from the start of its write to its acceptance at
+most, and each class of a partition takes at most one record every 16 clocks. Snapshot records
+enter their queue from the capture engine by the same rule.
 
 Time-mark records
 -----------------
 
 When ``tm_enable_i[p]`` is set and a stamp arrives on ``time_mark_i``, a time-mark record is
-placed in partition p's dump ring among its dump records. A waiting time-mark record is staged
-before the next dump record. A stamp that arrives while the previous one still waits for the
-staging register is lost, and the loss is counted as a drop. The time-mark record is laid out as
+placed in partition p's dump ring among its dump records. A waiting time-mark record is written
+before any dump record whose write has not started. The stamp is copied when its write starts,
+and a stamp that arrives while the previous one still waits for that is lost, and the loss is
+counted as a drop. The time-mark record is laid out as
 listed in the following table. All other bits are zero.
 
 ====  =======  ========  ======================================================
@@ -236,7 +243,7 @@ refused, and ``refused`` is set, when the partition's capture is busy, ``length`
 band is not below the number of bands. Any band can be captured by either partition.
 
 The engine reads word w through the band's snapshot slot once the ring has completed it, that is
-when w is below ``ring_widx_i[b] / 128``. It holds one word per partition, hands it to the
+when w is below the value of ``ring_widx_i[b] / 128`` in the clock before. It holds one word per partition, hands it to the
 snapshot queue as a record laid out as in the records section, and only then reads the next word.
 When both partitions wait for the same band's slot, they take turns. When the ring answers with
 its overrun or error flag, the record of that word is marked truncated and last, its samples are
@@ -305,17 +312,17 @@ A partition's soft reset fences its traffic before anything is cleared. While
    on ``acq_rd_rsp_o``;
 #. read requests of p are refused;
 #. the queue heads of partition p are dropped one record per clock without counting, and
-   partially staged records are abandoned;
+   partially written records are abandoned;
 #. records offered on ``record_i[p]`` and ``peak_i[p]`` are taken at once and discarded, so stale
    records never need queue or ring space;
 #. the capture of partition p stops, and its status returns to the reset value;
 #. the ring state of partition p (indices, drop counts, halts and activity) and ``DMA_STALE`` are
    held at their reset values.
 
-``soft_reset_idle_o[p]`` is high when partition p has no staged record, no waiting time mark, no
-queued record, no outstanding write, no open read and no snapshot slot read in flight. The
-register unit ends the soft reset only while it is high. The outstanding-write counters are not
-cleared by a soft reset. The other partition keeps issuing throughout.
+``soft_reset_idle_o[p]`` is high when partition p has no record being written, no waiting time
+mark, no queued record, no outstanding write, no open read and no snapshot slot read in flight.
+The register unit ends the soft reset only while it is high. The outstanding-write counters are
+not cleared by a soft reset. The other partition keeps issuing throughout.
 
 The time from the start of the soft reset until ``soft_reset_idle_o[p]`` rises is at most
 
@@ -346,9 +353,8 @@ The outcome of events that meet in one clock is fixed as follows.
 
 * A drop of one queue and an issue of another happen in the same clock.
 * A B response of partition p in the clock in which its soft reset starts is discarded.
-* A dump record taken in the clock in which a stamp arrives is staged before the time-mark
-  record. From the next clock, ``record_ready_o`` stays low until the time-mark record has been
-  staged.
+* A dump record whose write starts in the clock in which a stamp arrives is written before the
+  time-mark record.
 * A drop and a lost time mark of one partition in the same clock add 2 to its drop count.
 * A generation change in the clock in which a record of that channel is taken, dropped or
   answered clears the count, and the event is not counted.

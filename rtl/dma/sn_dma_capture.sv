@@ -33,6 +33,24 @@ module sn_dma_capture
   localparam int unsigned WORD_SHIFT = $clog2(RING_WORD_SAMPLES);
 
   // ---------------------------------------------------------------------------
+  // Completed ring words
+  // ---------------------------------------------------------------------------
+  // The write indices are sampled once before the read decision, which keeps the
+  // ring outputs off the arbitration path. A word then counts as completed a
+  // clock late, which only delays its read.
+  logic [NUM_BANDS-1:0][RING_WIDX_W-1:0] completed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      completed_q <= '0;
+    end else begin
+      for (int b = 0; b < NUM_BANDS; b++) begin
+        completed_q[b] <= ring_widx_i[b][SIDX_W-1:WORD_SHIFT];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Band arbitration
   // ---------------------------------------------------------------------------
   logic     [NUM_PARTS-1:0]                        want;
@@ -145,7 +163,7 @@ module sn_dma_capture
 
     // Read the next word once the writer has finished it
     assign want[p]      = run_q && !pending_q && !held_q && !in_flight[p]
-                       && (word_q < ring_widx_i[band_q[BAND_IDX_W-1:0]][SIDX_W-1:WORD_SHIFT]);
+                       && (word_q < completed_q[band_q[BAND_IDX_W-1:0]]);
     assign want_band[p] = band_q;
     assign want_word[p] = word_q;
 

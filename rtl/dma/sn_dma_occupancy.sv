@@ -25,37 +25,33 @@ module sn_dma_occupancy
   // ---------------------------------------------------------------------------
   // Event register
   // ---------------------------------------------------------------------------
-  sn_dma_tag_t [EVENTS-1:0] event_q;
+  // Each event is matched against the generation of its own clock before it is
+  // registered, and a generation change clears the count in the clock after it,
+  // which also discards any event of the old generation still in the register.
+  sn_dma_tag_t [      EVENTS-1:0]            event_q;
+  sn_dma_tag_t [      EVENTS-1:0]            events;
+  logic        [      EVENTS-1:0]            current;
+  logic        [      EVENTS-1:0]            current_q;
+  logic        [NUM_CHANNELS-1:0][GEN_W-1:0] gen_seen_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      event_q <= '0;
-    end else begin
-      event_q <= {sub_i, add_i};
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Generation seen one clock earlier
-  // ---------------------------------------------------------------------------
-  // Events are matched against the generation of their own clock, and a
-  // generation change clears the count in the clock after it, which also
-  // discards any event of the old generation still in the register.
-  logic [NUM_CHANNELS-1:0][GEN_W-1:0] gen_seen_q;
-  logic [      EVENTS-1:0]            current;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      gen_seen_q <= '0;
-    end else begin
-      gen_seen_q <= chan_gen_i;
-    end
-  end
+  assign events = {sub_i, add_i};
 
   always_comb begin
     for (int e = 0; e < EVENTS; e++) begin
-      current[e] = event_q[e].chan_record
-                && (event_q[e].gen == gen_seen_q[event_q[e].chan[$clog2(NUM_CHANNELS)-1:0]]);
+      current[e] = events[e].chan_record
+                && (events[e].gen == chan_gen_i[events[e].chan[$clog2(NUM_CHANNELS)-1:0]]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      event_q    <= '0;
+      current_q  <= '0;
+      gen_seen_q <= '0;
+    end else begin
+      event_q    <= events;
+      current_q  <= current;
+      gen_seen_q <= chan_gen_i;
     end
   end
 
@@ -72,7 +68,7 @@ module sn_dma_occupancy
         logic signed [DELTA_W-1:0] next;
         next = DELTA_W'(count_q[c]);
         for (int e = 0; e < EVENTS; e++) begin
-          if (current[e] && event_q[e].chan == CHAN_W'(c)) begin
+          if (current_q[e] && event_q[e].chan == CHAN_W'(c)) begin
             next = (e < ADDS) ? next + DELTA_W'(1) : next - DELTA_W'(1);
           end
         end
@@ -100,7 +96,7 @@ module sn_dma_occupancy
     logic [EVENTS-1:0] hits;
 
     for (genvar e = 0; e < EVENTS; e++) begin : g_hit
-      assign hits[e] = current[e] && (event_q[e].chan == CHAN_W'(c));
+      assign hits[e] = current_q[e] && (event_q[e].chan == CHAN_W'(c));
     end
 
     `SN_ASSERT(NoCountBelowZero,

@@ -63,93 +63,105 @@ module sn_dma_queue
   // Registers
   // ---------------------------------------------------------------------------
   logic                            run_q;
-  logic                            staged_q;
-  logic          [   RECORD_W-1:0] staged_data_q;
-  logic          [     WORD_W-1:0] staged_word_q;
+  logic                            writing_q;
+  logic                            mark_q;
+  logic          [     WORD_W-1:0] word_q;
   logic                            tm_pending_q;
   sn_time_mark_t                   tm_q;
+  sn_time_mark_t                   mark_data_q;
   logic          [ SLOT_PTR_W-1:0] commit_ptr_q;
   logic          [ SLOT_PTR_W-1:0] issue_ptr_q;
   logic          [ SLOT_PTR_W-1:0] free_ptr_q;
   logic          [QUEUE_SLOTS-1:0] done_q;
-  sn_dma_tag_t                     staged_tag_q;
   sn_dma_tag_t   [QUEUE_SLOTS-1:0] tag_q;
 
   logic          [ SLOT_PTR_W-1:0] occupancy;
   logic                            space;
-  logic                            take_record;
-  logic                            take_mark;
+  logic                            start;
   logic                            ram_write;
   logic                            commit;
   logic                            head_take;
   logic                            free;
+  sn_dma_tag_t                     record_tag;
 
-  assign occupancy      = commit_ptr_q - free_ptr_q;
-  assign space          = 32'(occupancy) < QUEUE_SLOTS;
-  assign take_mark      = run_q && !soft_reset_i && tm_pending_q && !staged_q && space
-                       && (CLASS == CLASS_DUMP);
-  assign take_record    = record_i.valid && record_ready_o && !soft_reset_i;
-  assign ram_write      = staged_q && write_slot_i;
-  assign commit         = ram_write && (staged_word_q == WORD_W'(RECORD_WORDS - 1));
-  assign head_take      = head_issue_i || head_drop_i;
-  assign free           = (free_ptr_q != issue_ptr_q) && done_q[free_ptr_q[SLOT_W-1:0]];
+  assign occupancy = commit_ptr_q - free_ptr_q;
+  assign space     = 32'(occupancy) < QUEUE_SLOTS;
+  assign start     = run_q && !soft_reset_i && !writing_q && space
+                  && (tm_pending_q || record_i.valid);
+  assign ram_write = writing_q && write_slot_i;
+  assign commit    = ram_write && (word_q == WORD_W'(RECORD_WORDS - 1));
+  assign head_take = head_issue_i || head_drop_i;
+  assign free      = (free_ptr_q != issue_ptr_q) && done_q[free_ptr_q[SLOT_W-1:0]];
 
-  // Records arriving in a soft reset are taken and discarded at once.
-  assign record_ready_o = run_q && (soft_reset_i || (!staged_q && !tm_pending_q && space));
+  // A record stays on its port while its words are written, so it is taken with
+  // the last word. Records arriving in a soft reset are taken and discarded at once.
+  assign record_ready_o = run_q && (soft_reset_i || (commit && !mark_q));
 
   // ---------------------------------------------------------------------------
-  // Staging
+  // Record write
   // ---------------------------------------------------------------------------
+  // A waiting time-mark record goes before a waiting record, and a record whose
+  // write has started is finished first.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      run_q         <= 1'b0;
-      staged_q      <= 1'b0;
-      staged_word_q <= '0;
-      tm_pending_q  <= 1'b0;
+      run_q        <= 1'b0;
+      writing_q    <= 1'b0;
+      mark_q       <= 1'b0;
+      word_q       <= '0;
+      tm_pending_q <= 1'b0;
     end else begin
       run_q <= 1'b1;
       if (soft_reset_i) begin
-        staged_q      <= 1'b0;
-        staged_word_q <= '0;
-        tm_pending_q  <= 1'b0;
+        writing_q    <= 1'b0;
+        mark_q       <= 1'b0;
+        word_q       <= '0;
+        tm_pending_q <= 1'b0;
       end else begin
-        if (take_record || take_mark) begin
-          staged_q <= 1'b1;
+        if (start) begin
+          writing_q <= 1'b1;
+          mark_q    <= tm_pending_q;
         end else if (commit) begin
-          staged_q <= 1'b0;
+          writing_q <= 1'b0;
         end
         if (ram_write) begin
-          staged_word_q <= staged_word_q + 1'b1;
+          word_q <= word_q + 1'b1;
         end
         if (time_mark_i.valid && tm_enable_i && !tm_pending_q) begin
           tm_pending_q <= 1'b1;
-        end else if (take_mark) begin
+        end else if (start && tm_pending_q) begin
           tm_pending_q <= 1'b0;
         end
       end
     end
   end
 
-  // Record and stamp payloads are only read while their valid flags are set.
+  // The waiting stamp is copied while no record is written, so a new stamp can
+  // wait while the previous one is written.
   always_ff @(posedge clk_i) begin
-    if (take_mark) begin
-      staged_data_q <= time_mark_record(tm_q);
-      staged_tag_q  <= '0;
-    end else if (take_record) begin
-      staged_data_q            <= record_i.data;
-      staged_tag_q.chan_record <= (CLASS == CLASS_DUMP);
-      staged_tag_q.chan        <= record_i.chan;
-      staged_tag_q.gen         <= record_i.gen;
-    end
-    if (commit) begin
-      tag_q[commit_ptr_q[SLOT_W-1:0]] <= staged_tag_q;
-    end
     if (time_mark_i.valid && !tm_pending_q) begin
       tm_q <= time_mark_i;
+    end
+    if (!writing_q) begin
+      mark_data_q <= tm_q;
     end
   end
 
   assign tm_lost_o = run_q && !soft_reset_i && time_mark_i.valid && tm_enable_i && tm_pending_q;
+
+  always_comb begin
+    record_tag = '0;
+    if (!mark_q) begin
+      record_tag.chan_record = (CLASS == CLASS_DUMP);
+      record_tag.chan        = record_i.chan;
+      record_tag.gen         = record_i.gen;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (commit) begin
+      tag_q[commit_ptr_q[SLOT_W-1:0]] <= record_tag;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Slot pointers
@@ -187,17 +199,19 @@ module sn_dma_queue
   assign head_valid_o = (issue_ptr_q != commit_ptr_q);
   assign head_slot_o  = issue_ptr_q[SLOT_W-1:0];
   assign head_tag_o   = tag_q[issue_ptr_q[SLOT_W-1:0]];
-  assign idle_o       = !staged_q && !tm_pending_q && (free_ptr_q == commit_ptr_q);
+  assign idle_o       = !writing_q && !tm_pending_q && (free_ptr_q == commit_ptr_q);
 
   // ---------------------------------------------------------------------------
   // Record RAM
   // ---------------------------------------------------------------------------
   logic [$clog2(QUEUE_RAM_WORDS)-1:0] ram_addr;
   logic [           QUEUE_WORD_W-1:0] ram_wdata;
+  logic [               RECORD_W-1:0] source_data;
 
-  assign ram_addr  = ram_write ? {commit_ptr_q[SLOT_W-1:0], staged_word_q}
-                               : {read_slot_i, read_word_i};
-  assign ram_wdata = staged_data_q[QUEUE_WORD_W*staged_word_q+:QUEUE_WORD_W];
+  assign source_data = mark_q ? time_mark_record(mark_data_q) : record_i.data;
+  assign ram_addr    = ram_write ? {commit_ptr_q[SLOT_W-1:0], word_q}
+                                 : {read_slot_i, read_word_i};
+  assign ram_wdata   = source_data[QUEUE_WORD_W*word_q+:QUEUE_WORD_W];
 
   sn_ram_sp #(
       .WORDS(QUEUE_RAM_WORDS),
@@ -238,6 +252,8 @@ module sn_dma_queue
     `SN_ASSERT(MarksOnlyInDumpQueue, !tm_pending_q)
   end
   `SN_ASSERT_HANDSHAKE(RecordHeld, record_i.valid, record_ready_o, record_i.data)
+  `SN_ASSERT(RecordStaysWhileWritten,
+             writing_q && !mark_q && !soft_reset_i |-> record_i.valid)
   `SN_ASSERT_KNOWN(ReadyKnown, record_ready_o)
 
 endmodule

@@ -33,22 +33,40 @@ module sn_dma_ring
   localparam int unsigned END_W = AXI_ADDR_W + 1;
 
   // ---------------------------------------------------------------------------
-  // Settings check, one clock behind the settings
+  // Settings
   // ---------------------------------------------------------------------------
+  // The ring registers and the window are sampled once, so no path starts at the
+  // register unit, and the check follows them by one more clock.
+  sn_dma_ring_cfg_t                  cfg_q;
+  logic             [AXI_ADDR_W-1:0] window_base_q;
+  logic             [AXI_ADDR_W-1:0] window_size_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cfg_q         <= '0;
+      window_base_q <= '0;
+      window_size_q <= '0;
+    end else begin
+      cfg_q         <= cfg_i;
+      window_base_q <= window_base_i;
+      window_size_q <= window_size_i;
+    end
+  end
+
   logic [END_W-1:0] ring_end;
   logic [END_W-1:0] window_end;
   logic             settings_ok_q;
 
-  assign ring_end   = END_W'(cfg_i.base) + (END_W'(cfg_i.size) << RECORD_SHIFT);
-  assign window_end = END_W'(window_base_i) + END_W'(window_size_i);
+  assign ring_end   = END_W'(cfg_q.base) + (END_W'(cfg_q.size) << RECORD_SHIFT);
+  assign window_end = END_W'(window_base_q) + END_W'(window_size_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       settings_ok_q <= 1'b0;
     end else begin
-      settings_ok_q <= (cfg_i.size != '0)
-                    && (cfg_i.read_index < cfg_i.size)
-                    && (cfg_i.base >= window_base_i)
+      settings_ok_q <= (cfg_q.size != '0)
+                    && (cfg_q.read_index < cfg_q.size)
+                    && (cfg_q.base >= window_base_q)
                     && (ring_end <= window_end);
     end
   end
@@ -73,12 +91,12 @@ module sn_dma_ring
                          + (DROP_COUNT_W + 1)'(lost_i);
   assign saturated_drops = drops_sum[DROP_COUNT_W] ? '1 : drops_sum[DROP_COUNT_W-1:0];
 
-  assign issue_next = (issue_index_q == cfg_i.size - 1'b1) ? '0 : issue_index_q + 1'b1;
-  assign write_next = (write_index_q == cfg_i.size - 1'b1) ? '0 : write_index_q + 1'b1;
-  assign full = (issue_next == cfg_i.read_index);
+  assign issue_next = (issue_index_q == cfg_q.size - 1'b1) ? '0 : issue_index_q + 1'b1;
+  assign write_next = (write_index_q == cfg_q.size - 1'b1) ? '0 : write_index_q + 1'b1;
+  assign full = (issue_next == cfg_q.read_index);
 
   // A ring starts at index zero, once its earlier writes have all completed.
-  assign activate = !active_q && cfg_i.enable && settings_ok_q && (outstanding_i == '0);
+  assign activate = !active_q && cfg_q.enable && settings_ok_q && (outstanding_i == '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -99,7 +117,7 @@ module sn_dma_ring
         issue_index_q <= '0;
         write_index_q <= '0;
       end else begin
-        if (!cfg_i.enable || !settings_ok_q) begin
+        if (!cfg_q.enable || !settings_ok_q) begin
           active_q <= 1'b0;
         end
         if (issue_i) begin
@@ -121,11 +139,11 @@ module sn_dma_ring
   // ---------------------------------------------------------------------------
   assign accept_o              = active_q && !halted_q && !full;
   assign open_o                = active_q && !halted_q;
-  assign address_o             = cfg_i.base + (AXI_ADDR_W'(issue_index_q) << RECORD_SHIFT);
+  assign address_o             = cfg_q.base + (AXI_ADDR_W'(issue_index_q) << RECORD_SHIFT);
 
   assign status_o.active       = active_q;
   assign status_o.halted       = halted_q;
-  assign status_o.window_error = cfg_i.enable && !settings_ok_q;
+  assign status_o.window_error = cfg_q.enable && !settings_ok_q;
   assign status_o.busy         = (outstanding_i != '0);
   assign status_o.write_index  = write_index_q;
   assign status_o.drops        = drops_q;
@@ -148,9 +166,9 @@ module sn_dma_ring
   // The full decision is a clock old at the issue. Only the ring's own issue
   // moves the issue index, so a ring that had room still has room.
   `SN_ASSERT(IssueOnlyWhenOpen, issue_i |-> open_o)
-  `SN_ASSERT(IssueIndexInRing, (active_q && cfg_i.enable) |-> (issue_index_q < cfg_i.size))
-  `SN_ASSERT(WriteIndexInRing, (active_q && cfg_i.enable) |-> (write_index_q < cfg_i.size))
-  `SN_ASSERT(BaseAligned, cfg_i.base[RECORD_SHIFT-1:0] == '0)
+  `SN_ASSERT(IssueIndexInRing, (active_q && cfg_q.enable) |-> (issue_index_q < cfg_q.size))
+  `SN_ASSERT(WriteIndexInRing, (active_q && cfg_q.enable) |-> (write_index_q < cfg_q.size))
+  `SN_ASSERT(BaseAligned, cfg_q.base[RECORD_SHIFT-1:0] == '0)
   `SN_ASSERT(NoDropAndIssue, !(drop_i && issue_i))
   `SN_COVER(RingFull, active_q && full)
   `SN_COVER(RingHalted, halted_q)

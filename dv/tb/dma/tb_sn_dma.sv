@@ -917,7 +917,7 @@ module tb_sn_dma;
     cfg.enable     = 1'b1;
     if (k == CLASS_PEAK) peak_cfg[p] <= cfg;
     else snap_cfg[p] <= cfg;
-    repeat (3) @(posedge clk);
+    repeat (4) @(posedge clk);
     check(ring_statuses[p][k].active, $sformatf("partition %0d class %0d ring not active", p, k));
   endtask
 
