@@ -47,19 +47,21 @@ loop bank drops a write with a stale generation.
 Dump Intake
 -----------
 
-A lane's dump is accepted when ``dump_ready_o`` is high. Ready depends only on the lane's holding
-register. It is low while that register holds a dump, during reset and in the first clock after
-it.
+A lane's dump is accepted when ``dump_ready_o`` is high. Ready depends only on flops of the lane's
+holding register. It is low from the clock after an acceptance until the held dump has been
+written to the mailbox, during reset and in the first clock after it.
 
 An accepted dump is checked at once. If its ``gen`` differs from ``gen_i[chan]``, if the channel
 is not assigned, or if ``chan_owner`` names a partition other than the dump's ``part``, the dump is
 dropped and counted to the partition in its ``part`` field, and the holding register stays empty.
 A current dump waits in the lane's holding register until the mailbox entry of its channel and
 epoch parity (bit 0 of ``epoch``) is free. Of the holding registers whose entry is free, one per
-clock is written to the mailbox in round-robin order of the lanes. The write marks the entry
-occupied and appends the pair (channel, parity) to the arrival queue of the dump's partition.
-When the entry is free, the write takes at most ``NUM_LANES + 2`` clocks after the dump was
-accepted.
+clock is picked in round-robin order of the lanes, and the pick marks the entry occupied. The
+picked dump is written to the mailbox in the next clock in which no fetch uses the RAMs, and the
+write appends the pair (channel, parity) to the arrival queue of the dump's partition. No other
+dump is picked while a picked dump waits for its write. When the entry is free, the write is made
+at most ``NUM_LANES + 1`` clocks after the dump was accepted, plus two clocks for every fetch in
+that time.
 
 Mailbox and Arrival Queues
 --------------------------
@@ -84,6 +86,15 @@ partition. Within a partition, dumps are served in arrival order. A dump of one 
 therefore waits behind at most one dump of the other partition for each dump of its own partition
 ahead of it, plus the dump in progress. A partition whose DMA queue does not take its record holds
 back only its own dumps.
+
+The wait of a dump from its write into the mailbox until it is fetched is bounded by its place in
+the queue. With n dumps of its partition ahead of it, it is fetched after at most ``2n + 2``
+dumps have been processed, plus the time that the DMA engine takes to accept the records of the n
+dumps ahead of it, because a partition is not served while its record output is full. Under the
+specification's load at most 128 dumps of both partitions are ahead of a dump, which at 400
+clocks per dump is 0.52 ms when the DMA engine takes every record on time. There is no bound on
+how long a channel has some dump waiting. A lane that delivers the dumps of a channel faster than the processor takes them keeps
+the channel's two mailbox entries filled, and only the wait of each dump is bounded.
 
 Processing
 ----------

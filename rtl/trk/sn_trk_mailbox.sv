@@ -55,7 +55,9 @@ module sn_trk_mailbox
   logic     [   NUM_LANES-1:0]             hold_valid_d;
   logic     [   NUM_LANES-1:0]             accept;
   logic     [   NUM_LANES-1:0]             current;
-  logic     [   NUM_LANES-1:0]             written;
+  logic     [   NUM_LANES-1:0]             picked;
+  logic                                    write_valid_q;
+  logic     [   NUM_LANES-1:0]             write_select_q;
   logic     [             1:0][DROP_W-1:0] drop_d;
   logic     [             1:0][DROP_W-1:0] drop_q;
 
@@ -64,9 +66,9 @@ module sn_trk_mailbox
 
     assign chan = dump_i[l].chan[CHAN_IDX_W-1:0];
 
-    // Ready comes from flops alone. A dump whose entry is still occupied waits in
-    // the holding register, which keeps the offered channel out of this path.
-    assign dump_ready_o[l] = active_q && !hold_valid_q[l];
+    // Ready comes from flops alone. It stays low until the held dump has been
+    // written, so the holding register is free when the next dump arrives.
+    assign dump_ready_o[l] = active_q && !hold_valid_q[l] && !(write_valid_q && write_select_q[l]);
     assign accept[l] = dump_i[l].valid && dump_ready_o[l];
 
     // Generation and owner at arrival
@@ -74,8 +76,10 @@ module sn_trk_mailbox
                       && chan_assigned_i[chan]
                       && (chan_owner_i[chan] == dump_i[l].part);
 
+    // The payload is taken on every acceptance, so the channel lookup stays
+    // off its enable. A dropped dump leaves the register marked empty.
     always_ff @(posedge clk_i) begin
-      if (accept[l] && current[l]) begin
+      if (accept[l]) begin
         hold_q[l] <= dump_i[l];
       end
     end
@@ -84,19 +88,28 @@ module sn_trk_mailbox
   // ---------------------------------------------------------------------------
   // Mailbox writer
   // ---------------------------------------------------------------------------
-  fetch_state_e                  fetch_state_d;
-  fetch_state_e                  fetch_state_q;
-  logic                          ram_taken;
-  logic                          write_any;
-  logic         [LANE_SEL_W-1:0] write_lane;
-  logic         [LANE_SEL_W-1:0] rr_next_d;
-  logic         [LANE_SEL_W-1:0] rr_next_q;
-  sn_dump_t                      write_dump;
+  // One clock picks a holding register whose entry is free and marks the entry
+  // occupied. The next clock writes the picked register into the mailbox and
+  // the arrival queue, through a registered one-hot select.
+  fetch_state_e                    fetch_state_d;
+  fetch_state_e                    fetch_state_q;
+  logic                            ram_taken;
+  logic                            write_go;
+  logic                            pick_any;
+  logic                            pick_load;
+  logic         [  LANE_SEL_W-1:0] pick_lane;
+  logic         [  LANE_SEL_W-1:0] rr_next_d;
+  logic         [  LANE_SEL_W-1:0] rr_next_q;
+  logic         [      CHAN_W-1:0] write_chan_q;
+  logic                            write_parity_q;
+  sn_part_e                        write_part_q;
+  sn_dump_t                        write_dump;
 
-  // Fetch reads use both RAMs, so the writer waits during those clocks
+  // Fetch reads use both RAMs, so the write waits during those clocks
   assign ram_taken = (fetch_state_q == FETCH_IDLE && fetch_req_i) || (fetch_state_q == FETCH_QUEUE);
+  assign write_go  = write_valid_q && !ram_taken;
 
-  // A held dump can be written once the entry of its channel and parity is free
+  // A held dump can be picked once the entry of its channel and parity is free
   logic [NUM_LANES-1:0] hold_free;
 
   for (genvar l = 0; l < NUM_LANES; l++) begin : g_hold_free
@@ -106,8 +119,8 @@ module sn_trk_mailbox
 
   // Round robin over the holding registers
   always_comb begin
-    write_any  = 1'b0;
-    write_lane = rr_next_q;
+    pick_any  = 1'b0;
+    pick_lane = rr_next_q;
     for (int k = NUM_LANES - 1; k >= 0; k--) begin
       int unsigned lane;
       lane = int'(rr_next_q) + k;
@@ -115,28 +128,42 @@ module sn_trk_mailbox
         lane = lane - NUM_LANES;
       end
       if (hold_free[lane]) begin
-        write_any  = 1'b1;
-        write_lane = LANE_SEL_W'(lane);
+        pick_any  = 1'b1;
+        pick_lane = LANE_SEL_W'(lane);
       end
     end
-    write_any = write_any && !ram_taken;
   end
 
-  assign write_dump = hold_q[write_lane];
+  assign pick_load = pick_any && (!write_valid_q || write_go);
 
   always_comb begin
-    written = '0;
-    if (write_any) begin
-      written[write_lane] = 1'b1;
+    picked = '0;
+    if (pick_load) begin
+      picked[pick_lane] = 1'b1;
     end
     rr_next_d = rr_next_q;
-    if (write_any) begin
-      rr_next_d = (write_lane == LANE_SEL_W'(NUM_LANES - 1)) ? '0 : write_lane + 1'b1;
+    if (pick_load) begin
+      rr_next_d = (pick_lane == LANE_SEL_W'(NUM_LANES - 1)) ? '0 : pick_lane + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pick_load) begin
+      write_chan_q   <= hold_q[pick_lane].chan;
+      write_parity_q <= hold_q[pick_lane].epoch[0];
+      write_part_q   <= hold_q[pick_lane].part;
     end
   end
 
   always_comb begin
-    hold_valid_d = (hold_valid_q & ~written) | (accept & current);
+    write_dump = '0;
+    for (int l = 0; l < NUM_LANES; l++) begin
+      write_dump = write_dump | (hold_q[l] & {DUMP_W{write_select_q[l]}});
+    end
+  end
+
+  always_comb begin
+    hold_valid_d = (hold_valid_q & ~picked) | (accept & current);
     drop_d       = '0;
     for (int l = 0; l < NUM_LANES; l++) begin
       if (accept[l] && !current[l]) begin
@@ -160,18 +187,16 @@ module sn_trk_mailbox
   sn_trk_slot_t                                              queue_wdata;
   sn_trk_slot_t                                              queue_rdata;
   logic                                                      pop;
-  sn_part_e                                                  write_part;
 
-  assign write_part = write_dump.part;
-  assign pop        = (fetch_state_q == FETCH_IDLE) && fetch_req_i;
+  assign pop = (fetch_state_q == FETCH_IDLE) && fetch_req_i;
 
   always_comb begin
     head_d  = head_q;
     tail_d  = tail_q;
     count_d = count_q;
-    if (write_any) begin
-      tail_d[write_part]  = tail_q[write_part] + 1'b1;
-      count_d[write_part] = count_q[write_part] + 1'b1;
+    if (write_go) begin
+      tail_d[write_part_q]  = tail_q[write_part_q] + 1'b1;
+      count_d[write_part_q] = count_q[write_part_q] + 1'b1;
     end
     if (pop) begin
       head_d[fetch_part_i]  = head_q[fetch_part_i] + 1'b1;
@@ -179,11 +204,11 @@ module sn_trk_mailbox
     end
   end
 
-  assign queue_req = write_any || pop;
-  assign queue_we = write_any;
-  assign queue_addr = pop ? {fetch_part_i, head_q[fetch_part_i]} : {write_part, tail_q[write_part]};
-  assign queue_wdata.chan = write_dump.chan;
-  assign queue_wdata.parity = write_dump.epoch[0];
+  assign queue_req = write_go || pop;
+  assign queue_we = write_go;
+  assign queue_addr = pop ? {fetch_part_i, head_q[fetch_part_i]} : {write_part_q, tail_q[write_part_q]};
+  assign queue_wdata.chan = write_chan_q;
+  assign queue_wdata.parity = write_parity_q;
 
   sn_ram_sp #(
       .WORDS(QUEUE_WORDS),
@@ -211,10 +236,10 @@ module sn_trk_mailbox
   logic                          mail_read;
 
   assign mail_read = (fetch_state_q == FETCH_QUEUE);
-  assign mail_req = write_any || mail_read;
-  assign mail_we = write_any;
+  assign mail_req = write_go || mail_read;
+  assign mail_we = write_go;
   assign mail_addr = mail_read ? {queue_rdata.chan[CHAN_IDX_W-1:0], queue_rdata.parity}
-                               : {write_dump.chan[CHAN_IDX_W-1:0], write_dump.epoch[0]};
+                               : {write_chan_q[CHAN_IDX_W-1:0], write_parity_q};
 
   sn_ram_sp #(
       .WORDS(MAILBOX_WORDS),
@@ -242,14 +267,15 @@ module sn_trk_mailbox
     endcase
   end
 
-  // The entry is released as soon as it has been read
+  // An entry is occupied from the pick of its dump and released as soon as it
+  // has been read
   always_comb begin
     occupied_d = occupied_q;
     if (mail_read) begin
       occupied_d[queue_rdata.chan[CHAN_IDX_W-1:0]][queue_rdata.parity] = 1'b0;
     end
-    if (write_any) begin
-      occupied_d[write_dump.chan[CHAN_IDX_W-1:0]][write_dump.epoch[0]] = 1'b1;
+    if (pick_load) begin
+      occupied_d[hold_q[pick_lane].chan[CHAN_IDX_W-1:0]][hold_q[pick_lane].epoch[0]] = 1'b1;
     end
   end
 
@@ -274,14 +300,16 @@ module sn_trk_mailbox
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      occupied_q    <= '0;
-      hold_valid_q  <= '0;
-      rr_next_q     <= '0;
-      head_q        <= '0;
-      tail_q        <= '0;
-      count_q       <= '0;
-      fetch_state_q <= FETCH_IDLE;
-      drop_q        <= '0;
+      occupied_q     <= '0;
+      hold_valid_q   <= '0;
+      write_valid_q  <= 1'b0;
+      write_select_q <= '0;
+      rr_next_q      <= '0;
+      head_q         <= '0;
+      tail_q         <= '0;
+      count_q        <= '0;
+      fetch_state_q  <= FETCH_IDLE;
+      drop_q         <= '0;
     end else begin
       occupied_q    <= occupied_d;
       hold_valid_q  <= hold_valid_d;
@@ -291,6 +319,13 @@ module sn_trk_mailbox
       count_q       <= count_d;
       fetch_state_q <= fetch_state_d;
       drop_q        <= drop_d;
+      if (pick_load) begin
+        write_valid_q  <= 1'b1;
+        write_select_q <= picked;
+      end else if (write_go) begin
+        write_valid_q  <= 1'b0;
+        write_select_q <= '0;
+      end
     end
   end
 
@@ -314,8 +349,13 @@ module sn_trk_mailbox
   `SN_ASSERT(
       QueueNeverOverflows,
       count_q[PART_A] <= QUEUE_COUNT_W'(QUEUE_DEPTH) && count_q[PART_B] <= QUEUE_COUNT_W'(QUEUE_DEPTH))
-  `SN_ASSERT(WriteToFreeEntry,
-             write_any |-> !occupied_q[write_dump.chan[CHAN_IDX_W-1:0]][write_dump.epoch[0]])
+  `SN_ASSERT(PickFreeEntry,
+             pick_load |-> !occupied_q[hold_q[pick_lane].chan[CHAN_IDX_W-1:0]][hold_q[pick_lane].epoch[0]])
+  `SN_ASSERT(WriteToPickedEntry,
+             write_valid_q |-> occupied_q[write_chan_q[CHAN_IDX_W-1:0]][write_parity_q])
+  `SN_ASSERT(WriteSelectOneHot, write_valid_q |-> $onehot(write_select_q))
+  `SN_ASSERT(WriteMatchesSelect,
+             write_valid_q |-> write_dump.chan == write_chan_q && write_dump.part == write_part_q)
   `SN_ASSERT(FetchedEntryOccupied,
              mail_read |-> occupied_q[queue_rdata.chan[CHAN_IDX_W-1:0]][queue_rdata.parity])
   `SN_ASSERT(FetchedEntryMatches,
