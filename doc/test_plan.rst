@@ -368,6 +368,12 @@ The proofs are listed in the following table.
 An unbounded proof of ``trk_mailbox`` by ``abc pdr`` did not converge within 10 minutes, so the
 proof is bounded. A copy of the mailbox whose queue head advances by two fails the proof.
 
+The checker's age is the time for which the watched channel has any dump waiting, not the wait of
+one dump. In ``trk_records`` the lanes deliver each channel's dumps far faster than the specified
+dump interval, so a channel has some dump waiting for longer than the 16-bit age counter holds,
+although every dump is fetched within the bound of the service order section of the tracking
+processor. The checker is therefore not bound into that test.
+
 Interference Results
 ====================
 

@@ -84,11 +84,14 @@ module sn_dma_ring
   logic                    full;
   logic                    activate;
 
+  logic                    drop_q;
+  logic                    lost_q;
   logic [  DROP_COUNT_W:0] drops_sum;
   logic [DROP_COUNT_W-1:0] saturated_drops;
 
-  assign drops_sum       = (DROP_COUNT_W + 1)'(drops_q) + (DROP_COUNT_W + 1)'(drop_i)
-                         + (DROP_COUNT_W + 1)'(lost_i);
+  // Drops are counted a clock after they happen, so the count adds only flops.
+  assign drops_sum       = (DROP_COUNT_W + 1)'(drops_q) + (DROP_COUNT_W + 1)'(drop_q)
+                         + (DROP_COUNT_W + 1)'(lost_q);
   assign saturated_drops = drops_sum[DROP_COUNT_W] ? '1 : drops_sum[DROP_COUNT_W-1:0];
 
   assign issue_next = (issue_index_q == cfg_q.size - 1'b1) ? '0 : issue_index_q + 1'b1;
@@ -105,12 +108,16 @@ module sn_dma_ring
       issue_index_q <= '0;
       write_index_q <= '0;
       drops_q       <= '0;
+      drop_q        <= 1'b0;
+      lost_q        <= 1'b0;
     end else if (soft_reset_i) begin
       active_q      <= 1'b0;
       halted_q      <= 1'b0;
       issue_index_q <= '0;
       write_index_q <= '0;
       drops_q       <= '0;
+      drop_q        <= 1'b0;
+      lost_q        <= 1'b0;
     end else begin
       if (activate) begin
         active_q      <= 1'b1;
@@ -131,6 +138,8 @@ module sn_dma_ring
         halted_q <= 1'b1;
       end
       drops_q <= saturated_drops;
+      drop_q  <= drop_i;
+      lost_q  <= lost_i;
     end
   end
 
