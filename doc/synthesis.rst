@@ -87,8 +87,8 @@ im     full    41,227      0.472       0          0      0.895      0.895  done
 ring   full     4,502      4.498       9          0      0.528      0.528  done
 meas   full    21,666      0.376       0          0      0.847      4.144  done
 reg    full    65,470      0.898       0          0      0.583      0.833  done
-dma    full   169,773      3.268      12      2,842    -52.189    -50.269  skipped
-trk    full   140,281      2.737      11      1,724    -70.190    -70.190  skipped
+dma    full   135,307      2.793      12          0      0.171      1.015  done
+trk    full   142,724      2.746      11        737     -7.584     -7.584  stopped
 sched  full    74,340      1.147       3         34     -0.727     -0.127  done
 lane   full   537,619      5.932       0      5,834    -25.721    -25.721  skipped
 cs     small  169,819      3.665       4      1,159     -0.466     -0.466  done
@@ -96,12 +96,15 @@ ctx    small   92,864      2.760      14      4,443     -4.722     -2.577  done
 acq    full   268,169     10.997      21          0      0.013      0.013  done
 =====  =====  =======  =========  ======  =========  =========  =========  =======
 
-The trk row was measured with the tracking loops. Its worst path runs from a mailbox holding
-register (``u_mailbox.hold_q``) through the lane select of the mailbox writer into a queue tail
-pointer, 36 cells deep. The select drives every bit of the holding registers, and because the
-unit is more than a clock period short, sizing was skipped, so the slack shows that unbuffered
-fanout rather than logic depth. The failing-path table below still gives the paths measured
-before the loops were added.
+The trk row was measured with the tracking loops. ``make synth-trk`` gave the cells and area, but
+its sizing step had not finished when it was stopped, so the failing endpoints and slack of the
+row are those of the same netlist after ``repair_design`` alone (``syn/sta.tcl`` with
+``repair_timing`` left out), marked as stopped. The mailbox writer picks a holding register one
+clock before its write and writes through a registered one-hot select, and no endpoint of the
+mailbox, the settings copy or the record outputs fails. Every failing register lies in the loop
+arithmetic and the microsequencer with its multiplier, divider and CORDIC, on paths of 90 to 131
+cells. The failing outputs (``chan_busy_o``, ``loop_o``) are driven through the core's dump
+channel register, whose 331 loads are not yet buffered before sizing.
 
 The ctx row and its failing paths were measured before the interval check of the store was
 sequenced and have not been measured since, so they are out of date. Of the 74,340 cells of
@@ -124,15 +127,12 @@ page response port.
 The im row is one band. The large build places four ``sn_im``, about 165,000 cells, and the
 small build two.
 
-The dma row was measured on the engine with peak and snapshot rings, reads, capture and channel
-occupancy, with the ring-full and error events registered. Three later changes are not in it:
-the ring-open term in the issue decision, the read port's not-ready in core reset, and the
-registered read ready, read windows and regulator settings. The ring-full event path is gone from
-the list of failing paths. Its worst paths all run through one net, the take enable of a dump
-queue's 1,024 staging flops, which the netlist drives from a single unsized NAND3 (31 ns).
-Because that puts the unit more than a clock period short, sizing was skipped, so the figures
-show fanout rather than logic depth. The worst paths that do not pass through that net are
-listed in the failing-path table.
+The dma row was measured on the engine whose queues write each record into their SRAM straight
+from the held record port, so no queue has a staging register, and whose rings sample their
+settings, the memory windows and the ring write indices into flops before any check. The engine
+meets the slow corner after sizing. Its worst path runs from a dump queue's write flag to
+``record_ready_o`` (0.171 ns, 16 cells), and its worst register path from a queue's head pointer
+through the tag and generation lookups of the channel occupancy (1.015 ns, 31 cells).
 
 The SRAM macros account for 4.420 mm² of ring (nine 2048x64), 1.120 mm² of dma (twelve),
 0.958 mm² of trk (eleven), 1.970 mm² of cs (four 2048x64), 1.574 mm² of ctx (fourteen),
@@ -209,6 +209,53 @@ count and after a full block. The engine itself is mostly the next and active co
 and the saved state. Every restore beat is written into its own slice of the next configuration.
 The far block's state outputs are unused, so flat synthesis removes them.
 
+The breakdown of ``sn_dma`` was measured by ``make breakdown-dma`` and is given in the following
+table for the large build, per instance. Of the queues, the figures are those of a dump queue.
+
+====================================  =========  ======  ==========  ===========  ============
+Module                                Instances   Cells   Flop bits   Arithmetic   Select bits
+                                                                            bits
+====================================  =========  ======  ==========  ===========  ============
+``sn_dma_occupancy``                          1   3,477       1,832        6,016         6,528
+``sn_dma_queue``                              6     529       1,115           33         2,182
+``sn_dma_capture``                            1     316       1,766          276        10,090
+``sn_dma``                                    1     329         157          101           751
+``sn_dma_ring``                               6      77         240          349           231
+``sn_dma_read``                               1      97         350          233           162
+``sn_dma_bucket``                             6      11          64          162            96
+``sn_dma_fifo`` (write data)                  1      20         523           10             4
+``sn_dma_fifo`` (order, tags, reads)          4      24         138           14             6
+====================================  =========  ======  ==========  ===========  ============
+
+The channel occupancy is the largest contributor. Every one of the 128 channels compares the five
+registered events of a clock with its number and adds them to its count, which takes most of the
+arithmetic and select bits of the unit. A queue's flops are mostly its 32 record tags and the
+time-mark stamp with its copy. The capture engine's select bits are mostly the ring words routed
+from the four bands to the two partitions and held there.
+
+The breakdown of ``sn_trk`` was measured by ``make breakdown-trk`` and is given in the following
+table.
+
+======================  =======  ==========  ===========  ============
+Module                    Cells   Flop bits   Arithmetic   Select bits
+                                                    bits
+======================  =======  ==========  ===========  ============
+``sn_trk_mailbox``        2,109       2,847          210         1,308
+``sn_trk_core``           1,783       3,369          141         2,475
+``sn_trk_loop``             421       2,697        1,916         2,192
+``sn_trk_copy``             169       1,778            8           523
+``sn_trk_cordic``            62         258          293           569
+``sn_trk_div``               44         121          198           367
+``sn_trk_mul``               17         393          325             0
+``sn_trk``                   19          34           80           117
+======================  =======  ==========  ===========  ============
+
+The mailbox has the most word-level cells, nearly all of them the per-entry occupancy flags with
+their set and release decoders and the per-channel busy output. Its flops are mostly the four
+holding registers of one dump each. The core holds the two 1,024-bit record registers and the
+dump register, and the loop module carries most of the arithmetic. The copy module is mostly the
+settings words captured per lane.
+
 Failing Paths
 =============
 
@@ -224,53 +271,36 @@ failing register group. Depth counts the combinational cells on the path, buffer
      - Slack (ns)
      - Depth
      - Cause
-   * - dma
-     - ``soft_reset_i`` to a dump queue's staging flops
-     - -52.189
-     - 9
-     - take enable of 1,024 flops driven by one unsized NAND3, sizing skipped
-   * - dma
-     - ``lock_cfg_i`` (window) to ``acq_rd_ready_o``
-     - -4.482
-     - 56
-     - window check combinational from input to output. Ready now comes from flops only (not
-       timed yet)
-   * - dma
-     - ``regulator_i`` to a token bucket level
-     - -1.740
-     - 67
-     - 32-bit fill and compare behind an input port. The setting is now registered (not timed
-       yet)
-   * - dma
-     - ``ring_cfg_i`` to the ring settings check
-     - -0.910
-     - 57
-     - window compare behind an input port, before sizing
-   * - dma
-     - occupancy event register to a channel count
-     - -0.842
-     - 54
-     - generation lookup, compare and count update in one clock, before sizing
    * - trk
-     - ``dump_i`` to ``dump_ready_o``
-     - -1.534
-     - 29
-     - ready depends on the offered dump's channel
+     - loop settings word to the noise power average (``u_loop.pn_q``)
+     - -7.584
+     - 98
+     - 64-bit shift by ``avg_shift`` and add in one clock, before sizing
    * - trk
-     - multiplier operand to partial product
-     - -1.422
-     - 72
-     - 17x17 signed product in one clock
-   * - trk
-     - CORDIC iteration count to magnitude
-     - -0.574
-     - 73
-     - barrel shift and add in one clock
+     - micro-code counter to the divider's special-case flag
+     - -7.402
+     - 131
+     - ROM decode, operand select and divider input check in one clock, before sizing
    * - trk
      - micro-code counter to temporaries
-     - -0.510
-     - 72
-     - ROM decode, operand select and arithmetic in one clock
+     - -6.935
+     - 127
+     - ROM decode, operand select and arithmetic in one clock, before sizing
+   * - trk
+     - multiplier operand byte to partial product
+     - -5.102
+     - 115
+     - partial product in one clock, before sizing
+   * - trk
+     - core dump channel register to ``chan_busy_o``
+     - -4.312
+     - 11
+     - 331 loads on one flop, not yet buffered before sizing
+   * - trk
+     - CORDIC quadrant flag to the CORDIC y register
+     - -2.261
+     - 101
+     - shift and add of one iteration, before sizing
    * - sched
      - ``chan_run_i`` to ``claim_o``
      - -0.727
@@ -341,6 +371,8 @@ The following checks were not run.
 
 * Placement and routing (``make pnr``). No wire load is modelled, so every slack above is
   optimistic by the wire delay that placement adds.
+* Sizing of ``sn_trk``. ``make synth-trk`` was stopped in ``repair_timing``, so its row gives
+  the slack after ``repair_design`` only.
 * Hold analysis and the fast corner. The clocks are ideal before clock-tree synthesis, so hold
   cannot be judged yet.
 * Synthesis of the whole ``sn_top``, and of the small build except for the two units below.

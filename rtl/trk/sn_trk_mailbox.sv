@@ -68,7 +68,8 @@ module sn_trk_mailbox
 
     // Ready comes from flops alone. It stays low until the held dump has been
     // written, so the holding register is free when the next dump arrives.
-    assign dump_ready_o[l] = active_q && !hold_valid_q[l] && !(write_valid_q && write_select_q[l]);
+    assign dump_ready_o[l] = active_q && !hold_valid_q[l]
+                          && !(write_valid_q && write_select_q[l]);
     assign accept[l] = dump_i[l].valid && dump_ready_o[l];
 
     // Generation and owner at arrival
@@ -206,7 +207,8 @@ module sn_trk_mailbox
 
   assign queue_req = write_go || pop;
   assign queue_we = write_go;
-  assign queue_addr = pop ? {fetch_part_i, head_q[fetch_part_i]} : {write_part_q, tail_q[write_part_q]};
+  assign queue_addr = pop ? {fetch_part_i, head_q[fetch_part_i]}
+                          : {write_part_q, tail_q[write_part_q]};
   assign queue_wdata.chan = write_chan_q;
   assign queue_wdata.parity = write_parity_q;
 
@@ -350,7 +352,8 @@ module sn_trk_mailbox
       QueueNeverOverflows,
       count_q[PART_A] <= QUEUE_COUNT_W'(QUEUE_DEPTH) && count_q[PART_B] <= QUEUE_COUNT_W'(QUEUE_DEPTH))
   `SN_ASSERT(PickFreeEntry,
-             pick_load |-> !occupied_q[hold_q[pick_lane].chan[CHAN_IDX_W-1:0]][hold_q[pick_lane].epoch[0]])
+             pick_load |->
+             !occupied_q[hold_q[pick_lane].chan[CHAN_IDX_W-1:0]][hold_q[pick_lane].epoch[0]])
   `SN_ASSERT(WriteToPickedEntry,
              write_valid_q |-> occupied_q[write_chan_q[CHAN_IDX_W-1:0]][write_parity_q])
   `SN_ASSERT(WriteSelectOneHot, write_valid_q |-> $onehot(write_select_q))
