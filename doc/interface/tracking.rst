@@ -376,11 +376,11 @@ always present for the job that starts epoch e.
 Reset
 -----
 
-Reset clears the occupancy flags, the holding registers, the queue pointers, the record and update
-outputs, the settings copies in progress and the drop counters. Dumps in the mailbox or in flight
-are lost. Mailbox, queue and loop bank contents are not reset. The loop bank is never trusted
-without the generation and epoch test of step 1, and the mailbox and queue RAMs are never read
-before they are written.
+Reset clears the occupancy flags, the holding registers, a picked dump that waits for its write,
+the queue pointers, the record and update outputs, the settings copies in progress and the drop
+counters. Dumps in the mailbox or in flight are lost. Mailbox, queue and loop bank contents are
+not reset. The loop bank is never trusted without the generation and epoch test of step 1, and
+the mailbox and queue RAMs are never read before they are written.
 
 Known Issues
 ------------
