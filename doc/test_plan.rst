@@ -31,7 +31,8 @@ Prefix             Scope
 ``lane_``          Lane against its testbench model: every modulation, masks, commands, rate
 ``cluster_``       Code unit and lanes against the reference model for every signal type
 ``sched_``         Admission, EDF order, deadline key wrap and late ranks, hold, resume, churn
-``ctx_``           Commit race, start checks, null entries, free and reallocate, lock change
+``ctx_``           Commit race, start checks, null entries, free and reallocate, lock change,
+                   loop words staged on a running channel and applied by a command
 ``trk_``           Records and loop state against the testbench model, stale drops, aligned
                    bursts with every loop enabled, alternate service, reset, directed loop
                    cases (secondary sync, BOC hold-off, loss of lock, reopened loop), settings

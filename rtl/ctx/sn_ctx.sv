@@ -106,6 +106,7 @@ module sn_ctx
   logic                                           query_late;
   sn_ctx_take_t        [      N-1:0]              take;
   sn_ctx_chan_event_t  [      N-1:0]              cmd_read;
+  sn_ctx_recheck_t     [      N-1:0]              recheck;
   sn_ctx_chan_event_t  [      N-1:0]              wb_stale;
   sn_ctx_wb_done_t                                wb_done;
   logic                                           wb_epoch_start;
@@ -125,7 +126,6 @@ module sn_ctx
   logic                [      C-1:0]              started;
   logic                [      C-1:0][EPOCH_W-1:0] started_epoch;
   sn_cmd_state_e       [      C-1:0]              cmd_state;
-  logic                [      C-1:0][EPOCH_W-1:0] cmd_epoch;
   logic                [      C-1:0][        1:0] present;
   logic                [      C-1:0][        1:0] null_entry;
   logic                [      C-1:0]              closed;
@@ -147,6 +147,7 @@ module sn_ctx
       .take_i           (job_q),
       .take_o           (take),
       .cmd_read_i       (cmd_read),
+      .recheck_i        (recheck),
       .wb_stale_i       (wb_stale),
       .wb_done_i        (wb_done),
       .wb_epoch_start_o (wb_epoch_start),
@@ -168,7 +169,6 @@ module sn_ctx
       .started_o        (started),
       .started_epoch_o  (started_epoch),
       .cmd_state_o      (cmd_state),
-      .cmd_epoch_o      (cmd_epoch),
       .present_o        (present),
       .null_o           (null_entry),
       .closed_o         (closed),
@@ -222,7 +222,6 @@ module sn_ctx
       .started_i        (started),
       .started_epoch_i  (started_epoch),
       .cmd_state_i      (cmd_state),
-      .cmd_epoch_i      (cmd_epoch),
       .present_i        (present),
       .null_i           (null_entry),
       .closed_i         (closed),
@@ -290,7 +289,7 @@ module sn_ctx
         .job_chan_i     (job_q[l].chan[CHAN_IDX_W-1:0]),
         .job_gen_i      (job_q[l].gen),
         .job_start_i    (job_q[l].epoch_start),
-        .job_parity_i   (job_q[l].epoch[0]),
+        .job_epoch_i    (job_q[l].epoch),
         .take_i         (take[l]),
         .job_ready_o    (restore_ready[l]),
         .cfg_slot_i     (32'(cfg_slot_q) == l),
@@ -312,6 +311,7 @@ module sn_ctx
         .update_addr_o  (rs_update_addr[l]),
         .update_rdata_i (update_rdata),
         .cmd_read_o     (cmd_read[l]),
+        .recheck_o      (recheck[l]),
         .restore_o      (restore_o[l]),
         .restore_ready_i(restore_ready_i[l])
     );

@@ -27,6 +27,7 @@ module sn_ctx_chan
     input  sn_ctx_job_t         [   NUM_LANES-1:0]              take_i,
     output sn_ctx_take_t        [   NUM_LANES-1:0]              take_o,
     input  sn_ctx_chan_event_t  [   NUM_LANES-1:0]              cmd_read_i,
+    input  sn_ctx_recheck_t     [   NUM_LANES-1:0]              recheck_i,
     input  sn_ctx_chan_event_t  [   NUM_LANES-1:0]              wb_stale_i,
     input  sn_ctx_wb_done_t                                     wb_done_i,
     output logic                                                wb_epoch_start_o,
@@ -48,7 +49,6 @@ module sn_ctx_chan
     output logic                [NUM_CHANNELS-1:0]              started_o,
     output logic                [NUM_CHANNELS-1:0][EPOCH_W-1:0] started_epoch_o,
     output sn_cmd_state_e       [NUM_CHANNELS-1:0]              cmd_state_o,
-    output logic                [NUM_CHANNELS-1:0][EPOCH_W-1:0] cmd_epoch_o,
     output logic                [NUM_CHANNELS-1:0][        1:0] present_o,
     output logic                [NUM_CHANNELS-1:0][        1:0] null_o,
     output logic                [NUM_CHANNELS-1:0]              closed_o,
@@ -82,8 +82,10 @@ module sn_ctx_chan
   logic           [C-1:0][EPOCH_W-1:0] started_epoch_d;
   sn_cmd_state_e  [C-1:0]              cmd_state_q;
   sn_cmd_state_e  [C-1:0]              cmd_state_d;
-  logic           [C-1:0][EPOCH_W-1:0] cmd_epoch_q;
-  logic           [C-1:0][EPOCH_W-1:0] cmd_epoch_d;
+  logic           [C-1:0]              cmd_next_q;
+  logic           [C-1:0]              cmd_next_d;
+  logic           [C-1:0]              recheck_q;
+  logic           [C-1:0]              recheck_d;
   logic           [C-1:0][        1:0] present_q;
   logic           [C-1:0][        1:0] present_d;
   logic           [C-1:0][        1:0] null_q;
@@ -128,6 +130,7 @@ module sn_ctx_chan
   logic [   EPOCH_W-1:0] query_next_distance;
   logic                  query_started_late;
   logic                  query_next_late;
+  logic                  query_next_zero;
   logic                  query_taking;
   logic                  query_issued;
 
@@ -138,6 +141,7 @@ module sn_ctx_chan
   assign query_started_late  = started_q[query_index] &&
       (query_distance[EPOCH_W-1] || (query_distance == '0));
   assign query_next_late = query_next_distance[EPOCH_W-1] || (query_next_distance == '0);
+  assign query_next_zero = query_next_distance == '0;
 
   always_comb begin
     query_taking = 1'b0;
@@ -159,7 +163,9 @@ module sn_ctx_chan
     logic [CHAN_IDX_W-1:0] index;
     assign index = take_i[l].chan[CHAN_IDX_W-1:0];
     assign take_o[l].claim = take_i[l].epoch_start && (cmd_state_q[index] == CMD_PENDING) &&
-        (cmd_epoch_q[index] == take_i[l].epoch);
+        cmd_next_q[index];
+    assign take_o[l].recheck = take_i[l].epoch_start && (cmd_state_q[index] == CMD_PENDING) &&
+        !cmd_next_q[index];
     assign take_o[l].null_entry = null_q[index][take_i[l].epoch[0]];
     assign take_o[l].inject_mode = take_i[l].epoch_start && inject_q[index];
   end
@@ -182,6 +188,7 @@ module sn_ctx_chan
   logic [N-1:0][C-1:0] take_hit;
   logic [N-1:0][C-1:0] start_hit;
   logic [N-1:0][C-1:0] read_hit;
+  logic [N-1:0][C-1:0] recheck_hit;
   logic [N-1:0][C-1:0] stale_hit;
   logic [N-1:0][C-1:0] miss_hit;
   logic [C-1:0]        update_hit;
@@ -198,6 +205,8 @@ module sn_ctx_chan
       assign take_hit[l][c]  = take_i[l].valid && (take_i[l].chan[CHAN_IDX_W-1:0] == c);
       assign start_hit[l][c] = take_hit[l][c] && take_i[l].epoch_start;
       assign read_hit[l][c]  = cmd_read_i[l].valid && (cmd_read_i[l].chan[CHAN_IDX_W-1:0] == c);
+      assign recheck_hit[l][c] = recheck_i[l].valid &&
+          (recheck_i[l].chan[CHAN_IDX_W-1:0] == c);
       assign stale_hit[l][c] = wb_stale_i[l].valid && (wb_stale_i[l].chan[CHAN_IDX_W-1:0] == c);
       assign miss_hit[l][c]  = miss_i[l].valid && (miss_i[l].chan[CHAN_IDX_W-1:0] == c);
     end
@@ -215,32 +224,38 @@ module sn_ctx_chan
     logic                taken;
     logic                started;
     logic                claimed;
+    logic                rechecked;
+    logic                found;
+    logic                found_next;
     logic                read;
     logic                stale_flag;
     logic                missed;
     logic                taken_part;
     logic                started_parity;
-    logic [EPOCH_W-1:0]  started_epoch;
 
     always_comb begin
       taken          = 1'b0;
       started        = 1'b0;
       claimed        = 1'b0;
+      rechecked      = 1'b0;
+      found          = 1'b0;
+      found_next     = 1'b0;
       read           = 1'b0;
       stale_flag     = update_stale_hit[c];
       missed         = 1'b0;
       taken_part     = 1'b0;
       started_parity = 1'b0;
-      started_epoch  = '0;
       for (int l = 0; l < N; l++) begin
         taken          = taken || take_hit[l][c];
         started        = started || start_hit[l][c];
         claimed        = claimed || (start_hit[l][c] && take_o[l].claim);
+        rechecked      = rechecked || (start_hit[l][c] && take_o[l].recheck);
+        found          = found || recheck_hit[l][c];
+        found_next     = found_next || (recheck_hit[l][c] && recheck_i[l].next);
         read           = read || read_hit[l][c];
         missed         = missed || miss_hit[l][c];
         taken_part     = taken_part || (take_hit[l][c] && (take_i[l].part == PART_B));
         started_parity = started_parity || (start_hit[l][c] && take_i[l].epoch[0]);
-        started_epoch  = started_epoch | (take_i[l].epoch & {EPOCH_W{start_hit[l][c]}});
         if (stale_hit[l][c] && (job_part_q[c] == part_q[c])) begin
           stale_flag = 1'b1;
         end
@@ -256,7 +271,8 @@ module sn_ctx_chan
       started_d[c]       = started_q[c];
       started_epoch_d[c] = started_epoch_q[c];
       cmd_state_d[c]     = cmd_state_q[c];
-      cmd_epoch_d[c]     = cmd_epoch_q[c];
+      cmd_next_d[c]      = cmd_next_q[c];
+      recheck_d[c]       = recheck_q[c];
       present_d[c]       = present_q[c];
       null_d[c]          = null_q[c];
       closed_d[c]        = closed_q[c];
@@ -271,18 +287,26 @@ module sn_ctx_chan
         flags_d[c] = flags_q[c] & ~op_i.flags;
       end
 
-      // Takes, and epoch-start takes
+      // Takes, and epoch-start takes. An epoch-start job starts the epoch
+      // after the started one, or epoch 0 after a START (TakeStartsNextEpoch).
       if (taken) begin
         job_part_d[c] = taken_part;
       end
       if (started) begin
         started_d[c]                 = 1'b1;
-        started_epoch_d[c]           = started_epoch;
+        started_epoch_d[c]           = started_q[c] ? started_epoch_q[c] + 1'b1 : '0;
         present_d[c][started_parity] = 1'b0;
         inject_d[c]                  = 1'b0;
       end
       if (claimed) begin
         cmd_state_d[c] = CMD_CLAIMED;
+      end
+      if (rechecked) begin
+        recheck_d[c] = 1'b1;
+      end
+      if (found && recheck_q[c] && (cmd_state_q[c] == CMD_PENDING)) begin
+        cmd_next_d[c] = found_next;
+        recheck_d[c]  = 1'b0;
       end
 
       // Claimed commands read by their restore
@@ -333,8 +357,10 @@ module sn_ctx_chan
             bump[c] = 1'b1;
           end
           OP_START: begin
-            state_d[c]   = CHAN_RUNNING;
-            started_d[c] = 1'b0;
+            state_d[c]    = CHAN_RUNNING;
+            started_d[c]  = 1'b0;
+            cmd_next_d[c] = op_i.target_zero;
+            recheck_d[c]  = 1'b0;
             present_d[c] = 2'b11;
             null_d[c]    = 2'b11;
             closed_d[c]  = op_i.closed;
@@ -357,7 +383,8 @@ module sn_ctx_chan
           end
           OP_COMMIT: begin
             cmd_state_d[c] = CMD_PENDING;
-            cmd_epoch_d[c] = op_i.epoch;
+            cmd_next_d[c]  = query_next_zero;
+            recheck_d[c]   = 1'b0;
           end
           OP_LATE: begin
             flags_d[c][FLAG_LATE] = 1'b1;
@@ -420,7 +447,8 @@ module sn_ctx_chan
       started_q       <= '0;
       started_epoch_q <= '0;
       cmd_state_q     <= '{default: CMD_NONE};
-      cmd_epoch_q     <= '0;
+      cmd_next_q      <= '0;
+      recheck_q       <= '0;
       present_q       <= '0;
       null_q          <= '0;
       closed_q        <= '0;
@@ -441,7 +469,8 @@ module sn_ctx_chan
       started_q       <= started_d;
       started_epoch_q <= started_epoch_d;
       cmd_state_q     <= cmd_state_d;
-      cmd_epoch_q     <= cmd_epoch_d;
+      cmd_next_q      <= cmd_next_d;
+      recheck_q       <= recheck_d;
       present_q       <= present_d;
       null_q          <= null_d;
       closed_q        <= closed_d;
@@ -542,7 +571,6 @@ module sn_ctx_chan
   assign started_o         = started_q;
   assign started_epoch_o   = started_epoch_q;
   assign cmd_state_o       = cmd_state_q;
-  assign cmd_epoch_o       = cmd_epoch_q;
   assign present_o         = present_q;
   assign null_o            = null_q;
   assign closed_o          = closed_q;

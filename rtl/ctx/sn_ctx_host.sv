@@ -32,7 +32,6 @@ module sn_ctx_host
     input  logic               [NUM_CHANNELS-1:0]              started_i,
     input  logic               [NUM_CHANNELS-1:0][EPOCH_W-1:0] started_epoch_i,
     input  sn_cmd_state_e      [NUM_CHANNELS-1:0]              cmd_state_i,
-    input  logic               [NUM_CHANNELS-1:0][EPOCH_W-1:0] cmd_epoch_i,
     input  logic               [NUM_CHANNELS-1:0][        1:0] present_i,
     input  logic               [NUM_CHANNELS-1:0][        1:0] null_i,
     input  logic               [NUM_CHANNELS-1:0]              closed_i,
@@ -109,6 +108,7 @@ module sn_ctx_host
   logic is_cfg;
   logic is_set;
   logic is_cmd;
+  logic is_target;
   logic is_commit;
   logic is_lane_load;
   logic [LANE_IDX_W-1:0] load_lane;
@@ -118,6 +118,7 @@ module sn_ctx_host
   assign is_cfg       = addr <= REG_CFG_LAST;
   assign is_set       = is_set_word(addr);
   assign is_cmd       = (addr >= REG_CMD_FLAGS) && (addr <= REG_CMD_LAST);
+  assign is_target    = !req_q.write && (addr == REG_CMD_EPOCH);
   assign is_commit    = addr == REG_CMD_COMMIT;
   assign is_lane_load = (addr >= REG_LANE_LOAD) && (32'(addr - REG_LANE_LOAD) < NUM_LANES);
   assign load_lane    = LANE_IDX_W'(addr - REG_LANE_LOAD);
@@ -182,6 +183,7 @@ module sn_ctx_host
   logic          [              31:0]       code_rate_q;
   logic          [DUMP_PERIODS_W-1:0]       dump_periods_q;
   logic                                     staged_rate_set_q;
+  logic          [              31:0]       target_q;
   logic          [              31:0]       staged_rate_q;
   sn_cs_status_e                            cs_status_q;
   logic                                     rate_ok_q;
@@ -252,8 +254,13 @@ module sn_ctx_host
   logic       write_ok;
 
   assign access_effect = (state_q == HOST_ACCESS) && bank_gnt_i && req_q.write;
-  assign effect        = ((state_q == HOST_EFFECT) && !blocked) || access_effect ||
-      ((state_q == HOST_DECODE) && !blocked && decode_effect);
+  logic       commit_write;
+
+  // An accepted commit writes its target epoch to the command bank in its
+  // effect cycle, so that cycle waits for a shared slot.
+  assign commit_write  = req_q.write && is_commit;
+  assign effect        = ((state_q == HOST_EFFECT) && !blocked && (!commit_write || bank_gnt_i)) ||
+      access_effect || ((state_q == HOST_DECODE) && !blocked && decode_effect);
 
   always_comb begin
     decode_effect = 1'b0;
@@ -265,7 +272,7 @@ module sn_ctx_host
       end else if (!is_cfg && !is_cmd) begin
         decode_effect = 1'b1;
       end
-    end else if (!is_cfg && !is_cmd && (addr != REG_RESULT)) begin
+    end else if (!is_cfg && !is_cmd && !is_target && (addr != REG_RESULT)) begin
       decode_effect = 1'b1;
     end
   end
@@ -336,7 +343,7 @@ module sn_ctx_host
             state_d = HOST_ZERO_CFG;
             beat_d  = '0;
           end
-        end else if (is_cfg || is_cmd) begin
+        end else if (is_cfg || is_cmd || is_target) begin
           state_d = HOST_ACCESS;
         end else if (addr == REG_START) begin
           state_d = HOST_READ;
@@ -379,7 +386,7 @@ module sn_ctx_host
         end
       end
       HOST_EFFECT: begin
-        if (!blocked) begin
+        if (!blocked && (!commit_write || bank_gnt_i)) begin
           state_d = HOST_IDLE;
         end
       end
@@ -399,12 +406,15 @@ module sn_ctx_host
   // Bank requests
   // ---------------------------------------------------------------------------
   logic [2:0] word_in_beat;
+  logic [2:0] cmd_word;
 
   assign word_in_beat = addr[2:0];
+  assign cmd_word     = is_target ? 3'(CMD_TARGET) : word_in_beat;
 
   always_comb begin
     case (state_q)
       HOST_ACCESS:   bank_req_o = !blocked;
+      HOST_EFFECT:   bank_req_o = commit_write && !blocked;
       HOST_READ:     bank_req_o = beat_q < 4'(CHAN_CFG_BEATS);
       HOST_ZERO_CFG: bank_req_o = 1'b1;
       default:       bank_req_o = 1'b0;
@@ -458,6 +468,12 @@ module sn_ctx_host
       HOST_ZERO_LANE: begin
         lane_req_o = 1'b1;
       end
+      HOST_EFFECT: begin
+        cmd_req_o   = effect && commit_write && write_ok;
+        cmd_we_o    = 1'b1;
+        cmd_wdata_o = {CMD_WORDS{req_q.wdata}};
+        cmd_wmask_o = CMD_W'(32'hFFFF_FFFF) << (32 * CMD_TARGET);
+      end
       HOST_ZERO_CFG: begin
         cfg_req_o   = bank_gnt_i;
         cfg_we_o    = 1'b1;
@@ -504,10 +520,11 @@ module sn_ctx_host
       if (capture_beat_q == 4'(CS_CFG_FIRST_BEAT)) begin
         staged_rate_set_q <= cmd_rdata_i[1];
         staged_rate_q     <= cmd_rdata_i[64+:32];
+        target_q          <= cmd_rdata_i[32*CMD_TARGET+:32];
       end
     end
     if (state_q == HOST_CHECK) begin
-      access_data_q <= is_cfg ? cfg_rdata_i[32*word_in_beat+:32] : cmd_rdata_i[32*word_in_beat+:32];
+      access_data_q <= is_cfg ? cfg_rdata_i[32*word_in_beat+:32] : cmd_rdata_i[32*cmd_word+:32];
       cs_status_q <= sn_cs_check(
           sn_cs_decode(code_words_q), part, lock_cfg_i.code_split_data, lock_cfg_i.code_split_pilot
       );
@@ -556,6 +573,7 @@ module sn_ctx_host
   localparam int unsigned RESULT_W = 3 + CHAN_REG_W + 8;
 
   logic [       C-1:0] result_valid_q;
+  logic [       C-1:0] target_valid_q;
   logic [RESULT_W-1:0] result_rdata;
   logic [         2:0] result_check;
 
@@ -603,7 +621,7 @@ module sn_ctx_host
         REG_RESULT:      rdata = result_valid_q[chan] ? 32'(result_rdata) : '0;
         REG_GEN:         rdata = 32'(gen_i[chan]);
         REG_EPOCH:       rdata = started_epoch_i[chan];
-        REG_CMD_EPOCH:   rdata = cmd_epoch_i[chan];
+        REG_CMD_EPOCH:   rdata = target_valid_q[chan] ? access_data_q : '0;
         REG_FLAGS:       rdata = 32'(flags_i[chan]);
         REG_STALE_COUNT: rdata = stale_count_i[part];
         REG_LATE_COUNT:  rdata = late_count_i[part];
@@ -622,8 +640,8 @@ module sn_ctx_host
     op_o.band   = alloc_band_field;
     op_o.slot   = alloc_slot;
     op_o.closed = req_q.wdata[16];
-    op_o.epoch  = req_q.wdata;
     op_o.flags  = req_q.wdata[FLAGS_W-1:0];
+    op_o.target_zero = target_q == '0;
     if (effect && req_q.write && owner_ok) begin
       op_o.valid = 1'b1;
       case (addr)
@@ -740,8 +758,14 @@ module sn_ctx_host
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       result_valid_q <= '0;
-    end else if (result_write) begin
-      result_valid_q[chan] <= 1'b1;
+      target_valid_q <= '0;
+    end else begin
+      if (result_write) begin
+        result_valid_q[chan] <= 1'b1;
+      end
+      if (cmd_req_o && cmd_we_o && (state_q == HOST_EFFECT)) begin
+        target_valid_q[chan] <= 1'b1;
+      end
     end
   end
 

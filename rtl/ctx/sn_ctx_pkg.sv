@@ -13,7 +13,9 @@ package sn_ctx_pkg;
   // ---------------------------------------------------------------------------
   // Bank geometry
   // ---------------------------------------------------------------------------
-  localparam int unsigned CMD_WORDS      = 5;
+  // Staging words 0 to 4 and the committed target epoch in word 5
+  localparam int unsigned CMD_WORDS      = 6;
+  localparam int unsigned CMD_TARGET     = 5;
   localparam int unsigned CMD_W          = 32 * CMD_WORDS;
   localparam int unsigned LOOP_WORDS     = 16;
   localparam int unsigned LOOP_WORD_W    = 64;
@@ -216,16 +218,25 @@ package sn_ctx_pkg;
     logic [BAND_W-1:0]          band;
     logic [SLOT_W-1:0]          slot;
     logic                       closed;
-    logic [EPOCH_W-1:0]         epoch;
     logic [FLAGS_W-1:0]         flags;
+    logic                       target_zero;
   } sn_ctx_op_t;
 
   // What the restore of a job takes with it
   typedef struct packed {
     logic                       claim;
+    logic                       recheck;
     logic                       null_entry;
     logic                       inject_mode;
   } sn_ctx_take_t;
+
+  // Pending command found again by the restore of an epoch-start job that did
+  // not claim it, with whether it targets the next epoch
+  typedef struct packed {
+    logic                       valid;
+    logic [CHAN_W-1:0]          chan;
+    logic                       next;
+  } sn_ctx_recheck_t;
 
   typedef struct packed {
     logic                       valid;
@@ -309,7 +320,7 @@ package sn_ctx_pkg;
   // ---------------------------------------------------------------------------
   // Staged command words to a command
   // ---------------------------------------------------------------------------
-  // The reserved bits of the flag word are stored and read back only.
+  // The reserved bits of the flag word and the target word are not part of it.
   // verilator lint_off UNUSEDSIGNAL
   function automatic sn_ctx_cmd_t cmd_from_words(input logic [CMD_W-1:0] words);
     sn_ctx_cmd_t cmd;

@@ -15,7 +15,7 @@ module sn_ctx_restore
     input  logic               [   CHAN_IDX_W-1:0] job_chan_i,
     input  logic               [        GEN_W-1:0] job_gen_i,
     input  logic                                   job_start_i,
-    input  logic                                   job_parity_i,
+    input  logic               [      EPOCH_W-1:0] job_epoch_i,
     input  sn_ctx_take_t                           take_i,
     output logic                                   job_ready_o,
     input  logic                                   cfg_slot_i,
@@ -37,6 +37,7 @@ module sn_ctx_restore
     output logic               [UPDATE_ADDR_W-1:0] update_addr_o,
     input  logic               [     UPDATE_W-1:0] update_rdata_i,
     output sn_ctx_chan_event_t                     cmd_read_o,
+    output sn_ctx_recheck_t                        recheck_o,
     output sn_ctx_beat_t                           restore_o,
     input  logic                                   restore_ready_i
 );
@@ -61,7 +62,7 @@ module sn_ctx_restore
   logic         [CHAN_IDX_W-1:0] chan_q;
   logic         [     GEN_W-1:0] gen_q;
   logic                          epoch_start_q;
-  logic                          parity_q;
+  logic         [   EPOCH_W-1:0] epoch_q;
   sn_ctx_take_t                  take_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -69,13 +70,13 @@ module sn_ctx_restore
       chan_q        <= '0;
       gen_q         <= '0;
       epoch_start_q <= 1'b0;
-      parity_q      <= 1'b0;
+      epoch_q       <= '0;
       take_q        <= '0;
     end else if (job_valid_i) begin
       chan_q        <= job_chan_i;
       gen_q         <= job_gen_i;
       epoch_start_q <= job_start_i;
-      parity_q      <= job_parity_i;
+      epoch_q       <= job_epoch_i;
       take_q        <= take_i;
     end
   end
@@ -111,15 +112,24 @@ module sn_ctx_restore
   assign cfg_addr_o = {chan_q, (phase_q == PHASE_SET) ? {2'b00, beat_q[1]} : beat_q[2:0]};
   assign lane_req_o = issue && (phase_q == PHASE_LANE);
   assign lane_addr_o = LANE_ADDR_W'(chan_q * LANE_CTX_BEATS) + LANE_ADDR_W'(beat_q);
-  assign cmd_req_o = issue && (phase_q == PHASE_CMD) && take_q.claim;
+  assign cmd_req_o = issue && (phase_q == PHASE_CMD) && (take_q.claim || take_q.recheck);
   assign cmd_addr_o = chan_q;
   assign update_req_o = issue && (phase_q == PHASE_CMD) && epoch_start_q && !take_q.null_entry;
-  assign update_addr_o = {chan_q, parity_q};
+  assign update_addr_o = {chan_q, epoch_q[0]};
 
   always_comb begin
     cmd_read_o                      = '0;
-    cmd_read_o.valid                = cmd_req_o;
+    cmd_read_o.valid                = cmd_req_o && take_q.claim;
     cmd_read_o.chan[CHAN_IDX_W-1:0] = chan_q;
+  end
+
+  // A pending command that was not claimed is read again, to find whether it
+  // targets the next epoch, before the channel can start another one
+  always_comb begin
+    recheck_o                      = '0;
+    recheck_o.valid                = pending_q && (pending_kind_q == BEAT_CMD) && take_q.recheck;
+    recheck_o.chan[CHAN_IDX_W-1:0] = chan_q;
+    recheck_o.next = cmd_rdata_i[32*CMD_TARGET+:32] == epoch_q + 1'b1;
   end
 
   always_comb begin

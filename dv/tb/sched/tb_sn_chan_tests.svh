@@ -960,6 +960,161 @@
   endtask
 
   // ---------------------------------------------------------------------------
+  // Restored loop words against the expected words of their epoch
+  // ---------------------------------------------------------------------------
+  localparam int LOOP_WORD_LIST[10] = '{1, 3, 8, 9, 10, 11, 12, 13, 14, 15};
+
+  bit          loop_watch;
+  int          loop_chan;
+  int unsigned loop_switch_epoch;
+  logic [31:0] loop_before[64];
+  logic [31:0] loop_after [64];
+  int          loop_seen_before;
+  int          loop_seen_after;
+
+  always @(posedge clk) begin
+    if (rst_n && loop_watch) begin
+      for (int l = 0; l < N; l++) begin
+        if (restore[l].valid && restore_ready_q[l] && (restore[l].kind == BEAT_CFG) &&
+            (restore[l].index < 2) && (int'(pre_job[l].chan) == loop_chan)) begin
+          bit after;
+          after = pre_job[l].epoch >= loop_switch_epoch;
+          foreach (LOOP_WORD_LIST[i]) begin
+            int w;
+            w = LOOP_WORD_LIST[i];
+            if (w / 8 == int'(restore[l].index)) begin
+              check(restore[l].data[32*(w%8)+:32] == (after ? loop_after[w] : loop_before[w]),
+                    $sformatf("channel %0d epoch %0d restored word %0d 0x%08x, expected 0x%08x",
+                              loop_chan, pre_job[l].epoch, w, restore[l].data[32*(w%8)+:32],
+                              after ? loop_after[w] : loop_before[w]));
+            end
+          end
+          if (restore[l].index == 0) begin
+            if (after) loop_seen_after++;
+            else loop_seen_before++;
+          end
+        end
+      end
+    end
+  end
+
+  function automatic logic [31:0] loop_value(int round, int w);
+    return 32'hA500_0000 | (32'(round) << 16) | 32'(w);
+  endfunction
+
+  task automatic wait_epoch_start(int c, int unsigned e);
+    while (!take_tick.exists(key(c, e)) || (take_tick[key(c, e)] < start_tick[c])) @(posedge clk);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Staged on a running channel, applied by the next claimed command
+  // ---------------------------------------------------------------------------
+  task automatic test_loop_words();
+    int          c;
+    logic [31:0] v;
+    int unsigned started;
+    int unsigned target;
+    c = 5;
+    set_lane(0, 0, 0, 0);
+    idle(2);
+    alloc(c, 0, 0);
+    configure(c, 0);
+
+    // Loop words stored at once while STOPPED, word 15 keeps the bench's interval
+    loop_before[15] = 32'(interval_of[c]);
+    loop_before[3]  = 32'(rate_of[c]);
+    foreach (LOOP_WORD_LIST[i]) begin
+      int w;
+      w = LOOP_WORD_LIST[i];
+      if ((w != 3) && (w != 15)) begin
+        loop_before[w] = loop_value(1, w);
+        write_expect(0, c, W_CFG + w, loop_before[w], R_OK, "loop word while stopped");
+      end
+    end
+    read(0, c, W_CFG + 8, v);
+    check(v == loop_before[8], $sformatf("word 8 reads 0x%08x while stopped", v));
+
+    loop_chan         = c;
+    loop_switch_epoch = '1;
+    loop_seen_before  = 0;
+    loop_seen_after   = 0;
+    loop_watch        = 1'b1;
+    start_soon(c, 1'b0, 128);
+    wait_epoch_start(c, 1);
+
+    // Words other than the loop words are refused on a running channel
+    write_expect(0, c, W_CFG + 0, 32'h0, R_STATE, "mode word while running");
+    write_expect(0, c, W_CFG + 2, 32'h0, R_STATE, "carrier phase while running");
+    write_expect(0, c, W_CFG + 7, 32'h0, R_STATE, "noise seed while running");
+    write_expect(0, c, W_CFG + 16, 32'h0, R_STATE, "code word while running");
+
+    // Loop words are staged and read back unchanged
+    loop_after = loop_before;
+    foreach (LOOP_WORD_LIST[i]) begin
+      int w;
+      w = LOOP_WORD_LIST[i];
+      if (w != 15) begin
+        loop_after[w] = loop_value(2, w);
+        write_expect(0, c, W_CFG + w, loop_after[w], R_OK, "loop word while running");
+      end
+    end
+    read(0, c, W_CFG + 8, v);
+    check(v == loop_before[8], $sformatf("staged word 8 reads 0x%08x before its epoch", v));
+    read(0, c, W_CFG + 1, v);
+    check(v == loop_before[1], $sformatf("staged word 1 reads 0x%08x before its epoch", v));
+
+    // A command without flags carries them to the next epoch
+    read(0, c, W_EPOCH, v);
+    started = v;
+    target  = started + 1;
+    loop_switch_epoch = target;
+    write_expect(0, c, W_CMD_FLAGS, 32'h0, R_OK, "stage an empty command");
+    write_expect(0, c, W_COMMIT, target, R_OK, "commit the loop words");
+    write_expect(0, c, W_CFG + 9, 32'h0, R_PENDING, "loop word while a command is pending");
+    write_expect(0, c, W_CFG + 0, 32'h0, R_STATE, "mode word while a command is pending");
+    wait_epoch_start(c, target);
+    idle(400);
+    read(0, c, W_CFG + 8, v);
+    check(v == loop_after[8], $sformatf("word 8 reads 0x%08x after its epoch", v));
+
+    // A commit for the started epoch is late and changes nothing
+    read(0, c, W_EPOCH, v);
+    write_expect(0, c, W_CFG + 10, 32'h5A5A_5A5A, R_OK, "loop word for a late commit");
+    write_expect(0, c, W_COMMIT, v, R_LATE, "commit for the started epoch");
+    read(0, c, W_FLAGS, v);
+    check(v[0], "late flag not set");
+    write_expect(0, c, W_FLAGS, 32'h1, R_OK, "clear late flag");
+    read(0, c, W_STATUS, v);
+    check(!v[6] && !v[7], "late commit left a command");
+    check(loop_seen_before >= 2, $sformatf("%0d restores before the epoch", loop_seen_before));
+    check(loop_seen_after >= 1, $sformatf("%0d restores from the epoch on", loop_seen_after));
+
+    // After a restart the staged words are applied again, except a word written while STOPPED
+    write_expect(0, c, W_STOP, 0, m.stop(0, c), "stop");
+    wait_drained(c, 20000);
+    loop_before    = loop_after;
+    loop_before[8] = loop_value(3, 8);
+    loop_before[3] = 32'(rate_of[c]);
+    write_expect(0, c, W_CFG + 8, loop_before[8], R_OK, "loop word while stopped again");
+    write_expect(0, c, W_CFG + 3, loop_before[3], R_OK, "code rate while stopped again");
+    loop_after        = loop_before;
+    loop_after[10]    = 32'h5A5A_5A5A;
+    loop_switch_epoch = 1;
+    loop_seen_before  = 0;
+    loop_seen_after   = 0;
+    start_soon(c, 1'b0, 128);
+    write_expect(0, c, W_CMD_FLAGS, 32'h0, R_OK, "stage an empty command");
+    write_expect(0, c, W_COMMIT, 32'd1, R_OK, "commit for epoch 1 after the restart");
+    wait_epoch_start(c, 1);
+    idle(400);
+    check(loop_seen_before >= 1, $sformatf("%0d restores in epoch 0", loop_seen_before));
+    check(loop_seen_after >= 1, $sformatf("%0d restores from epoch 1 on", loop_seen_after));
+    loop_watch = 1'b0;
+    free_all();
+    idle(4000);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Dispatch
   // ---------------------------------------------------------------------------
   task automatic run_test(string name);
@@ -976,6 +1131,7 @@
       "soft_reset":   test_soft_reset();
       "busy_churn":   test_busy_churn();
       "key":          test_key();
+      "loop_words":   test_loop_words();
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask
