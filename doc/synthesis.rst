@@ -209,6 +209,33 @@ count and after a full block. The engine itself is mostly the next and active co
 and the saved state. Every restore beat is written into its own slice of the next configuration.
 The far block's state outputs are unused, so flat synthesis removes them.
 
+The breakdown of ``sn_ctx`` was measured by ``make breakdown-ctx`` and is given in the following
+table for the large build, per instance. The fifteen ``sn_ram_sp`` instances hold only their
+macros and are left out.
+
+====================  =========  ======  ==========  ===========  ============
+Module                Instances   Cells   Flop bits   Arithmetic   Select bits
+                                                            bits
+====================  =========  ======  ==========  ===========  ============
+``sn_ctx_chan``               1  26,594       9,546        5,414        14,491
+``sn_ctx`` (top)              1     537         892           23         5,999
+``sn_ctx_host``               1     770       2,207        1,390         5,388
+``sn_ctx_admit``              1     503         413          115         2,542
+``sn_ctx_restore``            4     126         596          101         1,966
+``sn_ctx_wb``                 4      47         428           37            13
+====================  =========  ======  ==========  ===========  ============
+
+The channel registers (``sn_ctx_chan``) are the largest contributor by far. Their flops are the
+per-channel state that every lane and the schedulers see at once (state, generation, started
+epoch, command state, entry bits and flags), and their word-level cells are the next-state logic
+of 128 channels, each built from one-hot decodes of the events of its cycle. The started epochs
+(4,096 flops and a 32-bit increment per channel) are the largest single field. The select bits
+of the top level are the write data of the configuration bank, which carries the staged loop words
+of a restore as well as host data, and the loop bank read select. Those of the host block are its
+status read of the channel arrays, and those of the restore engines their two-beat output queue.
+The result words and the committed target epochs are kept in RAM, so no whole-array read of them
+is left.
+
 Failing Paths
 =============
 
@@ -346,8 +373,7 @@ The following checks were not run.
 * Synthesis of the whole ``sn_top``, and of the small build except for the two units below.
 * Gate-level simulation of the netlists.
 * Minimum input and output delays, which only matter for hold.
-* ``make breakdown-sched`` and ``make breakdown-ctx``, so the per-module breakdown of both
-  units is not given, and ``make synth-ctx`` after the interval check was sequenced.
+* ``make breakdown-sched``, so the per-module breakdown of the scheduler is not given.
 * ``make synth-lane`` and ``make synth-cs`` on the current lane and code unit. Both were started
   at full size and stopped before they completed, so no cell count or slack of the current RTL is
   given. Only the word-level breakdown of section 4 was measured.

@@ -283,7 +283,9 @@ order:
 #. CODE unless ``sn_cs_check`` of configuration words 16 to 63 returns OK.
 
 A LATE refusal also sets ``FLAGS`` bit 0, increments the partition's late counter and raises
-``command_late``. An accepted commit makes the command pending with target T. Writes to the staging
+``command_late``. An accepted commit makes the command pending with target T. The store keeps T
+in the command bank, so the effect cycle of a commit is a cycle in which no restore uses the
+configuration banks. Writes to the staging
 words are refused with PENDING while a command is pending or claimed, so the staged words are the
 committed command until it has been read.
 
@@ -598,7 +600,9 @@ Port                      Dir  Type                             Description
 The store performs a loop bank write in the cycle after it takes it, with the generation check
 of section `Generation`_ made against the generation of the cycle it was taken. It holds
 ``loop_ready_o`` low in that cycle, so a read taken after a write returns the written word. A read
-is performed in the cycle it is taken.
+is performed in the cycle it is taken. The tracking processor need not hold a request while
+``loop_ready_o`` is low, because the store takes only the request of a cycle in which it is
+high.
 
 ``trk_busy_i`` must be set from the cycle the tracking processor takes a dump of the channel until
 its record has been passed to the DMA engine, and ``dma_busy_i`` from then until the record's

@@ -696,7 +696,6 @@ module sn_ctx
     `SN_ASSERT(JobTakenWhenReady, job_i[l].valid |-> job_ready_o[l])
   end
   `SN_ASSERT_HANDSHAKE(UpdateHeld, update_i.valid, update_ready_o, update_i)
-  `SN_ASSERT_HANDSHAKE(LoopHeld, loop_req_i.valid, loop_ready_o, loop_req_i)
   `SN_ASSERT_ONEHOT0(OneWriteBackDone, done_valid)
   `SN_ASSERT_ONEHOT0(OneLaneOnConfigBanks, cfg_bank_lane)
   `SN_ASSERT_ONEHOT0(OneLaneOnSettingsBank, set_bank_lane)
