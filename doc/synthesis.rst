@@ -103,8 +103,11 @@ unit is more than a clock period short, sizing was skipped, so the slack shows t
 fanout rather than logic depth. The failing-path table below still gives the paths measured
 before the loops were added.
 
-The ctx row and its failing paths were measured before the interval check of the store was
-sequenced and have not been measured since, so they are out of date.
+The ctx row and its failing paths were measured on the small build before the store was
+restructured, so they are out of date. ``make synth-ctx`` at full size was run on the current
+store and had not finished ABC mapping after about 40 minutes on a shared machine under a load of
+about 25, so no figure of the current store is given. Its Yosys statistics before ABC count
+142,491 generic cells, 16,050 of them flops, and 28 SRAM macros.
 
 The sched row is one lane's scheduler at full size (64 slots), and it meets its budget of
 40,000 cells and the clock. Of its 15,995 cells, 2,961 are flops, 2,181 are buffers and five are
@@ -374,8 +377,12 @@ These are missed targets and are fixed in the RTL, not in the constraints. The l
 were measured on the earlier RTL. The current lane runs the job-end and capture arithmetic one
 clock after the mask stage, detects accumulator overflow from the two top bits of a one-bit-wider
 sum, and keeps the oldest ring word in entry 0 of the fetch buffer. The code unit registers code
-words on arrival behind a one-hot bank select in ``sn_ram_sp``. None of these paths has been timed
-again yet.
+words on arrival behind a one-hot bank select in ``sn_ram_sp``. The current store takes jobs,
+update entries and loop bank writes into flops one clock after their handshake and checks their
+generation there against the generation of the handshake cycle, keeps the result words and
+committed target epochs in RAM, claims a command from a one-bit next-epoch flag instead of a
+32-bit compare, and reads the loop bank from eight 256-word macros (5.2 ns access) through a
+registered one-hot select. None of these paths has been timed again yet.
 
 Not Run
 =======
@@ -392,8 +399,9 @@ The following checks were not run.
 * ``make synth-lane`` and ``make synth-cs`` on the current lane and code unit. Both were started
   at full size and stopped before they completed, so no cell count or slack of the current RTL is
   given. Only the word-level breakdown of section 4 was measured.
-* ``sn_cs`` and ``sn_ctx`` at full size. Their Yosys runs took more than 15 minutes (``sn_ctx``
-  was still in ABC after 68 minutes), so both were synthesized with the small build package
-  (48 channels, one lane). On a shared machine the full-size ``sn_lane`` took 52 minutes and
+* ``sn_cs`` and ``sn_ctx`` at full size. Their Yosys runs took more than 15 minutes, so both
+  were synthesized with the small build package (48 channels, one lane). Full-size runs of the
+  earlier ``sn_ctx`` stopped in ABC after 68 and 24 minutes, and of the current one after about
+  40 minutes. On a shared machine the full-size ``sn_lane`` took 52 minutes and
   ``sn_sched`` 10 to 25 minutes.
 * The other three rings. Only the E5 ring (``BAND`` = 2) was synthesized.
