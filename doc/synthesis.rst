@@ -105,8 +105,9 @@ before the loops were added.
 
 The ctx row and its failing paths were measured on the small build before the store was
 restructured, so they are out of date. ``make synth-ctx`` at full size was run on the current
-store and had not finished ABC mapping after about 40 minutes on a shared machine under a load of
-about 25, so no figure of the current store is given. Its Yosys statistics before ABC count
+store and was stopped after 81 minutes, 47 of them in ABC mapping, on a shared machine under a
+load of about 20, where ABC had used less than 5 minutes of processor time. No figure of the
+current store is therefore given. Its Yosys statistics before ABC count
 142,491 generic cells, 16,050 of them flops, and 28 SRAM macros.
 
 The sched row is one lane's scheduler at full size (64 slots), and it meets its budget of
@@ -401,7 +402,7 @@ The following checks were not run.
   given. Only the word-level breakdown of section 4 was measured.
 * ``sn_cs`` and ``sn_ctx`` at full size. Their Yosys runs took more than 15 minutes, so both
   were synthesized with the small build package (48 channels, one lane). Full-size runs of the
-  earlier ``sn_ctx`` stopped in ABC after 68 and 24 minutes, and of the current one after about
-  40 minutes. On a shared machine the full-size ``sn_lane`` took 52 minutes and
+  earlier ``sn_ctx`` were stopped in ABC after 68 and 24 minutes, and of the current one after
+  47 minutes in ABC. On a shared machine the full-size ``sn_lane`` took 52 minutes and
   ``sn_sched`` 10 to 25 minutes.
 * The other three rings. Only the E5 ring (``BAND`` = 2) was synthesized.
