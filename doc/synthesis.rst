@@ -115,8 +115,12 @@ loop arithmetic and the microsequencer with its multiplier, divider and CORDIC, 
 dump channel register, whose 331 loads were not yet buffered before sizing. ``sn_trk`` with the
 datapath of the trk_core row has not been timed.
 
-The ctx row and its failing paths were measured before the interval check of the store was
-sequenced and have not been measured since, so they are out of date.
+The ctx row and its failing paths were measured on the small build before the store was
+restructured, so they are out of date. ``make synth-ctx`` at full size was run on the current
+store and was stopped after 81 minutes, 47 of them in ABC mapping, on a shared machine under a
+load of about 20, where ABC had used less than 5 minutes of processor time. No figure of the
+current store is therefore given. Its Yosys statistics before ABC count
+142,491 generic cells, 16,050 of them flops, and 28 SRAM macros.
 
 The sched row is one lane's scheduler at full size (64 slots), and it meets its budget of
 40,000 cells and the clock. Of its 15,995 cells, 2,961 are flops, 2,181 are buffers and five are
@@ -268,6 +272,33 @@ configuration words (about 1,100 bits each), the restored and the saved state. T
 hold four code words for the active and four for the next context. The code SRAM wrapper holds the
 bank flops of the registered read data.
 
+The breakdown of ``sn_ctx`` was measured by ``make breakdown-ctx`` and is given in the following
+table for the large build, per instance. The fifteen ``sn_ram_sp`` instances hold only their
+macros and are left out.
+
+====================  =========  ======  ==========  ===========  =====
+Module                Instances   Cells   Flop bits   Arithmetic   Select bits
+                                                            bits
+====================  =========  ======  ==========  ===========  ============
+``sn_ctx_chan``               1  26,594       9,546        5,414        14,491
+``sn_ctx`` (top)              1     537         892           23         5,999
+``sn_ctx_host``               1     770       2,207        1,390         5,388
+``sn_ctx_admit``              1     503         413          115         2,542
+``sn_ctx_restore``            4     126         596          101         1,966
+``sn_ctx_wb``                 4      47         428           37            13
+====================  =========  ======  ==========  ===========  ============
+
+The channel registers (``sn_ctx_chan``) are the largest contributor by far. Their flops are the
+per-channel state that every lane and the schedulers see at once (state, generation, started
+epoch, command state, entry bits and flags), and their word-level cells are the next-state logic
+of 128 channels, each built from one-hot decodes of the events of its cycle. The started epochs
+(4,096 flops and a 32-bit increment per channel) are the largest single field. The select bits
+of the top level are the write data of the configuration bank, which carries the staged loop words
+of a restore as well as host data, and the loop bank read select. Those of the host block are its
+status read of the channel arrays, and those of the restore engines their two-beat output queue.
+The result words and the committed target epochs are kept in RAM, so no whole-array read of them
+is left.
+=======
 The breakdown of ``sn_sched`` was measured by ``make breakdown-sched`` and is given in the
 following table.
 
@@ -428,7 +459,12 @@ failing register group. Depth counts the combinational cells on the path, buffer
      - settings select and interval arithmetic in one clock
 
 These are missed targets and are fixed in the RTL, not in the constraints. The lane accumulator
-loop was changed after the lane row was measured and has not been timed again.
+loop was changed after the lane row was measured and has not been timed again. The current store
+takes jobs, update entries and loop bank writes into flops one clock after their handshake and
+checks their generation there against the generation of the handshake cycle, keeps the result
+words and committed target epochs in RAM, claims a command from a one-bit next-epoch flag instead
+of a 32-bit compare, and reads the loop bank from eight 256-word macros (5.2 ns access) through a
+registered one-hot select. None of the store's paths has been timed again yet.
 
 Not Run
 =======
@@ -444,10 +480,9 @@ The following checks were not run.
 * Synthesis of the whole ``sn_top``, and of the small build except for ``sn_ctx`` below.
 * Gate-level simulation of the netlists.
 * Minimum input and output delays, which only matter for hold.
-* ``make breakdown-ctx``, so the per-module breakdown of ctx is not given, and
-  ``make synth-ctx`` after the interval check was sequenced.
 * ``make synth-lane`` on the lane with the accumulator change of section 3.
-* ``sn_ctx`` at full size. Its Yosys run was still in ABC after 68 minutes, so it was synthesized
-  with the small build package (48 channels, one lane). On a shared machine the full-size
-  ``sn_lane`` took 82 minutes in Yosys, ``sn_sched`` 10 to 25 minutes and ``sn_cs`` 80 minutes.
+* ``sn_ctx`` at full size. Full-size runs of the earlier store were stopped in ABC after 68 and
+  24 minutes, and of the current one after 47 minutes in ABC, so its row is from the small build
+  package (48 channels, one lane). On a shared machine the full-size ``sn_lane`` took 82 minutes
+  in Yosys, ``sn_sched`` 10 to 25 minutes and ``sn_cs`` 80 minutes.
 * The other three rings. Only the E5 ring (``BAND`` = 2) was synthesized.
