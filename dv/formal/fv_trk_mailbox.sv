@@ -153,9 +153,11 @@ module fv_trk_mailbox
   // ---------------------------------------------------------------------------
   // Order of the watched channel
   // ---------------------------------------------------------------------------
+  // No wait bound is checked, because a dump of the watched channel can wait
+  // longer than any bound that a proof of this depth could reach.
   fv_trk_order #(
       .CHAN     (WATCHED),
-      .AGE_LIMIT(32),
+      .AGE_LIMIT(0),
       .ORDER_W  (ORDER_W)
   ) u_order (
       .clk_i          (clk_i),

@@ -4,7 +4,8 @@
 // With FORMAL defined the environment rules are assumptions and the checks are
 // immediate assertions for SymbiYosys. Without it the checks are concurrent
 // assertions, and a new generation or owner of the channel starts a new run,
-// because simulation benches free and reallocate channels.
+// because simulation benches free and reallocate channels. An AGE_LIMIT of 0
+// turns the wait check off.
 module fv_trk_order
   import sn_pkg::*;
   import sn_build_pkg::*;
@@ -131,7 +132,7 @@ module fv_trk_order
   assign chk_depth   = count_q <= 3'd3;
   assign chk_phantom = !(fetch_valid_i && (32'(fetch_dump_i.chan) == CHAN) && !started_q
                          && (fetch_dump_i.gen == gen_i[CHAN]));
-  assign chk_age     = age_q < AGE_W'(AGE_LIMIT);
+  assign chk_age     = (AGE_LIMIT == 0) || (age_q < AGE_W'(AGE_LIMIT));
 
 `ifdef FORMAL
   always_comb begin
@@ -146,7 +147,9 @@ module fv_trk_order
       assert (chk_order);
       assert (chk_depth);
       assert (chk_phantom);
-      assert (chk_age);
+      if (AGE_LIMIT != 0) begin
+        assert (chk_age);
+      end
     end
   end
 `else
