@@ -157,10 +157,14 @@ store sends to each lane (``restore_i``), together with the channel and generati
 that was issued to that lane (``job_i``). Beat 0 (words 0 to 7), beat 1 (words 8 to 15) and the
 beat that holds the ``sec_bits`` of ``pilot_gen`` (beat 3, 4, 6 or 7 for generator 0, 1, 2 or 3)
 are copied into loop bank words 0 to 6 with the job's generation. Every restore of the channel
-copies them again. A setting therefore reaches the loop bank at the next job of the channel, and
-a closed-loop dump uses the copy made by the latest restore before it is processed. The host must
-change the seeds, the loop settings and ``pilot_gen`` only while the channel is stopped or in
-open loop, because otherwise the restore that a dump sees depends on the processor's queue depth.
+copies them again. A setting written on a stopped channel therefore reaches the loop bank at the
+next job of the channel. On a running channel the store stages the seeds and loop settings and
+makes them visible with the next command (channel section, Configuration Words), so they reach the
+loop bank with the restore of that command's epoch, together with a switch of mode. A closed-loop
+dump uses the copy made by the latest restore before it is processed. The host must change
+``pilot_gen`` only while the channel is stopped, and the seeds and loop settings of a running
+channel only through a command, because otherwise the restore that a dump sees depends on the
+processor's queue depth.
 
 The loop settings are listed in the following table.
 
