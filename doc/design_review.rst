@@ -30,7 +30,7 @@ The first review produced the following findings.
      - High
      - Every dump produces an update entry, a null entry in open loop. Start presets the entries
        of epochs -2 and -1 as null. The mode latched at the epoch start travels with the dump.
-     - ``ctx_start_null`` (closed-loop start on null entries), ``sched_hold``, ``cluster_jumps`` (open and closed loop with entries), ``trk_loops`` (an entry for every dump through closed, lost-lock, open and reopened loop, at the tracking processor alone), ``loops_e1_closed`` and ``loops_e5_closed`` (closed-loop start with loop updates), ``loops_switch_seeds_e5`` (eight switches by command on one channel, bit-exact). A switch under traffic is not built.
+     - ``ctx_start_null`` (closed-loop start on null entries), ``sched_hold``, ``cluster_jumps`` (open and closed loop with entries), ``trk_loops`` (an entry for every dump through closed, lost-lock, open and reopened loop, at the tracking processor alone), ``loops_e1_closed`` and ``loops_e5_closed`` (closed-loop start with loop updates), ``loops_switch_seeds_e5`` (eight switches by command on one channel, bit-exact), ``loops_switch_e5`` (open and closed loop switched at random epochs with the seeds rewritten on the running channel, in the loop bench). A switch under traffic through ``sn_top`` is not built.
    * - 2
      - On an idle lane the update of dump 41 lands before epoch 42 starts and overwrites the update
        of dump 40 that epoch 42 needs, so the applied update depends on queue depth.
@@ -161,7 +161,7 @@ A second review of the plan produced the following cases.
      - High
      - Soft reset bumps the generation of every channel of the partition, discards its stale
        dumps and queued records without needing DMA space, and ends only when none remain.
-     - ``ctx_soft_reset``, ``dma_rings`` (queued records dropped during the fence), ``trk_stale_queue``. A top-level soft reset with dumps waiting is not built.
+     - ``ctx_soft_reset``, ``dma_rings`` (queued records dropped during the fence), ``trk_stale_queue``, ``e2e_soft_reset_large`` and ``e2e_soft_reset_small`` (each partition's soft reset in traffic with a burst half sent under backpressure, while the other partition's records stay bit-exact and on time). A soft reset timed to land while aligned dumps of the partition wait in the mailboxes is not built.
    * - 18
      - The measurement sample falls inside a slew, which no job processes, so the channel's next
        dump carries no capture or an old one.
