@@ -95,6 +95,7 @@ def loop_words(kind, fs):
         raise SystemExit(f"e2e_channel: no loop settings for {kind}")
     signal = LOOP_SIGNAL[kind]
     args = SimpleNamespace(signal=signal, fll_bw=0.0, boc=False, sec_length=0, pll_order=2,
+                           sync_data=False,
                            **LOOP_BANDWIDTHS[signal])
     return loopsig.loop_words(loopsig.SIGNALS[signal], args, fs)
 
