@@ -246,8 +246,9 @@ guaranteed one word per code SRAM per frame. A write and a read of one word take
 order, so a read in a later slot returns the written word.
 
 The host write port carries the fields in the following table. A request is held until ``ready``,
-which is set for one clock in the host slot. ``error`` is valid with ``ready``. An erroneous request
-writes nothing.
+which is set for one clock in the host slot. A request is served in the first host slot after it
+has been present for one clock, and its region is checked against the code split of the clock
+before that slot. ``error`` is valid with ``ready``. An erroneous request writes nothing.
 
 =======  ======  ====================================================================
 Field    Width   Meaning

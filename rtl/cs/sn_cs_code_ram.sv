@@ -43,9 +43,25 @@ module sn_cs_code_ram
     assign lane_grant[l] = (slot_i == CS_SLOT_W'(l)) && fetch_req_i[l].valid;
   end
 
-  assign host_slot = (slot_i == CS_SLOT_W'(CS_SLOT_HOST)) && host_req_i.valid;
+  // The ownership of a host write is checked one clock ahead, so that the split
+  // and the address reach the response port from flops. A request is held, and
+  // it is served only once it has been present for a clock.
+  logic host_seen_q;
+  logic host_ok_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      host_seen_q <= 1'b0;
+      host_ok_q   <= 1'b0;
+    end else begin
+      host_seen_q <= host_req_i.valid && !host_slot;
+      host_ok_q   <= owned(host_req_i.addr, host_req_i.part, split_i);
+    end
+  end
+
+  assign host_slot = (slot_i == CS_SLOT_W'(CS_SLOT_HOST)) && host_req_i.valid && host_seen_q;
   assign acq_slot  = (slot_i == CS_SLOT_W'(CS_SLOT_ACQ)) && acq_req_i.valid;
-  assign host_ok   = owned(host_req_i.addr, host_req_i.part, split_i);
+  assign host_ok   = host_ok_q;
   assign acq_ok    = owned(acq_req_i.addr, acq_req_i.part, split_i);
 
   // ---------------------------------------------------------------------------
