@@ -400,8 +400,10 @@ way to resume.
 Write-Back
 ----------
 
-Every job writes back, including jobs that retire with no samples. The header fields are given in
-the following table.
+Every job writes back, including jobs that retire with no samples. A job that ends at a dump
+boundary offers its write-back header only after its dump has been taken, so that the channel's
+``busy`` bit, which clears with the write-back, overlaps the tracking processor's ``trk_busy``,
+which starts at the take. The header fields are given in the following table.
 
 ======================  ================================================================
 Field                   Value

@@ -134,8 +134,10 @@ module sn_lane_retire
         dump_reserved_q <= 1'b0;
       end
 
-      // Header, then the five context beats
-      if ((state_q == RET_COLLECT) && have_result_q && have_save_q) begin
+      // Header, then the five context beats. The header waits until the job's
+      // dump has been taken, because the channel's busy bit clears with the
+      // write-back and the tracking processor's busy bit only starts at the take.
+      if ((state_q == RET_COLLECT) && have_result_q && have_save_q && !dump_q.valid) begin
         state_q <= RET_HEADER;
       end
       if (header_take) begin
