@@ -88,7 +88,7 @@ ring      full     4,502      4.498       9          0      0.528      0.528  do
 meas      full    21,666      0.376       0          0      0.847      4.144  done
 reg       full    65,470      0.898       0          0      0.583      0.833  done
 dma       full   135,307      2.793      12          0      0.171      1.015  done
-trk       full   142,724      2.746      11        737     -7.584     -7.584  stopped
+trk       full   151,581      2.856      11        141     -0.735     -0.735  done
 trk_core  full   111,277      1.379       0          0      0.462      0.462  done
 sched     full    15,995      0.556       5          0      0.458      0.458  done
 lane      full   270,976      3.241       0      1,262     -8.091     -8.091  stopped
@@ -104,16 +104,14 @@ power subtraction into the divider's operand register, 59 cells deep. The loop, 
 divider, CORDIC and microcode paths of the trk rows in section 5 were measured on the earlier
 datapath, and in trk_core they meet timing.
 
-The trk row was measured by ``make synth-trk`` on the datapath that preceded the one of the
-trk_core row. Its sizing step had not finished when it was stopped, so the failing endpoints and
-slack of the row are those of the same netlist after ``repair_design`` alone (``syn/sta.tcl``
-with ``repair_timing`` left out), marked as stopped. The mailbox writer picks a holding register
-one clock before its write and writes through a registered one-hot select, and no endpoint of
-the mailbox, the settings copy or the record outputs failed. Every failing register lay in the
-loop arithmetic and the microsequencer with its multiplier, divider and CORDIC, on paths of 90 to
-131 cells, and the failing outputs (``chan_busy_o``, ``loop_o``) were driven through the core's
-dump channel register, whose 331 loads were not yet buffered before sizing. ``sn_trk`` with the
-datapath of the trk_core row has not been timed.
+The trk row was measured by ``make synth-trk`` on the current datapath, loops, mailbox and
+settings copies, with sizing done. It misses the clock by 0.735 ns at 141 endpoints. Of these, 80
+are bits of the datapath's temporary register (``u_core.temp_q``), reached from the microword
+register through the operand select and arithmetic, 92 cells deep, and 51 are bits of the loop
+bank request (``loop_o``), which leaves the unit through the same select. The remaining ten lie in
+the loop filter's frequency register and the CORDIC angle. The mailbox writer, the settings
+copies and the record outputs meet the clock. The datapath and loops alone met the clock in their
+own run (trk_core row), so the two runs differ in how that operand path was mapped.
 
 The ctx row and its failing paths were measured on the small build before the store was
 restructured, so they are out of date. ``make synth-ctx`` at full size was run on the current
@@ -473,8 +471,6 @@ The following checks were not run.
 
 * Placement and routing (``make pnr``). No wire load is modelled, so every slack above is
   optimistic by the wire delay that placement adds.
-* Sizing of ``sn_trk``. ``make synth-trk`` was stopped in ``repair_timing``, so its row gives
-  the slack after ``repair_design`` only.
 * Hold analysis and the fast corner. The clocks are ideal before clock-tree synthesis, so hold
   cannot be judged yet.
 * Synthesis of the whole ``sn_top``, and of the small build except for ``sn_ctx`` below.
