@@ -152,7 +152,8 @@ the address with the code split of ``lock_i`` and drives the error flag in the s
 from input to output 17 cells deep. Every register path meets the clock. The worst, with 0.005 ns
 to spare and 74 cells deep, runs from a generator's position through the window events, its
 register chain and the state select. The code SRAM read data, registered in the bank flops with no
-gate in front of them, meets the clock.
+gate in front of them, meets the clock. After this run the ownership check of a host write was moved one clock ahead into a
+flop, which removes the failing port path, and the unit has not been synthesized again.
 
 Sizing is skipped for a unit that is short by more than one clock period, because sizing cannot
 close it. Without sizing, nets with fanouts in the hundreds or thousands are left unbuffered, so
