@@ -1132,6 +1132,8 @@ module tb_e2e
       if (reference_on) start_shadow(slot, first);
     end else begin
       stream_count--;
+      page_read(part, chan_reg(chan, CHAN_STATUS), data);
+      $display("[tick %0d] START of channel %0d answered %0d, STATUS %08x", tick, chan, result, data);
     end
   endtask
 
