@@ -45,9 +45,11 @@ The following units are built and run together in `sn_top` in both builds:
   CBOC data and pilot and 8-level AltBOC replicas summed by replica weight class without
   multipliers, seven taps, saturating accumulators, per-sample masks, code jumps, slews and
   measurement capture, and prefetched contexts.
-- An earliest-deadline scheduler per lane over narrow deadline keys with a record table,
-  admission control, busy bits, the hold on update entries and the resume-from-hold rank, and a
-  channel state store with generations, staged commands and commit, and ownership checks.
+- An earliest-deadline scheduler per lane that ranks 16-bit deadline keys from a key table, four
+  slots per clock, and reads the winner's record from a record table, with admission control,
+  busy bits, the hold on update entries and the resume-from-hold rank, and a channel state store
+  with generations, staged commands and commit, loop settings staged on a running channel, and
+  ownership checks.
 - A tracking processor with per-channel mailboxes, alternating partition queues and a sequenced
   datapath that runs PLL or Costas discriminators with secondary-code wipe-off, FLL assist,
   second- and third-order carrier filters, first- and second-order code filters with carrier
@@ -56,7 +58,8 @@ The following units are built and run together in `sn_top` in both builds:
 - An acquisition engine with a job queue per partition, weighted deficit round robin by Doppler
   bin, a carrier mixer and integrate-and-dump resampler, a radix-2^2 single-path delay feedback
   FFT in block floating point from 1,024 to 16,384 points, bin-shifted conjugate products,
-  coherent and noncoherent sums and a four-entry peak list per job.
+  coherent and noncoherent sums, a four-entry peak list per job, and refusal of jobs whose code
+  words lie outside the partition's code region.
 - A DMA engine with dump, peak and snapshot rings per partition, 32-record queues, token buckets
   per class and partition with dumps served first, snapshot capture from the ring, a
   window-checked read engine for acquisition, per-channel release of stale records, AXI error halt
@@ -73,23 +76,32 @@ Each figure below names the make target that measured it.
 | Lane samples per clock while a job streams | 16.00 | 16 | `make test-lane_rate` |
 | Context switch overhead per job at the rated job length, mean | 8.13 clocks | at most 16 | `make test-lane_rate` |
 | Ring read rate per lane | 16.000 samples per clock | 16 | `make test-ring_l1` |
-| Tracking processor time per dump, every loop enabled | 348 clocks | at most 400 | `make test-trk_burst` |
+| Tracking processor time per dump, every loop enabled | 385 clocks | at most 400 | `make test-trk_burst` |
 | Loop accuracy, 1,000 epochs at 45 dB-Hz, E1 pilot, against the NumPy model | code 0.00009 chip, carrier 0.25 degree rms | 0.002 chip, 2 degrees | `make loops-long` (`loops_accuracy_e1`) |
 | Loop accuracy, 1,000 epochs at 45 dB-Hz, E5 AltBOC, against the NumPy model | code 0.00016 chip, carrier 0.23 degree rms | 0.002 chip, 2 degrees | `make loops-long` (`loops_accuracy_e5`) |
-| Closed-loop E5 AltBOC records through `sn_top`, 50 epochs | bit-exact | bit-exact | `make loops-long` (`e2e_e5_altboc_closed_long`) |
-| C/N0 estimate at 35 dB-Hz, mean of 100 dumps | 35.02 (E1), 34.15 (E5) dB-Hz | within 1 dB | `make test-loops_cn0_e1_35`, `make test-loops_cn0_e5_35` |
-| C/N0 estimate at 45 dB-Hz, mean of 100 dumps | 43.96 (E1), 44.78 (E5) dB-Hz | within 1 dB | `make test-loops_cn0_e1_45`, `make test-loops_cn0_e5_45` |
+| FLL pull-in from a 250 Hz carrier error, E5 AltBOC, against the NumPy model from epoch 200 | pulled in, phase lock from epoch 266, code 0.00059 chip, carrier 1.57 degree rms | 0.002 chip, 2 degrees | `make test-loops_fll_e5` |
+| Open and closed loop switched at random epochs, seeds rewritten on the running channel | code 0.00140 chip, carrier 1.51 degree rms | 0.002 chip, 2 degrees | `make test-loops_switch_e5` |
+| Secondary-code sync for 4, 10, 20, 25 and 100 chips | synchronized, index checked on every record | sync | `make test-loops_sec_*` |
+| Closed-loop records through `sn_top`, 50 epochs | E1 pilot bit-exact (small build). E5 AltBOC bit-exact on the loops before the FLL, phase-lock and C/N0 changes, not rerun since | bit-exact | `make loops-long` (`e2e_e1_pilot_closed_long_small`, `e2e_e5_altboc_closed_long`) |
+| C/N0 estimate at 35 dB-Hz, mean of 100 dumps | 35.57 (E1), 34.70 (E5) dB-Hz | within 1 dB | `make test-loops_cn0_e1_35`, `make test-loops_cn0_e5_35` |
+| C/N0 estimate at 45 dB-Hz, mean of 100 dumps | 44.51 (E1), 45.33 (E5) dB-Hz | within 1 dB | `make test-loops_cn0_e1_45`, `make test-loops_cn0_e5_45` |
 | Acquisition clocks per Doppler bin and per job (16,384 points, 17 bins) | 16,385 and 426,512 | 16,388 and 426,700 | `make test-acq_e1` |
-| Acquisition share at weights 3:1, worst imbalance | 48 bins | at most 52 | `make test-acq_share` |
-| Acquisition detection rate, 50 E1 CBOC trials at 48 dB-Hz | RTL 66.0%, float model 60.0% | within 5 points | `make test-acq_rate` |
+| Acquisition share at weights 3:1, worst imbalance | 48 bins (unit), 48 bins (through `sn_top`) | at most 52 | `make test-acq_share`, `make test-top_acq_share` |
+| Acquisition detection rate, 50 E1 CBOC trials at 48 dB-Hz | RTL 60.0%, float model 60.0% | within 5 points | `make test-acq_rate` |
+| Acquisition false alarms, 20 noise-only trials at the same threshold | RTL 0, float model 0, mean peak ratio 0.69% below the model | ratio within 1% | `make test-acq_false_alarm` |
 | Notch frequency word error after settling, largest and rms | 2,772 and 780 words | 8,192 and 2,048 | `make test-im_chain`, `make test-im_chain_e5` |
 | Notch prompt-to-noise with a CW jammer against the jammer-free run | 2.93 against 2.41 dB (small), 1.63 against 1.34 dB (large) | loss at most 1 dB | `make test-e2e_cw_notch_small`, `make test-e2e_cw_notch_large` |
-| Partition soft reset with a burst half sent, slow memory | 457 clocks (worst of a reset storm 448) | bound of `doc/interface/dma.rst` | `make test-dma_rings` |
-| Release of a freed channel under a halted ring | 1 clock | at most 2 | `make test-dma_release` |
+| Rated mix, large build, 7 ms with churn and backpressure | lane loads 640 units each, 466 records bit-exact, none missing, duplicated or late, worst latency 27,569 clocks (0.281 ms) | bit-exact, 2.0 ms | `make test-rated_large` |
+| Rated mix, small build, 7.5 ms with churn and backpressure | lane load 768 units, 231 records bit-exact, worst latency 9,773 clocks (0.100 ms) | bit-exact, 2.0 ms | `make test-rated_small` |
+| Measurement captures on common epochs, rated mix | every capture of 84 to 117 channels per epoch against the model, including 23 after reallocation, 4 after a slew and 86 on a job boundary, with PPS and two time marks | same tick on every channel | `make test-rated_large` |
+| Partition soft reset in traffic with a burst half sent | 47 and 83 clocks, other partition bit-exact and on time | bound of `doc/interface/dma.rst` | `make test-e2e_soft_reset_large`, `make test-e2e_soft_reset_small` |
+| A/B isolation: B churns, slews, floods acquisition and has its ring halted | A's 24 records bit-exact and on time, B's freed channel released 18 clocks after FREE | bit-exact, 2.0 ms | `make test-e2e_isolation_large` |
+| Admission at the reachable boundary | 816 units accepted, 832 refused | 819 accepted, 820 refused | `make test-e2e_admission_large`, `make test-sched_admission` |
+| Release of a freed channel under a halted ring, unit | 1 clock | at most 2 | `make test-dma_release` |
 | Snapshot captured through `sn_top`, acquired, peak record against the job model and the truth | delay 1,361 (truth 1,360.996), bin 1 (truth 1.2) | half a sample, one bin | `make test-top_acq_large`, `make test-top_acq_small` |
-| End-to-end E1 CBOC pilot and L5/E5a records, worst latency | bit-exact, 1,363 clocks (13.9 us) | bit-exact, 2.0 ms | `make test-e2e_e1_pilot_large` and the other `e2e_` tests |
 | Dump order through the tracking mailbox, two lanes and four channels | proved to depth 30 | proof | `make formal` |
-| Worst slack at the slow corner, per unit | see `doc/synthesis.rst` | 0 at 10.183 ns | `make synth` |
+| Mutants | see the table of `dv/mutants/` | every row killed or proved equivalent | `make mutants` |
+| Cells and worst slack at the slow corner, per unit | see `doc/synthesis.rst` | 0 at 10.183 ns | `make synth` |
 
 ## Known issues
 
@@ -97,31 +109,28 @@ These features are not built yet, or these checks are unmet. Each line gives its
 
 | Item | Reason |
 |---|---|
-| Rated-mix runs of both builds with allocation churn, the A/B isolation run, core and partition soft reset with channels in traffic, admission, command races and lock reassignment through `sn_top` | Not built. A generalized end-to-end bench was written, but its Verilator build at the project's flags did not finish within 60 minutes, so it was not committed. Unit tests cover admission, the commit race, the fence, the generation bump and the queue purge |
-| Measurement capture across the rated mix (use case 5) at the top level | Not built. By reasoning, an epoch that is published after a slew job has retired is never captured, so a slew longer than one measurement interval misses an epoch. The specification must define this case |
-| Slow-corner timing and cell budgets | The lane and code unit were restructured (correlator without multipliers, staged job end, registered code words), but `make synth-lane` and `make synth-cs` have not been rerun on them. The scheduler is 74,340 cells against 40,000 and -0.727 ns (`make synth-sched`). The store is not restructured and not synthesized at full size. `sn_trk` with the loops is 140,281 cells and -70.190 ns, from the unbuffered lane select of the mailbox writer (sizing skipped). `sn_dma` was -52.189 ns from one unsized 1,024-flop enable before its last fixes, which were not timed. `sn_acq` meets by 0.013 ns before placement. See `doc/synthesis.rst` |
-| Synthesis of the whole large-build `sn_top`, and `make pnr` | Not run |
-| FLL pull-in from a 250 Hz carrier error | Not met (`loops_fll_e5`, known). The specified FLL discriminator folds into a half turn, so its range is 1/(4T), 250 Hz at a 1 ms dump |
-| Phase lock after FLL pull-in | Not reached in `loops_fll150_e5` (known). The phase error is applied only in phase lock, so a loop whose phase sits away from the lock point can stay frequency-locked |
-| Loop seeds on a running channel | Configuration writes to a running channel are refused with STATE, so the seeds cannot be rewritten before a switch to closed loop as the tracking section describes (`loops_switch_e5`, known) |
-| C/N0 at 45 dB-Hz on the E1 pilot | 43.96 dB-Hz, 1.04 dB low (`loops_cn0_e1_45`, known). The NumPy model reads 44.08 dB-Hz on the same samples |
+| Slow-corner timing and cell budgets | `sn_lane` is 270,976 cells against 200,000 and -8.091 ns after `repair_design` (sizing stopped), measured before its accumulator loop was changed (`make synth-lane`). `sn_cs` is 284,536 cells against 240,000 and -0.659 ns on the port path from `lock_i` to `host_rsp_o`, with register paths at +0.005 ns (`make synth-cs`), and that port path was moved behind a flop afterwards without a new run. `sn_ctx` has no full-size figure, because its Yosys runs were stopped in ABC after 47 to 68 minutes, and its row is from the small build before the store was restructured. `sn_trk` misses by 0.735 ns at 141 endpoints on the operand path of its datapath into the temporary register and the loop bank request (`make synth-trk`, 151,581 cells), although the datapath alone met the clock in its own run (`make synth-trk_core`, +0.462 ns). About half the cells of the lane and code unit are buffers from ABC's speed script. `sn_acq` meets by 0.009 ns before placement. See `doc/synthesis.rst` |
+| Synthesis of the whole large-build `sn_top`, and `make pnr` | `make synth-top` keeps the hierarchy and maps every instance on its own. Its one run was stopped after 2 hours in ABC on a shared machine, so no figure is given. `make pnr` was not run |
+| FLL pull-in before secondary-code sync | The FLL uses the four-quadrant error (range 1/(2T)) only when the prompt is unambiguous. Until a pilot with a secondary code is synchronized, its error is folded into a quarter cycle per dump, so such a channel pulls in from at most 1/(4T), 62.5 Hz on the 4 ms E1 pilot, and sync itself needs frequency lock first. A sync that ignores frequency error is not built. `loops_fll_e5` pulls in from 250 Hz on E5 at 1 ms |
+| C/N0 estimate | The requantizer loss is removed by the `snr_scale` setting, which the host must set for its threshold. One noise value per dump spreads a 100-dump estimate by about 0.4 dB (one sigma), so the 1 dB bound does not hold for every seed |
 | BOC check tap offset | The check jumps the right way only with the very-early and very-late taps at half a chip (found by reasoning and checked numerically). The specification does not state the offset |
-| Secondary-code sync | Tested on the 25-chip code only. After sync the lane still integrates one primary period per dump, and full AltBOC must start in step with its secondary codes |
-| Closed loop through `sn_top` | A switch under traffic is not built, and the 50-epoch E1 pilot run (`e2e_e1_pilot_closed_long`) was not run because it takes hours in Verilator. The top-level and loop-bench runs agree through the fixed-point model, not sample for sample |
-| Acquisition detection rate (use case 4) | 66.0% against the float model's 60.0% over 50 trials (`acq_rate`, known). The shift by 4 of the noncoherent value biases the noise sum low. No test measures the false-alarm rate |
-| Acquisition peaks and errors | The four peaks have no neighbour exclusion. A job's code address is not checked against the partition's code region at submission, so a job can correlate against the other partition's code words, and a code read outside the SRAM gives a zero replica without an error in the record. Soft reset is tested in two of the engine's states |
-| Acquisition through `sn_top` | Tested with one partition-A job on an idle engine (`top_acq_large`, `top_acq_small`). Sharing, soft reset and window refusal are tested at unit level only. The engine reads a contiguous sample buffer, so software copies the sample words out of the snapshot records before it submits a job |
+| Integration across primary periods after secondary sync | Not built. After sync the lane still integrates one primary period per dump, because nothing can set a generator's secondary index, enable its secondary code or change `dump_periods` on a running channel. Full AltBOC must start in step with its secondary codes. The E5a and E5b sync tests use BPSK(10) signals, not lobes of a full AltBOC signal |
+| Closed loop through `sn_top` | The 50-epoch E1 pilot run is through the small build's top, because the large build's takes hours in Verilator. An open-to-closed switch under traffic through `sn_top` is not built (the loop bench runs it) |
+| Measurement capture after a long slew | By reasoning, an epoch that is published after a slew job has retired is never captured, so a slew longer than one measurement interval misses an epoch. The specification must define this case |
+| Soft reset in traffic, large build | `e2e_soft_reset_large` is known. After partition B is reset with a burst half sent, a START of one of its channels answers BUSY although `STATUS` reads busy 0 before it and nothing in flight right after it, so the channel shows in flight for a few clocks after the soft reset has stopped it. The run passed before the store, scheduler issue and mailbox timing changes were merged, and the cause is not found. The small build's run passes |
+| Commit race through `sn_top` | `e2e_commit_race_large` (eight commits per partition around an epoch-start prefetch on the rated start) is known, because it did not finish within its 1,200-second limit in two runs, so its outcome is not known. The commit race is tested at unit level by `ctx_commit_race` |
+| Top-level runs not built or not run | `make rated` (45 ms of the rated mix per build) has not been run. The A/B isolation run uses a few channels, not the rated mix with B at its shortest interval, and B's ring halts before it fills, so the ring-full case under a flood is shown at unit level only. A FREE with a job, a dump and a record all in flight was not met in 30 churns of the rated runs. A soft reset timed to land while aligned dumps wait in the mailboxes is not built |
+| Acquisition | The peak list holds the four largest cells, which can be adjacent cells of one peak, as specified. A code read error (status 3) arises only when the lock split moves under a queued job and is tested at unit level only, like a read refused by the memory window. Twenty noise trials bound the ratio bias but cannot resolve a 1% false-alarm rate, and single-trial ratios differ from the float model by up to 8%. The sharing bound at 3:1 is reached in the start-up transient. Top-level acquisition tests run with no channel tracked. Software copies the sample words out of the snapshot records before it submits a job |
 | Notch prompt-to-noise without the notch | `e2e_cw_open_small` is known. Five dumps spread the noise-tap estimate by several dB, so the 1 dB bound is not resolved at the top level. The notch bounds of the specification were set after the first unit runs |
 | Blanker and notch limits | The guard before a burst is at most 7 samples, so pulse edges below the threshold reach the notches. The convergence flag is also set on noise alone. Blanked samples pull the requantizer threshold down in long bursts (not tested) |
 | Time marks closer than 18 clocks | Queued four deep, then lost and counted in `TM_LOST`. That the DMA engine loses none at 18 clocks is argued from its staging time, not tested at the top level |
-| Snapshot capture and release under a halted ring at the top level | Not built. Covered at unit level by `dma_capture` and `dma_release` |
+| Scheduler detection delay | Release, late and stale are found by a scan of the record table, up to 64 clocks or more after they become true, as specified. The path where a miss read waits behind a record write is covered by an assertion only |
 | DMA engine limits | Generations count modulo 256 in the per-channel release. Only one partition's acquisition reads are on the bus at a time. Each snapshot record holds one 64-byte ring word in 128 bytes |
 | Admission at exactly 819 and 820 units, and the SLOTS refusal | Cannot occur, because every channel costs a multiple of 16 units. The tests check 816 accepted and 832 refused |
-| Mutants m17, m28, m30, m32, m65 and m67 survive | m30 is shown equivalent by a Yosys equivalence check, m17, m28, m32 and m67 are unreachable or equivalent by reasoning, and m65 needs a power-up value that the suite's fixed seed does not give (`dv/mutants/table.csv`). Both waivers are taken by m07 and m12, so they stay listed as known. The scheduler rows m25 to m27 left the table because their lines are gone, and m65 to m67 were drawn in their place |
+| Mutant m68 survives, m12 and m28 are waived | m68 moves the stale threshold by one tick and no test places a job there. m12 and m28 are waived by argument, not proved: each register is loaded before every use and otherwise drives only an AXI address or bank addresses that nothing reads. m07, m17 and m30 are proved equivalent in every mutant run (`dv/mutants/table.csv`) |
 | Coverage | `make coverage` merges line and branch coverage over the suite, but it is not part of `make ci` because the instrumented builds lengthen the run, and its figure against the 90% goal has not been measured |
-| Proofs | One bounded proof (dump order through the tracking mailbox). Deadline and partition isolation invariants are not proved. An unbounded proof of the mailbox did not converge in 10 minutes |
-| Lane reference model | Reads `dump_periods` as 16 bits where the specification gives bits 11:0 |
-| Test run time | From a clean clone on an 8-core machine, `lint` and `elab` took 3 minutes and `test` 29 minutes for 131 of the 133 tests, while the build of the two small tracking tests (one 7.7 MB C++ function at `-O1`) was still running after 20 minutes. Those two are now built at `-O0` in under a minute and started first. `mutants` took 18 minutes for 42 rows with other jobs running, and `formal` under a minute. This misses the ten-minute and half-hour aims, because the top-level benches take 3 to 15 minutes each to build |
+| Proofs | One bounded proof (dump order through the tracking mailbox, depth 30). Its wait bound is left out, because no proof of that depth can reach it, and the per-dump wait bound of the tracking section is not checked anywhere. Deadline and partition isolation invariants are not proved |
+| Test run time | From a clean clone on this 8-core machine while other jobs ran beside it, `lint` and `elab` took 3 minutes and `test` 57 minutes for 156 tests. The end-to-end benches now share one Verilator build per block size, but that build alone took 12 minutes for the large build, and the longest large-build simulations run for 10 to 20 minutes (`e2e_e1_pilot_large`, `rated_large`, `e2e_commit_race_large`). This misses the ten-minute aim for `lint`, `elab` and `test` and the half-hour aim for the whole of `make ci`. Each test's build and simulation seconds are printed by the summary of `make test` |
 
 ## Builds
 
@@ -154,5 +163,7 @@ The test command is `make ci`, which runs `lint`, `elab`, `test`, `formal` and `
 | `mutants` | The planted faults of `dv/mutants/table.csv`, each against its catching test |
 | `coverage` | The suite with line and branch coverage, merged and reported for the RTL against 90% (not in `ci`) |
 | `loops-long` | The 1,000-epoch loop accuracy runs and the long closed-loop runs through `sn_top` (not in `ci`) |
+| `rated` | The 45 ms rated-mix runs of both builds (not in `ci`) |
 | `breakdown-<unit>` | Word-level cells per module of a unit with the hierarchy kept |
 | `synth` | Yosys synthesis and OpenSTA timing per unit on the IHP SG13G2 slow corner |
+| `synth-top` | The same for the whole top of the build, with its hierarchy kept (not in `synth`) |
