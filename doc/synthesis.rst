@@ -475,6 +475,9 @@ The following checks were not run.
 * Hold analysis and the fast corner. The clocks are ideal before clock-tree synthesis, so hold
   cannot be judged yet.
 * Synthesis of the whole ``sn_top``, and of the small build except for ``sn_ctx`` below.
+  ``make synth-top`` keeps the hierarchy, so every instance is mapped on its own. Its one run on
+  the large build was stopped after two hours, while ABC was still mapping the code engines, on a
+  machine shared with other jobs.
 * Gate-level simulation of the netlists.
 * Minimum input and output delays, which only matter for hold.
 * ``make synth-lane`` on the lane with the accumulator change of section 3.
