@@ -117,8 +117,8 @@ module sn_trk_copy
     assign lane_pending[l] = |pending_q[l];
   end
 
-  // A request that was not taken is offered again unchanged, because the store
-  // checks that a waiting request holds.
+  // A request that was not taken is offered again unchanged, so that a word
+  // picked for the port stays picked until the store takes it.
   logic                  held_q;
   logic [LANE_SEL_W-1:0] held_lane_q;
   logic [LOOP_SEL_W-1:0] held_word_q;
