@@ -91,7 +91,7 @@ dma       full   135,307      2.793      12          0      0.171      1.015  do
 trk       full   151,581      2.856      11        141     -0.735     -0.735  done
 trk_core  full   111,277      1.379       0          0      0.462      0.462  done
 sched     full    15,995      0.556       5          0      0.458      0.458  done
-lane      full   270,976      3.241       0      1,262     -8.091     -8.091  stopped
+lane      full   272,967      3.248       0      3,560    -18.448    -18.448  skipped
 cs        full   284,536      6.300       6          1     -0.659      0.005  done
 ctx       small   92,864      2.760      14      4,443     -4.722     -2.577  done
 acq       full   269,657     11.022      21          0      0.009      0.009  done
@@ -125,24 +125,17 @@ The sched row is one lane's scheduler at full size (64 slots), and it meets its 
 SRAM macros. Its worst path runs from the key table's read data through the first pair compare
 of the comparator tree, 25 cells deep.
 
-The lane row was measured on the correlator of section 4, with the accumulators as they were
-before the change described below. It misses its budget of 200,000 cells. Of its 270,976 cells,
-143,398 are buffers that ABC's speed script inserts for fanout (88,102 of them
-``sg13g2_buf_1`` and 50,704 ``sg13g2_buf_2``), and 15,226 are flops, so its logic gates and
-flops alone come to about 128,000 cells. The slack and failing endpoints were taken after
-``repair_design``, from the first line of the sizing log, because ``repair_timing`` had not
-completed when this table was written, which the sizing column gives as stopped. The worst path
-is the accumulator loop of the correlator, 94 cells deep from the slot flag of the block through
-the select of the restored accumulators, the add and the saturation into the accumulator
-registers. The worst paths into the other failing register groups were read from the
-same netlist after the same ``repair_design`` in a separate OpenROAD session, and they are given
-in the failing-path table.
-
-The lane accumulators were changed after that run. They now take the restored values in the idle
-clock before a job's first block, so every block adds to the accumulator registers with no select
-in front, and the saturation flag is kept as the flag before the latest block and that block's
-overflows, so their OR is no longer in the loop. ``make synth-lane`` was not run again on that
-RTL.
+The lane row was measured on the current lane, with the accumulators that take their restored
+values in the idle clock before a job's first block. It misses its budget of 200,000 cells, and it
+is more than a clock period short, so sizing was skipped and the slack shows unbuffered fanout
+more than logic depth. The worst path starts at the fetch unit's band register
+(``u_fetch.out_band_q``), whose output alone takes 11.0 ns to drive its loads, and ends in the
+fetch queue head, 46 cells deep. Of the 3,560 failing endpoints, 1,764 are bits of the fetch
+buffer, and the others lie in the carrier and code steps, the next-job register, the measurement
+capture and the block registers. An earlier run on the lane before the accumulator change gave
+270,976 cells and -8.091 ns after ``repair_design``, with the accumulator loop as its worst path
+(94 cells), and the failing-path table gives the paths of that run. Of its cells, 143,398 were
+buffers that ABC's speed script inserts for fanout and 15,226 were flops.
 
 The cs row holds four code engines and two code SRAMs of 6,144 words. It misses the budget of
 240,000 cells (60,000 per lane) by 44,536 cells. Of its cells, 152,482 are ``sg13g2_buf_1`` that
@@ -457,8 +450,8 @@ failing register group. Depth counts the combinational cells on the path, buffer
      - 79
      - settings select and interval arithmetic in one clock
 
-These are missed targets and are fixed in the RTL, not in the constraints. The lane accumulator
-loop was changed after the lane row was measured and has not been timed again. The current store
+These are missed targets and are fixed in the RTL, not in the constraints. The lane rows are from
+the run before the accumulator change. The current store
 takes jobs, update entries and loop bank writes into flops one clock after their handshake and
 checks their generation there against the generation of the handshake cycle, keeps the result
 words and committed target epochs in RAM, claims a command from a one-bit next-epoch flag instead
@@ -480,7 +473,6 @@ The following checks were not run.
   machine shared with other jobs.
 * Gate-level simulation of the netlists.
 * Minimum input and output delays, which only matter for hold.
-* ``make synth-lane`` on the lane with the accumulator change of section 3.
 * ``sn_ctx`` at full size. Full-size runs of the earlier store were stopped in ABC after 68 and
   24 minutes, and of the current one after 47 minutes in ABC, so its row is from the small build
   package (48 channels, one lane). On a shared machine the full-size ``sn_lane`` took 82 minutes
