@@ -93,7 +93,7 @@ trk_core  full   111,277      1.379       0          0      0.462      0.462  do
 sched     full    15,995      0.556       5          0      0.458      0.458  done
 lane      full   272,967      3.248       0      3,560    -18.448    -18.448  skipped
 cs        full   284,536      6.300       6          1     -0.659      0.005  done
-ctx       small   92,864      2.760      14      4,443     -4.722     -2.577  done
+ctx       full   199,759      6.497      28      6,403    -34.308    -34.308  skipped
 acq       full   269,657     11.022      21          0      0.009      0.009  done
 ========  =====  =======  =========  ======  =========  =========  =========  =======
 
@@ -113,12 +113,15 @@ the loop filter's frequency register and the CORDIC angle. The mailbox writer, t
 copies and the record outputs meet the clock. The datapath and loops alone met the clock in their
 own run (trk_core row), so the two runs differ in how that operand path was mapped.
 
-The ctx row and its failing paths were measured on the small build before the store was
-restructured, so they are out of date. ``make synth-ctx`` at full size was run on the current
-store and was stopped after 81 minutes, 47 of them in ABC mapping, on a shared machine under a
-load of about 20, where ABC had used less than 5 minutes of processor time. No figure of the
-current store is therefore given. Its Yosys statistics before ABC count
-142,491 generic cells, 16,050 of them flops, and 28 SRAM macros.
+The ctx row is the current store at full size (128 channels, four lanes). Its Yosys run took
+about 32 minutes in ABC. It is more than a clock period short, so sizing was skipped, and most of
+its slack is unbuffered fanout. The worst path runs from a write-back unit's channel register
+(``g_lane[2].u_wb.chan_q``), which takes 3.7 ns to drive its loads, through the per-channel
+decode into the scheduler write-back output, 30 cells deep. Of the 6,403 failing endpoints, 1,024
+are the generation outputs (``chan_gen_o``), and most others are per-channel state, slot and flag
+registers and the settings bank, each written from a channel decode of a registered request. The
+failing-path table below gives the paths of an earlier small-build run of the store before it
+was restructured.
 
 The sched row is one lane's scheduler at full size (64 slots), and it meets its budget of
 40,000 cells and the clock. Of its 15,995 cells, 2,961 are flops, 2,181 are buffers and five are
@@ -467,14 +470,12 @@ The following checks were not run.
   optimistic by the wire delay that placement adds.
 * Hold analysis and the fast corner. The clocks are ideal before clock-tree synthesis, so hold
   cannot be judged yet.
-* Synthesis of the whole ``sn_top``, and of the small build except for ``sn_ctx`` below.
+* Synthesis of the whole ``sn_top``, and of the small build.
   ``make synth-top`` keeps the hierarchy, so every instance is mapped on its own. Its one run on
   the large build was stopped after two hours, while ABC was still mapping the code engines, on a
   machine shared with other jobs.
 * Gate-level simulation of the netlists.
 * Minimum input and output delays, which only matter for hold.
-* ``sn_ctx`` at full size. Full-size runs of the earlier store were stopped in ABC after 68 and
-  24 minutes, and of the current one after 47 minutes in ABC, so its row is from the small build
-  package (48 channels, one lane). On a shared machine the full-size ``sn_lane`` took 82 minutes
-  in Yosys, ``sn_sched`` 10 to 25 minutes and ``sn_cs`` 80 minutes.
+* Sizing of the rows marked skipped (ctx and lane). On a shared machine the full-size ``sn_lane``
+  took 82 minutes in Yosys, ``sn_ctx`` about 40, ``sn_sched`` 10 to 25 and ``sn_cs`` 80.
 * The other three rings. Only the E5 ring (``BAND`` = 2) was synthesized.

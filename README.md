@@ -109,7 +109,7 @@ These features are not built yet, or these checks are unmet. Each line gives its
 
 | Item | Reason |
 |---|---|
-| Slow-corner timing and cell budgets | `sn_lane` is 272,967 cells against 200,000 and -18.448 ns with sizing skipped, most of it unbuffered fanout of the fetch unit's band register into the fetch buffer (`make synth-lane`). Its run before the accumulator change gave 270,976 cells and -8.091 ns. `sn_cs` is 284,536 cells against 240,000 and -0.659 ns on the port path from `lock_i` to `host_rsp_o`, with register paths at +0.005 ns (`make synth-cs`), and that port path was moved behind a flop afterwards without a new run. `sn_ctx` has no full-size figure, because its Yosys runs were stopped in ABC after 47 to 68 minutes, and its row is from the small build before the store was restructured. `sn_trk` misses by 0.735 ns at 141 endpoints on the operand path of its datapath into the temporary register and the loop bank request (`make synth-trk`, 151,581 cells), although the datapath alone met the clock in its own run (`make synth-trk_core`, +0.462 ns). About half the cells of the lane and code unit are buffers from ABC's speed script. `sn_acq` meets by 0.009 ns before placement. See `doc/synthesis.rst` |
+| Slow-corner timing and cell budgets | `sn_lane` is 272,967 cells against 200,000 and -18.448 ns with sizing skipped, most of it unbuffered fanout of the fetch unit's band register into the fetch buffer (`make synth-lane`). Its run before the accumulator change gave 270,976 cells and -8.091 ns. `sn_cs` is 284,536 cells against 240,000 and -0.659 ns on the port path from `lock_i` to `host_rsp_o`, with register paths at +0.005 ns (`make synth-cs`), and that port path was moved behind a flop afterwards without a new run. `sn_ctx` at full size is 199,759 cells and -34.308 ns with sizing skipped, most of it unbuffered fanout of per-channel decodes (`make synth-ctx`). `sn_trk` misses by 0.735 ns at 141 endpoints on the operand path of its datapath into the temporary register and the loop bank request (`make synth-trk`, 151,581 cells), although the datapath alone met the clock in its own run (`make synth-trk_core`, +0.462 ns). About half the cells of the lane and code unit are buffers from ABC's speed script. `sn_acq` meets by 0.009 ns before placement. See `doc/synthesis.rst` |
 | Synthesis of the whole large-build `sn_top`, and `make pnr` | `make synth-top` keeps the hierarchy and maps every instance on its own. Its one run was stopped after 2 hours in ABC on a shared machine, so no figure is given. `make pnr` was not run |
 | FLL pull-in before secondary-code sync | The FLL uses the four-quadrant error (range 1/(2T)) only when the prompt is unambiguous. Until a pilot with a secondary code is synchronized, its error is folded into a quarter cycle per dump, so such a channel pulls in from at most 1/(4T), 62.5 Hz on the 4 ms E1 pilot, and sync itself needs frequency lock first. A sync that ignores frequency error is not built. `loops_fll_e5` pulls in from 250 Hz on E5 at 1 ms |
 | C/N0 estimate | The requantizer loss is removed by the `snr_scale` setting, which the host must set for its threshold. One noise value per dump spreads a 100-dump estimate by about 0.4 dB (one sigma), so the 1 dB bound does not hold for every seed |
