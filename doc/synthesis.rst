@@ -271,7 +271,7 @@ The breakdown of ``sn_ctx`` was measured by ``make breakdown-ctx`` and is given 
 table for the large build, per instance. The fifteen ``sn_ram_sp`` instances hold only their
 macros and are left out.
 
-====================  =========  ======  ==========  ===========  =====
+====================  =========  ======  ==========  ===========  ============
 Module                Instances   Cells   Flop bits   Arithmetic   Select bits
                                                             bits
 ====================  =========  ======  ==========  ===========  ============
@@ -293,7 +293,7 @@ of a restore as well as host data, and the loop bank read select. Those of the h
 status read of the channel arrays, and those of the restore engines their two-beat output queue.
 The result words and the committed target epochs are kept in RAM, so no whole-array read of them
 is left.
-=======
+
 The breakdown of ``sn_sched`` was measured by ``make breakdown-sched`` and is given in the
 following table.
 

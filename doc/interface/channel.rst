@@ -75,7 +75,7 @@ Word index     Byte offset    Contents
 =============  =============  ==================================================================
 
 Words not listed are unmapped. The configuration words are written as section
-`Configuration Words`_ describes. Their meaning is given in the lane and code sections, and the
+`Configuration Writes`_ describes. Their meaning is given in the lane and code sections, and the
 store reads only the fields named in section `Start`_. The registers of the block are listed in the following table.
 
 =======  ==================  ======  ======================================================================
@@ -163,8 +163,8 @@ Code   Name          Cause
 Each operation checks its causes in the order given in its section and reports the first that
 applies.
 
-Configuration Words
--------------------
+Configuration Writes
+--------------------
 
 A write to ``CFG(w)`` on a STOPPED channel stores the word at once. On a RUNNING channel only the
 loop words can be written, which are word 1 (``carr_rate``), word 3 (``code_rate``) and words 8 to

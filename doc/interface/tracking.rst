@@ -159,7 +159,7 @@ beat that holds the ``sec_bits`` of ``pilot_gen`` (beat 3, 4, 6 or 7 for generat
 are copied into loop bank words 0 to 6 with the job's generation. Every restore of the channel
 copies them again. A setting written on a stopped channel therefore reaches the loop bank at the
 next job of the channel. On a running channel the store stages the seeds and loop settings and
-makes them visible with the next command (channel section, Configuration Words), so they reach the
+makes them visible with the next command (channel section, Configuration Writes), so they reach the
 loop bank with the restore of that command's epoch, together with a switch of mode. A closed-loop
 dump uses the copy made by the latest restore before it is processed. The host must change
 ``pilot_gen`` only while the channel is stopped, and the seeds and loop settings of a running
