@@ -17,7 +17,7 @@ TEST_NAMES   := $(sort $(patsubst dv/tests/%.test,%,$(wildcard dv/tests/*.test))
 TEST_FIRST   := $(filter trk_%_small,$(TEST_NAMES)) $(filter e2e_% loops_% top_acq_%,$(TEST_NAMES))
 TEST_ORDER   := $(TEST_FIRST) $(filter-out $(TEST_FIRST),$(TEST_NAMES))
 
-.PHONY: ci lint elab test rated coverage coverage-report formal mutants synth clean top-present \
+.PHONY: ci lint elab test rated coverage coverage-report formal mutants synth synth-top clean top-present \
         loops-long
 
 ci: lint elab test formal mutants
@@ -158,19 +158,22 @@ SYNTH_SOURCES_reg   := $(SYNTH_BASE) rtl/cs/sn_cs_pkg.sv rtl/acq/sn_acq_pkg.sv -
 # The tracking datapath and loops alone, without the mailbox and the settings
 # copies (make synth-trk_core)
 SYNTH_SOURCES_trk_core := $(SYNTH_BASE) -f rtl/trk/trk.f
-SYNTH_SOURCES_top   := -f rtl/sn_$(SYNTH_BUILD).f
-SYNTH_HIER_top      := 1
 
 synth:
 	@rm -f $(foreach u,$(SYNTH_UNITS),$(SYNTH_DIR)/$(u)/row.txt)
 	@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix synth-,$(SYNTH_UNITS)); true
 	@syn/summary.sh $(SYNTH_DIR) $(SYNTH_UNITS)
 
+# The whole top, each unit instance mapped on its own, several at a time
+# (make synth-top, not part of synth)
+synth-top:
+	SYNTH_PERIOD_NS=$(SYNTH_PERIOD_NS) syn/synth_top.sh $(SYNTH_DIR)/top "-f rtl/sn_$(SYNTH_BUILD).f"
+
 synth-%:
 	@rm -rf $(SYNTH_DIR)/$*
 	@mkdir -p $(SYNTH_DIR)/$*
 	SYNTH_TOP=$(call synth_top,$*) SYNTH_OUT=$(SYNTH_DIR)/$* SYNTH_PERIOD_NS=$(SYNTH_PERIOD_NS) \
-	  SYNTH_SOURCES="$(or $(SYNTH_SOURCES_$*),$(call synth_sources,$*))" SYNTH_HIER=$(SYNTH_HIER_$*) \
+	  SYNTH_SOURCES="$(or $(SYNTH_SOURCES_$*),$(call synth_sources,$*))" \
 	  yosys -q -l $(SYNTH_DIR)/$*/yosys.log -c syn/synth.tcl
 	SYNTH_UNIT=$* SYNTH_TOP=$(call synth_top,$*) SYNTH_OUT=$(SYNTH_DIR)/$* \
 	  openroad -no_init -no_splash -exit syn/sta.tcl > $(SYNTH_DIR)/$*/sta.log

@@ -27,22 +27,14 @@ foreach lib $macro_libs {
 }
 
 # Elaboration
-set hier [expr {[info exists ::env(SYNTH_HIER)] && $::env(SYNTH_HIER) ne ""}]
-set keep [expr {$hier ? "--keep-hierarchy" : ""}]
-read_slang {*}$keep -D SYNTHESIS -D SN_IHP_SRAM --ignore-assertions --top $top {*}$sources
+read_slang -D SYNTHESIS -D SN_IHP_SRAM --ignore-assertions --top $top {*}$sources
 setattr -unset init
 hierarchy -check -top $top
 
 # Generic synthesis
 # Adders are mapped to Kogge-Stone carry trees before ABC sees them, because
 # ABC alone leaves them as ripple chains.
-# The whole top keeps its hierarchy, so that a module used with one set of
-# parameters is mapped once however often it is placed (four lanes, for one).
-if {$hier} {
-  synth -top $top -noabc -extra-map $flow/platforms/common/lcu_kogge_stone.v
-} else {
-  synth -flatten -top $top -noabc -extra-map $flow/platforms/common/lcu_kogge_stone.v
-}
+synth -flatten -top $top -noabc -extra-map $flow/platforms/common/lcu_kogge_stone.v
 chformal -remove
 delete t:\$print
 opt -purge
