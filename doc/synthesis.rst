@@ -113,15 +113,38 @@ the loop filter's frequency register and the CORDIC angle. The mailbox writer, t
 copies and the record outputs meet the clock. The datapath and loops alone met the clock in their
 own run (trk_core row), so the two runs differ in how that operand path was mapped.
 
-The ctx row is the current store at full size (128 channels, four lanes). Its Yosys run took
-about 32 minutes in ABC. It is more than a clock period short, so sizing was skipped, and most of
-its slack is unbuffered fanout. The worst path runs from a write-back unit's channel register
-(``g_lane[2].u_wb.chan_q``), which takes 3.7 ns to drive its loads, through the per-channel
-decode into the scheduler write-back output, 30 cells deep. Of the 6,403 failing endpoints, 1,024
-are the generation outputs (``chan_gen_o``), and most others are per-channel state, slot and flag
-registers and the settings bank, each written from a channel decode of a registered request. The
-failing-path table below gives the paths of an earlier small-build run of the store before it
-was restructured.
+The ctx row was measured at full size (128 channels, four lanes) on the store as it was before
+its channel decodes were moved into flops. Its Yosys run took about 32 minutes in ABC. It is more
+than a clock period short, so sizing was skipped, and most of its slack is unbuffered fanout. The
+worst path runs from a write-back unit's channel register (``g_lane[2].u_wb.chan_q``), which takes
+3.7 ns to drive its loads, through the per-channel decode into the scheduler write-back output, 30
+cells deep. Of the 6,403 failing endpoints, 1,024 are the generation registers, which the netlist
+names after the output they drive (``chan_gen_o``), and most others are per-channel state, slot
+and flag registers and the settings bank, each written from a channel decode of a registered
+request. The other failing groups start at the host block's request channel (named
+``host_cfg_addr`` in the netlist), up to 48 cells deep into the slot tables and the channel state,
+and at the lane bank slot counter, whose slot compare chose the finished write-back and so drove
+the select of every channel's started epoch.
+
+The store was then changed as listed below.
+
+* Every request that names a channel is registered with a one-hot decode of its channel, taken
+  from the port or register that loads it (job, update entry, loop bank write, host request,
+  write-back header and deadline miss). Every read of a per-channel array is an AND-OR with that
+  one-hot, so no channel number drives a multiplexer tree over the channels.
+* The header of the write-back that owns the next lane bank write slot is copied into flops one
+  clock ahead, so the write-back done, its channel and the restart check of its epoch come from
+  flops.
+* Each slot decode of both bank frames is a flop loaded from the next count.
+* The restore and write-back units hold the lane bank base address of their channel.
+* Deadline misses are registered before they set flags and counts, and ``soft_reset_idle_o`` is
+  registered, which failed as a path from ``soft_reset_i`` straight to an output.
+
+A second run of ``make synth-ctx`` on the changed store was started at ``nice -n 10`` on a machine
+shared with other jobs. After two and a half hours it had been given about four minutes of
+processor time and was still in the generic synthesis before ABC, so it was stopped and gives no
+figure. These changes have therefore not been timed, and the ctx row still describes the store
+before them. ``make breakdown-ctx`` was run on the changed store (section `Cell Breakdown`_).
 
 The sched row is one lane's scheduler at full size (64 slots), and it meets its budget of
 40,000 cells and the clock. Of its 15,995 cells, 2,961 are flops, 2,181 are buffers and five are
@@ -267,32 +290,34 @@ configuration words (about 1,100 bits each), the restored and the saved state. T
 hold four code words for the active and four for the next context. The code SRAM wrapper holds the
 bank flops of the registered read data.
 
-The breakdown of ``sn_ctx`` was measured by ``make breakdown-ctx`` and is given in the following
-table for the large build, per instance. The fifteen ``sn_ram_sp`` instances hold only their
-macros and are left out.
+The breakdown of ``sn_ctx`` was measured by ``make breakdown-ctx`` on the store with its channel
+decodes in flops and is given in the following table for the large build, per instance. The
+fifteen ``sn_ram_sp`` instances hold only their macros and are left out.
 
 ====================  =========  ======  ==========  ===========  ============
 Module                Instances   Cells   Flop bits   Arithmetic   Select bits
                                                             bits
 ====================  =========  ======  ==========  ===========  ============
-``sn_ctx_chan``               1  26,594       9,546        5,414        14,491
-``sn_ctx`` (top)              1     537         892           23         5,999
-``sn_ctx_host``               1     770       2,207        1,390         5,388
-``sn_ctx_admit``              1     503         413          115         2,542
-``sn_ctx_restore``            4     126         596          101         1,966
-``sn_ctx_wb``                 4      47         428           37            13
+``sn_ctx_chan``               1  31,904      10,058        5,414        14,999
+``sn_ctx_host``               1   5,979       2,337        1,390         5,388
+``sn_ctx`` (top)              1   2,863       1,960           23         6,663
+``sn_ctx_admit``              1   2,540         413          243         2,798
+``sn_ctx_wb``                 4     685         566           37            13
+``sn_ctx_restore``            4     128         734          101         1,966
 ====================  =========  ======  ==========  ===========  ============
 
-The channel registers (``sn_ctx_chan``) are the largest contributor by far. Their flops are the
-per-channel state that every lane and the schedulers see at once (state, generation, started
-epoch, command state, entry bits and flags), and their word-level cells are the next-state logic
-of 128 channels, each built from one-hot decodes of the events of its cycle. The started epochs
-(4,096 flops and a 32-bit increment per channel) are the largest single field. The select bits
-of the top level are the write data of the configuration bank, which carries the staged loop words
-of a restore as well as host data, and the loop bank read select. Those of the host block are its
-status read of the channel arrays, and those of the restore engines their two-beat output queue.
-The result words and the committed target epochs are kept in RAM, so no whole-array read of them
-is left.
+The channel registers (``sn_ctx_chan``) are still the largest contributor by far. Their flops are
+the per-channel state that every lane and the schedulers see at once (state, generation, started
+epoch, command state, entry bits and flags) and the registered deadline misses of each lane, and
+their word-level cells are the next-state logic of 128 channels and the AND-OR selects of the
+takes, the write-back done and the host query. The started epochs (4,096 flops and a 32-bit
+increment per channel) are the largest single field. The one-hot selects count one word-level
+cell per gate, which is why the host block, the admission block and the write-back units have
+many more cells than before the change (770, 503 and 47), while the multiplexers they replace
+were few wide cells. The top level holds the registered one-hot decodes of the jobs, update
+entries and loop bank writes and the copied write-back header, and its select bits are the write
+data of the configuration bank and the loop bank read select. The result words and the committed
+target epochs are kept in RAM, so no whole-array read of them is left.
 
 The breakdown of ``sn_sched`` was measured by ``make breakdown-sched`` and is given in the
 following table.
@@ -458,8 +483,9 @@ the run before the accumulator change. The current store
 takes jobs, update entries and loop bank writes into flops one clock after their handshake and
 checks their generation there against the generation of the handshake cycle, keeps the result
 words and committed target epochs in RAM, claims a command from a one-bit next-epoch flag instead
-of a 32-bit compare, and reads the loop bank from eight 256-word macros (5.2 ns access) through a
-registered one-hot select. None of the store's paths has been timed again yet.
+of a 32-bit compare, reads the loop bank from eight 256-word macros (5.2 ns access) through a
+registered one-hot select, and selects per-channel state by registered one-hot decodes (section
+`Results`_). None of these paths has been timed again at full size.
 
 Not Run
 =======
@@ -476,6 +502,7 @@ The following checks were not run.
   machine shared with other jobs.
 * Gate-level simulation of the netlists.
 * Minimum input and output delays, which only matter for hold.
+* Timing of the store with its channel decodes in flops (section `Results`_).
 * Sizing of the rows marked skipped (ctx and lane). On a shared machine the full-size ``sn_lane``
   took 82 minutes in Yosys, ``sn_ctx`` about 40, ``sn_sched`` 10 to 25 and ``sn_cs`` 80.
 * The other three rings. Only the E5 ring (``BAND`` = 2) was synthesized.

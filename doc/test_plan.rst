@@ -33,7 +33,8 @@ Prefix             Scope
 ``sched_``         Admission, EDF order, deadline key wrap and late ranks, hold, resume, churn,
                    control register forced to an ALLOC in reset
 ``ctx_``           Commit race, start checks, null entries, free and reallocate, lock change,
-                   loop words staged on a running channel and applied by a command
+                   loop words staged on a running channel and applied by a command, deadline
+                   misses counted by partition
 ``trk_``           Records and loop state against the testbench model, stale drops, aligned
                    bursts with every loop enabled, alternate service, reset, directed loop
                    cases (secondary sync, BOC hold-off, loss of lock, reopened loop), settings

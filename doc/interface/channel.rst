@@ -513,8 +513,9 @@ A job misses its deadline when its write-back header is taken at a tick above D.
 which the scheduler applies a write-back that is not dropped, or in the next cycle when a record
 write takes the table, it reads the slot's record, which still holds the finished job. It
 compares the header tick with the record's D in the cycle after the read and reports a miss on
-``miss_o`` in the cycle after that. The store then sets ``FLAGS`` bit 1, increments the
-partition's miss counter and raises ``deadline_miss``. A dropped write-back is not checked. The
+``miss_o`` in the cycle after that. The store registers the miss and, in the cycle after it
+takes it, sets ``FLAGS`` bit 1, increments the partition's miss counter and raises
+``deadline_miss``. A dropped write-back is not checked. The
 job carries D, and the lane sets ``deadline_miss`` in a dump that it offers at a tick above D, so
 a job whose dump leaves before D and whose header follows after D is counted without a flag in
 the dump.
@@ -545,8 +546,9 @@ The outcome of requests that meet on one channel is fixed as follows.
 * Soft reset. In the cycle c in which ``soft_reset_i`` of a partition rises, every channel the
   partition owns gets a new generation and every RUNNING one becomes STOPPED, and pending commands
   are discarded. Write-backs, dumps and records of jobs decided in or before c are then stale. No request
-  of the partition is taken while ``soft_reset_i`` is high, and ``soft_reset_idle_o`` reports the
-  store idle from the cycle after c unless a request of the partition is still open.
+  of the partition is taken while ``soft_reset_i`` is high. ``soft_reset_idle_o`` is registered,
+  so it reports the store idle from cycle c + 2, or from the second cycle after a request of the
+  partition that is still open completes.
 * Two lanes never hold jobs of one channel, because a channel has one slot on one lane and a new
   allocation copies the channel's ``busy`` bit into its slot.
 

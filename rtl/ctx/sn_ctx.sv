@@ -54,30 +54,61 @@ module sn_ctx
   // ---------------------------------------------------------------------------
   // Slot frames
   // ---------------------------------------------------------------------------
+  // Every slot decode is a flop of its own, set from the next count, so the
+  // slot compares drive no wide fanout.
   logic [ CFG_FRAME_W-1:0] cfg_slot_q;
+  logic [ CFG_FRAME_W-1:0] cfg_slot_d;
   logic [LANE_FRAME_W-1:0] lane_slot_q;
+  logic [LANE_FRAME_W-1:0] lane_slot_d;
+  logic [           N-1:0] cfg_slot_lane_q;
+  logic [           N-1:0] set_slot_lane_q;
+  logic [           N-1:0] read_slot_lane_q;
+  logic [           N-1:0] write_slot_lane_q;
+  logic                    update_slot_q;
+
+  assign cfg_slot_d  = (32'(cfg_slot_q) == CFG_FRAME - 1) ? '0 : cfg_slot_q + 1'b1;
+  assign lane_slot_d = (32'(lane_slot_q) == LANE_FRAME - 1) ? '0 : lane_slot_q + 1'b1;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cfg_slot_q  <= '0;
-      lane_slot_q <= '0;
+      cfg_slot_q    <= '0;
+      lane_slot_q   <= '0;
+      update_slot_q <= CFG_FRAME == 2;
+      for (int l = 0; l < N; l++) begin
+        cfg_slot_lane_q[l]   <= l == 0;
+        set_slot_lane_q[l]   <= (l + 2 * CFG_FRAME - 2) % CFG_FRAME == 0;
+        read_slot_lane_q[l]  <= l == 0;
+        write_slot_lane_q[l] <= 1'b0;
+      end
     end else begin
-      cfg_slot_q  <= (32'(cfg_slot_q) == CFG_FRAME - 1) ? '0 : cfg_slot_q + 1'b1;
-      lane_slot_q <= (32'(lane_slot_q) == LANE_FRAME - 1) ? '0 : lane_slot_q + 1'b1;
+      cfg_slot_q    <= cfg_slot_d;
+      lane_slot_q   <= lane_slot_d;
+      update_slot_q <= 32'(cfg_slot_d) == CFG_FRAME - 2;
+      for (int l = 0; l < N; l++) begin
+        cfg_slot_lane_q[l]   <= 32'(cfg_slot_d) == l;
+        set_slot_lane_q[l]   <= 32'(cfg_slot_d) == (l + 2 * CFG_FRAME - 2) % CFG_FRAME;
+        read_slot_lane_q[l]  <= 32'(lane_slot_d) == 2 * l;
+        write_slot_lane_q[l] <= 32'(lane_slot_d) == 2 * l + 1;
+      end
     end
   end
 
   // ---------------------------------------------------------------------------
   // Jobs, taken one cycle after their issue
   // ---------------------------------------------------------------------------
-  sn_ctx_job_t [N-1:0] job_q;
-  logic        [N-1:0] restore_ready;
+  sn_ctx_job_t [N-1:0]        job_q;
+  logic        [N-1:0][C-1:0] job_hit_q;
+  logic        [N-1:0]        restore_ready;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      job_q <= '0;
+      job_q     <= '0;
+      job_hit_q <= '0;
     end else begin
       for (int l = 0; l < N; l++) begin
+        for (int c = 0; c < C; c++) begin
+          job_hit_q[l][c] <= job_i[l].valid && (job_i[l].chan[CHAN_IDX_W-1:0] == CHAN_IDX_W'(c));
+        end
         job_q[l].valid       <= job_i[l].valid;
         job_q[l].chan        <= job_i[l].chan;
         job_q[l].gen         <= job_i[l].gen;
@@ -113,6 +144,12 @@ module sn_ctx
   sn_ctx_update_take_t                            update_take;
   logic                                           loop_stale;
   sn_ctx_chan_event_t                             release_ack;
+  logic                [      C-1:0]              release_hit;
+  logic                [      C-1:0]              host_hit;
+  logic                [      N-1:0][      C-1:0] restore_hit;
+  logic                [      N-1:0][      C-1:0] wb_hit;
+  logic                [      C-1:0]              done_hit_q;
+  logic                [      C-1:0]              update_hit_q;
   logic                [      C-1:0]              release_pending;
   logic                                           owner_change;
   logic                [        1:0]              soft_rise;
@@ -145,6 +182,12 @@ module sn_ctx
       .query_late_o     (query_late),
       .issue_i          (job_i),
       .take_i           (job_q),
+      .take_hit_i       (job_hit_q),
+      .restore_hit_i    (restore_hit),
+      .wb_hit_i         (wb_hit),
+      .done_hit_i       (done_hit_q),
+      .update_hit_i     (update_hit_q),
+      .host_hit_i       (host_hit),
       .take_o           (take),
       .cmd_read_i       (cmd_read),
       .recheck_i        (recheck),
@@ -156,6 +199,7 @@ module sn_ctx
       .loop_part_i      (loop_wr_q.part),
       .miss_i           (miss_i),
       .release_ack_i    (release_ack),
+      .release_hit_i    (release_hit),
       .release_pending_o(release_pending),
       .owner_change_o   (owner_change),
       .part_stop_o      (soft_rise),
@@ -236,10 +280,12 @@ module sn_ctx
       .trk_busy_i       (trk_busy_i),
       .dma_busy_i       (dma_busy_i),
       .op_o             (op),
+      .chan_hit_o       (host_hit),
       .query_chan_o     (query_chan),
       .query_epoch_o    (query_epoch),
       .query_late_i     (query_late),
       .release_ack_o    (release_ack),
+      .release_hit_o    (release_hit),
       .sched_ctl_o      (sched_ctl_o),
       .bank_req_o       (host_bank_req),
       .bank_gnt_i       (host_bank_gnt),
@@ -287,14 +333,15 @@ module sn_ctx
         .rst_ni         (rst_ni),
         .job_valid_i    (job_q[l].valid),
         .job_chan_i     (job_q[l].chan[CHAN_IDX_W-1:0]),
+        .job_hit_i      (job_hit_q[l]),
         .job_gen_i      (job_q[l].gen),
         .job_start_i    (job_q[l].epoch_start),
         .job_epoch_i    (job_q[l].epoch),
         .take_i         (take[l]),
         .job_ready_o    (restore_ready[l]),
-        .cfg_slot_i     (32'(cfg_slot_q) == l),
-        .set_slot_i     (32'(cfg_slot_q) == (l + 2 * CFG_FRAME - 2) % CFG_FRAME),
-        .lane_slot_i    (32'(lane_slot_q) == 2 * l),
+        .cfg_slot_i     (cfg_slot_lane_q[l]),
+        .set_slot_i     (set_slot_lane_q[l]),
+        .lane_slot_i    (read_slot_lane_q[l]),
         .cfg_req_o      (rs_cfg_req[l]),
         .cfg_we_o       (rs_cfg_we[l]),
         .cfg_addr_o     (rs_cfg_addr[l]),
@@ -312,6 +359,7 @@ module sn_ctx
         .update_rdata_i (update_rdata),
         .cmd_read_o     (cmd_read[l]),
         .recheck_o      (recheck[l]),
+        .hit_o          (restore_hit[l]),
         .restore_o      (restore_o[l]),
         .restore_ready_i(restore_ready_i[l])
     );
@@ -328,11 +376,12 @@ module sn_ctx
         .wb_ready_o  (wb_ready_o[l]),
         .beat_i      (wb_beat_i[l]),
         .beat_ready_o(wb_beat_ready_o[l]),
-        .lane_slot_i (32'(lane_slot_q) == 2 * l + 1),
+        .lane_slot_i (write_slot_lane_q[l]),
         .lane_req_o  (wb_lane_req[l]),
         .lane_addr_o (wb_lane_addr[l]),
         .lane_wdata_o(wb_lane_wdata[l]),
         .stale_o     (wb_stale[l]),
+        .hit_o       (wb_hit[l]),
         .done_o      (wb_lane_done[l])
     );
   end
@@ -464,19 +513,41 @@ module sn_ctx
   logic [  GEN_W-1:0] update_gen;
   sn_ctx_update_t     update_entry;
 
-  assign update_ready_o = 32'(cfg_slot_q) == CFG_FRAME - 2;
+  assign update_ready_o = update_slot_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      update_q <= '0;
+      update_q     <= '0;
+      update_hit_q <= '0;
     end else begin
       update_q       <= update_i;
       update_q.valid <= update_i.valid && update_ready_o;
+      for (int c = 0; c < C; c++) begin
+        update_hit_q[c] <= update_i.chan[CHAN_IDX_W-1:0] == CHAN_IDX_W'(c);
+      end
     end
   end
 
-  assign update_gen = gen[update_q.chan[CHAN_IDX_W-1:0]] -
-      GEN_W'(bump[update_q.chan[CHAN_IDX_W-1:0]]);
+  logic [GEN_W-1:0] update_gen_sel;
+  logic             update_bump_sel;
+  logic [GEN_W-1:0] loop_gen_sel;
+  logic             loop_bump_sel;
+  logic [  C-1:0]   loop_hit_q;
+
+  always_comb begin
+    update_gen_sel  = '0;
+    update_bump_sel = 1'b0;
+    loop_gen_sel    = '0;
+    loop_bump_sel   = 1'b0;
+    for (int c = 0; c < C; c++) begin
+      update_gen_sel  = update_gen_sel | (gen[c] & {GEN_W{update_hit_q[c]}});
+      update_bump_sel = update_bump_sel | (bump[c] & update_hit_q[c]);
+      loop_gen_sel    = loop_gen_sel | (gen[c] & {GEN_W{loop_hit_q[c]}});
+      loop_bump_sel   = loop_bump_sel | (bump[c] & loop_hit_q[c]);
+    end
+  end
+
+  assign update_gen = update_gen_sel - GEN_W'(update_bump_sel);
   assign update_stale = update_q.update.gen != update_gen;
   assign update_we    = update_q.valid && !update_stale;
 
@@ -578,15 +649,18 @@ module sn_ctx
     if (!rst_ni) begin
       loop_wr_q   <= '0;
       loop_read_q <= 1'b0;
+      loop_hit_q  <= '0;
     end else begin
       loop_wr_q       <= loop_req_i;
       loop_wr_q.valid <= loop_req_i.valid && loop_req_i.write && loop_ready_o;
       loop_read_q     <= loop_read;
+      for (int c = 0; c < C; c++) begin
+        loop_hit_q[c] <= loop_req_i.chan[CHAN_IDX_W-1:0] == CHAN_IDX_W'(c);
+      end
     end
   end
 
-  assign loop_gen = gen[loop_wr_q.chan[CHAN_IDX_W-1:0]] -
-      GEN_W'(bump[loop_wr_q.chan[CHAN_IDX_W-1:0]]);
+  assign loop_gen = loop_gen_sel - GEN_W'(loop_bump_sel);
   assign loop_stale = loop_wr_q.valid && (loop_wr_q.gen != loop_gen);
   assign loop_write = loop_wr_q.valid && !loop_stale;
   assign loop_addr  = loop_wr_q.valid ? {loop_wr_q.chan[CHAN_IDX_W-1:0], loop_wr_q.word} :
@@ -633,14 +707,36 @@ module sn_ctx
   // ---------------------------------------------------------------------------
   // Write-back done and scheduler events
   // ---------------------------------------------------------------------------
+  // The header of the lane that owns the next write slot is copied one clock
+  // ahead, because a write-back ends only in its lane's write slot and its
+  // header is held while it writes.
   sn_sched_wb_t done;
+  sn_sched_wb_t done_pre_q;
+  logic         done_valid;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_pre_q <= '0;
+      done_hit_q <= '0;
+    end else begin
+      for (int l = 0; l < N; l++) begin
+        if (read_slot_lane_q[l]) begin
+          done_pre_q <= wb_lane_done[l];
+          done_hit_q <= wb_hit[l];
+        end
+      end
+    end
+  end
 
   always_comb begin
-    done = '0;
+    done_valid = 1'b0;
     for (int l = 0; l < N; l++) begin
-      if (wb_lane_done[l].valid) begin
-        done = wb_lane_done[l];
-      end
+      done_valid = done_valid || wb_lane_done[l].valid;
+    end
+    done       = '0;
+    if (done_valid) begin
+      done       = done_pre_q;
+      done.valid = 1'b1;
     end
   end
 
@@ -683,25 +779,32 @@ module sn_ctx
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
-  logic [N-1:0] done_valid;
+  logic [N-1:0] done_lane;
   logic [N-1:0] cfg_bank_lane;
   logic [N-1:0] set_bank_lane;
   logic [N-1:0] lane_bank_lane;
 
   for (genvar l = 0; l < N; l++) begin : g_check
-    assign done_valid[l]     = wb_lane_done[l].valid;
+    assign done_lane[l]      = wb_lane_done[l].valid;
     assign cfg_bank_lane[l]  = rs_cfg_req[l] || rs_cmd_req[l] || rs_update_req[l];
     assign set_bank_lane[l]  = rs_set_req[l];
     assign lane_bank_lane[l] = rs_lane_req[l] || wb_lane_req[l];
     `SN_ASSERT(JobTakenWhenReady, job_i[l].valid |-> job_ready_o[l])
+    `SN_ASSERT(DoneFromSlotLane, wb_lane_done[l].valid |-> done == wb_lane_done[l])
+    `SN_ASSERT(DoneHitFromSlotLane, wb_lane_done[l].valid |-> done_hit_q == wb_hit[l])
   end
   `SN_ASSERT_HANDSHAKE(UpdateHeld, update_i.valid, update_ready_o, update_i)
-  `SN_ASSERT_ONEHOT0(OneWriteBackDone, done_valid)
+  `SN_ASSERT_ONEHOT0(OneWriteBackDone, done_lane)
   `SN_ASSERT_ONEHOT0(OneLaneOnConfigBanks, cfg_bank_lane)
   `SN_ASSERT_ONEHOT0(OneLaneOnSettingsBank, set_bank_lane)
   `SN_ASSERT(UpdateWriteInSharedSlot, update_we |-> !update_req)
   `SN_ASSERT(LoopWriteAlone, loop_wr_q.valid |-> !loop_read)
   `SN_ASSERT_ONEHOT0(OneLaneOnLaneBank, lane_bank_lane)
+  `SN_ASSERT(UpdateHitIsChannel,
+             update_q.valid |-> update_hit_q == (C'(1) << update_q.chan[CHAN_IDX_W-1:0]))
+  `SN_ASSERT(LoopHitIsChannel,
+             loop_wr_q.valid |-> loop_hit_q == (C'(1) << loop_wr_q.chan[CHAN_IDX_W-1:0]))
+  `SN_ASSERT(SlotFlagsFollowCount, update_ready_o == (32'(cfg_slot_q) == CFG_FRAME - 2))
   `SN_ASSERT(HostWaitsForLane, !(host_cfg_req && lane_cfg_use))
   `SN_COVER(StaleWriteBack, |wb_stale)
   `SN_COVER(UpdateDropped, update_q.valid && update_stale)

@@ -30,6 +30,7 @@ module sn_ctx_admit
     input  logic                                              op_valid_i,
     input  sn_ctx_op_e                                        op_kind_i,
     input  logic               [      CHAN_W-1:0]             op_chan_i,
+    input  logic               [NUM_CHANNELS-1:0]             op_hit_i,
     input  logic                                              chan_running_i,
     input  logic               [      SIDX_W-1:0]             start_i,
     input  logic               [NUM_CHANNELS-1:0]             release_pending_i,
@@ -38,6 +39,7 @@ module sn_ctx_admit
     input  logic               [NUM_CHANNELS-1:0][SLOT_W-1:0] slot_i,
     input  logic               [NUM_CHANNELS-1:0]             part_vec_i,
     output sn_ctx_chan_event_t                                release_ack_o,
+    output logic               [NUM_CHANNELS-1:0]             release_hit_o,
     output sn_sched_ctl_t                                     sched_ctl_o
 );
 
@@ -103,7 +105,15 @@ module sn_ctx_admit
   logic [CHAN_IDX_W-1:0] release_chan;
   logic [LANE_IDX_W-1:0] release_lane;
   logic [BAND_IDX_W-1:0] release_band;
-  logic [CHAN_IDX_W-1:0] op_chan;
+  logic [         C-1:0] release_hit;
+  logic [    LANE_W-1:0] release_lane_field;
+  logic [    BAND_W-1:0] release_band_field;
+  logic [    SLOT_W-1:0] release_slot;
+  logic                  release_part;
+  logic [    LANE_W-1:0] op_lane_field;
+  logic [    BAND_W-1:0] op_band_field;
+  logic [    SLOT_W-1:0] op_slot;
+  logic                  op_part;
   logic [LANE_IDX_W-1:0] op_lane;
   logic [BAND_IDX_W-1:0] op_band;
 
@@ -118,11 +128,35 @@ module sn_ctx_admit
     end
   end
 
-  assign release_lane = lane_i[release_chan][LANE_IDX_W-1:0];
-  assign release_band = band_i[release_chan][BAND_IDX_W-1:0];
-  assign op_chan      = op_chan_i[CHAN_IDX_W-1:0];
-  assign op_lane      = lane_i[op_chan][LANE_IDX_W-1:0];
-  assign op_band      = band_i[op_chan][BAND_IDX_W-1:0];
+  // Lowest pending channel as a one-hot, and the fields of both channels by
+  // AND-OR selects
+  assign release_hit = release_pending_i & ~(release_pending_i - C'(1));
+
+  always_comb begin
+    release_lane_field = '0;
+    release_band_field = '0;
+    release_slot       = '0;
+    release_part       = 1'b0;
+    op_lane_field      = '0;
+    op_band_field      = '0;
+    op_slot            = '0;
+    op_part            = 1'b0;
+    for (int c = 0; c < C; c++) begin
+      release_lane_field = release_lane_field | (lane_i[c] & {LANE_W{release_hit[c]}});
+      release_band_field = release_band_field | (band_i[c] & {BAND_W{release_hit[c]}});
+      release_slot       = release_slot | (slot_i[c] & {SLOT_W{release_hit[c]}});
+      release_part       = release_part | (part_vec_i[c] & release_hit[c]);
+      op_lane_field      = op_lane_field | (lane_i[c] & {LANE_W{op_hit_i[c]}});
+      op_band_field      = op_band_field | (band_i[c] & {BAND_W{op_hit_i[c]}});
+      op_slot            = op_slot | (slot_i[c] & {SLOT_W{op_hit_i[c]}});
+      op_part            = op_part | (part_vec_i[c] & op_hit_i[c]);
+    end
+  end
+
+  assign release_lane = release_lane_field[LANE_IDX_W-1:0];
+  assign release_band = release_band_field[BAND_IDX_W-1:0];
+  assign op_lane      = op_lane_field[LANE_IDX_W-1:0];
+  assign op_band      = op_band_field[BAND_IDX_W-1:0];
 
   // ---------------------------------------------------------------------------
   // Slot table changes
@@ -134,12 +168,13 @@ module sn_ctx_admit
     load_d        = load_q;
     slot_used_d   = slot_used_q;
     release_ack_o = '0;
+    release_hit_o = '0;
     if (op_valid_i) begin
-      ctl_d.lane  = (op_kind_i == OP_ALLOC) ? lane_field_i : lane_i[op_chan];
-      ctl_d.slot  = (op_kind_i == OP_ALLOC) ? alloc_slot_o : slot_i[op_chan];
+      ctl_d.lane  = (op_kind_i == OP_ALLOC) ? lane_field_i : op_lane_field;
+      ctl_d.slot  = (op_kind_i == OP_ALLOC) ? alloc_slot_o : op_slot;
       ctl_d.chan  = op_chan_i;
       ctl_d.part  = part_i;
-      ctl_d.band  = (op_kind_i == OP_ALLOC) ? band_field_i : band_i[op_chan];
+      ctl_d.band  = (op_kind_i == OP_ALLOC) ? band_field_i : op_band_field;
       ctl_d.start = start_i;
       case (op_kind_i)
         OP_ALLOC: begin
@@ -159,25 +194,25 @@ module sn_ctx_admit
         OP_FREE: begin
           ctl_d.valid = 1'b1;
           ctl_d.op = SCHED_OP_FREE;
-          load_d[op_lane][part_vec_i[op_chan]] = load_q[op_lane][part_vec_i[op_chan]] -
-              LOAD_W'(load_cost(op_band));
-          slot_used_d[op_lane][slot_i[op_chan]] = 1'b0;
+          load_d[op_lane][op_part] = load_q[op_lane][op_part] - LOAD_W'(load_cost(op_band));
+          slot_used_d[op_lane][op_slot] = 1'b0;
         end
         default: ;
       endcase
     end else if (release_valid) begin
       ctl_d.valid = 1'b1;
       ctl_d.op = SCHED_OP_FREE;
-      ctl_d.lane = lane_i[release_chan];
-      ctl_d.slot = slot_i[release_chan];
+      ctl_d.lane = release_lane_field;
+      ctl_d.slot = release_slot;
       ctl_d.chan[CHAN_IDX_W-1:0] = release_chan;
-      ctl_d.part = sn_part_e'(part_vec_i[release_chan]);
-      ctl_d.band = band_i[release_chan];
-      load_d[release_lane][part_vec_i[release_chan]] =
-          load_q[release_lane][part_vec_i[release_chan]] - LOAD_W'(load_cost(release_band));
-      slot_used_d[release_lane][slot_i[release_chan]] = 1'b0;
+      ctl_d.part = sn_part_e'(release_part);
+      ctl_d.band = release_band_field;
+      load_d[release_lane][release_part] =
+          load_q[release_lane][release_part] - LOAD_W'(load_cost(release_band));
+      slot_used_d[release_lane][release_slot] = 1'b0;
       release_ack_o.valid = 1'b1;
       release_ack_o.chan[CHAN_IDX_W-1:0] = release_chan;
+      release_hit_o = release_hit;
     end
   end
 
@@ -197,6 +232,8 @@ module sn_ctx_admit
   // Assertions
   // ---------------------------------------------------------------------------
   `SN_ASSERT(OpOnlyWhenReleased, op_valid_i |-> !release_valid)
+  `SN_ASSERT(OpHitIsChannel, op_valid_i |-> op_hit_i == (C'(1) << op_chan_i[CHAN_IDX_W-1:0]))
+  `SN_ASSERT(ReleaseHitIsLowest, release_valid |-> release_hit == (C'(1) << release_chan))
   for (genvar l = 0; l < NUM_LANES; l++) begin : g_load
     `SN_ASSERT(LoadWithinLimit, 32'(load_q[l][0]) + 32'(load_q[l][1]) <= LANE_LOAD_LIMIT)
   end

@@ -25,6 +25,12 @@ module sn_ctx_chan
     input  sn_job_t             [   NUM_LANES-1:0]              issue_i,
     // verilator lint_on UNUSEDSIGNAL
     input  sn_ctx_job_t         [   NUM_LANES-1:0]              take_i,
+    input  logic                [   NUM_LANES-1:0][NUM_CHANNELS-1:0] take_hit_i,
+    input  logic                [   NUM_LANES-1:0][NUM_CHANNELS-1:0] restore_hit_i,
+    input  logic                [   NUM_LANES-1:0][NUM_CHANNELS-1:0] wb_hit_i,
+    input  logic                [NUM_CHANNELS-1:0]              done_hit_i,
+    input  logic                [NUM_CHANNELS-1:0]              update_hit_i,
+    input  logic                [NUM_CHANNELS-1:0]              host_hit_i,
     output sn_ctx_take_t        [   NUM_LANES-1:0]              take_o,
     input  sn_ctx_chan_event_t  [   NUM_LANES-1:0]              cmd_read_i,
     input  sn_ctx_recheck_t     [   NUM_LANES-1:0]              recheck_i,
@@ -36,6 +42,7 @@ module sn_ctx_chan
     input  sn_part_e                                            loop_part_i,
     input  sn_sched_miss_t      [   NUM_LANES-1:0]              miss_i,
     input  sn_ctx_chan_event_t                                  release_ack_i,
+    input  logic                [NUM_CHANNELS-1:0]              release_hit_i,
     output logic                [NUM_CHANNELS-1:0]              release_pending_o,
     output logic                                                owner_change_o,
     output logic                [             1:0]              part_stop_o,
@@ -124,7 +131,6 @@ module sn_ctx_chan
   // Jobs are taken one cycle after their issue. A commit is late for a job
   // issued in its own cycle or the one before, which has not reached the
   // started epoch yet. Such a job starts the epoch after the started one.
-  logic [CHAN_IDX_W-1:0] query_index;
   logic [   EPOCH_W-1:0] query_started;
   logic [   EPOCH_W-1:0] query_distance;
   logic [   EPOCH_W-1:0] query_next_distance;
@@ -134,11 +140,20 @@ module sn_ctx_chan
   logic                  query_taking;
   logic                  query_issued;
 
-  assign query_index         = query_chan_i[CHAN_IDX_W-1:0];
-  assign query_started       = started_epoch_q[query_index];
+  logic                  query_started_flag;
+
+  always_comb begin
+    query_started      = '0;
+    query_started_flag = 1'b0;
+    for (int c = 0; c < C; c++) begin
+      query_started      = query_started | (started_epoch_q[c] & {EPOCH_W{host_hit_i[c]}});
+      query_started_flag = query_started_flag | (started_q[c] & host_hit_i[c]);
+    end
+  end
+
   assign query_distance      = query_epoch_i - query_started;
-  assign query_next_distance = started_q[query_index] ? (query_distance - 1'b1) : query_epoch_i;
-  assign query_started_late  = started_q[query_index] &&
+  assign query_next_distance = query_started_flag ? (query_distance - 1'b1) : query_epoch_i;
+  assign query_started_late  = query_started_flag &&
       (query_distance[EPOCH_W-1] || (query_distance == '0));
   assign query_next_late = query_next_distance[EPOCH_W-1] || (query_next_distance == '0);
   assign query_next_zero = query_next_distance == '0;
@@ -160,22 +175,48 @@ module sn_ctx_chan
 
   // Restore takes
   for (genvar l = 0; l < NUM_LANES; l++) begin : g_take
-    logic [CHAN_IDX_W-1:0] index;
-    assign index = take_i[l].chan[CHAN_IDX_W-1:0];
-    assign take_o[l].claim = take_i[l].epoch_start && (cmd_state_q[index] == CMD_PENDING) &&
-        cmd_next_q[index];
-    assign take_o[l].recheck = take_i[l].epoch_start && (cmd_state_q[index] == CMD_PENDING) &&
-        !cmd_next_q[index];
-    assign take_o[l].null_entry = null_q[index][take_i[l].epoch[0]];
-    assign take_o[l].inject_mode = take_i[l].epoch_start && inject_q[index];
+    logic pending;
+    logic next;
+    logic null_entry;
+    logic inject;
+
+    always_comb begin
+      pending    = 1'b0;
+      next       = 1'b0;
+      null_entry = 1'b0;
+      inject     = 1'b0;
+      for (int c = 0; c < C; c++) begin
+        pending    = pending | (take_hit_i[l][c] & (cmd_state_q[c] == CMD_PENDING));
+        next       = next | (take_hit_i[l][c] & cmd_next_q[c]);
+        null_entry = null_entry | (take_hit_i[l][c] & null_q[c][take_i[l].epoch[0]]);
+        inject     = inject | (take_hit_i[l][c] & inject_q[c]);
+      end
+    end
+
+    assign take_o[l].claim       = take_i[l].epoch_start && pending && next;
+    assign take_o[l].recheck     = take_i[l].epoch_start && pending && !next;
+    assign take_o[l].null_entry  = null_entry;
+    assign take_o[l].inject_mode = take_i[l].epoch_start && inject;
   end
 
   // Write-back of a job that restarts the epoch it already started
-  logic [CHAN_IDX_W-1:0] wb_index;
+  logic [EPOCH_W-1:0] done_started_epoch;
+  logic               done_started;
+  logic               done_part;
 
-  assign wb_index = wb_done_i.chan[CHAN_IDX_W-1:0];
+  always_comb begin
+    done_started_epoch = '0;
+    done_started       = 1'b0;
+    done_part          = 1'b0;
+    for (int c = 0; c < C; c++) begin
+      done_started_epoch = done_started_epoch | (started_epoch_q[c] & {EPOCH_W{done_hit_i[c]}});
+      done_started       = done_started | (started_q[c] & done_hit_i[c]);
+      done_part          = done_part | (part_q[c] & done_hit_i[c]);
+    end
+  end
+
   assign wb_epoch_start_o = wb_done_i.epoch_start &&
-      !(started_q[wb_index] && (started_epoch_q[wb_index] == wb_done_i.epoch));
+      !(done_started && (done_started_epoch == wb_done_i.epoch));
 
   // ---------------------------------------------------------------------------
   // Next state
@@ -200,21 +241,36 @@ module sn_ctx_chan
 
   assign op_kind = op_i.op;
 
+  // Deadline misses only raise flags and counts, so they are registered
+  // first, and the channel decode is taken from the port.
+  logic [N-1:0][C-1:0] miss_hit_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      miss_hit_q <= '0;
+    end else begin
+      for (int l = 0; l < N; l++) begin
+        for (int c = 0; c < C; c++) begin
+          miss_hit_q[l][c] <= miss_i[l].valid && (miss_i[l].chan[CHAN_IDX_W-1:0] == CHAN_IDX_W'(c));
+        end
+      end
+    end
+  end
+
   for (genvar c = 0; c < C; c++) begin : g_decode
     for (genvar l = 0; l < N; l++) begin : g_lane
-      assign take_hit[l][c]  = take_i[l].valid && (take_i[l].chan[CHAN_IDX_W-1:0] == c);
-      assign start_hit[l][c] = take_hit[l][c] && take_i[l].epoch_start;
-      assign read_hit[l][c]  = cmd_read_i[l].valid && (cmd_read_i[l].chan[CHAN_IDX_W-1:0] == c);
-      assign recheck_hit[l][c] = recheck_i[l].valid &&
-          (recheck_i[l].chan[CHAN_IDX_W-1:0] == c);
-      assign stale_hit[l][c] = wb_stale_i[l].valid && (wb_stale_i[l].chan[CHAN_IDX_W-1:0] == c);
-      assign miss_hit[l][c]  = miss_i[l].valid && (miss_i[l].chan[CHAN_IDX_W-1:0] == c);
+      assign take_hit[l][c]    = take_hit_i[l][c];
+      assign start_hit[l][c]   = take_hit_i[l][c] && take_i[l].epoch_start;
+      assign read_hit[l][c]    = cmd_read_i[l].valid && restore_hit_i[l][c];
+      assign recheck_hit[l][c] = recheck_i[l].valid && restore_hit_i[l][c];
+      assign stale_hit[l][c]   = wb_stale_i[l].valid && wb_hit_i[l][c];
+      assign miss_hit[l][c]    = miss_hit_q[l][c];
     end
-    assign update_hit[c]       = update_i.valid && (update_i.chan[CHAN_IDX_W-1:0] == c);
+    assign update_hit[c]       = update_i.valid && update_hit_i[c];
     assign update_stale_hit[c] = update_hit[c] && update_i.stale && (part_q[c] == update_i.part);
-    assign wb_hit[c]           = wb_done_i.valid && !wb_done_i.dropped && (wb_index == c);
-    assign op_hit[c]           = op_i.valid && (op_i.chan[CHAN_IDX_W-1:0] == c);
-    assign ack_hit[c]          = release_ack_i.valid && (release_ack_i.chan[CHAN_IDX_W-1:0] == c);
+    assign wb_hit[c]           = wb_done_i.valid && !wb_done_i.dropped && done_hit_i[c];
+    assign op_hit[c]           = op_i.valid && host_hit_i[c];
+    assign ack_hit[c]          = release_ack_i.valid && release_hit_i[c];
   end
 
   // ---------------------------------------------------------------------------
@@ -496,6 +552,23 @@ module sn_ctx_chan
   logic       [1:0][31:0] miss_count_q;
   sn_events_t [1:0]       events_q;
 
+  logic [NUM_LANES-1:0] stale_part;
+  logic [NUM_LANES-1:0] miss_part;
+  logic [NUM_LANES-1:0] miss_valid;
+
+  always_comb begin
+    stale_part = '0;
+    miss_part  = '0;
+    miss_valid = '0;
+    for (int l = 0; l < NUM_LANES; l++) begin
+      for (int c = 0; c < C; c++) begin
+        stale_part[l] = stale_part[l] | (job_part_q[c] & wb_hit_i[l][c]);
+        miss_part[l]  = miss_part[l] | (part_q[c] & miss_hit_q[l][c]);
+        miss_valid[l] = miss_valid[l] | miss_hit_q[l][c];
+      end
+    end
+  end
+
   function automatic logic [31:0] saturating_add(input logic [31:0] count, input logic [3:0] add);
     logic [32:0] sum;
     sum = {1'b0, count} + 33'(add);
@@ -509,10 +582,10 @@ module sn_ctx_chan
     overrun_event = '0;
     for (int l = 0; l < NUM_LANES; l++) begin
       if (wb_stale_i[l].valid) begin
-        stale_add[job_part_q[wb_stale_i[l].chan[CHAN_IDX_W-1:0]]] += 4'd1;
+        stale_add[stale_part[l]] += 4'd1;
       end
-      if (miss_i[l].valid) begin
-        miss_add[part_q[miss_i[l].chan[CHAN_IDX_W-1:0]]] += 4'd1;
+      if (miss_valid[l]) begin
+        miss_add[miss_part[l]] += 4'd1;
       end
     end
     if (update_i.valid && update_i.stale) begin
@@ -525,7 +598,7 @@ module sn_ctx_chan
       late_add[op_i.part] = 1'b1;
     end
     if (wb_done_i.valid && !wb_done_i.dropped && wb_done_i.overrun) begin
-      overrun_event[part_q[wb_index]] = 1'b1;
+      overrun_event[done_part] = 1'b1;
     end
   end
 
@@ -617,6 +690,12 @@ module sn_ctx_chan
                take_i[l].valid && take_i[l].epoch_start |->
                take_i[l].epoch == (started_q[take_i[l].chan[CHAN_IDX_W-1:0]] ?
                started_epoch_q[take_i[l].chan[CHAN_IDX_W-1:0]] + 1'b1 : '0))
+    `SN_ASSERT(TakeHitIsJob,
+               take_hit_i[l] == (take_i[l].valid ? (C'(1) << take_i[l].chan[CHAN_IDX_W-1:0]) : '0))
+    `SN_ASSERT(ReadHitIsChannel,
+               cmd_read_i[l].valid |-> restore_hit_i[l] == (C'(1) << cmd_read_i[l].chan[CHAN_IDX_W-1:0]))
+    `SN_ASSERT(StaleHitIsChannel,
+               wb_stale_i[l].valid |-> wb_hit_i[l] == (C'(1) << wb_stale_i[l].chan[CHAN_IDX_W-1:0]))
     `SN_ASSERT(
         ReadOnlyClaimed,
         cmd_read_i[l].valid |-> cmd_state_q[cmd_read_i[l].chan[CHAN_IDX_W-1:0]] == CMD_CLAIMED)
@@ -632,6 +711,14 @@ module sn_ctx_chan
                ))
     `SN_ASSERT(OwnerChangeFrees, $past(owner_change[c]) |-> state_q[c] == CHAN_FREE)
   end
+  `SN_ASSERT(DoneHitIsChannel,
+             wb_done_i.valid |-> done_hit_i == (C'(1) << wb_done_i.chan[CHAN_IDX_W-1:0]))
+  `SN_ASSERT(UpdateHitIsChannel,
+             update_i.valid |-> update_hit_i == (C'(1) << update_i.chan[CHAN_IDX_W-1:0]))
+  `SN_ASSERT(OpHitIsChannel, op_i.valid |-> host_hit_i == (C'(1) << op_i.chan[CHAN_IDX_W-1:0]))
+  `SN_ASSERT(QueryHitIsChannel, host_hit_i == (C'(1) << query_chan_i[CHAN_IDX_W-1:0]))
+  `SN_ASSERT(AckHitIsChannel,
+             release_ack_i.valid |-> release_hit_i == (C'(1) << release_ack_i.chan[CHAN_IDX_W-1:0]))
   `SN_ASSERT(
       CommitOnlyIdle,
       op_i.valid && (op_i.op == OP_COMMIT) |-> cmd_state_q[op_i.chan[CHAN_IDX_W-1:0]] == CMD_NONE)

@@ -46,10 +46,12 @@ module sn_ctx_host
     input  logic               [NUM_CHANNELS-1:0]              trk_busy_i,
     input  logic               [NUM_CHANNELS-1:0]              dma_busy_i,
     output sn_ctx_op_t                                         op_o,
+    output logic               [NUM_CHANNELS-1:0]              chan_hit_o,
     output logic               [      CHAN_W-1:0]              query_chan_o,
     output logic               [     EPOCH_W-1:0]              query_epoch_o,
     input  logic                                               query_late_i,
     output sn_ctx_chan_event_t                                 release_ack_o,
+    output logic               [NUM_CHANNELS-1:0]              release_hit_o,
     output sn_sched_ctl_t                                      sched_ctl_o,
 
     // Bank accesses, granted in the shared slots
@@ -149,12 +151,80 @@ module sn_ctx_host
   sn_part_e                        part;
   logic                            blocked;
 
-  assign chan_state = state_i[chan];
-  assign part       = req_q.part;
-  assign owner_ok   = lock_cfg_i.chan_assigned[chan] && (lock_cfg_i.chan_owner[chan] == part);
-  assign inflight   = busy_i[chan] || trk_busy_i[chan] || dma_busy_i[chan];
-  assign chan_band  = band_i[chan][BAND_IDX_W-1:0];
-  assign blocked    = owner_change_i || (|soft_rise_i) || (|release_pending_i);
+  // Reads of the channel arrays are AND-OR selects by the registered one-hot
+  // of the request's channel, so no channel bit drives a whole mux tree.
+  logic [        C-1:0] hit_q;
+  logic [          1:0] view_state;
+  logic                 view_assigned;
+  logic                 view_owner;
+  logic                 view_busy;
+  logic                 view_trk_busy;
+  logic                 view_dma_busy;
+  logic [   BAND_W-1:0] view_band;
+  logic [   LANE_W-1:0] view_lane;
+  logic [          1:0] view_cmd_state;
+  logic                 view_started;
+  logic [          1:0] view_present;
+  logic [          1:0] view_null;
+  logic                 view_closed;
+  logic [    GEN_W-1:0] view_gen;
+  logic [  EPOCH_W-1:0] view_epoch;
+  logic [  FLAGS_W-1:0] view_flags;
+  logic                 view_result_valid;
+  logic                 view_target_valid;
+  logic [        C-1:0] result_valid_q;
+  logic [        C-1:0] target_valid_q;
+  sn_cmd_state_e        chan_cmd_state;
+
+  always_comb begin
+    view_state        = '0;
+    view_assigned     = 1'b0;
+    view_owner        = 1'b0;
+    view_busy         = 1'b0;
+    view_trk_busy     = 1'b0;
+    view_dma_busy     = 1'b0;
+    view_band         = '0;
+    view_lane         = '0;
+    view_cmd_state    = '0;
+    view_started      = 1'b0;
+    view_present      = '0;
+    view_null         = '0;
+    view_closed       = 1'b0;
+    view_gen          = '0;
+    view_epoch        = '0;
+    view_flags        = '0;
+    view_result_valid = 1'b0;
+    view_target_valid = 1'b0;
+    for (int c = 0; c < C; c++) begin
+      view_state        = view_state | (state_i[c] & {2{hit_q[c]}});
+      view_assigned     = view_assigned | (lock_cfg_i.chan_assigned[c] & hit_q[c]);
+      view_owner        = view_owner | (lock_cfg_i.chan_owner[c] & hit_q[c]);
+      view_busy         = view_busy | (busy_i[c] & hit_q[c]);
+      view_trk_busy     = view_trk_busy | (trk_busy_i[c] & hit_q[c]);
+      view_dma_busy     = view_dma_busy | (dma_busy_i[c] & hit_q[c]);
+      view_band         = view_band | (band_i[c] & {BAND_W{hit_q[c]}});
+      view_lane         = view_lane | (lane_i[c] & {LANE_W{hit_q[c]}});
+      view_cmd_state    = view_cmd_state | (cmd_state_i[c] & {2{hit_q[c]}});
+      view_started      = view_started | (started_i[c] & hit_q[c]);
+      view_present      = view_present | (present_i[c] & {2{hit_q[c]}});
+      view_null         = view_null | (null_i[c] & {2{hit_q[c]}});
+      view_closed       = view_closed | (closed_i[c] & hit_q[c]);
+      view_gen          = view_gen | (gen_i[c] & {GEN_W{hit_q[c]}});
+      view_epoch        = view_epoch | (started_epoch_i[c] & {EPOCH_W{hit_q[c]}});
+      view_flags        = view_flags | (flags_i[c] & {FLAGS_W{hit_q[c]}});
+      view_result_valid = view_result_valid | (result_valid_q[c] & hit_q[c]);
+      view_target_valid = view_target_valid | (target_valid_q[c] & hit_q[c]);
+    end
+  end
+
+  assign chan_state     = sn_chan_state_e'(view_state);
+  assign chan_cmd_state = sn_cmd_state_e'(view_cmd_state);
+  assign part           = req_q.part;
+  assign owner_ok       = view_assigned && (view_owner == part);
+  assign inflight       = view_busy || view_trk_busy || view_dma_busy;
+  assign chan_band      = view_band[BAND_IDX_W-1:0];
+  assign blocked        = owner_change_i || (|soft_rise_i) || (|release_pending_i);
+  assign chan_hit_o     = hit_q;
 
   // ---------------------------------------------------------------------------
   // Admission, lane loads and slot tables
@@ -242,7 +312,7 @@ module sn_ctx_host
   logic       commit_precheck_ok;
 
   assign start_precheck_ok = (chan_state == CHAN_STOPPED) && !inflight && owner_ok;
-  assign commit_precheck_ok = (chan_state != CHAN_FREE) && (cmd_state_i[chan] == CMD_NONE) &&
+  assign commit_precheck_ok = (chan_state != CHAN_FREE) && (chan_cmd_state == CMD_NONE) &&
       owner_ok;
   assign done_reads = (beat_q == 4'(CHAN_CFG_BEATS)) && !capture_q;
 
@@ -284,16 +354,16 @@ module sn_ctx_host
     end else if (is_cfg) begin
       if ((chan_state == CHAN_FREE) || ((chan_state == CHAN_RUNNING) && !is_set)) begin
         result = RESULT_STATE;
-      end else if (is_set && ((cmd_state_i[chan] == CMD_CLAIMED) ||
-                              ((chan_state == CHAN_RUNNING) && (cmd_state_i[chan] != CMD_NONE)))) begin
+      end else if (is_set && ((chan_cmd_state == CMD_CLAIMED) ||
+                              ((chan_state == CHAN_RUNNING) && (chan_cmd_state != CMD_NONE)))) begin
         result = RESULT_PENDING;
       end
     end else if (is_cmd) begin
       if (chan_state == CHAN_FREE) result = RESULT_STATE;
-      else if (cmd_state_i[chan] != CMD_NONE) result = RESULT_PENDING;
+      else if (chan_cmd_state != CMD_NONE) result = RESULT_PENDING;
     end else if (is_commit) begin
       if (chan_state == CHAN_FREE) result = RESULT_STATE;
-      else if (cmd_state_i[chan] != CMD_NONE) result = RESULT_PENDING;
+      else if (chan_cmd_state != CMD_NONE) result = RESULT_PENDING;
       else if (query_late_i) result = RESULT_LATE;
       else if (staged_rate_set && !sn_cs_rate_ok(staged_rate_q)) result = RESULT_RATE;
       else if (cs_status_q != CS_STATUS_OK) result = RESULT_CODE;
@@ -572,8 +642,6 @@ module sn_ctx_host
   // ---------------------------------------------------------------------------
   localparam int unsigned RESULT_W = 3 + CHAN_REG_W + 8;
 
-  logic [       C-1:0] result_valid_q;
-  logic [       C-1:0] target_valid_q;
   logic [RESULT_W-1:0] result_rdata;
   logic [         2:0] result_check;
 
@@ -606,23 +674,23 @@ module sn_ctx_host
         REG_STATUS: begin
           rdata[1:0]   = chan_state;
           rdata[2]     = (chan_state != CHAN_RUNNING) && inflight;
-          rdata[3]     = busy_i[chan];
-          rdata[4]     = trk_busy_i[chan];
-          rdata[5]     = dma_busy_i[chan];
-          rdata[6]     = cmd_state_i[chan] == CMD_PENDING;
-          rdata[7]     = cmd_state_i[chan] == CMD_CLAIMED;
-          rdata[8]     = started_i[chan];
-          rdata[10:9]  = present_i[chan];
-          rdata[12:11] = null_i[chan];
-          rdata[13]    = closed_i[chan];
-          rdata[17:16] = lane_i[chan];
-          rdata[21:20] = band_i[chan];
+          rdata[3]     = view_busy;
+          rdata[4]     = view_trk_busy;
+          rdata[5]     = view_dma_busy;
+          rdata[6]     = chan_cmd_state == CMD_PENDING;
+          rdata[7]     = chan_cmd_state == CMD_CLAIMED;
+          rdata[8]     = view_started;
+          rdata[10:9]  = view_present;
+          rdata[12:11] = view_null;
+          rdata[13]    = view_closed;
+          rdata[17:16] = view_lane;
+          rdata[21:20] = view_band;
         end
-        REG_RESULT:      rdata = result_valid_q[chan] ? 32'(result_rdata) : '0;
-        REG_GEN:         rdata = 32'(gen_i[chan]);
-        REG_EPOCH:       rdata = started_epoch_i[chan];
-        REG_CMD_EPOCH:   rdata = target_valid_q[chan] ? access_data_q : '0;
-        REG_FLAGS:       rdata = 32'(flags_i[chan]);
+        REG_RESULT:      rdata = view_result_valid ? 32'(result_rdata) : '0;
+        REG_GEN:         rdata = 32'(view_gen);
+        REG_EPOCH:       rdata = view_epoch;
+        REG_CMD_EPOCH:   rdata = view_target_valid ? access_data_q : '0;
+        REG_FLAGS:       rdata = 32'(view_flags);
         REG_STALE_COUNT: rdata = stale_count_i[part];
         REG_LATE_COUNT:  rdata = late_count_i[part];
         REG_MISS_COUNT:  rdata = miss_count_i[part];
@@ -681,6 +749,7 @@ module sn_ctx_host
       .op_valid_i       (op_o.valid),
       .op_kind_i        (op_o.op),
       .op_chan_i        (op_o.chan),
+      .op_hit_i         (hit_q),
       .chan_running_i   (chan_state == CHAN_RUNNING),
       .start_i          (start_sample),
       .release_pending_i(release_pending_i),
@@ -689,6 +758,7 @@ module sn_ctx_host
       .slot_i           (slot_i),
       .part_vec_i       (part_i),
       .release_ack_o    (release_ack_o),
+      .release_hit_o    (release_hit_o),
       .sched_ctl_o      (sched_ctl_o)
   );
 
@@ -699,6 +769,7 @@ module sn_ctx_host
     if (!rst_ni) begin
       state_q     <= HOST_IDLE;
       req_q       <= '0;
+      hit_q       <= C'(1);
       beat_q      <= '0;
       rsp_valid_q <= 1'b0;
       rsp_error_q <= 1'b0;
@@ -709,6 +780,9 @@ module sn_ctx_host
       beat_q  <= beat_d;
       if (accept) begin
         req_q <= chan_req_i;
+        for (int c = 0; c < C; c++) begin
+          hit_q[c] <= chan_req_i.chan[CHAN_IDX_W-1:0] == CHAN_IDX_W'(c);
+        end
       end
 
       // Response one cycle after the effect
@@ -760,11 +834,13 @@ module sn_ctx_host
       result_valid_q <= '0;
       target_valid_q <= '0;
     end else begin
-      if (result_write) begin
-        result_valid_q[chan] <= 1'b1;
-      end
-      if (cmd_req_o && cmd_we_o && (state_q == HOST_EFFECT)) begin
-        target_valid_q[chan] <= 1'b1;
+      for (int c = 0; c < C; c++) begin
+        if (result_write && hit_q[c]) begin
+          result_valid_q[c] <= 1'b1;
+        end
+        if (cmd_req_o && cmd_we_o && (state_q == HOST_EFFECT) && hit_q[c]) begin
+          target_valid_q[c] <= 1'b1;
+        end
       end
     end
   end
@@ -774,9 +850,20 @@ module sn_ctx_host
   assign chan_rsp_o.error = rsp_error_q;
   assign chan_rsp_o.rdata = rsp_rdata_q;
 
-  for (genvar p = 0; p < 2; p++) begin : g_idle
-    assign soft_reset_idle_o[p] = !soft_rise_i[p] && !(!idle && (req_q.part == sn_part_e'(p)));
+  // Registered, because it leaves the unit for the register pages
+  logic [1:0] soft_reset_idle_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      soft_reset_idle_q <= '1;
+    end else begin
+      for (int p = 0; p < 2; p++) begin
+        soft_reset_idle_q[p] <= !soft_rise_i[p] && !(!idle && (req_q.part == sn_part_e'(p)));
+      end
+    end
   end
+
+  assign soft_reset_idle_o = soft_reset_idle_q;
 
   // ---------------------------------------------------------------------------
   // Assertions

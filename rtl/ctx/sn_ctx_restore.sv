@@ -13,6 +13,7 @@ module sn_ctx_restore
     input  logic                                   rst_ni,
     input  logic                                   job_valid_i,
     input  logic               [   CHAN_IDX_W-1:0] job_chan_i,
+    input  logic               [ NUM_CHANNELS-1:0] job_hit_i,
     input  logic               [        GEN_W-1:0] job_gen_i,
     input  logic                                   job_start_i,
     input  logic               [      EPOCH_W-1:0] job_epoch_i,
@@ -38,6 +39,7 @@ module sn_ctx_restore
     input  logic               [     UPDATE_W-1:0] update_rdata_i,
     output sn_ctx_chan_event_t                     cmd_read_o,
     output sn_ctx_recheck_t                        recheck_o,
+    output logic               [ NUM_CHANNELS-1:0] hit_o,
     output sn_ctx_beat_t                           restore_o,
     input  logic                                   restore_ready_i
 );
@@ -64,6 +66,8 @@ module sn_ctx_restore
   logic                          epoch_start_q;
   logic         [   EPOCH_W-1:0] epoch_q;
   sn_ctx_take_t                  take_q;
+  logic         [NUM_CHANNELS-1:0] hit_q;
+  logic         [LANE_ADDR_W-1:0]  base_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -72,14 +76,20 @@ module sn_ctx_restore
       epoch_start_q <= 1'b0;
       epoch_q       <= '0;
       take_q        <= '0;
+      hit_q         <= '0;
+      base_q        <= '0;
     end else if (job_valid_i) begin
       chan_q        <= job_chan_i;
       gen_q         <= job_gen_i;
       epoch_start_q <= job_start_i;
       epoch_q       <= job_epoch_i;
       take_q        <= take_i;
+      hit_q         <= job_hit_i;
+      base_q        <= LANE_ADDR_W'(job_chan_i * LANE_CTX_BEATS);
     end
   end
+
+  assign hit_o = hit_q;
 
   // ---------------------------------------------------------------------------
   // Reads in the lane's slots
@@ -111,7 +121,7 @@ module sn_ctx_restore
   assign cfg_we_o = set_write;
   assign cfg_addr_o = {chan_q, (phase_q == PHASE_SET) ? {2'b00, beat_q[1]} : beat_q[2:0]};
   assign lane_req_o = issue && (phase_q == PHASE_LANE);
-  assign lane_addr_o = LANE_ADDR_W'(chan_q * LANE_CTX_BEATS) + LANE_ADDR_W'(beat_q);
+  assign lane_addr_o = base_q + LANE_ADDR_W'(beat_q);
   assign cmd_req_o = issue && (phase_q == PHASE_CMD) && (take_q.claim || take_q.recheck);
   assign cmd_addr_o = chan_q;
   assign update_req_o = issue && (phase_q == PHASE_CMD) && epoch_start_q && !take_q.null_entry;
@@ -267,6 +277,7 @@ module sn_ctx_restore
   // Assertions
   // ---------------------------------------------------------------------------
   `SN_ASSERT_HANDSHAKE(RestoreHeld, restore_o.valid, restore_ready_i, restore_o)
+  `SN_ASSERT(HitIsJob, job_valid_i |-> job_hit_i[job_chan_i])
   `SN_ASSERT(JobOnlyWhenIdle, job_valid_i |-> job_ready_o)
   `SN_ASSERT(QueueBounded, 32'(count_q) <= DEPTH)
   `SN_ASSERT(NoPushWhenFull, push |-> (32'(count_q) - 32'(pop)) < DEPTH)

@@ -25,6 +25,7 @@ module sn_ctx_wb
     output logic               [ LANE_ADDR_W-1:0]            lane_addr_o,
     output logic               [  CTX_BEAT_W-1:0]            lane_wdata_o,
     output sn_ctx_chan_event_t                               stale_o,
+    output logic               [NUM_CHANNELS-1:0]            hit_o,
     output sn_sched_wb_t                                     done_o
 );
 
@@ -45,14 +46,28 @@ module sn_ctx_wb
   logic               take_header;
   logic [  GEN_W-1:0] taken_gen;
   logic               stale;
+  logic [NUM_CHANNELS-1:0] hit_q;
+  logic [LANE_ADDR_W-1:0] base_q;
+  logic [  GEN_W-1:0] gen_sel;
+  logic               bump_sel;
 
   assign wb_ready_o    = !active_q;
   assign take_header   = wb_i.valid && wb_ready_o;
 
   // Generation check in the cycle after the take, against the generation of
   // the take cycle. No beat is written before then.
-  assign taken_gen = gen_i[chan_q[CHAN_IDX_W-1:0]] - GEN_W'(bump_i[chan_q[CHAN_IDX_W-1:0]]);
+  always_comb begin
+    gen_sel  = '0;
+    bump_sel = 1'b0;
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      gen_sel  = gen_sel | (gen_i[c] & {GEN_W{hit_q[c]}});
+      bump_sel = bump_sel | (bump_i[c] & hit_q[c]);
+    end
+  end
+
+  assign taken_gen = gen_sel - GEN_W'(bump_sel);
   assign stale     = gen_q != taken_gen;
+  assign hit_o     = hit_q;
 
   assign stale_o.valid = check_q && stale;
   assign stale_o.chan  = chan_q;
@@ -74,8 +89,7 @@ module sn_ctx_wb
   assign last_write = write_beat && (written_q == 3'(LANE_CTX_BEATS - 1));
 
   assign lane_req_o = write_beat && !stale_q;
-  assign lane_addr_o  = LANE_ADDR_W'(chan_q[CHAN_IDX_W-1:0] * LANE_CTX_BEATS) +
-      LANE_ADDR_W'(written_q);
+  assign lane_addr_o  = base_q + LANE_ADDR_W'(written_q);
   assign lane_wdata_o = hold_data_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -94,6 +108,8 @@ module sn_ctx_wb
       hold_q             <= 1'b0;
       taken_q            <= '0;
       written_q          <= '0;
+      hit_q              <= '0;
+      base_q             <= '0;
     end else begin
       if (take_header) begin
         active_q           <= 1'b1;
@@ -107,6 +123,10 @@ module sn_ctx_wb
         tick_q             <= tick_i;
         taken_q            <= '0;
         written_q          <= '0;
+        base_q             <= LANE_ADDR_W'(wb_i.chan[CHAN_IDX_W-1:0] * LANE_CTX_BEATS);
+        for (int c = 0; c < NUM_CHANNELS; c++) begin
+          hit_q[c] <= wb_i.chan[CHAN_IDX_W-1:0] == CHAN_IDX_W'(c);
+        end
       end
       check_q <= take_header;
       if (check_q) begin
@@ -157,6 +177,8 @@ module sn_ctx_wb
   `SN_ASSERT(BeatIsLane, take_beat |-> beat_i.kind == BEAT_LANE)
   `SN_ASSERT(BeatInOrder, take_beat |-> beat_i.index == 4'(taken_q))
   `SN_ASSERT_KNOWN(HeaderValidKnown, wb_i.valid)
+  `SN_ASSERT_ONEHOT0(OneChannelHit, hit_q)
+  `SN_ASSERT(HitIsChannel, active_q |-> hit_q[chan_q[CHAN_IDX_W-1:0]])
   `SN_ASSERT(HeaderFromOwnLane, wb_i.valid |-> 32'(wb_i.lane) == LANE)
 
 endmodule

@@ -303,6 +303,47 @@
   endtask
 
   // ---------------------------------------------------------------------------
+  // Deadline misses counted by partition: A's tracking is held this time
+  // ---------------------------------------------------------------------------
+  task automatic test_miss_count();
+    int chans[$];
+    int stale;
+    int late;
+    int misses;
+    trk_latency = MS / 3;
+    dma_latency = 2000;
+    watchdog    = 64'd2_000_000;
+    set_lane(0, 2, 400, 400);
+    idle(2);
+    for (int i = 0; i < 50; i++) begin
+      int c;
+      c = (i < 25) ? i : C / 2 + (i - 25);
+      chans.push_back(c);
+      alloc(c, 0, 0);
+      configure(c, 0);
+    end
+    foreach (chans[i]) start_soon(chans[i], 1'b1, 256 + 40 * i);
+    miss_watch_from = tick + MS / 2;
+
+    // Partition A's tracking stops for 2 ms
+    wait_until(tick + 2 * MS + MS / 2);
+    trk_hold_until[0] = tick + 2 * MS;
+    wait_until(tick + 4 * MS);
+    $display("deadline misses seen: A %0d, B %0d", misses_seen[0], misses_seen[1]);
+
+    check(misses_seen[0] > 0, "partition A never fell behind, so the hold did not bite");
+    check(expected_miss[0] > 0, "the model counted no miss of partition A");
+    check(misses_seen[1] == 0, $sformatf("partition B missed %0d deadlines", misses_seen[1]));
+    check(expected_miss[1] == 0, $sformatf("partition B model counted %0d misses",
+                                           expected_miss[1]));
+    counters(0, 0, stale, late, misses);
+    check(misses == expected_miss[0], $sformatf("MISS_COUNT of partition A %0d, model %0d",
+                                                misses, expected_miss[0]));
+    counters(1, C / 2, stale, late, misses);
+    check(misses == 0, $sformatf("MISS_COUNT of partition B reads %0d", misses));
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Commits on every cycle around an epoch-start restore
   // ---------------------------------------------------------------------------
   task automatic test_commit_race();
@@ -1152,6 +1193,7 @@
       "start_null":   test_start_null();
       "hold":         test_hold();
       "resume":       test_resume();
+      "miss_count":   test_miss_count();
       "commit_race":  test_commit_race();
       "start_checks": test_start_checks();
       "free_realloc": test_free_realloc();
