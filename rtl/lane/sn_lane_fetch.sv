@@ -25,7 +25,11 @@ module sn_lane_fetch
     input  logic                            word_pop_i
 );
 
+  `SN_STATIC_ASSERT(g_depth, DEPTH >= 2)
+
   localparam int unsigned JOBS = 2;
+  localparam int unsigned QUEUE = DEPTH - 1;
+  localparam int unsigned QPTR_W = (QUEUE > 1) ? $clog2(QUEUE) : 1;
   localparam int unsigned FILL_W = $clog2(DEPTH + 1);
   localparam int unsigned LAST_OFFSET = JOB_MAX_SAMPLES - 1;
 
@@ -41,12 +45,12 @@ module sn_lane_fetch
   // ---------------------------------------------------------------------------
   fetch_job_t [  JOBS-1:0] jobs_q;
   logic       [  JOBS-1:0] jobs_valid_q;
-  fetch_job_t              head;
-  logic                    head_valid;
+  fetch_job_t              job;
+  logic                    job_valid;
   logic       [SIDX_W-1:0] push_last_sample;
 
-  assign head             = jobs_q[0];
-  assign head_valid       = jobs_valid_q[0];
+  assign job              = jobs_q[0];
+  assign job_valid        = jobs_valid_q[0];
   assign push_last_sample = push_start_i + SIDX_W'(LAST_OFFSET);
 
   // Only the word index of the job's last sample is needed
@@ -57,83 +61,111 @@ module sn_lane_fetch
   // ---------------------------------------------------------------------------
   // Outstanding read
   // ---------------------------------------------------------------------------
+  // The band is held one-hot, so the response select is an AND-OR of each band
+  // with no decode between the band register and its few hundred loads.
   logic                              out_valid_q;
-  logic            [     BAND_W-1:0] out_band_q;
+  logic            [  NUM_BANDS-1:0] out_band_q;
   logic            [RING_WIDX_W-1:0] out_word_q;
   logic            [      TAG_W-1:0] out_tag_q;
   logic                              out_drop_q;
-  sn_ring_rd_rsp_t                   rsp;
+  logic            [  NUM_BANDS-1:0] band_hit;
+  logic            [  NUM_BANDS-1:0] issue_band;
   logic                              rsp_hit;
   logic                              rsp_faulty;
-
-  assign rsp        = ring_rsp_i[out_band_q];
-  assign rsp_hit    = out_valid_q && rsp.valid && (rsp.word == out_word_q);
-  assign rsp_faulty = rsp.overrun || rsp.error;
+  sn_lane_word_t                     arriving;
 
   always_comb begin
+    issue_band = '0;
+    band_hit   = '0;
+    rsp_faulty = 1'b0;
+    arriving   = '0;
     for (int unsigned b = 0; b < NUM_BANDS; b++) begin
-      ring_req_o[b].valid = out_valid_q && (out_band_q == BAND_W'(b));
+      issue_band[b]       = (job.band == BAND_W'(b));
+      ring_req_o[b].valid = out_valid_q && out_band_q[b];
       ring_req_o[b].word  = out_word_q;
+      band_hit[b]         = out_band_q[b] && ring_rsp_i[b].valid &&
+          (ring_rsp_i[b].word == out_word_q);
+      rsp_faulty = rsp_faulty || (out_band_q[b] && (ring_rsp_i[b].overrun ||
+          ring_rsp_i[b].error));
+      arriving.blank = arriving.blank | (ring_rsp_i[b].blank & {RING_BLANK_W{out_band_q[b]}});
+      arriving.data = arriving.data | (ring_rsp_i[b].data & {RING_WORD_W{out_band_q[b]}});
     end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Word buffer, oldest word always in entry 0
-  // ---------------------------------------------------------------------------
-  sn_lane_word_t [ DEPTH-1:0] buffer_q;
-  sn_lane_word_t              arriving;
-  logic          [FILL_W-1:0] count_q;
-  logic          [FILL_W-1:0] kept;
-  logic                       store;
-  logic                       pop;
-  logic                       issue;
-  logic                       head_kill;
-  logic                       head_done;
-  logic                       in_flight;
-  logic                       head_faulty;
-
-  assign store = rsp_hit && !out_drop_q;
-  assign pop = word_pop_i && (count_q != '0);
-  assign kept = count_q - FILL_W'(pop);
-  assign in_flight = out_valid_q && !rsp_hit;
-  assign head_kill = kill_i && head_valid && (head.tag == kill_tag_i);
-  assign head_faulty = rsp_hit && rsp_faulty && !out_drop_q && head_valid &&
-      (out_tag_q == head.tag);
-  assign issue       = head_valid && !head_kill && !head_faulty && (!out_valid_q || rsp_hit) &&
-      (32'(count_q) + 32'(in_flight) + 32'(store) - 32'(pop) < DEPTH);
-  assign head_done = head_kill || head_faulty || (issue && (head.next == head.last));
-
-  always_comb begin
-    arriving        = '0;
     arriving.tag    = out_tag_q;
     arriving.faulty = rsp_faulty;
     arriving.word   = out_word_q;
-    arriving.blank  = rsp.blank;
-    arriving.data   = rsp.data;
   end
+
+  assign rsp_hit = out_valid_q && (band_hit != '0);
+
+  // ---------------------------------------------------------------------------
+  // Word buffer: arrival register, queue and head
+  // ---------------------------------------------------------------------------
+  // A word spends one clock in the arrival register before it joins the queue or
+  // the head, so no ring response reaches the wide write enables.
+  sn_lane_word_t                            arrive_q;
+  logic                                     arrive_valid_q;
+  sn_lane_word_t [QUEUE-1:0]                queue_q;
+  logic          [ QPTR_W-1:0]              write_ptr_q;
+  logic          [ QPTR_W-1:0]              read_ptr_q;
+  logic          [ FILL_W-1:0]              queued_q;
+  sn_lane_word_t                            head_q;
+  logic                                     head_valid_q;
+
+  logic                                     store;
+  logic                                     head_take;
+  logic                                     from_queue;
+  logic                                     from_arrival;
+  logic                                     enqueue;
+  logic                                     in_flight;
+  logic          [ FILL_W-1:0]              held;
+  logic                                     issue;
+  logic                                     job_kill;
+  logic                                     job_faulty;
+  logic                                     job_done;
+
+  assign store        = rsp_hit && !out_drop_q;
+  assign head_take    = !head_valid_q || word_pop_i;
+  assign from_queue   = head_take && (queued_q != '0);
+  assign from_arrival = head_take && (queued_q == '0) && arrive_valid_q;
+  assign enqueue      = arrive_valid_q && !from_arrival;
+  assign in_flight    = out_valid_q && !rsp_hit;
+  assign held         = FILL_W'(head_valid_q) + queued_q + FILL_W'(arrive_valid_q);
+
+  // A pop frees its place one clock late for the next read, which keeps the
+  // correlator's pop off the issue path. The ring serves one word per frame
+  // and the buffer holds DEPTH words, so the late clock costs no rate.
+  assign issue = job_valid && !job_kill && !job_faulty && (!out_valid_q || rsp_hit) &&
+      (32'(held) + 32'(in_flight) + 32'(store) < DEPTH);
+  assign job_kill = kill_i && job_valid && (job.tag == kill_tag_i);
+  assign job_faulty = store && rsp_faulty && job_valid && (out_tag_q == job.tag);
+  assign job_done = job_kill || job_faulty || (issue && (job.next == job.last));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      jobs_q       <= '0;
-      jobs_valid_q <= '0;
-      out_valid_q  <= 1'b0;
-      out_band_q   <= '0;
-      out_word_q   <= '0;
-      out_tag_q    <= '0;
-      out_drop_q   <= 1'b0;
-      count_q      <= '0;
+      jobs_q         <= '0;
+      jobs_valid_q   <= '0;
+      out_valid_q    <= 1'b0;
+      out_band_q     <= '0;
+      out_word_q     <= '0;
+      out_tag_q      <= '0;
+      out_drop_q     <= 1'b0;
+      arrive_valid_q <= 1'b0;
+      write_ptr_q    <= '0;
+      read_ptr_q     <= '0;
+      queued_q       <= '0;
+      head_valid_q   <= 1'b0;
     end else begin
-      // Queue of jobs still to read
-      if (issue && !head_done) begin
-        jobs_q[0].next <= head.next + RING_WIDX_W'(1);
+      // Jobs still to read
+      if (issue && !job_done) begin
+        jobs_q[0].next <= job.next + RING_WIDX_W'(1);
       end
-      if (head_done) begin
+      if (job_done) begin
         jobs_q[0]       <= jobs_q[1];
         jobs_valid_q[0] <= jobs_valid_q[1];
         jobs_valid_q[1] <= 1'b0;
       end
       if (push_i) begin
-        if (!jobs_valid_q[0] || (head_done && !jobs_valid_q[1])) begin
+        if (!jobs_valid_q[0] || (job_done && !jobs_valid_q[1])) begin
           jobs_q[0].tag   <= push_tag_i;
           jobs_q[0].band  <= push_band_i;
           jobs_q[0].next  <= push_start_i[SIDX_W-1:SIDX_W-RING_WIDX_W];
@@ -157,39 +189,56 @@ module sn_lane_fetch
       end
       if (issue) begin
         out_valid_q <= 1'b1;
-        out_band_q  <= head.band;
-        out_word_q  <= head.next;
-        out_tag_q   <= head.tag;
+        out_band_q  <= issue_band;
+        out_word_q  <= job.next;
+        out_tag_q   <= job.tag;
         out_drop_q  <= 1'b0;
       end
 
-      count_q <= kept + FILL_W'(store);
-    end
-  end
-
-  // Word payload needs no reset, count_q qualifies it
-  always_ff @(posedge clk_i) begin
-    for (int unsigned i = 0; i < DEPTH; i++) begin
-      if (store && (kept == FILL_W'(i))) begin
-        buffer_q[i] <= arriving;
-      end else if (pop && (i + 1 < DEPTH)) begin
-        buffer_q[i] <= buffer_q[(i+1)%DEPTH];
+      // Buffer occupancy
+      arrive_valid_q <= store;
+      if (enqueue) begin
+        write_ptr_q <= (32'(write_ptr_q) == QUEUE - 1) ? '0 : write_ptr_q + QPTR_W'(1);
+      end
+      if (from_queue) begin
+        read_ptr_q <= (32'(read_ptr_q) == QUEUE - 1) ? '0 : read_ptr_q + QPTR_W'(1);
+      end
+      queued_q <= queued_q + FILL_W'(enqueue) - FILL_W'(from_queue);
+      if (head_take) begin
+        head_valid_q <= from_queue || from_arrival;
       end
     end
   end
 
-  assign word_valid_o = (count_q != '0);
-  assign word_o       = buffer_q[0];
+  // Word payloads need no reset, the valid flags and the fill qualify them.
+  // The arrival register loads every clock.
+  always_ff @(posedge clk_i) begin
+    arrive_q <= arriving;
+    if (enqueue) begin
+      queue_q[write_ptr_q] <= arrive_q;
+    end
+    if (from_queue) begin
+      head_q <= queue_q[read_ptr_q];
+    end else if (from_arrival) begin
+      head_q <= arrive_q;
+    end
+  end
+
+  assign word_valid_o = head_valid_q;
+  assign word_o       = head_q;
 
   // ---------------------------------------------------------------------------
   // Checks
   // ---------------------------------------------------------------------------
-  `SN_ASSERT(a_queue_not_full, push_i |-> !jobs_valid_q[1] || head_done)
-  `SN_ASSERT(a_buffer_no_overflow, store |-> (32'(count_q) - 32'(pop) < DEPTH))
+  `SN_ASSERT(a_queue_not_full, push_i |-> !jobs_valid_q[1] || job_done)
+  `SN_ASSERT(a_buffer_no_overflow, enqueue |-> (32'(queued_q) < QUEUE) || from_queue)
+  `SN_ASSERT(a_buffer_bound, 32'(held) + 32'(out_valid_q) <= DEPTH)
   `SN_ASSERT(a_pop_only_valid, word_pop_i |-> word_valid_o)
+  `SN_ASSERT_ONEHOT0(a_band_onehot, out_band_q)
+  `SN_ASSERT(a_request_band, out_valid_q |-> out_band_q != '0)
   `SN_ASSERT(a_request_held, out_valid_q && !rsp_hit |=> out_valid_q && $stable(out_word_q)
                              && $stable(out_band_q))
-  `SN_ASSERT_KNOWN(a_count_known, count_q)
+  `SN_ASSERT_KNOWN(a_fill_known, queued_q)
   `SN_ASSERT_KNOWN(a_request_known, out_valid_q)
 
 endmodule

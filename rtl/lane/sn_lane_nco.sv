@@ -102,7 +102,19 @@ module sn_lane_nco
   // ---------------------------------------------------------------------------
   // Block issue, one per clock into the phase stage
   // ---------------------------------------------------------------------------
-  logic a_free;
+  logic              a_free;
+  logic              may_end_q;
+  logic              may_end;
+
+  // Issue-stage copies of the mask stage's arming flag and period counters
+  logic                 armed_q;
+  logic [PERIODS_W-1:0] dump_count_q;
+  logic [    SEC_W-1:0] sec_index_q;
+  logic                 armed_d;
+  logic                 seen;
+  logic                 wrap_seen;
+  logic                 sec_edge;
+  logic                 dump;
   logic [SIDX_W-1:0] expected_block_q;
 
   // Sample index of the next block of the job, for the order check
@@ -116,9 +128,12 @@ module sn_lane_nco
     end
   end
 
-  assign a_free = !blk_a_q.valid || fire;
-  assign issue_phantom = running && phantom_q && cs_ready_i && a_free && !(fire && end_here);
-  assign issue = running && !phantom_q && word_own && cs_ready_i && a_free && !(fire && end_here);
+  // The end decision of a block is taken at its issue, so that the mask stage's
+  // decision stays off the wide issue enable. A block that does not end the job
+  // always moves on in the next clock.
+  assign a_free = !blk_a_q.valid || !may_end_q;
+  assign issue_phantom = running && phantom_q && cs_ready_i && a_free;
+  assign issue = running && !phantom_q && word_own && cs_ready_i && a_free;
   assign word_pop_o = (issue && block_last_in_word) || (word_stale && !issue);
 
   // Phases of one block from the registered bases
@@ -165,9 +180,35 @@ module sn_lane_nco
     blk_a_d.target_high_ok   = ((period - chip_q) < CODE_CHIP_W'(32));
     blk_a_d.target_high      = 6'(period - chip_q);
 
+    // End decision of the block, the same as the mask stage will take, from the
+    // issue stage's own copies of the arming flag and the period counters
+    wrap_seen = 1'b0;
+    seen      = armed_q;
+    for (int unsigned k = 0; k < LANE_BLOCK; k++) begin
+      logic [5:0] chip;
+      logic [5:0] prev_chip;
+      logic       unheld;
+      chip      = blk_a_d.prompt[k][CODE_X_W-1:CODE_X_W-6];
+      prev_chip = (k == 0) ? blk_a_d.prompt_prev_chip : blk_a_d.prompt[k-1][CODE_X_W-1:CODE_X_W-6];
+      unheld    = blk_a_d.in_job[k] && !blk_a_d.held[k];
+      if (unheld && seen && (chip != prev_chip) &&
+          ((blk_a_d.target_low_ok && (chip == blk_a_d.target_low)) ||
+           (blk_a_d.target_high_ok && (chip == blk_a_d.target_high)))) begin
+        wrap_seen = 1'b1;
+      end
+      seen = seen || unheld;
+    end
+    armed_d = seen;
+    sec_edge = wrap_seen && ((act_q.cfg.sec_length <= SEC_W'(1)) ||
+        ({1'b0, sec_index_q} + (SEC_W + 1)'(1) >= {1'b0, act_q.cfg.sec_length}));
+    dump = wrap_seen && (({1'b0, dump_count_q} + (PERIODS_W + 1)'(1) >=
+        {1'b0, act_q.cfg.dump_periods}) || (act_q.cfg.sec_align && sec_edge));
+    may_end = phantom_q ? (act_q.kind != KIND_RUN) :
+        (dump || word_i.faulty || block_last_limit);
+
     // Advance so the earliest tap of the next block starts in window chip 0
-    advance                  = blk_a_d.end_advance[LANE_BLOCK];
-    blk_a_d.advance          = phantom_q ? act_q.pre_advance : advance;
+    advance         = blk_a_d.end_advance[LANE_BLOCK];
+    blk_a_d.advance = phantom_q ? act_q.pre_advance : advance;
   end
 
   assign chip_sum = {1'b0, chip_q} + (CODE_CHIP_W + 1)'(advance);
@@ -208,7 +249,10 @@ module sn_lane_nco
   // ---------------------------------------------------------------------------
   // Sequencer and bases
   // ---------------------------------------------------------------------------
-  logic [3:0] start_offset;
+  logic [            3:0] start_offset;
+  logic [   CODE_X_W-1:0] start_code_step_q;
+  logic [CARR_STEP_W-1:0] start_carr_step_q;
+  logic [   CODE_X_W-1:0] start_x_q;
 
   assign start_offset = act_q.start[3:0];
   assign start_activate = next_valid_i && ((state_q == SEQ_IDLE) ||
@@ -230,20 +274,27 @@ module sn_lane_nco
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q       <= SEQ_IDLE;
-      act_q         <= '0;
-      last_sample_q <= '0;
-      end_wait_q    <= '0;
-      phantom_q     <= 1'b0;
-      block_q       <= '0;
-      first_q       <= 1'b0;
-      code_step_q   <= '0;
-      carr_step_q   <= '0;
-      carr_base_q   <= '0;
-      code_x_q      <= '0;
-      hold_q        <= '0;
-      chip_q        <= '0;
-      blk_a_q       <= '0;
+      state_q           <= SEQ_IDLE;
+      act_q             <= '0;
+      last_sample_q     <= '0;
+      end_wait_q        <= '0;
+      phantom_q         <= 1'b0;
+      block_q           <= '0;
+      first_q           <= 1'b0;
+      code_step_q       <= '0;
+      carr_step_q       <= '0;
+      carr_base_q       <= '0;
+      code_x_q          <= '0;
+      hold_q            <= '0;
+      chip_q            <= '0;
+      start_code_step_q <= '0;
+      start_carr_step_q <= '0;
+      start_x_q         <= '0;
+      blk_a_q           <= '0;
+      may_end_q         <= 1'b0;
+      armed_q           <= 1'b0;
+      dump_count_q      <= '0;
+      sec_index_q       <= '0;
     end else begin
       // The last block of a job meets its window three clocks after its end, and the
       // engine's window stays valid up to the clock of the start
@@ -280,17 +331,21 @@ module sn_lane_nco
         last_sample_q <= next_i.start + SIDX_W'(LAST_OFFSET);
       end
 
-      // Step tables from the job's rates
+      // Step tables from the job's rates, with the steps to the job's first sample
+      // taken out here so that the bases need one adder each
       if (state_q == SEQ_FILL_TABLES) begin
-        code_step_q <= code_table;
-        carr_step_q <= carr_table;
+        code_step_q       <= code_table;
+        carr_step_q       <= carr_table;
+        start_code_step_q <= code_table[start_offset];
+        start_carr_step_q <= carr_table[start_offset];
+        start_x_q         <= act_q.code_x - act_q.hold;
       end
 
       // Bases of the job's first block, which starts before b by the offset
       if (state_q == SEQ_FILL_BASE) begin
-        carr_base_q <= act_q.ctx.carr_phase - CARR_W'(signed'(carr_step_q[start_offset]));
-        code_x_q    <= act_q.code_x - act_q.hold - code_step_q[start_offset];
-        hold_q      <= (act_q.hold == '0) ? '0 : act_q.hold + code_step_q[start_offset];
+        carr_base_q <= act_q.ctx.carr_phase - CARR_W'(signed'(start_carr_step_q));
+        code_x_q    <= start_x_q - start_code_step_q;
+        hold_q      <= (act_q.hold == '0) ? '0 : act_q.hold + start_code_step_q;
         chip_q      <= act_q.ctx.chip;
         block_q     <= act_q.start[6:4];
         first_q     <= 1'b1;
@@ -312,8 +367,21 @@ module sn_lane_nco
             CODE_CHIP_W'(chip_sum - {1'b0, period}) : CODE_CHIP_W'(chip_sum);
       end
 
+      if (state_q == SEQ_FILL_TABLES) begin
+        armed_q      <= !act_q.epoch_begin;
+        dump_count_q <= act_q.ctx.dump_count;
+        sec_index_q  <= act_q.ctx.sec_index;
+      end else if (issue) begin
+        armed_q <= armed_d;
+        if (wrap_seen) begin
+          dump_count_q <= dump ? '0 : dump_count_q + PERIODS_W'(1);
+          sec_index_q  <= sec_edge ? '0 : sec_index_q + SEC_W'(1);
+        end
+      end
+
       if (issue || issue_phantom) begin
-        blk_a_q <= blk_a_d;
+        blk_a_q   <= blk_a_d;
+        may_end_q <= may_end;
       end else if (fire) begin
         blk_a_q.valid <= 1'b0;
       end
@@ -326,6 +394,8 @@ module sn_lane_nco
   `SN_ASSERT(a_blocks_in_order, issue |-> (block_start == expected_block_q))
   `SN_ASSERT(a_start_after_window, cs_start_o |-> !blk_a_q.valid && (state_q != SEQ_RUN))
   `SN_ASSERT(a_issue_ready, (issue || issue_phantom) |-> cs_ready_i)
+  `SN_ASSERT(a_end_decided, blk_a_q.valid |-> (end_here == may_end_q))
+  `SN_ASSERT(a_issue_after_fire, (issue || issue_phantom) && blk_a_q.valid |-> fire)
   `SN_ASSERT_KNOWN(a_state_known, state_q)
 
 endmodule
