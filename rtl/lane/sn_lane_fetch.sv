@@ -116,7 +116,6 @@ module sn_lane_fetch
   logic                                     from_queue;
   logic                                     from_arrival;
   logic                                     enqueue;
-  logic                                     in_flight;
   logic          [ FILL_W-1:0]              held;
   logic                                     issue;
   logic                                     job_kill;
@@ -128,16 +127,16 @@ module sn_lane_fetch
   assign from_queue   = head_take && (queued_q != '0);
   assign from_arrival = head_take && (queued_q == '0) && arrive_valid_q;
   assign enqueue      = arrive_valid_q && !from_arrival;
-  assign in_flight    = out_valid_q && !rsp_hit;
   assign held         = FILL_W'(head_valid_q) + queued_q + FILL_W'(arrive_valid_q);
 
-  // A pop frees its place one clock late for the next read, which keeps the
-  // correlator's pop off the issue path. The ring serves one word per frame
-  // and the buffer holds DEPTH words, so the late clock costs no rate.
-  assign issue = job_valid && !job_kill && !job_faulty && (!out_valid_q || rsp_hit) &&
-      (32'(held) + 32'(in_flight) + 32'(store) < DEPTH);
+  // The next read issues in the clock after the response, and a faulty word
+  // stops its job from the arrival register, so no ring response reaches the
+  // job queue. The response comes two clocks after the slot, so the request is
+  // still in time for the next frame. A pop frees its place one clock late,
+  // which keeps the correlator's pop off the issue path as well.
+  assign issue = job_valid && !job_kill && !job_faulty && !out_valid_q && (32'(held) < DEPTH);
   assign job_kill = kill_i && job_valid && (job.tag == kill_tag_i);
-  assign job_faulty = store && rsp_faulty && job_valid && (out_tag_q == job.tag);
+  assign job_faulty = arrive_valid_q && arrive_q.faulty && job_valid && (arrive_q.tag == job.tag);
   assign job_done = job_kill || job_faulty || (issue && (job.next == job.last));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -137,8 +137,11 @@ module sn_lane_nco
   assign word_pop_o = (issue && block_last_in_word) || (word_stale && !issue);
 
   // Phases of one block from the registered bases
-  logic [ADVANCE_W-1:0] advance;
-  logic [CODE_CHIP_W:0] chip_sum;
+  logic [  ADVANCE_W-1:0] advance;
+  logic [CODE_CHIP_W-1:0] chip_to_period;
+  logic [CODE_CHIP_W-1:0] chip_over;
+  logic                   chip_wraps;
+  logic [CODE_CHIP_W-1:0] chip_next;
 
   always_comb begin
     blk_a_d = '0;
@@ -177,8 +180,8 @@ module sn_lane_nco
     blk_a_d.chip             = chip_q;
     blk_a_d.target_low_ok    = (chip_q < CODE_CHIP_W'(32));
     blk_a_d.target_low       = 6'(-chip_q);
-    blk_a_d.target_high_ok   = ((period - chip_q) < CODE_CHIP_W'(32));
-    blk_a_d.target_high      = 6'(period - chip_q);
+    blk_a_d.target_high_ok   = (chip_to_period < CODE_CHIP_W'(32));
+    blk_a_d.target_high      = 6'(chip_to_period);
 
     // End decision of the block, the same as the mask stage will take, from the
     // issue stage's own copies of the arming flag and the period counters
@@ -211,7 +214,15 @@ module sn_lane_nco
     blk_a_d.advance = phantom_q ? act_q.pre_advance : advance;
   end
 
-  assign chip_sum = {1'b0, chip_q} + (CODE_CHIP_W + 1)'(advance);
+  // Chip count of the next block. Both sums start from registers while the
+  // advance settles, and the wrap compares the advance with the chips left in
+  // the period, so the advance meets only a short add and a select.
+  assign chip_to_period = period - chip_q;
+  assign chip_over      = chip_q - period;
+  assign chip_wraps     = (chip_q >= period) ||
+      ((chip_to_period[CODE_CHIP_W-1:ADVANCE_W] == '0) &&
+       (chip_to_period[ADVANCE_W-1:0] <= advance));
+  assign chip_next      = (chip_wraps ? chip_over : chip_q) + CODE_CHIP_W'(advance);
 
   // ---------------------------------------------------------------------------
   // Step tables
@@ -253,6 +264,37 @@ module sn_lane_nco
   logic [   CODE_X_W-1:0] start_code_step_q;
   logic [CARR_STEP_W-1:0] start_carr_step_q;
   logic [   CODE_X_W-1:0] start_x_q;
+  logic [   CODE_X_W-1:0] start_code_step;
+  logic [CARR_STEP_W-1:0] start_carr_step;
+
+  // Step to the job's first sample, the rate times the start offset, as two
+  // carry-save levels and one adder. This is shallower than a table entry
+  // behind its select. Sums wrap at the width, like the table's.
+  `SN_STATIC_ASSERT(g_step_width, CARR_STEP_W <= CODE_X_W)
+
+  function automatic logic [CODE_X_W-1:0] times_offset(input logic [CODE_X_W-1:0] rate,
+                                                       input logic [3:0] offset);
+    logic [CODE_X_W-1:0] term_0;
+    logic [CODE_X_W-1:0] term_1;
+    logic [CODE_X_W-1:0] term_2;
+    logic [CODE_X_W-1:0] term_3;
+    logic [CODE_X_W-1:0] sum_a;
+    logic [CODE_X_W-1:0] carry_a;
+    logic [CODE_X_W-1:0] sum_b;
+    logic [CODE_X_W-1:0] carry_b;
+    term_0  = offset[0] ? rate : '0;
+    term_1  = offset[1] ? (rate << 1) : '0;
+    term_2  = offset[2] ? (rate << 2) : '0;
+    term_3  = offset[3] ? (rate << 3) : '0;
+    sum_a   = term_0 ^ term_1 ^ term_2;
+    carry_a = ((term_0 & term_1) | (term_0 & term_2) | (term_1 & term_2)) << 1;
+    sum_b   = sum_a ^ carry_a ^ term_3;
+    carry_b = ((sum_a & carry_a) | (sum_a & term_3) | (carry_a & term_3)) << 1;
+    return sum_b + carry_b;
+  endfunction
+
+  assign start_code_step = times_offset(code_rate, start_offset);
+  assign start_carr_step = CARR_STEP_W'(times_offset(CODE_X_W'(carr_rate), start_offset));
 
   assign start_offset = act_q.start[3:0];
   assign start_activate = next_valid_i && ((state_q == SEQ_IDLE) ||
@@ -336,8 +378,8 @@ module sn_lane_nco
       if (state_q == SEQ_FILL_TABLES) begin
         code_step_q       <= code_table;
         carr_step_q       <= carr_table;
-        start_code_step_q <= code_table[start_offset];
-        start_carr_step_q <= carr_table[start_offset];
+        start_code_step_q <= start_code_step;
+        start_carr_step_q <= start_carr_step;
         start_x_q         <= act_q.code_x - act_q.hold;
       end
 
@@ -363,8 +405,7 @@ module sn_lane_nco
         carr_base_q <= carr_base_q + CARR_W'(signed'(carr_step_q[LANE_BLOCK]));
         code_x_q <= blk_a_d.prompt[LANE_BLOCK] - (CODE_X_W'(advance) << 32);
         hold_q <= (hold_q > code_step_q[LANE_BLOCK]) ? hold_q - code_step_q[LANE_BLOCK] : '0;
-        chip_q      <= (chip_sum >= {1'b0, period}) ?
-            CODE_CHIP_W'(chip_sum - {1'b0, period}) : CODE_CHIP_W'(chip_sum);
+        chip_q      <= chip_next;
       end
 
       if (state_q == SEQ_FILL_TABLES) begin
