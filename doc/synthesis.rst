@@ -91,7 +91,7 @@ dma       full   135,307      2.793      12          0      0.171      1.015  do
 trk       full   151,581      2.856      11        141     -0.735     -0.735  done
 trk_core  full   111,277      1.379       0          0      0.462      0.462  done
 sched     full    15,995      0.556       5          0      0.458      0.458  done
-lane      full   272,967      3.248       0      3,560    -18.448    -18.448  skipped
+lane      full   277,605      3.303       0      2,851    -10.596    -10.596  skipped
 cs        full   284,536      6.300       6          1     -0.659      0.005  done
 ctx       full   199,759      6.497      28      6,403    -34.308    -34.308  skipped
 acq       full   269,657     11.022      21          0      0.009      0.009  done
@@ -128,17 +128,32 @@ The sched row is one lane's scheduler at full size (64 slots), and it meets its 
 SRAM macros. Its worst path runs from the key table's read data through the first pair compare
 of the comparator tree, 25 cells deep.
 
-The lane row was measured on the current lane, with the accumulators that take their restored
-values in the idle clock before a job's first block. It misses its budget of 200,000 cells, and it
-is more than a clock period short, so sizing was skipped and the slack shows unbuffered fanout
-more than logic depth. The worst path starts at the fetch unit's band register
-(``u_fetch.out_band_q``), whose output alone takes 11.0 ns to drive its loads, and ends in the
-fetch queue head, 46 cells deep. Of the 3,560 failing endpoints, 1,764 are bits of the fetch
-buffer, and the others lie in the carrier and code steps, the next-job register, the measurement
-capture and the block registers. An earlier run on the lane before the accumulator change gave
-270,976 cells and -8.091 ns after ``repair_design``, with the accumulator loop as its worst path
-(94 cells), and the failing-path table gives the paths of that run. Of its cells, 143,398 were
-buffers that ABC's speed script inserts for fanout and 15,226 were flops.
+The lane row was measured by ``make synth-lane`` on the current lane. It misses its budget of 200,000 cells by 77,605
+cells, and it is short by more than a clock period, so sizing was skipped. Of its cells, 147,062
+are buffers that ABC's speed script inserts and 15,963 are flops. The worst paths all start at
+one flop, the phase stage's fill-state flag (``load``), which enables about 3,000 step, base and
+counter registers in the phase and mask stages. ABC left its net unbuffered, so the flop output
+alone takes 13.1 ns. Every other failing path in this run is within 3.1 ns of the clock (the
+failing-path table). The flag's fanout was not a failing group of the run before, and sizing
+would buffer it, but an unsized unit short by more than a period stays unsized.
+
+The run before it, on the same fetch and end-decision changes but with the earlier chip count,
+first-sample steps and ring read timing, gave 274,834 cells (145,678 buffers, 15,965 flops) and
+was sized. It missed the clock by 3.971 ns at 1,171 endpoints. Its worst path ran from the step
+table through the block's prompt and end advance into the next chip count (116 cells), which the
+current lane forms from registers, tied with the restore stage's slew capture behind
+``meas_epoch_i``. This is the best figure of the lane so far.
+
+An earlier run on the lane before these changes gave 272,967 cells and -18.448 ns, unsized. Its worst path started at
+the fetch unit's band register (``u_fetch.out_band_q``), whose output alone took 11.0 ns to drive
+its loads, and 1,764 of its 3,560 failing endpoints were bits of the fetch buffer. The fetch unit
+now holds the band one-hot, takes each ring word into an arrival register before a two-word queue
+and the head register that the correlator reads, and issues its next read in the clock after the
+response, so no ring response or correlator pop reaches a wide enable. The phase stage takes the
+end decision of a block when it issues the block, from its own copies of the mask stage's arming
+flag and period counters, so the mask stage's decision no longer drives the issue enable of about
+2,000 flops. About half of the cells of each of these runs are buffers, most of them single buffers on
+nets of one load, so the cell count follows the logic and none of these changes reduced it.
 
 The cs row holds four code engines and two code SRAMs of 6,144 words. It misses the budget of
 240,000 cells (60,000 per lane) by 44,536 cells. Of its cells, 152,482 are ``sg13g2_buf_1`` that
@@ -213,20 +228,21 @@ table.
 Module                    Cells   Flop bits   Arithmetic   Select bits
                                                     bits
 ======================  =======  ==========  ===========  ============
-``sn_lane_corr``          5,679       1,637       11,378        10,840
+``sn_lane_corr``          5,677       1,649       11,378        11,215
 ``sn_lane_replica``       5,750       2,777        1,056         2,372
 ``sn_lane_mask``          1,740       1,512        5,833         3,709
-``sn_lane_nco``             496       3,914        3,329         1,112
+``sn_lane_nco``             778       4,048        3,472         1,485
 ``sn_lane_restore``         254       1,880          692         5,187
-``sn_lane_retire``          127       2,262            3         3,649
-``sn_lane_fetch``           114       1,987          164         2,661
+``sn_lane_retire``          129       2,262            3         3,649
+``sn_lane_fetch``           158       2,581          101         2,075
 ``sn_lane_mul`` (two)        19         166           70           396
 ======================  =======  ==========  ===========  ============
 
 The correlator is the largest contributor by arithmetic and select bits, most of them in its
 carry-save trees and their term selection. The mask stage with the tap phases comes next,
 followed by the phase stage (``sn_lane_nco``) with the per-sample code and carrier phases. The replica stage has
-the most word-level cells, but they are single-bit sign and class terms.
+the most word-level cells, but they are single-bit sign and class terms. Most flop bits of the
+fetch unit are its four word registers (arrival, two queue words and head).
 
 The correlator multiplies no sample. Each replica value is encoded as a sign, a weight class and
 a doubling, without arithmetic, from the chip signs and subcarrier signs. Each tap and output then
@@ -410,28 +426,37 @@ failing register group. Depth counts the combinational cells on the path, buffer
      - 101
      - shift and add of one iteration, before sizing
    * - lane
-     - correlator slot flag to the accumulators
-     - -8.091
-     - 94
-     - restored-accumulator select, add and saturation in one clock. Changed after the run
-       (accumulators loaded before the first block, not timed yet)
+     - fill-state flag (``load``) to the mask-stage noise register
+     - -10.596
+     - 14
+     - one flop enables about 3,000 registers, net left unbuffered before sizing (13.1 ns at
+       the flop output)
    * - lane
-     - mask-stage block register to the phase-stage block register
-     - -5.854
-     - 119
-     - end decision of the block into the issue enable of about 2,000 flops, 85 of the cells
-       are buffers before sizing
+     - code position to the chip count of the next block
+     - -3.079
+     - 88
+     - prompt add, end advance and next position of a block in one clock, before sizing
    * - lane
      - ``meas_epoch_i`` to the slew capture flag of the restore stage
-     - -4.542
-     - 86
+     - -2.789
+     - 73
      - 48-bit offset subtract and compare behind an input port
    * - lane
-     - restored context to the prepared record
-     - -2.561
-     - 112
+     - next-job register of the restore stage to itself
+     - -1.688
+     - 98
      - fresh-channel select of the whole context, then jump and hold arithmetic, in the one
        preparation clock
+   * - lane
+     - code position to the block's end flag in the phase stage
+     - -1.563
+     - 76
+     - prompt add, wrap compare and dump decision in one clock, before sizing
+   * - lane
+     - replica register to the correlator class sums
+     - -0.841
+     - 69
+     - term select, 16-term carry-save tree and its final add in one clock
    * - cs
      - ``lock_i`` to ``host_rsp_o``
      - -0.659
@@ -454,7 +479,7 @@ failing register group. Depth counts the combinational cells on the path, buffer
      - settings select and interval arithmetic in one clock
 
 These are missed targets and are fixed in the RTL, not in the constraints. The lane rows are from
-the run before the accumulator change. The current store
+the run of the lane row, which was not sized. The current store
 takes jobs, update entries and loop bank writes into flops one clock after their handshake and
 checks their generation there against the generation of the handshake cycle, keeps the result
 words and committed target epochs in RAM, claims a command from a one-bit next-epoch flag instead
@@ -477,5 +502,5 @@ The following checks were not run.
 * Gate-level simulation of the netlists.
 * Minimum input and output delays, which only matter for hold.
 * Sizing of the rows marked skipped (ctx and lane). On a shared machine the full-size ``sn_lane``
-  took 82 minutes in Yosys, ``sn_ctx`` about 40, ``sn_sched`` 10 to 25 and ``sn_cs`` 80.
+  took 53 minutes in Yosys, ``sn_ctx`` about 40, ``sn_sched`` 10 to 25 and ``sn_cs`` 80.
 * The other three rings. Only the E5 ring (``BAND`` = 2) was synthesized.

@@ -454,4 +454,4 @@ Same, largest for a job ending at a dump boundary      11.25
 Jobs much shorter than 2,048 samples cost more, because the next job's restore and first ring
 word no longer fit inside the running job. With every job ending at a dump boundary after about
 500 samples (the ``lane_masks`` test, with epochs far shorter than the 1 ms minimum), the mean is
-32.2 clocks per job.
+33.2 clocks per job.
