@@ -589,8 +589,9 @@ Proofs
 ``make formal`` runs every SymbiYosys task in ``dv/formal/`` through ``dv/formal/run.sh``, with the
 build package ``dv/formal/sn_build_pkg.sv`` of two lanes and four channels. A task passes only when
 SymbiYosys reports PASS. A failure, an error or a time-out fails the target. Each property is also
-written as a concurrent assertion, and the checker is bound into ``trk_stale_queue`` so that the
-same rule is checked there at full size.
+written as a concurrent assertion. The order checker is bound into ``trk_stale_queue`` and the
+isolation checker into every ``reg_map_*`` and ``tb_sn_top`` test, so that the same rules are
+checked there at full size.
 
 The proofs are listed in the following table.
 
@@ -610,9 +611,24 @@ The proofs are listed in the following table.
        alternates the partitions. The lanes are free except that a channel stays on one lane with
        one generation and owner during a run and two lanes never offer the same mailbox entry.
        Checker ``dv/formal/fv_trk_order.sv``.
+   * - ``reg_isolation``
+     - bounded, 24 clocks
+     - With the lock page free for the first ten clocks and the other partition's page and every
+       unit input free after that, a partition that sends nothing and has no events keeps its own
+       outputs still: its ring, class, capture, regulator and time mark settings, the band and
+       time base settings it owns, no soft reset, acquisition job or interrupt, and no channel
+       or code request in its name. The lock settings hold while the lock page is quiet. Tasks
+       ``quiet_a`` and ``quiet_b`` check each partition, and ``reach_b`` covers a write that
+       partition B completes after the setup, so the other page is not idle. Checker
+       ``dv/formal/fv_reg_isolation.sv``.
 
 An unbounded proof of ``trk_mailbox`` by ``abc pdr`` did not converge within 10 minutes, so the
-proof is bounded. A copy of the mailbox whose queue head advances by two fails the proof.
+proof is bounded. A copy of the mailbox whose queue head advances by two fails the proof, and a
+copy of the register page that takes every band as its own fails ``reg_isolation``.
+
+The isolation proof covers the register pages, which decide every refusal of a host access. The
+channel state store's own owner check, the DMA memory windows and the deadline invariant are not
+proved.
 
 The checker's age is the time for which the watched channel has any dump waiting, not the wait of
 one dump. In ``trk_records`` the lanes deliver each channel's dumps far faster than the specified

@@ -24,9 +24,12 @@ for proof in $proofs; do
     rc=$?
     if grep -q "DONE (PASS" "$log" && [ $rc -eq 0 ]; then
       result=PASS
-      detail=$(awk '/mode bmc/ {m="bmc"} /depth/ && m=="bmc" {d=$NF} END {if (d) print "bounded, depth " d}' \
-        <(sed -n "/^\[options\]/,/^\[/p" "dv/formal/$proof.sby" | grep -E "^($task: )?(mode|depth)"))
-      [ -n "$detail" ] || detail="unbounded"
+      detail=$(awk '/mode/ {m=$NF} /depth/ {d=$NF}
+        END {
+          if (m == "bmc") print "bounded, depth " d
+          else if (m == "cover") print "covered within depth " d
+          else print "unbounded"
+        }' <(sed -n "/^\[options\]/,/^\[/p" "dv/formal/$proof.sby" | grep -E "^($task: )?(mode|depth)"))
     elif [ $rc -eq 124 ]; then
       result=FAIL; detail="time-out, undecided"
     else
