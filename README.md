@@ -100,6 +100,7 @@ Each figure below names the make target that measured it.
 | Release of a freed channel under a halted ring, unit | 1 clock | at most 2 | `make test-dma_release` |
 | Snapshot captured through `sn_top`, acquired, peak record against the job model and the truth | delay 1,361 (truth 1,360.996), bin 1 (truth 1.2) | half a sample, one bin | `make test-top_acq_large`, `make test-top_acq_small` |
 | Dump order through the tracking mailbox, two lanes and four channels | proved to depth 30 | proof | `make formal` |
+| Partition isolation at the register pages, two lanes and four channels | proved to depth 24 for each partition, a write of the other partition covered | proof | `make formal` |
 | Mutants, 49 rows | 43 killed, 3 proved equivalent, 2 waived, 1 known survivor | every row killed or proved equivalent | `make mutants` |
 | Cells and worst slack at the slow corner, per unit | see `doc/synthesis.rst` | 0 at 10.183 ns | `make synth` |
 
@@ -129,7 +130,7 @@ These features are not built yet, or these checks are unmet. Each line gives its
 | Admission at exactly 819 and 820 units, and the SLOTS refusal | Cannot occur, because every channel costs a multiple of 16 units. The tests check 816 accepted and 832 refused |
 | Mutant m68 survives, m12 and m28 are waived | m68 moves the stale threshold by one tick and no test places a job there. m12 and m28 are waived by argument, not proved: each register is loaded before every use and otherwise drives only an AXI address or bank addresses that nothing reads. m07, m17 and m30 are proved equivalent in every mutant run (`dv/mutants/table.csv`) |
 | Coverage | `make coverage` merges line and branch coverage over the suite, but it is not part of `make ci` because the instrumented builds lengthen the run, and its figure against the 90% goal has not been measured |
-| Proofs | One bounded proof (dump order through the tracking mailbox, depth 30). Its wait bound is left out, because no proof of that depth can reach it, and the per-dump wait bound of the tracking section is not checked anywhere. Deadline and partition isolation invariants are not proved |
+| Proofs | Two bounded proofs: dump order through the tracking mailbox (depth 30) and partition isolation at the register pages (depth 24). The order proof leaves out its wait bound, because no proof of that depth can reach it, and the per-dump wait bound of the tracking section is not checked anywhere. The isolation proof covers the register pages, not the channel state store's own owner check or the DMA memory windows. The deadline invariant is not proved |
 | Test run time | From a clean clone on this 8-core machine while other jobs ran beside it, `lint` and `elab` took 3 minutes and `test` 57 minutes for 156 tests. The end-to-end benches now share one Verilator build per block size, but that build alone took 12 minutes for the large build, and the longest large-build simulations run for 10 to 20 minutes (`e2e_e1_pilot_large`, `rated_large`, `e2e_commit_race_large`). `formal` and `mutants` then took 22 minutes together. This misses the ten-minute aim for `lint`, `elab` and `test` and the half-hour aim for the whole of `make ci`. Each test's build and simulation seconds are printed by the summary of `make test` |
 
 ## Builds
