@@ -21,9 +21,9 @@ SYNTH_SOURCES=$sources yosys -q -l "$out/prep.log" -c syn/synth_top_prep.tcl
 for unit in $(cat "$out/units.txt"); do
   echo "$(stat -c %s "$out/units/$unit.il") $unit"
 done | sort -rn | awk '{ print $2 }' > "$out/order.txt"
-if ! xargs -P "$jobs" -I UNIT sh -c \
-    'SYNTH_UNIT=UNIT yosys -q -l "$SYNTH_OUT/units/UNIT.log" -c syn/synth_top_unit.tcl || 
-     { echo "synth-top: mapping of UNIT failed, see $SYNTH_OUT/units/UNIT.log"; exit 255; }' \
+if ! xargs -P "$jobs" -I {} sh -c \
+    'SYNTH_UNIT={} yosys -q -l "$SYNTH_OUT/units/{}.log" -c syn/synth_top_unit.tcl || 
+     { echo "synth-top: mapping of {} failed, see $SYNTH_OUT/units/{}.log"; exit 255; }' \
     < "$out/order.txt"; then
   exit 1
 fi
