@@ -43,6 +43,8 @@ module sn_trk
   logic     [NUM_CHANNELS-1:0] core_chan_busy;
   sn_trk_loop_req_t           core_loop;
   logic                       core_loop_grant;
+  logic                       loop_rvalid_q;
+  logic     [LOOP_SEL_W-1:0]  loop_rword_q;
 
   // Only channel ownership is read from the lock page
   assign unused_lock = ^lock_i;
@@ -89,6 +91,8 @@ module sn_trk
       .drop_o         (core_drop),
       .loop_o         (core_loop),
       .loop_grant_i   (core_loop_grant),
+      .loop_rvalid_i  (loop_rvalid_q),
+      .loop_rword_i   (loop_rword_q),
       .loop_rdata_i   (loop_rdata_i),
       .chan_busy_o    (core_chan_busy),
       .busy_o         (busy_o)
@@ -114,22 +118,39 @@ module sn_trk
       .ready_i        (copy_ready)
   );
 
-  // A datapath request that the store has not taken keeps the port, so that a
-  // copy arriving meanwhile cannot replace it while ready is low.
-  logic core_held_q;
-  logic pick_copy;
+  // The request is registered before it leaves the unit, and stays in the
+  // register until the store takes it.
+  sn_trk_loop_req_t loop_q;
+  logic             loop_load;
+  logic             pick_copy;
 
-  assign pick_copy       = copy_loop.valid && !core_held_q;
-  assign loop_o          = pick_copy ? copy_loop : core_loop;
-  assign copy_ready      = loop_ready_i && pick_copy;
-  assign core_loop_grant = loop_ready_i && !pick_copy;
+  assign loop_load       = !loop_q.valid || loop_ready_i;
+  assign pick_copy       = copy_loop.valid;
+  assign copy_ready      = loop_load && pick_copy;
+  assign core_loop_grant = loop_load && !pick_copy;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      core_held_q <= 1'b0;
-    end else begin
-      core_held_q <= !pick_copy && core_loop.valid && !loop_ready_i;
+      loop_q <= '0;
+    end else if (loop_load) begin
+      loop_q <= pick_copy ? copy_loop : core_loop;
     end
+  end
+
+  assign loop_o = loop_q;
+
+  // Read data comes one clock after the store takes a read, and only the
+  // datapath reads.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      loop_rvalid_q <= 1'b0;
+    end else begin
+      loop_rvalid_q <= loop_q.valid && loop_ready_i && !loop_q.write;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    loop_rword_q <= loop_q.word;
   end
 
   // ---------------------------------------------------------------------------
@@ -174,5 +195,6 @@ module sn_trk
   `SN_ASSERT_KNOWN(RecordValidKnown, {record_o[1].valid, record_o[0].valid})
   `SN_ASSERT_KNOWN(UpdateValidKnown, update_o.valid)
   `SN_ASSERT(UpdateHasChannel, update_o.valid |-> 32'(update_chan_o) < NUM_CHANNELS)
+  `SN_ASSERT_HANDSHAKE(LoopRequestHeld, loop_o.valid, loop_ready_i, loop_o)
 
 endmodule

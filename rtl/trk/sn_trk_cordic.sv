@@ -55,19 +55,27 @@ module sn_trk_cordic
   // ---------------------------------------------------------------------------
   // Rotation step
   // ---------------------------------------------------------------------------
-  // Each iteration takes two clocks: the shifts by the iteration count are
-  // registered first, and the additions use them in the next clock.
-  logic signed [WORD_W-1:0] x_shifted_q;
-  logic signed [WORD_W-1:0] y_shifted_q;
-  logic        [WORD_W-1:0] atan_q;
-  logic                     upper_q;
+  // Each iteration takes two clocks. The first registers the three terms with
+  // the sign of the rotation already applied, and the second adds them, so
+  // every register is updated through a single adder.
+  logic signed [WORD_W-1:0] x_shifted;
+  logic signed [WORD_W-1:0] y_shifted;
+  logic        [WORD_W-1:0] atan;
+  logic                     upper;
+  logic signed [WORD_W-1:0] x_step_q;
+  logic signed [WORD_W-1:0] y_step_q;
+  logic        [WORD_W-1:0] z_step_q;
+
+  assign x_shifted = x_q >>> iter_q;
+  assign y_shifted = y_q >>> iter_q;
+  assign atan      = CORDIC_ATAN[iter_q];
+  assign upper     = !y_q[WORD_W-1];
 
   always_ff @(posedge clk_i) begin
     if (busy_q && !add_q) begin
-      x_shifted_q <= x_q >>> iter_q;
-      y_shifted_q <= y_q >>> iter_q;
-      atan_q      <= CORDIC_ATAN[iter_q];
-      upper_q     <= !y_q[WORD_W-1];
+      x_step_q <= upper ? y_shifted : -y_shifted;
+      y_step_q <= upper ? -x_shifted : x_shifted;
+      z_step_q <= upper ? atan : -atan;
     end
   end
 
@@ -96,15 +104,9 @@ module sn_trk_cordic
     end else if (busy_q && !add_q) begin
       add_d = 1'b1;
     end else if (busy_q) begin
-      if (upper_q) begin
-        x_d = x_q + y_shifted_q;
-        y_d = y_q - x_shifted_q;
-        z_d = z_q + atan_q;
-      end else begin
-        x_d = x_q - y_shifted_q;
-        y_d = y_q + x_shifted_q;
-        z_d = z_q - atan_q;
-      end
+      x_d    = x_q + x_step_q;
+      y_d    = y_q + y_step_q;
+      z_d    = z_q + z_step_q;
       iter_d = iter_q + 1'b1;
       if (iter_q == ITER_W'(CORDIC_ITER - 1)) begin
         busy_d = 1'b0;

@@ -26,7 +26,9 @@ module sn_trk_core
     output logic       [             1:0]            drop_o,
     output sn_trk_loop_req_t                         loop_o,
     input  logic                                     loop_grant_i,
-    input  logic       [WIDE_W-1:0]                  loop_rdata_i,
+    input  logic                                     loop_rvalid_i,
+    input  logic       [  LOOP_SEL_W-1:0]            loop_rword_i,
+    input  logic       [      WIDE_W-1:0]            loop_rdata_i,
     output logic       [NUM_CHANNELS-1:0]            chan_busy_o,
     output logic                                     busy_o
 );
@@ -99,6 +101,7 @@ module sn_trk_core
   // ---------------------------------------------------------------------------
   logic          [      PC_W-1:0] pc_d;
   logic          [      PC_W-1:0] pc_q;
+  sn_trk_uinst_t                  inst_next;
   sn_trk_uinst_t                  inst;
   sn_trk_uinst_t                  inst_q;
   sn_trk_uop_e                    op_q;
@@ -106,15 +109,22 @@ module sn_trk_core
 
   // The microword is read for the next counter value, so the ROM decode sits
   // before the register and not in front of the operand select.
+  assign inst_next = program_rom(pc_d);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       inst_q <= program_rom('0);
     end else begin
-      inst_q <= program_rom(pc_d);
+      inst_q <= inst_next;
     end
   end
 
   assign inst = inst_q;
+
+  // Sources are decoded from the next word
+  logic unused_sources;
+
+  assign unused_sources = ^{inst.src_a, inst.src_b};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -130,8 +140,8 @@ module sn_trk_core
   // Operands
   // ---------------------------------------------------------------------------
   logic [TEMP_REGS-1:0][WORD_W-1:0] temp_q;
-  logic [   WORD_W-1:0]             operand_a;
-  logic [   WORD_W-1:0]             operand_b;
+  logic [   WORD_W-1:0]             operand_a_q;
+  logic [   WORD_W-1:0]             operand_b_q;
 
   function automatic logic [WORD_W-1:0] source(sn_trk_src_e sel,
                                                logic [NUM_TAPS-1:0][2*ACC_W-1:0] taps,
@@ -152,8 +162,19 @@ module sn_trk_core
     return WORD_W'($signed(value));
   endfunction
 
-  assign operand_a = source(inst.src_a, dump_q.acc, temp_q);
-  assign operand_b = source(inst.src_b, dump_q.acc, temp_q);
+  // Operands are registered in the clock before their word issues, while the
+  // previous word may still be writing its result. The program never reads a
+  // temporary in the word after the one that writes it, and an assertion checks this.
+  logic [WORD_W-1:0] selected_b;
+
+  assign selected_b = source(inst_next.src_b, dump_q.acc, temp_q);
+
+  // The second operand of a subtraction is negated here, so that one adder
+  // serves both ADD and SUB.
+  always_ff @(posedge clk_i) begin
+    operand_a_q <= source(inst_next.src_a, dump_q.acc, temp_q);
+    operand_b_q <= (inst_next.op == UOP_SUB) ? -selected_b : selected_b;
+  end
 
   // ---------------------------------------------------------------------------
   // Execution units
@@ -191,10 +212,10 @@ module sn_trk_core
       (looping && loop_mul_valid);
   assign cordic_start = issue && (inst.op == UOP_CORDIC);
   assign div_start    = (issue && (inst.op == UOP_DIV)) || (looping && loop_div_start);
-  assign mul_a        = looping ? loop_mul_a : operand_a;
-  assign mul_b        = looping ? loop_mul_b : operand_b;
-  assign div_a        = looping ? loop_div_a : operand_a;
-  assign div_b        = looping ? loop_div_b : operand_b;
+  assign mul_a        = looping ? loop_mul_a : operand_a_q;
+  assign mul_b        = looping ? loop_mul_b : operand_b_q;
+  assign div_a        = looping ? loop_div_a : operand_a_q;
+  assign div_b        = looping ? loop_div_b : operand_b_q;
   assign loop_start   = issue && (inst.op == UOP_END);
 
   sn_trk_mul u_mul (
@@ -211,8 +232,8 @@ module sn_trk_core
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .start_i    (cordic_start),
-      .x_i        (operand_a),
-      .y_i        (operand_b),
+      .x_i        (operand_a_q),
+      .y_i        (operand_b_q),
       .done_o     (cordic_done),
       .angle_o    (cordic_angle),
       .magnitude_o(cordic_magnitude)
@@ -261,13 +282,9 @@ module sn_trk_core
           temp_we[inst.dst] = 1'b1;
           temp_d[inst.dst]  = acc_shifted;
         end
-        UOP_ADD: begin
+        UOP_ADD, UOP_SUB: begin
           temp_we[inst.dst] = 1'b1;
-          temp_d[inst.dst]  = operand_a + operand_b;
-        end
-        UOP_SUB: begin
-          temp_we[inst.dst] = 1'b1;
-          temp_d[inst.dst]  = operand_a - operand_b;
+          temp_d[inst.dst]  = operand_a_q + operand_b_q;
         end
         default: ;
       endcase
@@ -358,6 +375,8 @@ module sn_trk_core
       .quotient_i    (quotient),
       .loop_o        (loop_o),
       .loop_grant_i  (loop_grant_i),
+      .loop_rvalid_i (loop_rvalid_i),
+      .loop_rword_i  (loop_rword_i),
       .loop_rdata_i  (loop_rdata_i),
       .done_o        (loop_done),
       .result_o      (loop_result)
@@ -546,6 +565,10 @@ module sn_trk_core
   `SN_ASSERT(OneUnitAtATime, $onehot0({mul_done, cordic_done, div_done}))
   `SN_ASSERT(UnitDoneOnlyWhenWaiting, unit_done |-> state_q == CORE_WAIT || state_q == CORE_LOOP)
   `SN_ASSERT(MicrowordMatchesCounter, inst_q == program_rom(pc_q))
+  `SN_ASSERT(NoHazardOnOperandA,
+             state_d == CORE_ISSUE && inst_next.src_a[4] |-> !temp_we[inst_next.src_a[TEMP_SEL_W-1:0]])
+  `SN_ASSERT(NoHazardOnOperandB,
+             state_d == CORE_ISSUE && inst_next.src_b[4] |-> !temp_we[inst_next.src_b[TEMP_SEL_W-1:0]])
   `SN_ASSERT_KNOWN(StateKnown, state_q)
 
 endmodule

@@ -32,6 +32,8 @@ module sn_trk_loop
     input  logic signed         [  WORD_W-1:0]              quotient_i,
     output sn_trk_loop_req_t                                loop_o,
     input  logic                                            loop_grant_i,
+    input  logic                                            loop_rvalid_i,
+    input  logic                [LOOP_SEL_W-1:0]            loop_rword_i,
     input  logic                [  WIDE_W-1:0]              loop_rdata_i,
     output logic                                            done_o,
     output sn_trk_loop_result_t                             result_o
@@ -93,8 +95,6 @@ module sn_trk_loop
   // ---------------------------------------------------------------------------
   logic         [LOOP_WORD_COUNT-1:0][WIDE_W-1:0] word_q;
   logic         [       LOOP_SEL_W:0]             read_issue_q;
-  logic                                           read_back_q;
-  logic         [     LOOP_SEL_W-1:0]             read_back_word_q;
   logic         [       LOOP_SEL_W:0]             read_count_q;
   logic         [       LOOP_SEL_W:0]             write_issue_q;
 
@@ -142,6 +142,7 @@ module sn_trk_loop
   // ---------------------------------------------------------------------------
   logic                             cont_q;
   logic signed         [WIDE_W-1:0] freq_q;
+  logic signed         [WIDE_W-1:0] freq_step_q;
   logic signed         [WIDE_W-1:0] rate_q;
   logic signed         [WIDE_W-1:0] code_q;
   logic signed         [WIDE_W-1:0] pd_q;
@@ -455,11 +456,9 @@ module sn_trk_loop
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       read_issue_q  <= '0;
-      read_back_q   <= 1'b0;
       read_count_q  <= '0;
       write_issue_q <= '0;
     end else begin
-      read_back_q <= 1'b0;
       if (state_q == LOOP_IDLE) begin
         read_issue_q  <= '0;
         read_count_q  <= '0;
@@ -467,9 +466,8 @@ module sn_trk_loop
       end
       if (loop_o.valid && !loop_o.write && loop_grant_i) begin
         read_issue_q <= read_issue_q + 1'b1;
-        read_back_q  <= 1'b1;
       end
-      if (read_back_q) begin
+      if (loop_rvalid_i) begin
         read_count_q <= read_count_q + 1'b1;
       end
       if (loop_o.valid && loop_o.write && loop_grant_i) begin
@@ -478,12 +476,10 @@ module sn_trk_loop
     end
   end
 
+  // Read data returns with its word number, a few clocks after the grant
   always_ff @(posedge clk_i) begin
-    if (loop_o.valid && !loop_o.write && loop_grant_i) begin
-      read_back_word_q <= loop_o.word;
-    end
-    if (read_back_q) begin
-      word_q[read_back_word_q] <= loop_rdata_i;
+    if (loop_rvalid_i) begin
+      word_q[loop_rword_i] <= loop_rdata_i;
     end
   end
 
@@ -669,11 +665,13 @@ module sn_trk_loop
       end
 
       // Carrier filter
+      // The frequency terms are summed a clock early to keep three operands per adder
       LOOP_CARRIER_RATE: begin
-        rate_q <= rate_q + product_q[0] + product_q[1];
+        rate_q      <= rate_q + product_q[0] + product_q[1];
+        freq_step_q <= product_q[2] + product_q[3];
       end
       LOOP_CARRIER_FREQ: begin
-        freq_q <= freq_q + rate_q + product_q[2] + product_q[3];
+        freq_q <= freq_q + rate_q + freq_step_q;
       end
       LOOP_CARRIER_OUT: begin
         out_q  <= freq_q + product_q[4];

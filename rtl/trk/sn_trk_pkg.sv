@@ -178,19 +178,21 @@ package sn_trk_pkg;
       5'd8: return uinst(UOP_CORDIC, SRC_L_I, SRC_L_Q, TEMP_SEL_W'(T_LATE_ANGLE), SHIFT_W'(0));
 
       // Gain correction
-      5'd9: return uinst(UOP_MUL, SRC_T5, SRC_GAIN, TEMP_SEL_W'(0), SHIFT_W'(0));
+      // No word reads a temporary that the word just before it writes, because
+      // operands are selected while that word executes.
+      5'd9: return uinst(UOP_MUL, SRC_T12, SRC_GAIN, TEMP_SEL_W'(0), SHIFT_W'(0));
       5'd10:
-      return uinst(UOP_SHIFT, SRC_ZERO, SRC_ZERO, TEMP_SEL_W'(T_MAG_PROMPT), SHIFT_W'(GAIN_SHIFT));
-      5'd11: return uinst(UOP_MUL, SRC_T12, SRC_GAIN, TEMP_SEL_W'(0), SHIFT_W'(0));
-      5'd12:
       return uinst(UOP_SHIFT, SRC_ZERO, SRC_ZERO, TEMP_SEL_W'(T_MAG_EARLY), SHIFT_W'(GAIN_SHIFT));
-      5'd13: return uinst(UOP_MUL, SRC_T14, SRC_GAIN, TEMP_SEL_W'(0), SHIFT_W'(0));
-      5'd14:
+      5'd11: return uinst(UOP_MUL, SRC_T14, SRC_GAIN, TEMP_SEL_W'(0), SHIFT_W'(0));
+      5'd12:
       return uinst(UOP_SHIFT, SRC_ZERO, SRC_ZERO, TEMP_SEL_W'(T_MAG_LATE), SHIFT_W'(GAIN_SHIFT));
+      5'd13: return uinst(UOP_MUL, SRC_T5, SRC_GAIN, TEMP_SEL_W'(0), SHIFT_W'(0));
 
-      // Normalized early minus late
-      5'd15:   return uinst(UOP_SUB, SRC_T6, SRC_T7, TEMP_SEL_W'(T_EML_DIFF), SHIFT_W'(0));
-      5'd16:   return uinst(UOP_ADD, SRC_T6, SRC_T7, TEMP_SEL_W'(T_EML_SUM), SHIFT_W'(0));
+      // Normalized early minus late, with the prompt shift in between
+      5'd14:   return uinst(UOP_SUB, SRC_T6, SRC_T7, TEMP_SEL_W'(T_EML_DIFF), SHIFT_W'(0));
+      5'd15:   return uinst(UOP_ADD, SRC_T6, SRC_T7, TEMP_SEL_W'(T_EML_SUM), SHIFT_W'(0));
+      5'd16:
+      return uinst(UOP_SHIFT, SRC_ZERO, SRC_ZERO, TEMP_SEL_W'(T_MAG_PROMPT), SHIFT_W'(GAIN_SHIFT));
       5'd17:   return uinst(UOP_DIV, SRC_T8, SRC_T9, TEMP_SEL_W'(T_EML), SHIFT_W'(0));
       default: return uinst(UOP_END, SRC_ZERO, SRC_ZERO, TEMP_SEL_W'(0), SHIFT_W'(0));
     endcase
