@@ -37,7 +37,8 @@ Prefix             Scope
 ``trk_``           Records and loop state against the testbench model, stale drops, aligned
                    bursts with every loop enabled, alternate service, reset, directed loop
                    cases (secondary sync, BOC hold-off, loss of lock, reopened loop), settings
-                   copy from restore beats
+                   copy from restore beats, one partition's held record output beside the
+                   other partition on one lane, with and without the scheduler's hold
 ``acq_``           FFT bit-exact at every size, E1 CBOC acquisition, weighted sharing,
                    detection and false-alarm rates, code regions and code read errors
 ``dma_``           Dump, peak and snapshot rings, dumps first, token buckets per class and
@@ -524,11 +525,10 @@ not for every one. In the FLL runs the design holds phase lock from epoch 266 (2
 applied until phase lock is declared and it opposes the frequency offset that the PLL needs to
 move the phase.
 
-``loops_switch_e5`` is a known issue. The store now accepts the seeds on a running channel and
-stages them until the command that closes the loops, but it lowers its loop port's ready for one
-clock after a loop bank write, and the loop port select of ``sn_trk`` replaces a waiting request
-of the loop engine with a settings copy while ready is low. The handshake assertion of the store
-fires at epoch 75.
+In ``loops_switch_e5`` the store accepts the seeds on a running channel and stages them until
+the command that closes the loops, and it lowers its loop port's ready for one clock after a loop
+bank write. The loop port of ``sn_trk`` keeps a request in its output register until the store
+takes it, so a settings copy never replaces a waiting request of the loop engine.
 
 Planned Tests
 =============

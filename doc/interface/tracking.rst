@@ -44,6 +44,12 @@ is seen. ``update_ready_i`` and ``loop_ready_i`` may be tied high when the store
 access on arrival. In ``sn_top`` the loop port is connected to ``loop_req_i`` of ``sn_ctx``, whose
 loop bank drops a write with a stale generation.
 
+``loop_o`` is driven from a register. An access enters it in the clock after the datapath or a
+settings copy issues it, and stays there until ``loop_ready_i`` is seen. The last loop bank write
+of a dump can therefore still wait in the register after the dump's update entry and record have
+left and ``chan_busy_o`` has fallen. The write carries the dump's generation, so it is dropped by
+the store if the channel has been freed or reassigned meanwhile.
+
 Dump Intake
 -----------
 
@@ -115,7 +121,7 @@ epoch order.
 
 The datapath must take at most 400 clocks per dump, from the start of one record to the start of
 the next, when the queues are backlogged and every loop is enabled. This keeps 128 dumps within
-0.52 ms. With every loop enabled and no step skipped, one dump takes 385 clocks in the large build
+0.52 ms. With every loop enabled and no step skipped, one dump takes 386 clocks in the large build
 (``make test-trk_burst``).
 
 Discriminator Terms
@@ -407,9 +413,18 @@ The following limits apply to this version.
 
 * The tap order is assumed to be very early, early, prompt, late, very late, data prompt and noise
   (index 0 to 6 of ``acc``).
-* A stalled DMA queue of one partition leaves that partition's dumps in their mailbox entries, so
-  a lane that carries a channel of that partition can stall on the channel's next dump of the same
-  parity.
+* At the ports of ``sn_trk`` alone, a lane that delivers a channel's dump k + 2 while dump k still
+  waits in the mailbox stalls until dump k has been fetched. Dump k waits for as long as its
+  partition's record output is held. If the lane also carries channels of the other partition,
+  their dumps stop with it, and the tracking wait of 0.52 ms does not hold for them
+  (``trk_held_partition``). In ``sn_top`` the scheduler holds a channel at the start of epoch
+  k + 2 until the update entry of dump k is present, and that entry is written only after dump k
+  has left the mailbox, so a lane never waits for a mailbox entry (``trk_held_with_hold`` runs the
+  unit under that rule). The held partition's own channels then wait at their epoch starts and
+  are stopped when their rings overrun. A halted ring does not hold the record output, because
+  the DMA engine drops the records of a halted ring at the queue head and keeps taking records. A
+  dump queue that stays full does, for example when the lock page gives the partition's dump
+  class a token rate below its dump rate.
 * After secondary sync the processor wipes the secondary code off its own phase discriminator,
   but the lane still integrates one primary period per dump. Integration across primary periods
   needs a secondary index correction that the update entry cannot carry.

@@ -11,6 +11,8 @@ module tb_sn_trk;
 
   localparam int unsigned WATCHDOG_LIMIT = 400000;
   localparam int unsigned BUDGET_CLOCKS = 400;
+  // Tracking wait of 0.52 ms at 98.208 MHz
+  localparam int unsigned WAIT_LIMIT_CLOCKS = 51_068;
 
   // ---------------------------------------------------------------------------
   // Clock, reset and device under test
@@ -581,6 +583,83 @@ module tb_sn_trk;
     check_bank();
   endtask
 
+  // B's record output held while B's dumps fill both entries of a channel that
+  // shares a lane with an A channel. A's dump must still come out within the
+  // tracking wait of the specification (0.52 ms).
+  task automatic scenario_held_partition();
+    int unsigned a_chan;
+    int unsigned b_chan;
+    int unsigned waited;
+    assign_channels(50);
+    for (int c = 0; c < NUM_CHANNELS; c++) random_settings(c);
+    lock.chan_owner[0]         = PART_B;
+    lock.chan_owner[NUM_LANES] = PART_A;
+    b_chan = 0;
+    a_chan = NUM_LANES;
+    reset_dut();
+    record_stall_percent = '{0, 100};
+    update_stall_percent = 0;
+    lane_gap             = 1;
+
+    for (int epoch = 200; epoch < 204; epoch++) send(b_chan, epoch, 0);
+    send(a_chan, 300, 0);
+    waited = 0;
+    while (expect_records[a_chan].size() != 0 && waited < WAIT_LIMIT_CLOCKS) begin
+      @(posedge clk);
+      waited++;
+    end
+    $display("held_partition: %0d clocks waited for the A record, %0d lane stall cycles", waited,
+             stall_cycles);
+    check(expect_records[a_chan].size() == 0, $sformatf(
+          "A dump behind a held partition B not done after %0d clocks", WAIT_LIMIT_CLOCKS));
+
+    record_stall_percent = '{0, 0};
+    drain();
+    check_bank();
+  endtask
+
+  // As above, but B's lane keeps the store's hold: the dump of epoch k + 2 is
+  // sent only after the update entry of epoch k has been taken. B's dumps
+  // still fill both entries of their channel.
+  task automatic scenario_held_with_hold();
+    int unsigned a_chan;
+    int unsigned b_chan;
+    int unsigned waited;
+    int unsigned updates_before;
+    assign_channels(50);
+    for (int c = 0; c < NUM_CHANNELS; c++) random_settings(c);
+    lock.chan_owner[0]         = PART_B;
+    lock.chan_owner[NUM_LANES] = PART_A;
+    b_chan = 0;
+    a_chan = NUM_LANES;
+    reset_dut();
+    record_stall_percent = '{0, 100};
+    update_stall_percent = 0;
+    lane_gap             = 1;
+
+    updates_before = seen_updates[b_chan].size();
+    send(b_chan, 200, 0);
+    send(b_chan, 201, 0);
+    while (seen_updates[b_chan].size() == updates_before) @(posedge clk);
+    send(b_chan, 202, 0);
+    send(a_chan, 300, 0);
+    waited = 0;
+    while (expect_records[a_chan].size() != 0 && waited < WAIT_LIMIT_CLOCKS) begin
+      @(posedge clk);
+      waited++;
+    end
+    $display("held_with_hold: %0d clocks waited for the A record, %0d lane stall cycles", waited,
+             stall_cycles);
+    check(expect_records[a_chan].size() == 0, $sformatf(
+          "A dump behind a held partition B not done after %0d clocks", WAIT_LIMIT_CLOCKS));
+    check(expect_records[b_chan].size() == 3 && lane_queue[0].size() == 0 && !lane_drive[0].valid,
+          "B's record held and its two later dumps in the mailbox");
+
+    record_stall_percent = '{0, 0};
+    drain();
+    check_bank();
+  endtask
+
   // Reset in mid-traffic, then dumps from the first clock after reset
   task automatic scenario_reset();
     assign_channels(50);
@@ -949,6 +1028,8 @@ module tb_sn_trk;
       "burst":       scenario_burst();
       "alternate":   scenario_alternate();
       "reset":       scenario_reset();
+      "held":        scenario_held_partition();
+      "held_hold":   scenario_held_with_hold();
       "loops":       scenario_loops();
       "copy":        scenario_copy();
       default:       $fatal(1, "unknown scenario %s", scenario);
