@@ -55,9 +55,10 @@ module sn_trk_cordic
   // ---------------------------------------------------------------------------
   // Rotation step
   // ---------------------------------------------------------------------------
-  // Each iteration takes two clocks. The first registers the three terms with
-  // the sign of the rotation already applied, and the second adds them, so
-  // every register is updated through a single adder.
+  // Each iteration takes two clocks. The first registers the three terms,
+  // inverted where the rotation subtracts them, and the second adds them with
+  // a carry in of one for a subtraction. Every register is updated through a
+  // single adder, and no negation sits behind the shifter.
   logic signed [WORD_W-1:0] x_shifted;
   logic signed [WORD_W-1:0] y_shifted;
   logic        [WORD_W-1:0] atan;
@@ -65,6 +66,7 @@ module sn_trk_cordic
   logic signed [WORD_W-1:0] x_step_q;
   logic signed [WORD_W-1:0] y_step_q;
   logic        [WORD_W-1:0] z_step_q;
+  logic                     upper_q;
 
   assign x_shifted = x_q >>> iter_q;
   assign y_shifted = y_q >>> iter_q;
@@ -73,9 +75,10 @@ module sn_trk_cordic
 
   always_ff @(posedge clk_i) begin
     if (busy_q && !add_q) begin
-      x_step_q <= upper ? y_shifted : -y_shifted;
-      y_step_q <= upper ? -x_shifted : x_shifted;
-      z_step_q <= upper ? atan : -atan;
+      x_step_q <= upper ? y_shifted : ~y_shifted;
+      y_step_q <= upper ? ~x_shifted : x_shifted;
+      z_step_q <= upper ? atan : ~atan;
+      upper_q  <= upper;
     end
   end
 
@@ -104,9 +107,9 @@ module sn_trk_cordic
     end else if (busy_q && !add_q) begin
       add_d = 1'b1;
     end else if (busy_q) begin
-      x_d    = x_q + x_step_q;
-      y_d    = y_q + y_step_q;
-      z_d    = z_q + z_step_q;
+      x_d    = x_q + x_step_q + WORD_W'(!upper_q);
+      y_d    = y_q + y_step_q + WORD_W'(upper_q);
+      z_d    = z_q + z_step_q + WORD_W'(!upper_q);
       iter_d = iter_q + 1'b1;
       if (iter_q == ITER_W'(CORDIC_ITER - 1)) begin
         busy_d = 1'b0;

@@ -104,6 +104,8 @@ module sn_trk_core
   sn_trk_uinst_t                  inst_next;
   sn_trk_uinst_t                  inst;
   sn_trk_uinst_t                  inst_q;
+  logic          [      PC_W-1:0] ahead_pc;
+  sn_trk_uinst_t                  ahead_q;
   sn_trk_uop_e                    op_q;
   logic          [TEMP_SEL_W-1:0] dst_q;
 
@@ -121,10 +123,22 @@ module sn_trk_core
 
   assign inst = inst_q;
 
-  // Sources are decoded from the next word
-  logic unused_sources;
+  // The word after the next one is decoded into its own register, so that the
+  // operand select is driven from flops and not from the counter logic.
+  assign ahead_pc = (state_d == CORE_ISSUE || state_d == CORE_WAIT) ? pc_d + 1'b1 : '0;
 
-  assign unused_sources = ^{inst.src_a, inst.src_b};
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ahead_q <= program_rom('0);
+    end else begin
+      ahead_q <= program_rom(ahead_pc);
+    end
+  end
+
+  // Sources are decoded from the word ahead
+  logic unused_fields;
+
+  assign unused_fields = ^{inst.src_a, inst.src_b, ahead_q.dst, ahead_q.shift};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -167,13 +181,13 @@ module sn_trk_core
   // temporary in the word after the one that writes it, and an assertion checks this.
   logic [WORD_W-1:0] selected_b;
 
-  assign selected_b = source(inst_next.src_b, dump_q.acc, temp_q);
+  assign selected_b = source(ahead_q.src_b, dump_q.acc, temp_q);
 
-  // The second operand of a subtraction is negated here, so that one adder
-  // serves both ADD and SUB.
+  // The second operand of a subtraction is inverted here, and the adder adds
+  // the one, so that a single adder serves both ADD and SUB.
   always_ff @(posedge clk_i) begin
-    operand_a_q <= source(inst_next.src_a, dump_q.acc, temp_q);
-    operand_b_q <= (inst_next.op == UOP_SUB) ? -selected_b : selected_b;
+    operand_a_q <= source(ahead_q.src_a, dump_q.acc, temp_q);
+    operand_b_q <= (ahead_q.op == UOP_SUB) ? ~selected_b : selected_b;
   end
 
   // ---------------------------------------------------------------------------
@@ -267,35 +281,58 @@ module sn_trk_core
     end
   end
 
+  // Write ports
+  // A word writes its destination through the first port and, for STORE and
+  // CORDIC, the temporary after it through the second. The result selects see
+  // one 32-bit word each, and every temporary only chooses between the ports.
+  logic                  first_we;
+  logic                  second_we;
+  logic [TEMP_SEL_W-1:0] first_dst;
+  logic [TEMP_SEL_W-1:0] second_dst;
+  logic [    WORD_W-1:0] first_result;
+  logic [    WORD_W-1:0] second_result;
+
   always_comb begin
-    temp_we = '0;
-    temp_d  = temp_q;
+    first_we      = 1'b0;
+    second_we     = 1'b0;
+    first_dst     = inst.dst;
+    second_dst    = inst.dst + 1'b1;
+    first_result  = operand_a_q + operand_b_q + WORD_W'(inst.op == UOP_SUB);
+    second_result = acc_q[WIDE_W-1:WORD_W];
     if (issue) begin
       case (inst.op)
         UOP_STORE: begin
-          temp_we[inst.dst]      = 1'b1;
-          temp_we[inst.dst+1'b1] = 1'b1;
-          temp_d[inst.dst]       = acc_q[WORD_W-1:0];
-          temp_d[inst.dst+1'b1]  = acc_q[WIDE_W-1:WORD_W];
+          first_we     = 1'b1;
+          second_we    = 1'b1;
+          first_result = acc_q[WORD_W-1:0];
         end
         UOP_SHIFT: begin
-          temp_we[inst.dst] = 1'b1;
-          temp_d[inst.dst]  = acc_shifted;
+          first_we     = 1'b1;
+          first_result = acc_shifted;
         end
-        UOP_ADD, UOP_SUB: begin
-          temp_we[inst.dst] = 1'b1;
-          temp_d[inst.dst]  = operand_a_q + operand_b_q;
-        end
+        UOP_ADD, UOP_SUB: first_we = 1'b1;
         default: ;
       endcase
     end else if (state_q == CORE_WAIT && cordic_done) begin
-      temp_we[dst_q]    = 1'b1;
-      temp_we[dst_next] = 1'b1;
-      temp_d[dst_q]     = cordic_angle;
-      temp_d[dst_next]  = cordic_magnitude;
+      first_we      = 1'b1;
+      second_we     = 1'b1;
+      first_dst     = dst_q;
+      second_dst    = dst_next;
+      first_result  = cordic_angle;
+      second_result = cordic_magnitude;
     end else if (state_q == CORE_WAIT && div_done) begin
-      temp_we[dst_q] = 1'b1;
-      temp_d[dst_q]  = quotient;
+      first_we     = 1'b1;
+      first_dst    = dst_q;
+      first_result = quotient;
+    end
+  end
+
+  always_comb begin
+    for (int r = 0; r < TEMP_REGS; r++) begin
+      logic first_hit;
+      first_hit  = first_we && (first_dst == TEMP_SEL_W'(r));
+      temp_we[r] = first_hit || (second_we && second_dst == TEMP_SEL_W'(r));
+      temp_d[r]  = first_hit ? first_result : second_result;
     end
   end
 
@@ -565,10 +602,11 @@ module sn_trk_core
   `SN_ASSERT(OneUnitAtATime, $onehot0({mul_done, cordic_done, div_done}))
   `SN_ASSERT(UnitDoneOnlyWhenWaiting, unit_done |-> state_q == CORE_WAIT || state_q == CORE_LOOP)
   `SN_ASSERT(MicrowordMatchesCounter, inst_q == program_rom(pc_q))
+  `SN_ASSERT(WordAheadMatchesCounter, state_d == CORE_ISSUE |-> ahead_q == inst_next)
   `SN_ASSERT(NoHazardOnOperandA,
-             state_d == CORE_ISSUE && inst_next.src_a[4] |-> !temp_we[inst_next.src_a[TEMP_SEL_W-1:0]])
+             state_d == CORE_ISSUE && ahead_q.src_a[4] |-> !temp_we[ahead_q.src_a[TEMP_SEL_W-1:0]])
   `SN_ASSERT(NoHazardOnOperandB,
-             state_d == CORE_ISSUE && inst_next.src_b[4] |-> !temp_we[inst_next.src_b[TEMP_SEL_W-1:0]])
+             state_d == CORE_ISSUE && ahead_q.src_b[4] |-> !temp_we[ahead_q.src_b[TEMP_SEL_W-1:0]])
   `SN_ASSERT_KNOWN(StateKnown, state_q)
 
 endmodule
