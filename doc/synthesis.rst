@@ -88,7 +88,7 @@ ring      full     4,502      4.498       9          0      0.528      0.528  do
 meas      full    21,666      0.376       0          0      0.847      4.144  done
 reg       full    65,470      0.898       0          0      0.583      0.833  done
 dma       full   135,307      2.793      12          0      0.171      1.015  done
-trk       full   151,581      2.856      11        141     -0.735     -0.735  done
+trk       full   148,714      2.858      11          0      0.185      0.304  done
 trk_core  full   111,277      1.379       0          0      0.462      0.462  done
 sched     full    15,995      0.556       5          0      0.458      0.458  done
 lane      full   272,967      3.248       0      3,560    -18.448    -18.448  skipped
@@ -97,21 +97,28 @@ ctx       full   199,759      6.497      28      6,403    -34.308    -34.308  sk
 acq       full   269,657     11.022      21          0      0.009      0.009  done
 ========  =====  =======  =========  ======  =========  =========  =========  =======
 
-The trk_core row is the tracking datapath with its loops (``sn_trk_core``), without the mailbox
-and the settings copies. It was measured with the scripts, sources and top of
-``make synth-trk_core``. Its worst path runs from the prompt power average through the signal
-power subtraction into the divider's operand register, 59 cells deep. The loop, multiplier,
-divider, CORDIC and microcode paths of the trk rows in section 5 were measured on the earlier
-datapath, and in trk_core they meet timing.
+The trk row was measured by ``make synth-trk`` on the whole tracking processor (mailbox, settings
+copies, datapath and loops), with sizing done, and it meets the clock. Its worst path runs from
+the mailbox's write select register to ``dump_ready_o`` (0.185 ns, 2 cells), and its worst
+register path is a partial product of the multiplier (0.304 ns, 62 cells). The datapath registers
+its operands in the clock before a microword issues. Their select is driven by a register that
+holds the decoded microword after the current one (``u_core.ahead_q``), so no counter or ROM logic
+lies in front of it, and a subtraction inverts its second operand there and adds the one as the
+adder's carry in. The temporaries are written through two ports, so each temporary chooses only
+between two results. The loop bank request leaves the unit from a register, the CORDIC registers
+each iteration's three terms already inverted where the rotation subtracts, and the carrier
+frequency sum is split over two loop steps. Together these add one clock per dump (386 clocks,
+``make test-trk_burst``).
 
-The trk row was measured by ``make synth-trk`` on the current datapath, loops, mailbox and
-settings copies, with sizing done. It misses the clock by 0.735 ns at 141 endpoints. Of these, 80
-are bits of the datapath's temporary register (``u_core.temp_q``), reached from the microword
-register through the operand select and arithmetic, 92 cells deep, and 51 are bits of the loop
-bank request (``loop_o``), which leaves the unit through the same select. The remaining ten lie in
-the loop filter's frequency register and the CORDIC angle. The mailbox writer, the settings
-copies and the record outputs meet the clock. The datapath and loops alone met the clock in their
-own run (trk_core row), so the two runs differ in how that operand path was mapped.
+The operand registers were first loaded through a select decoded from the next counter value.
+That run was 15.694 ns short with sizing skipped, because the counter's state decode drove the
+select of about 2,000 multiplexer inputs through a chain of buffers. With the select taken from
+``u_core.ahead_q`` but the subtraction's negation still in front of the operand register, it
+missed by 0.061 ns at one endpoint with 147,136 cells. Both runs used ``make synth-trk``.
+
+The trk_core row is the datapath with its loops (``sn_trk_core``), without the mailbox and the
+settings copies, measured by ``make synth-trk_core`` before the operand and loop request
+registers were added. It has not been run again.
 
 The ctx row is the current store at full size (128 channels, four lanes). Its Yosys run took
 about 32 minutes in ABC. It is more than a clock period short, so sizing was skipped, and most of
@@ -341,7 +348,7 @@ arithmetic and select bits of the unit. A queue's flops are mostly its 32 record
 time-mark stamp with its copy. The capture engine's select bits are mostly the ring words routed
 from the four bands to the two partitions and held there.
 
-The breakdown of ``sn_trk`` with the datapath of the trk_core row was measured by
+The breakdown of ``sn_trk`` with the datapath of the trk row was measured by
 ``make breakdown-trk`` and is given in the following table.
 
 ======================  =======  ==========  ===========  ============
@@ -349,13 +356,13 @@ Module                    Cells   Flop bits   Arithmetic   Select bits
                                                     bits
 ======================  =======  ==========  ===========  ============
 ``sn_trk_mailbox``        2,109       2,847          210         1,308
-``sn_trk_core``           1,785       3,393          141         2,475
-``sn_trk_loop``             440       2,745        1,916         2,260
+``sn_trk_core``           1,862       3,461          146         1,627
+``sn_trk_loop``             438       2,804        1,916         2,259
 ``sn_trk_copy``             177       1,785            8           530
 ``sn_trk_mul``               65         923          853             0
-``sn_trk_cordic``            62         258          293           569
+``sn_trk_cordic``            66         258          293           569
 ``sn_trk_div``               52         251          198           365
-``sn_trk``                   26          35           80           117
+``sn_trk``                   33         124           80           117
 ======================  =======  ==========  ===========  ============
 
 The mailbox has the most word-level cells, nearly all of them the per-entry occupancy flags with
@@ -379,36 +386,6 @@ failing register group. Depth counts the combinational cells on the path, buffer
      - Slack (ns)
      - Depth
      - Cause
-   * - trk
-     - loop settings word to the noise power average (``u_loop.pn_q``)
-     - -7.584
-     - 98
-     - 64-bit shift by ``avg_shift`` and add in one clock, before sizing
-   * - trk
-     - micro-code counter to the divider's special-case flag
-     - -7.402
-     - 131
-     - ROM decode, operand select and divider input check in one clock, before sizing
-   * - trk
-     - micro-code counter to temporaries
-     - -6.935
-     - 127
-     - ROM decode, operand select and arithmetic in one clock, before sizing
-   * - trk
-     - multiplier operand byte to partial product
-     - -5.102
-     - 115
-     - partial product in one clock, before sizing
-   * - trk
-     - core dump channel register to ``chan_busy_o``
-     - -4.312
-     - 11
-     - 331 loads on one flop, not yet buffered before sizing
-   * - trk
-     - CORDIC quadrant flag to the CORDIC y register
-     - -2.261
-     - 101
-     - shift and add of one iteration, before sizing
    * - lane
      - correlator slot flag to the accumulators
      - -8.091
