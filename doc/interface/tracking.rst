@@ -252,8 +252,9 @@ Word  Bits     Field              Contents
 ====  =======  =================  ===============================================================
 
 Copies of the settings take priority on the loop port, one word per clock in round-robin order of
-the lanes, and the datapath waits for the port while copies are pending. The copy of one restore
-is finished within ``7 * NUM_LANES`` clocks of its last copied beat.
+the lanes, and the datapath waits for the port while copies are pending. The last word of the
+copy of one restore enters the port register within ``7 * NUM_LANES`` clocks of its last copied
+beat, and leaves it when the store takes it.
 
 Loop Arithmetic
 ---------------
