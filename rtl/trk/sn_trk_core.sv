@@ -26,7 +26,9 @@ module sn_trk_core
     output logic       [             1:0]            drop_o,
     output sn_trk_loop_req_t                         loop_o,
     input  logic                                     loop_grant_i,
-    input  logic       [WIDE_W-1:0]                  loop_rdata_i,
+    input  logic                                     loop_rvalid_i,
+    input  logic       [  LOOP_SEL_W-1:0]            loop_rword_i,
+    input  logic       [      WIDE_W-1:0]            loop_rdata_i,
     output logic       [NUM_CHANNELS-1:0]            chan_busy_o,
     output logic                                     busy_o
 );
@@ -99,22 +101,44 @@ module sn_trk_core
   // ---------------------------------------------------------------------------
   logic          [      PC_W-1:0] pc_d;
   logic          [      PC_W-1:0] pc_q;
+  sn_trk_uinst_t                  inst_next;
   sn_trk_uinst_t                  inst;
   sn_trk_uinst_t                  inst_q;
+  logic          [      PC_W-1:0] ahead_pc;
+  sn_trk_uinst_t                  ahead_q;
   sn_trk_uop_e                    op_q;
   logic          [TEMP_SEL_W-1:0] dst_q;
 
   // The microword is read for the next counter value, so the ROM decode sits
   // before the register and not in front of the operand select.
+  assign inst_next = program_rom(pc_d);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       inst_q <= program_rom('0);
     end else begin
-      inst_q <= program_rom(pc_d);
+      inst_q <= inst_next;
     end
   end
 
   assign inst = inst_q;
+
+  // The word after the next one is decoded into its own register, so that the
+  // operand select is driven from flops and not from the counter logic.
+  assign ahead_pc = (state_d == CORE_ISSUE || state_d == CORE_WAIT) ? pc_d + 1'b1 : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ahead_q <= program_rom('0);
+    end else begin
+      ahead_q <= program_rom(ahead_pc);
+    end
+  end
+
+  // Sources are decoded from the word ahead
+  logic unused_fields;
+
+  assign unused_fields = ^{inst.src_a, inst.src_b, ahead_q.dst, ahead_q.shift};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -130,8 +154,8 @@ module sn_trk_core
   // Operands
   // ---------------------------------------------------------------------------
   logic [TEMP_REGS-1:0][WORD_W-1:0] temp_q;
-  logic [   WORD_W-1:0]             operand_a;
-  logic [   WORD_W-1:0]             operand_b;
+  logic [   WORD_W-1:0]             operand_a_q;
+  logic [   WORD_W-1:0]             operand_b_q;
 
   function automatic logic [WORD_W-1:0] source(sn_trk_src_e sel,
                                                logic [NUM_TAPS-1:0][2*ACC_W-1:0] taps,
@@ -152,8 +176,19 @@ module sn_trk_core
     return WORD_W'($signed(value));
   endfunction
 
-  assign operand_a = source(inst.src_a, dump_q.acc, temp_q);
-  assign operand_b = source(inst.src_b, dump_q.acc, temp_q);
+  // Operands are registered in the clock before their word issues, while the
+  // previous word may still be writing its result. The program never reads a
+  // temporary in the word after the one that writes it, and an assertion checks this.
+  logic [WORD_W-1:0] selected_b;
+
+  assign selected_b = source(ahead_q.src_b, dump_q.acc, temp_q);
+
+  // The second operand of a subtraction is inverted here, and the adder adds
+  // the one, so that a single adder serves both ADD and SUB.
+  always_ff @(posedge clk_i) begin
+    operand_a_q <= source(ahead_q.src_a, dump_q.acc, temp_q);
+    operand_b_q <= (ahead_q.op == UOP_SUB) ? ~selected_b : selected_b;
+  end
 
   // ---------------------------------------------------------------------------
   // Execution units
@@ -191,10 +226,10 @@ module sn_trk_core
       (looping && loop_mul_valid);
   assign cordic_start = issue && (inst.op == UOP_CORDIC);
   assign div_start    = (issue && (inst.op == UOP_DIV)) || (looping && loop_div_start);
-  assign mul_a        = looping ? loop_mul_a : operand_a;
-  assign mul_b        = looping ? loop_mul_b : operand_b;
-  assign div_a        = looping ? loop_div_a : operand_a;
-  assign div_b        = looping ? loop_div_b : operand_b;
+  assign mul_a        = looping ? loop_mul_a : operand_a_q;
+  assign mul_b        = looping ? loop_mul_b : operand_b_q;
+  assign div_a        = looping ? loop_div_a : operand_a_q;
+  assign div_b        = looping ? loop_div_b : operand_b_q;
   assign loop_start   = issue && (inst.op == UOP_END);
 
   sn_trk_mul u_mul (
@@ -211,8 +246,8 @@ module sn_trk_core
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .start_i    (cordic_start),
-      .x_i        (operand_a),
-      .y_i        (operand_b),
+      .x_i        (operand_a_q),
+      .y_i        (operand_b_q),
       .done_o     (cordic_done),
       .angle_o    (cordic_angle),
       .magnitude_o(cordic_magnitude)
@@ -246,39 +281,58 @@ module sn_trk_core
     end
   end
 
+  // Write ports
+  // A word writes its destination through the first port and, for STORE and
+  // CORDIC, the temporary after it through the second. The result selects see
+  // one 32-bit word each, and every temporary only chooses between the ports.
+  logic                  first_we;
+  logic                  second_we;
+  logic [TEMP_SEL_W-1:0] first_dst;
+  logic [TEMP_SEL_W-1:0] second_dst;
+  logic [    WORD_W-1:0] first_result;
+  logic [    WORD_W-1:0] second_result;
+
   always_comb begin
-    temp_we = '0;
-    temp_d  = temp_q;
+    first_we      = 1'b0;
+    second_we     = 1'b0;
+    first_dst     = inst.dst;
+    second_dst    = inst.dst + 1'b1;
+    first_result  = operand_a_q + operand_b_q + WORD_W'(inst.op == UOP_SUB);
+    second_result = acc_q[WIDE_W-1:WORD_W];
     if (issue) begin
       case (inst.op)
         UOP_STORE: begin
-          temp_we[inst.dst]      = 1'b1;
-          temp_we[inst.dst+1'b1] = 1'b1;
-          temp_d[inst.dst]       = acc_q[WORD_W-1:0];
-          temp_d[inst.dst+1'b1]  = acc_q[WIDE_W-1:WORD_W];
+          first_we     = 1'b1;
+          second_we    = 1'b1;
+          first_result = acc_q[WORD_W-1:0];
         end
         UOP_SHIFT: begin
-          temp_we[inst.dst] = 1'b1;
-          temp_d[inst.dst]  = acc_shifted;
+          first_we     = 1'b1;
+          first_result = acc_shifted;
         end
-        UOP_ADD: begin
-          temp_we[inst.dst] = 1'b1;
-          temp_d[inst.dst]  = operand_a + operand_b;
-        end
-        UOP_SUB: begin
-          temp_we[inst.dst] = 1'b1;
-          temp_d[inst.dst]  = operand_a - operand_b;
-        end
+        UOP_ADD, UOP_SUB: first_we = 1'b1;
         default: ;
       endcase
     end else if (state_q == CORE_WAIT && cordic_done) begin
-      temp_we[dst_q]    = 1'b1;
-      temp_we[dst_next] = 1'b1;
-      temp_d[dst_q]     = cordic_angle;
-      temp_d[dst_next]  = cordic_magnitude;
+      first_we      = 1'b1;
+      second_we     = 1'b1;
+      first_dst     = dst_q;
+      second_dst    = dst_next;
+      first_result  = cordic_angle;
+      second_result = cordic_magnitude;
     end else if (state_q == CORE_WAIT && div_done) begin
-      temp_we[dst_q] = 1'b1;
-      temp_d[dst_q]  = quotient;
+      first_we     = 1'b1;
+      first_dst    = dst_q;
+      first_result = quotient;
+    end
+  end
+
+  always_comb begin
+    for (int r = 0; r < TEMP_REGS; r++) begin
+      logic first_hit;
+      first_hit  = first_we && (first_dst == TEMP_SEL_W'(r));
+      temp_we[r] = first_hit || (second_we && second_dst == TEMP_SEL_W'(r));
+      temp_d[r]  = first_hit ? first_result : second_result;
     end
   end
 
@@ -358,6 +412,8 @@ module sn_trk_core
       .quotient_i    (quotient),
       .loop_o        (loop_o),
       .loop_grant_i  (loop_grant_i),
+      .loop_rvalid_i (loop_rvalid_i),
+      .loop_rword_i  (loop_rword_i),
       .loop_rdata_i  (loop_rdata_i),
       .done_o        (loop_done),
       .result_o      (loop_result)
@@ -546,6 +602,11 @@ module sn_trk_core
   `SN_ASSERT(OneUnitAtATime, $onehot0({mul_done, cordic_done, div_done}))
   `SN_ASSERT(UnitDoneOnlyWhenWaiting, unit_done |-> state_q == CORE_WAIT || state_q == CORE_LOOP)
   `SN_ASSERT(MicrowordMatchesCounter, inst_q == program_rom(pc_q))
+  `SN_ASSERT(WordAheadMatchesCounter, state_d == CORE_ISSUE |-> ahead_q == inst_next)
+  `SN_ASSERT(NoHazardOnOperandA,
+             state_d == CORE_ISSUE && ahead_q.src_a[4] |-> !temp_we[ahead_q.src_a[TEMP_SEL_W-1:0]])
+  `SN_ASSERT(NoHazardOnOperandB,
+             state_d == CORE_ISSUE && ahead_q.src_b[4] |-> !temp_we[ahead_q.src_b[TEMP_SEL_W-1:0]])
   `SN_ASSERT_KNOWN(StateKnown, state_q)
 
 endmodule
