@@ -88,30 +88,37 @@ ring      full     4,502      4.498       9          0      0.528      0.528  do
 meas      full    21,666      0.376       0          0      0.847      4.144  done
 reg       full    65,470      0.898       0          0      0.583      0.833  done
 dma       full   135,307      2.793      12          0      0.171      1.015  done
-trk       full   151,581      2.856      11        141     -0.735     -0.735  done
+trk       full   148,714      2.858      11          0      0.185      0.304  done
 trk_core  full   111,277      1.379       0          0      0.462      0.462  done
 sched     full    15,995      0.556       5          0      0.458      0.458  done
-lane      full   272,967      3.248       0      3,560    -18.448    -18.448  skipped
+lane      full   277,605      3.303       0      2,851    -10.596    -10.596  skipped
 cs        full   284,536      6.300       6          1     -0.659      0.005  done
 ctx       full   199,759      6.497      28      6,403    -34.308    -34.308  skipped
 acq       full   269,657     11.022      21          0      0.009      0.009  done
 ========  =====  =======  =========  ======  =========  =========  =========  =======
 
-The trk_core row is the tracking datapath with its loops (``sn_trk_core``), without the mailbox
-and the settings copies. It was measured with the scripts, sources and top of
-``make synth-trk_core``. Its worst path runs from the prompt power average through the signal
-power subtraction into the divider's operand register, 59 cells deep. The loop, multiplier,
-divider, CORDIC and microcode paths of the trk rows in section 5 were measured on the earlier
-datapath, and in trk_core they meet timing.
+The trk row was measured by ``make synth-trk`` on the whole tracking processor (mailbox, settings
+copies, datapath and loops), with sizing done, and it meets the clock. Its worst path runs from
+the mailbox's write select register to ``dump_ready_o`` (0.185 ns, 2 cells), and its worst
+register path is a partial product of the multiplier (0.304 ns, 62 cells). The datapath registers
+its operands in the clock before a microword issues. Their select is driven by a register that
+holds the decoded microword after the current one (``u_core.ahead_q``), so no counter or ROM logic
+lies in front of it, and a subtraction inverts its second operand there and adds the one as the
+adder's carry in. The temporaries are written through two ports, so each temporary chooses only
+between two results. The loop bank request leaves the unit from a register, the CORDIC registers
+each iteration's three terms already inverted where the rotation subtracts, and the carrier
+frequency sum is split over two loop steps. Together these add one clock per dump (386 clocks,
+``make test-trk_burst``).
 
-The trk row was measured by ``make synth-trk`` on the current datapath, loops, mailbox and
-settings copies, with sizing done. It misses the clock by 0.735 ns at 141 endpoints. Of these, 80
-are bits of the datapath's temporary register (``u_core.temp_q``), reached from the microword
-register through the operand select and arithmetic, 92 cells deep, and 51 are bits of the loop
-bank request (``loop_o``), which leaves the unit through the same select. The remaining ten lie in
-the loop filter's frequency register and the CORDIC angle. The mailbox writer, the settings
-copies and the record outputs meet the clock. The datapath and loops alone met the clock in their
-own run (trk_core row), so the two runs differ in how that operand path was mapped.
+The operand registers were first loaded through a select decoded from the next counter value.
+That run was 15.694 ns short with sizing skipped, because the counter's state decode drove the
+select of about 2,000 multiplexer inputs through a chain of buffers. With the select taken from
+``u_core.ahead_q`` but the subtraction's negation still in front of the operand register, it
+missed by 0.061 ns at one endpoint with 147,136 cells. Both runs used ``make synth-trk``.
+
+The trk_core row is the datapath with its loops (``sn_trk_core``), without the mailbox and the
+settings copies, measured by ``make synth-trk_core`` before the operand and loop request
+registers were added. It has not been run again.
 
 The ctx row was measured at full size (128 channels, four lanes) on the store as it was before
 its channel decodes were moved into flops. Its Yosys run took about 32 minutes in ABC. It is more
@@ -151,17 +158,32 @@ The sched row is one lane's scheduler at full size (64 slots), and it meets its 
 SRAM macros. Its worst path runs from the key table's read data through the first pair compare
 of the comparator tree, 25 cells deep.
 
-The lane row was measured on the current lane, with the accumulators that take their restored
-values in the idle clock before a job's first block. It misses its budget of 200,000 cells, and it
-is more than a clock period short, so sizing was skipped and the slack shows unbuffered fanout
-more than logic depth. The worst path starts at the fetch unit's band register
-(``u_fetch.out_band_q``), whose output alone takes 11.0 ns to drive its loads, and ends in the
-fetch queue head, 46 cells deep. Of the 3,560 failing endpoints, 1,764 are bits of the fetch
-buffer, and the others lie in the carrier and code steps, the next-job register, the measurement
-capture and the block registers. An earlier run on the lane before the accumulator change gave
-270,976 cells and -8.091 ns after ``repair_design``, with the accumulator loop as its worst path
-(94 cells), and the failing-path table gives the paths of that run. Of its cells, 143,398 were
-buffers that ABC's speed script inserts for fanout and 15,226 were flops.
+The lane row was measured by ``make synth-lane`` on the current lane. It misses its budget of 200,000 cells by 77,605
+cells, and it is short by more than a clock period, so sizing was skipped. Of its cells, 147,062
+are buffers that ABC's speed script inserts and 15,963 are flops. The worst paths all start at
+one flop, the phase stage's fill-state flag (``load``), which enables about 3,000 step, base and
+counter registers in the phase and mask stages. ABC left its net unbuffered, so the flop output
+alone takes 13.1 ns. Every other failing path in this run is within 3.1 ns of the clock (the
+failing-path table). The flag's fanout was not a failing group of the run before, and sizing
+would buffer it, but an unsized unit short by more than a period stays unsized.
+
+The run before it, on the same fetch and end-decision changes but with the earlier chip count,
+first-sample steps and ring read timing, gave 274,834 cells (145,678 buffers, 15,965 flops) and
+was sized. It missed the clock by 3.971 ns at 1,171 endpoints. Its worst path ran from the step
+table through the block's prompt and end advance into the next chip count (116 cells), which the
+current lane forms from registers, tied with the restore stage's slew capture behind
+``meas_epoch_i``. This is the best figure of the lane so far.
+
+An earlier run on the lane before these changes gave 272,967 cells and -18.448 ns, unsized. Its worst path started at
+the fetch unit's band register (``u_fetch.out_band_q``), whose output alone took 11.0 ns to drive
+its loads, and 1,764 of its 3,560 failing endpoints were bits of the fetch buffer. The fetch unit
+now holds the band one-hot, takes each ring word into an arrival register before a two-word queue
+and the head register that the correlator reads, and issues its next read in the clock after the
+response, so no ring response or correlator pop reaches a wide enable. The phase stage takes the
+end decision of a block when it issues the block, from its own copies of the mask stage's arming
+flag and period counters, so the mask stage's decision no longer drives the issue enable of about
+2,000 flops. About half of the cells of each of these runs are buffers, most of them single buffers on
+nets of one load, so the cell count follows the logic and none of these changes reduced it.
 
 The cs row holds four code engines and two code SRAMs of 6,144 words. It misses the budget of
 240,000 cells (60,000 per lane) by 44,536 cells. Of its cells, 152,482 are ``sg13g2_buf_1`` that
@@ -236,20 +258,21 @@ table.
 Module                    Cells   Flop bits   Arithmetic   Select bits
                                                     bits
 ======================  =======  ==========  ===========  ============
-``sn_lane_corr``          5,679       1,637       11,378        10,840
+``sn_lane_corr``          5,677       1,649       11,378        11,215
 ``sn_lane_replica``       5,750       2,777        1,056         2,372
 ``sn_lane_mask``          1,740       1,512        5,833         3,709
-``sn_lane_nco``             496       3,914        3,329         1,112
+``sn_lane_nco``             778       4,048        3,472         1,485
 ``sn_lane_restore``         254       1,880          692         5,187
-``sn_lane_retire``          127       2,262            3         3,649
-``sn_lane_fetch``           114       1,987          164         2,661
+``sn_lane_retire``          129       2,262            3         3,649
+``sn_lane_fetch``           158       2,581          101         2,075
 ``sn_lane_mul`` (two)        19         166           70           396
 ======================  =======  ==========  ===========  ============
 
 The correlator is the largest contributor by arithmetic and select bits, most of them in its
 carry-save trees and their term selection. The mask stage with the tap phases comes next,
 followed by the phase stage (``sn_lane_nco``) with the per-sample code and carrier phases. The replica stage has
-the most word-level cells, but they are single-bit sign and class terms.
+the most word-level cells, but they are single-bit sign and class terms. Most flop bits of the
+fetch unit are its four word registers (arrival, two queue words and head).
 
 The correlator multiplies no sample. Each replica value is encoded as a sign, a weight class and
 a doubling, without arithmetic, from the chip signs and subcarrier signs. Each tap and output then
@@ -366,7 +389,7 @@ arithmetic and select bits of the unit. A queue's flops are mostly its 32 record
 time-mark stamp with its copy. The capture engine's select bits are mostly the ring words routed
 from the four bands to the two partitions and held there.
 
-The breakdown of ``sn_trk`` with the datapath of the trk_core row was measured by
+The breakdown of ``sn_trk`` with the datapath of the trk row was measured by
 ``make breakdown-trk`` and is given in the following table.
 
 ======================  =======  ==========  ===========  ============
@@ -374,13 +397,13 @@ Module                    Cells   Flop bits   Arithmetic   Select bits
                                                     bits
 ======================  =======  ==========  ===========  ============
 ``sn_trk_mailbox``        2,109       2,847          210         1,308
-``sn_trk_core``           1,785       3,393          141         2,475
-``sn_trk_loop``             440       2,745        1,916         2,260
+``sn_trk_core``           1,862       3,461          146         1,627
+``sn_trk_loop``             438       2,804        1,916         2,259
 ``sn_trk_copy``             177       1,785            8           530
 ``sn_trk_mul``               65         923          853             0
-``sn_trk_cordic``            62         258          293           569
+``sn_trk_cordic``            66         258          293           569
 ``sn_trk_div``               52         251          198           365
-``sn_trk``                   26          35           80           117
+``sn_trk``                   33         124           80           117
 ======================  =======  ==========  ===========  ============
 
 The mailbox has the most word-level cells, nearly all of them the per-entry occupancy flags with
@@ -404,59 +427,38 @@ failing register group. Depth counts the combinational cells on the path, buffer
      - Slack (ns)
      - Depth
      - Cause
-   * - trk
-     - loop settings word to the noise power average (``u_loop.pn_q``)
-     - -7.584
-     - 98
-     - 64-bit shift by ``avg_shift`` and add in one clock, before sizing
-   * - trk
-     - micro-code counter to the divider's special-case flag
-     - -7.402
-     - 131
-     - ROM decode, operand select and divider input check in one clock, before sizing
-   * - trk
-     - micro-code counter to temporaries
-     - -6.935
-     - 127
-     - ROM decode, operand select and arithmetic in one clock, before sizing
-   * - trk
-     - multiplier operand byte to partial product
-     - -5.102
-     - 115
-     - partial product in one clock, before sizing
-   * - trk
-     - core dump channel register to ``chan_busy_o``
-     - -4.312
-     - 11
-     - 331 loads on one flop, not yet buffered before sizing
-   * - trk
-     - CORDIC quadrant flag to the CORDIC y register
-     - -2.261
-     - 101
-     - shift and add of one iteration, before sizing
    * - lane
-     - correlator slot flag to the accumulators
-     - -8.091
-     - 94
-     - restored-accumulator select, add and saturation in one clock. Changed after the run
-       (accumulators loaded before the first block, not timed yet)
+     - fill-state flag (``load``) to the mask-stage noise register
+     - -10.596
+     - 14
+     - one flop enables about 3,000 registers, net left unbuffered before sizing (13.1 ns at
+       the flop output)
    * - lane
-     - mask-stage block register to the phase-stage block register
-     - -5.854
-     - 119
-     - end decision of the block into the issue enable of about 2,000 flops, 85 of the cells
-       are buffers before sizing
+     - code position to the chip count of the next block
+     - -3.079
+     - 88
+     - prompt add, end advance and next position of a block in one clock, before sizing
    * - lane
      - ``meas_epoch_i`` to the slew capture flag of the restore stage
-     - -4.542
-     - 86
+     - -2.789
+     - 73
      - 48-bit offset subtract and compare behind an input port
    * - lane
-     - restored context to the prepared record
-     - -2.561
-     - 112
+     - next-job register of the restore stage to itself
+     - -1.688
+     - 98
      - fresh-channel select of the whole context, then jump and hold arithmetic, in the one
        preparation clock
+   * - lane
+     - code position to the block's end flag in the phase stage
+     - -1.563
+     - 76
+     - prompt add, wrap compare and dump decision in one clock, before sizing
+   * - lane
+     - replica register to the correlator class sums
+     - -0.841
+     - 69
+     - term select, 16-term carry-save tree and its final add in one clock
    * - cs
      - ``lock_i`` to ``host_rsp_o``
      - -0.659
@@ -479,7 +481,7 @@ failing register group. Depth counts the combinational cells on the path, buffer
      - settings select and interval arithmetic in one clock
 
 These are missed targets and are fixed in the RTL, not in the constraints. The lane rows are from
-the run before the accumulator change. The current store
+the run of the lane row, which was not sized. The current store
 takes jobs, update entries and loop bank writes into flops one clock after their handshake and
 checks their generation there against the generation of the handshake cycle, keeps the result
 words and committed target epochs in RAM, claims a command from a one-bit next-epoch flag instead
@@ -504,5 +506,5 @@ The following checks were not run.
 * Minimum input and output delays, which only matter for hold.
 * Timing of the store with its channel decodes in flops (section `Results`_).
 * Sizing of the rows marked skipped (ctx and lane). On a shared machine the full-size ``sn_lane``
-  took 82 minutes in Yosys, ``sn_ctx`` about 40, ``sn_sched`` 10 to 25 and ``sn_cs`` 80.
+  took 53 minutes in Yosys, ``sn_ctx`` about 40, ``sn_sched`` 10 to 25 and ``sn_cs`` 80.
 * The other three rings. Only the E5 ring (``BAND`` = 2) was synthesized.
