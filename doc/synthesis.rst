@@ -148,7 +148,7 @@ The store was then changed as listed below.
   registered, which failed as a path from ``soft_reset_i`` straight to an output.
 
 A second run of ``make synth-ctx`` on the changed store was started at ``nice -n 10`` on a machine
-shared with other jobs. After two and a half hours it had been given about four minutes of
+shared with other jobs. After 2 hours 26 minutes it had been given 3 minutes 52 seconds of
 processor time and was still in the generic synthesis before ABC, so it was stopped and gives no
 figure. These changes have therefore not been timed, and the ctx row still describes the store
 before them. ``make breakdown-ctx`` was run on the changed store (section `Cell Breakdown`_).

@@ -720,7 +720,9 @@
     m.soft_reset(0);
     expected_stale[0] = 0;
     @(negedge clk);
-    check(soft_reset_idle[0], "store not idle in the cycle after the soft reset began");
+    check(!soft_reset_idle[0], "store idle in the cycle after the soft reset began");
+    @(negedge clk);
+    check(soft_reset_idle[0], "store not idle two cycles after the soft reset began");
     freeze[0] = 1'b0;
     fork
       begin
