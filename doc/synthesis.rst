@@ -92,7 +92,7 @@ trk       full   148,714      2.858      11          0      0.185      0.304  do
 trk_core  full   111,277      1.379       0          0      0.462      0.462  done
 sched     full    15,995      0.556       5          0      0.458      0.458  done
 lane      full   277,605      3.303       0      2,851    -10.596    -10.596  skipped
-cs        full   284,536      6.300       6          1     -0.659      0.005  done
+cs        full   284,637      6.300       6          1     -0.197      0.018  done
 ctx       full   199,759      6.497      28      6,403    -34.308    -34.308  skipped
 acq       full   269,657     11.022      21          0      0.009      0.009  done
 ========  =====  =======  =========  ======  =========  =========  =========  =======
@@ -162,16 +162,23 @@ flag and period counters, so the mask stage's decision no longer drives the issu
 2,000 flops. About half of the cells of each of these runs are buffers, most of them single buffers on
 nets of one load, so the cell count follows the logic and none of these changes reduced it.
 
-The cs row holds four code engines and two code SRAMs of 6,144 words. It misses the budget of
-240,000 cells (60,000 per lane) by 44,536 cells. Of its cells, 152,482 are ``sg13g2_buf_1`` that
-ABC's speed script inserts, and 19,881 are flops, most of them configuration words and saved
-state. Its one failing endpoint is ``host_rsp_o``. The ownership check of a host write compares
-the address with the code split of ``lock_i`` and drives the error flag in the same clock, a path
-from input to output 17 cells deep. Every register path meets the clock. The worst, with 0.005 ns
-to spare and 74 cells deep, runs from a generator's position through the window events, its
-register chain and the state select. The code SRAM read data, registered in the bank flops with no
-gate in front of them, meets the clock. After this run the ownership check of a host write was moved one clock ahead into a
-flop, which removes the failing port path, and the unit has not been synthesized again.
+The cs row holds four code engines and two code SRAMs of 6,144 words. It was measured on the code
+unit with the registered ownership check of a host write, and it misses the budget of 240,000
+cells (60,000 per lane) by 44,637 cells. Of its cells, 152,645 are buffers that ABC inserts and
+19,885 are flops, most of them configuration words and saved state. The ownership check no longer
+reaches ``host_rsp_o``. The one failing endpoint is a generator's short-distance flag of the wrap
+(``near_wrap_q``), reached from the lane's ``start`` bit of ``lane_req_i``, which selects the next
+context's position and lengths for the distance subtraction. That path is 57 cells deep, and most
+of them are buffers on the start bit's loads. The worst register path meets the clock by 0.018 ns
+and is 73 cells deep. It runs from a generator's position through the window events, its register
+chain and the state select. The code SRAM read data, registered in the bank flops with no gate in
+front of them, meets the clock.
+
+ABC maps the flat unit with the wire-load model that the library gives for its area (``200k`` in
+the log of ``make synth-cs``), and under that model its own estimate of the slowest path is far
+beyond the clock. It then places a ``sg13g2_buf_1`` behind nearly every gate output and a chain of
+them on every net with many loads, while flop and port outputs get none. The cs row has 152,645
+buffers beside 112,107 gates and 19,885 flops, so a gate costs more than two cells and a flop one.
 
 Sizing is skipped for a unit that is short by more than one clock period, because sizing cannot
 close it. Without sizing, nets with fanouts in the hundreds or thousands are left unbuffered, so
@@ -435,10 +442,11 @@ failing register group. Depth counts the combinational cells on the path, buffer
      - 69
      - term select, 16-term carry-save tree and its final add in one clock
    * - cs
-     - ``lock_i`` to ``host_rsp_o``
-     - -0.659
-     - 17
-     - ownership check of a host write from the inputs to the error flag in one clock
+     - ``start`` of ``lane_req_i`` to a generator's short-distance flag of the wrap
+     - -0.197
+     - 57
+     - next context's position and period selected into the distance subtraction behind an
+       input port, most of the depth buffers on the start bit's loads
    * - ctx
      - ``job_i`` to the channel state
      - -4.722
