@@ -167,12 +167,13 @@ Configuration Words
 -------------------
 
 A write to ``CFG(w)`` on a STOPPED channel stores the word at once. On a RUNNING channel only the
-loop words can be written, which are word 1 (``carr_rate``), word 3 (``code_rate``) and words 8 to
-15 (the loop settings). The lane uses words 1 and 3 only for a fresh context, so on a running
-channel they serve as the tracking processor's loop seeds. A loop word written on a RUNNING
-channel is staged in the settings bank, not stored. It becomes visible with the next command, in
-the restore that claims it (section `Commands`_), so the host can write the seeds with its current
-NCO rates and commit the switch to closed loop for the same epoch. The checks are made in cycle e
+loop words can be written, which are word 1 (``carr_rate``), word 3 (``code_rate``), word 6
+(``dump_periods``) and words 8 to 15 (the loop settings). The lane uses words 1 and 3 only for a
+fresh context, so on a running channel they serve as the tracking processor's loop seeds. A loop
+word written on a RUNNING channel is staged in the settings bank, not stored. It becomes visible
+with the next command, in the restore that claims it (section `Commands`_), so the host can write
+the seeds with its current NCO rates and commit the switch to closed loop for the same epoch, or
+commit a longer dump interval together with the loop gains for it. The checks are made in cycle e
 in this order:
 
 #. STATE if the channel is FREE, or RUNNING and w is not a loop word.
@@ -280,6 +281,8 @@ order:
    0 or less. An epoch counts as started from the cycle in which the scheduler issues its
    epoch-start job.
 #. RATE if set_code_rate is set and ``sn_cs_rate_ok`` refuses the staged code rate.
+#. INTERVAL if word 6 is staged and the staged ``dump_periods`` fails the interval check of
+   section `Start`_, made with the staged word 6 and the stored words 0, 3 and 16 to 63.
 #. CODE unless ``sn_cs_check`` of configuration words 16 to 63 returns OK.
 
 A LATE refusal also sets ``FLAGS`` bit 0, increments the partition's late counter and raises
@@ -335,7 +338,8 @@ context) and one ``BEAT_CMD`` beat with ``last`` set. The beat index counts from
 kind.
 
 The ``BEAT_CMD`` data is an ``sn_ctx_cmd_beat_t`` (``sn_ctx_pkg``), LSB aligned with the update in
-the low bits. Its command (``sn_ctx_cmd_t``) and update (``sn_ctx_update_t``) carry no epoch,
+the low bits. The update carries every field of the tracking processor's entry except the epoch,
+including ``sec_set`` and ``sec_index``. Its command (``sn_ctx_cmd_t``) and update (``sn_ctx_update_t``) carry no epoch,
 because a 32-bit epoch for each would not fit the 256-bit beat. The command epoch is the job's
 epoch, and the update epoch is the job's epoch minus 2. The command and update
 parts are filled as follows:

@@ -106,6 +106,20 @@ advances at every chip 0 of the primary code, returning to 0 after ``S - 1``. Ev
 period is the primary chip XOR secondary chip ``sec_bits[index]``. With S of 0 or 1 the whole code is
 XORed with ``sec_bits[0]``.
 
+The lane can hold the secondary codes of a context and can place their indexes, with the request
+fields in the following table. Both are taken with the ``start`` that makes the context active.
+
+===============  =====  ===========================================================================
+Field            Bits   Meaning
+===============  =====  ===========================================================================
+``sec_hold``     1      While this context is active every chip is the primary chip alone
+``sec_load``     1      Each active generator g takes ``sec_index[g]`` in place of its restored index
+``sec_index``    4 x 7  Index of generator g, below S (0 when S is 0 or 1)
+===============  =====  ===========================================================================
+
+A held context still counts its indexes, and its ``primary_start`` and ``secondary_start`` flags
+are those of the serial model.
+
 Chip Sequence
 -------------
 
@@ -114,7 +128,7 @@ reproduces exactly. State is (c, index, A, B), and mem(c) is chip c of the memor
 
 .. code-block:: text
 
-   chip(state)     = (LFSR ? A[0] ^ B[0] : mem(c)) ^ sec_bits[index]
+   chip(state)     = (LFSR ? A[0] ^ B[0] : mem(c)) ^ (sec_hold ? 0 : sec_bits[index])
    primary_start   = (c == 0)
    secondary_start = (c == 0) and (index == 0)
 

@@ -60,7 +60,9 @@ Configuration Words
 
 Channel configuration words 0 to 15 belong to the lane. They are read at every restore, so a
 change takes effect at the next job. The tap offsets must not change while the channel is
-started. The words are listed in the following table.
+started. Word 6 of a running channel is changed through a command (channel section,
+Configuration Words), so a new dump interval applies from the first sample of the command's
+epoch. The words are listed in the following table.
 
 ====  =======  ====================  ===========================================================
 Word  Bits     Field                 Meaning
@@ -71,6 +73,7 @@ Word  Bits     Field                 Meaning
 0     11:10    ``data_gen``          Code generator of the data tap
 0     13:12    ``epoch_gen``         Code generator whose periods define epochs
 0     16       ``sec_align``         A secondary-code edge is also a dump boundary
+0     17       ``sec_wait``          Secondary codes held until the tracking processor switches them on
 1     31:0     ``carr_rate``         Initial carrier rate, cycles per sample in units, signed
 2     31:0     ``carr_phase``        Initial carrier phase, cycles in units
 3     30:0     ``code_rate``         Initial code rate, chips per sample in units, below ``2**31``
@@ -296,7 +299,8 @@ The following events are then marked on sample s (the per-sample masks):
 
 * a period wrap, on every sample that enters a new period;
 * a secondary edge, on a period wrap that completes M periods of the secondary code, counted
-  from the channel start (every period wrap when M is 0 or 1);
+  from the channel start (every period wrap when M is 0 or 1), or from the secondary index that
+  section `Secondary Code Switch`_ places;
 * a dump boundary, on a period wrap that completes N periods since the last dump boundary, or on
   a secondary edge when ``sec_align`` is set.
 
@@ -318,6 +322,7 @@ Field                         Value
 ``deadline_miss``             A job of the epoch ended while ``tick_i`` was above its ``deadline``
 ``overrun``                   1 only in the dump of an epoch cut short by a ring overrun or error
 ``sample_count``              Integrated samples of the epoch
+``sec_on``                    ``sec_on`` of the channel at the start of that epoch
 ``end_sample``                d, the first sample of the next epoch (x of the job on overrun)
 ``acc[t]``                    Accumulator of tap t, I in bits 47:24 and Q in bits 23:0
 ``meas``                      Latest measurement capture since the previous dump, or all zero
@@ -336,8 +341,9 @@ first sample, in this order:
 1. The mode of epoch e is the command's ``mode`` when the command is valid for epoch e and has
    ``set_mode``, and otherwise the mode of the previous epoch (open loop in a fresh context).
 2. In closed loop, an update that is valid, not null and for epoch e - 2 sets the carrier rate,
-   the code rate and the pending jump. In open loop the update is ignored, so at a switch from
-   closed to open loop the host's NCO words win.
+   the code rate and the pending jump, and an update that also has ``sec_set`` switches the
+   secondary codes on (section `Secondary Code Switch`_). In open loop the update is ignored, so
+   at a switch from closed to open loop the host's NCO words win.
 3. A command valid for epoch e sets the carrier rate, the code rate and the fraction bits 31:0 of
    the carrier phase where its ``set_`` bits say so, and the pending jump when ``jump`` is set.
    Its values replace those of the update.
@@ -368,6 +374,47 @@ H, and every sample with ``(s - b) * R_p < H`` is held. The limit keeps every he
 the job. Held samples are not integrated and enter no period, while the code engine stays on its
 chip. Neither kind of jump changes the period count, the secondary code position or the epoch
 number.
+
+Secondary Code Switch
+---------------------
+
+A channel whose configuration has ``sec_wait`` clear correlates with its secondary codes from the
+start, and its context bit ``sec_on`` reads 1. With ``sec_wait`` set a fresh context has
+``sec_on`` = 0, and the secondary codes are held until the tracking processor has synchronized
+the pilot's secondary code. While they are held, the following applies:
+
+* the chip value of every generator is its primary chip alone, with the secondary chip taken as 0
+  (also for a generator whose secondary length is 0 or 1);
+* no period wrap is marked as a secondary edge, so ``sec_align`` has no effect and an epoch lasts
+  N periods;
+* every generator's secondary index counts primary periods as in the code section, so it is
+  defined but not used.
+
+The update of epoch e - 2 that step 2 of section `Epoch Start`_ applies carries the secondary
+index I (``sec_index``, 0 to 127) with ``sec_set``. Such an update sets ``sec_on`` and places the
+secondary codes so that the prompt's first period of epoch e has index I. With ``i_e`` the chip
+index of the prompt at the epoch's first sample before any jump (a multiple of the primary length
+L), chip i of generator g from then on has the secondary index
+
+  ``(I + floor((i - i_e) / L)) mod S_g``
+
+where S_g is the secondary length of generator g, and the index is 0 when S_g is 0 or 1. The
+taps that lie before ``i_e`` at the start of the epoch therefore see index ``(I - 1) mod S_g``.
+The count of secondary edges restarts in the same way, so that the period that begins at the
+epoch start has index ``I mod M``, M being the secondary length of the epoch generator, and
+``sec_align`` marks dump boundaries from that epoch on. An update with ``sec_set`` on a channel
+whose ``sec_on`` is already 1 places the codes again by the same rule. An update that the lane
+does not apply (open loop at epoch e, a null update) changes nothing. A stop or slew in the same
+epoch start does not cancel the switch, and the job that follows a slew keeps it.
+
+The switch places every generator by the epoch generator's period, so on a channel that can
+receive ``sec_set`` every generator with a secondary length above 1 must have the primary length
+of the epoch generator, CM/CL interleave must be off, and every secondary length must divide the
+tracking processor's ``sec_length``.
+
+The lane context holds ``sec_on`` as the value 127 of its secondary edge count (``sec_index`` of
+``sn_lane_ctx_t``), which no secondary length reaches, because the context has no free bit. The
+count is 127 while the codes are held, and a fresh context with ``sec_wait`` set starts with it.
 
 Measurement Capture
 -------------------

@@ -52,6 +52,7 @@ Word  Bits     Field           Description
 0     28       deadline_miss   A job of the epoch finished after its deadline
 0     29       overrun         A ring read of the epoch overran
 0     30       update_null     The update entry written for the dump is null
+0     31       sec_on          The lane wiped the secondary codes in the epoch
 0     63:32    epoch           Epoch number of the dump
 1     47:0     end_sample      Sample index that ends the epoch
 1     63:48    meas_seq        Sequence number of the captured measurement
@@ -157,6 +158,7 @@ Word  Bits     Field           Description
 13    53       init            The loop state was initialized in step 1
 13    54       boc_skip        The BOC check was skipped by the hold-off
 13    61:55    sec_index       Secondary index j of the dump (step 6)
+13    62       sec_set         The update entry asks the lane for the switch
 15    47:32    e16             Carrier phase error of step 7
 15    63:48    fe16            FLL error of step 8
 ====  =======  ==============  ================================================

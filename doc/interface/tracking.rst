@@ -306,18 +306,29 @@ the value that step left.
    every index is tried in turn. Because the settings do not change in closed loop, ``sec_index``
    is always below M.
 
+   A dump whose ``sec_on`` is 1 was integrated with the secondary code wiped off in the lane. For
+   such a dump nothing is compared and ``sec_index``, ``sec_count``, ``sec_sync`` and ``sec_pol``
+   keep their values, while ``sign`` still becomes b. When ``sec_sync`` is 1 after this step and
+   the dump's ``sec_on`` is 0, the dump asks the lane for the switch: its update entry has
+   ``sec_set`` = 1 and ``sec_index`` = ``(j + 2) mod M``, with j the index before it advanced.
+   Epoch k + 2 then starts at index j + 2, because every dump before the switch must span one
+   primary period (``dump_periods`` = 1).
+   The entry is repeated by every such dump until a dump with ``sec_on`` = 1 arrives, because the
+   lane ignores an entry whose epoch it starts in open loop.
+
 7. **Carrier discriminator.** The prompt is unambiguous (``pure`` is 1) when ``costas`` is 0 and
    either M is below 2 or ``sec_sync`` is 1 after step 6. The wiped angle is
-   ``a = theta + w * 2^31`` (wrapping), with ``w = sec_bits[j] XOR sec_pol`` when ``pure`` is 1
-   and M is at least 2, ``w = 0`` otherwise, and j the index of step 6 before it advanced. The
+   ``a = theta + w * 2^31`` (wrapping). When ``pure`` is 1 and M is at least 2, w is ``sec_pol``
+   for a dump with ``sec_on`` = 1 and ``sec_bits[j] XOR sec_pol`` for a dump with ``sec_on`` = 0,
+   with j the index of step 6 before it advanced. Otherwise w is 0. The
    error is the pure PLL angle ``e = a`` when ``pure`` is 1 and ``e = fold32(theta)`` otherwise.
    The error used by the filter is ``e16 = e >> 16``.
 
 8. **FLL discriminator.** When ``fll`` is 1 and the state continued in step 1, the phase advance
    over one dump is ``v = t1 - t0`` modulo ``2^16``, read as a signed 16-bit number, with ``t1``
    bits 31:16 of ``a`` and ``t0`` the stored ``theta16``. The error is ``fe16 = v`` (four
-   quadrants) when ``costas`` is 0 and either M is below 2 or ``sec_sync`` was 1 before step 6,
-   and ``fe16 = fold16(v)`` (two quadrants) otherwise. When ``fll`` is 0 or the state was
+   quadrants) when ``costas`` is 0 and M is below 2, ``sec_sync`` was 1 before step 6 or the
+   dump has ``sec_on`` = 1, and ``fe16 = fold16(v)`` (two quadrants) otherwise. When ``fll`` is 0 or the state was
    initialized, ``fe16 = 0``. In the first case both dumps were wiped of their secondary chips, so
    the range is a half cycle per dump (500 Hz at a 1 ms dump). In the second a data bit or an
    unknown secondary chip between the two dumps is folded away, and the range is a quarter cycle
@@ -361,12 +372,31 @@ Update Entries
 
 An update entry is written for every dump that passes the check, in both loop modes.
 ``update_chan_o`` names the channel, ``epoch`` and ``gen`` are copied from the dump, and the entry
-applies at the start of epoch ``epoch + 2``. The entry is null (``is_null`` set, rates and jump
-zero) for an open-loop dump and for a closed-loop dump without code lock after step 5. Otherwise
-it carries ``carr_rate``, ``code_rate`` and ``jump_sixteenths`` of steps 9 to 11 and ``is_null``
-is clear. The lane applies the entry as the lane section describes: at the start of epoch k + 2
+applies at the start of epoch ``epoch + 2``. The entry is null (``is_null`` set, rates, jump and
+secondary fields zero) for an open-loop dump and for a closed-loop dump without code lock after
+step 5. Otherwise it carries ``carr_rate``, ``code_rate`` and ``jump_sixteenths`` of steps 9 to
+11, ``sec_set`` and ``sec_index`` of step 6, and ``is_null`` is clear. The lane applies the entry as the lane section describes: at the start of epoch k + 2
 in closed loop it sets the carrier rate, the code rate (bits 30:0) and the pending jump, and a
 command for that epoch replaces them. A non-null entry whose jump is 0 still sets both rates.
+An entry with ``sec_set`` also switches the lane's secondary codes on (lane section, Secondary
+Code Switch).
+
+Integration Across Primary Periods
+----------------------------------
+
+A pilot channel integrates across primary periods in three stages. The host starts it with
+``sec_wait`` set (lane word 0 bit 17), one primary period per dump, ``sec_align`` clear and the
+loop gains for that dump interval. The processor synchronizes the secondary code in step 6 and
+sends ``sec_set`` until a dump reports ``sec_on``. When the host has seen ``sec_on`` in a record
+(record word 0 bit 31), it stages a new ``dump_periods`` K in word 6 together with the gains for
+the new dump interval (words 10 to 13) and commits a command, so every epoch from the command's
+epoch on lasts K periods. The loops take T from each dump's ``sample_count``. The store refuses
+the command with INTERVAL when K would give an epoch shorter than 1 ms (channel section,
+Commands).
+
+The switch needs a secondary length that divides ``sec_length`` M on every generator of the
+channel. This holds for the signals of the block: 25 on E1-C with none on E1-B, 20 and 10 on L5,
+100 with 20 or 4 on E5a and E5b, and 100 on E6-C.
 
 Mode Changes
 ------------
@@ -410,9 +440,9 @@ The following limits apply to this version.
 * A stalled DMA queue of one partition leaves that partition's dumps in their mailbox entries, so
   a lane that carries a channel of that partition can stall on the channel's next dump of the same
   parity.
-* After secondary sync the processor wipes the secondary code off its own phase discriminator,
-  but the lane still integrates one primary period per dump. Integration across primary periods
-  needs a secondary index correction that the update entry cannot carry.
+* A dump with ``sec_on`` = 1 stops step 6, so a state that is initialized again after the
+  switch (loss of lock and a reopened loop) has ``sec_sync`` = 0 and no polarity. Its PLL then
+  stays two-quadrant, and the host must stop and start the channel to synchronize again.
 * Secondary sync works on the prompt of one generator, so a full AltBOC channel, whose pilot
   replica combines two secondary codes, must be started in step with its secondary codes and uses
   ``sec_length`` 0.
