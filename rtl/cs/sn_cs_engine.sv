@@ -89,11 +89,16 @@ module sn_cs_engine
   sn_cs_cfg_t                active_cfg;
   sn_cs_cfg_t                next_cfg;
 
+  // Secondary chips of the active context held by the lane
+  logic sec_hold_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       active_valid_q <= 1'b0;
+      sec_hold_q     <= 1'b0;
     end else if (start) begin
       active_valid_q <= next_loaded_q;
+      sec_hold_q     <= lane_req_i.sec_hold;
     end
   end
 
@@ -152,7 +157,8 @@ module sn_cs_engine
         load_record[g].started = 1'b1;
         if (restored[g].started) begin
           load_record[g].slot      = restored[g].slot;
-          load_record[g].sec_index = restored[g].sec_index;
+          load_record[g].sec_index = lane_req_i.sec_load ? lane_req_i.sec_index[g] :
+              restored[g].sec_index;
           load_record[g].chip      = restored[g].chip;
           load_record[g].reg_a     = restored[g].reg_a;
           load_record[g].reg_b     = restored[g].reg_b;
@@ -268,6 +274,7 @@ module sn_cs_engine
         .cfg_i            (active_cfg.gen[g]),
         .load_i           (start),
         .load_record_i    (load_record[g]),
+        .sec_hold_i       (sec_hold_q),
         .next_period_i    (next_cfg.gen[g].period),
         .next_restart_a_i (next_cfg.gen[g].restart_a),
         .next_restart_b_i (next_cfg.gen[g].restart_b),

@@ -15,6 +15,7 @@ module sn_cs_generator
     input  sn_cs_gen_cfg_t                     cfg_i,
     input  logic                               load_i,
     input  sn_cs_record_t                      load_record_i,
+    input  logic                               sec_hold_i,
     input  logic            [   CS_CHIP_W-1:0] next_period_i,
     input  logic            [   CS_CHIP_W-1:0] next_restart_a_i,
     input  logic            [   CS_CHIP_W-1:0] next_restart_b_i,
@@ -247,8 +248,8 @@ module sn_cs_generator
   logic [CS_WINDOW-1:0] primary_start;
   logic [CS_WINDOW-1:0] secondary_start;
 
-  assign sec_chip       = cfg_i.sec_bits[sec_index_q];
-  assign sec_chip_next  = cfg_i.sec_bits[sec_index_next];
+  assign sec_chip       = cfg_i.sec_bits[sec_index_q] && !sec_hold_i;
+  assign sec_chip_next  = cfg_i.sec_bits[sec_index_next] && !sec_hold_i;
   assign sec_first      = (sec_index_q == '0);
   assign sec_first_next = (sec_index_next == '0);
 

@@ -126,6 +126,9 @@ package sn_cs_pkg;
     logic [CS_ADVANCE_W-1:0] advance;
     logic                    start;
     sn_ctx_beat_t            restore;
+    logic                    sec_hold;
+    logic                    sec_load;
+    logic [CS_GENS-1:0][CS_SEC_W-1:0] sec_index;
   } sn_cs_lane_req_t;
 
   typedef struct packed {

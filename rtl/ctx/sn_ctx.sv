@@ -194,6 +194,8 @@ module sn_ctx
   logic [      CMD_W-1:0] host_cmd_wdata;
   logic [      CMD_W-1:0] host_cmd_wmask;
   logic                   host_set_req;
+  logic                   host_set_we;
+  logic [      SET_W-1:0] set_rdata;
   logic [      SET_W-1:0] host_set_wdata;
   logic [      SET_W-1:0] host_set_wmask;
   logic                   host_lane_req;
@@ -255,8 +257,10 @@ module sn_ctx
       .cmd_wmask_o      (host_cmd_wmask),
       .cmd_rdata_i      (cmd_rdata),
       .set_req_o        (host_set_req),
+      .set_we_o         (host_set_we),
       .set_wdata_o      (host_set_wdata),
       .set_wmask_o      (host_set_wmask),
+      .set_rdata_i      (set_rdata),
       .lane_req_o       (host_lane_req),
       .lane_addr_o      (host_lane_addr),
       .lane_gnt_i       (host_lane_gnt)
@@ -349,7 +353,6 @@ module sn_ctx
   logic                     set_req;
   logic                     set_we;
   logic [   CMD_ADDR_W-1:0] set_addr;
-  logic [        SET_W-1:0] set_rdata;
   logic                     set_read_q;
   logic [        SET_W-1:0] set_hold_q;
   logic                     cmd_req;
@@ -366,7 +369,7 @@ module sn_ctx
     cfg_wdata    = host_cfg_wdata;
     cfg_wmask    = host_cfg_wmask;
     set_addr     = host_cfg_addr[CFG_ADDR_W-1:3];
-    set_we       = 1'b1;
+    set_we       = host_set_we;
     cmd_addr     = host_cfg_addr[CFG_ADDR_W-1:3];
     update_addr  = {update_q.chan[CHAN_IDX_W-1:0], update_q.update.epoch[0]};
     update_req   = 1'b0;
@@ -488,6 +491,8 @@ module sn_ctx
     update_entry.carr_rate       = update_q.update.carr_rate;
     update_entry.code_rate       = update_q.update.code_rate;
     update_entry.jump_sixteenths = update_q.update.jump_sixteenths;
+    update_entry.sec_set         = update_q.update.sec_set;
+    update_entry.sec_index       = update_q.update.sec_index;
   end
 
   sn_ram_sp #(

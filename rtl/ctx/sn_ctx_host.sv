@@ -67,8 +67,10 @@ module sn_ctx_host
     output logic [      CMD_W-1:0] cmd_wmask_o,
     input  logic [      CMD_W-1:0] cmd_rdata_i,
     output logic                   set_req_o,
+    output logic                   set_we_o,
     output logic [      SET_W-1:0] set_wdata_o,
     output logic [      SET_W-1:0] set_wmask_o,
+    input  logic [      SET_W-1:0] set_rdata_i,
     output logic                   lane_req_o,
     output logic [LANE_ADDR_W-1:0] lane_addr_o,
     input  logic                   lane_gnt_i
@@ -182,6 +184,8 @@ module sn_ctx_host
   logic                                     sec_align_q;
   logic          [              31:0]       code_rate_q;
   logic          [DUMP_PERIODS_W-1:0]       dump_periods_q;
+  logic                                     dump_staged_q;
+  logic                                     interval_run;
   logic                                     staged_rate_set_q;
   logic          [              31:0]       target_q;
   logic          [              31:0]       staged_rate_q;
@@ -296,6 +300,7 @@ module sn_ctx_host
       else if (cmd_state_i[chan] != CMD_NONE) result = RESULT_PENDING;
       else if (query_late_i) result = RESULT_LATE;
       else if (staged_rate_set && !sn_cs_rate_ok(staged_rate_q)) result = RESULT_RATE;
+      else if (dump_staged_q && !interval_ok_q) result = RESULT_INTERVAL;
       else if (cs_status_q != CS_STATUS_OK) result = RESULT_CODE;
     end else begin
       case (addr)
@@ -350,7 +355,7 @@ module sn_ctx_host
           beat_d  = '0;
         end else if (is_commit) begin
           state_d = HOST_READ;
-          beat_d  = 4'(CS_CFG_FIRST_BEAT);
+          beat_d  = '0;
         end else if (!req_q.write && (addr == REG_RESULT)) begin
           state_d = HOST_EFFECT;
         end
@@ -432,6 +437,7 @@ module sn_ctx_host
     cmd_wdata_o = '0;
     cmd_wmask_o = '0;
     set_req_o   = 1'b0;
+    set_we_o    = 1'b1;
     set_wdata_o = '0;
     set_wmask_o = '0;
     lane_req_o  = 1'b0;
@@ -464,6 +470,8 @@ module sn_ctx_host
         cfg_req_o  = bank_gnt_i && bank_req_o;
         cfg_addr_o = {chan, beat_q[2:0]};
         cmd_req_o  = bank_gnt_i && bank_req_o && (beat_q == 4'(CS_CFG_FIRST_BEAT));
+        set_req_o  = bank_gnt_i && bank_req_o && (beat_q == '0) && is_commit;
+        set_we_o   = 1'b0;
       end
       HOST_ZERO_LANE: begin
         lane_req_o = 1'b1;
@@ -514,6 +522,11 @@ module sn_ctx_host
             sec_align_q    <= cfg_rdata_i[32*LANE_WORD_MODE+16];
             code_rate_q    <= cfg_rdata_i[32*LANE_WORD_CODE_RATE+:32];
             dump_periods_q <= cfg_rdata_i[32*LANE_WORD_DUMP+:DUMP_PERIODS_W];
+            dump_staged_q  <= is_commit && set_rdata_i[SET_MASK_LSB+SET_DUMP];
+            // A commit checks the staged dump interval in place of the stored one
+            if (is_commit && set_rdata_i[SET_MASK_LSB+SET_DUMP]) begin
+              dump_periods_q <= set_rdata_i[32*SET_DUMP+:DUMP_PERIODS_W];
+            end
           end
         end
       end
@@ -537,8 +550,9 @@ module sn_ctx_host
   // Interval check
   // ---------------------------------------------------------------------------
   // K L and R_p S_ms are formed by shift and add, one multiplier bit per cycle,
-  // over the 16 bits of S_ms, and only for a START.
-  assign interval_done = (addr != REG_START) || (interval_step_q == (INTERVAL_STEP_W + 1)'(16));
+  // over the 16 bits of S_ms, for a START and for a commit with a staged word 6.
+  assign interval_run  = (addr == REG_START) || (is_commit && dump_staged_q);
+  assign interval_done = !interval_run || (interval_step_q == (INTERVAL_STEP_W + 1)'(16));
 
   always_ff @(posedge clk_i) begin
     if (state_q == HOST_CHECK) begin

@@ -36,8 +36,9 @@ package sn_ctx_pkg;
   localparam int unsigned LOOP_PARTS      = LOOP_BANK_WORDS / LOOP_PART_WORDS;
   localparam int unsigned LOOP_PART_W     = (LOOP_PARTS > 1) ? $clog2(LOOP_PARTS) : 1;
 
-  // Loop words a running channel may stage: configuration words 1, 3 and 8 to 15
-  localparam int unsigned SET_WORDS       = 10;
+  // Loop words a running channel may stage: configuration words 1, 3, 8 to 15 and 6
+  localparam int unsigned SET_WORDS       = 11;
+  localparam int unsigned SET_DUMP        = 10;
   localparam int unsigned SET_INDEX_W     = $clog2(SET_WORDS);
   localparam int unsigned SET_W           = 33 * SET_WORDS;
   localparam int unsigned SET_MASK_LSB    = 32 * SET_WORDS;
@@ -159,6 +160,8 @@ package sn_ctx_pkg;
     logic [31:0]                carr_rate;
     logic [31:0]                code_rate;
     logic signed [JUMP_W-1:0]   jump_sixteenths;
+    logic                       sec_set;
+    logic [SEC_INDEX_W-1:0]     sec_index;
   } sn_ctx_update_t;
 
   localparam int unsigned UPDATE_W     = $bits(sn_ctx_update_t);
@@ -277,12 +280,14 @@ package sn_ctx_pkg;
   // Staged loop words
   // ---------------------------------------------------------------------------
   function automatic logic is_set_word(input logic [CHAN_REG_W-1:0] addr);
-    return (addr == 8'd1) || (addr == 8'd3) || ((addr >= 8'd8) && (addr <= 8'd15));
+    return (addr == 8'd1) || (addr == 8'd3) || (addr == 8'(LANE_WORD_DUMP)) ||
+        ((addr >= 8'd8) && (addr <= 8'd15));
   endfunction
 
   function automatic logic [SET_INDEX_W-1:0] set_index(input logic [CHAN_REG_W-1:0] addr);
     if (addr == 8'd1) return '0;
     if (addr == 8'd3) return SET_INDEX_W'(1);
+    if (addr == 8'(LANE_WORD_DUMP)) return SET_INDEX_W'(SET_DUMP);
     return SET_INDEX_W'(addr[2:0]) + SET_INDEX_W'(2);
   endfunction
 
@@ -297,6 +302,7 @@ package sn_ctx_pkg;
     end else begin
       data[32+:32] = entry[0+:32];
       data[96+:32] = entry[32+:32];
+      data[32*LANE_WORD_DUMP+:32] = entry[32*SET_DUMP+:32];
     end
     return data;
   endfunction
@@ -313,6 +319,7 @@ package sn_ctx_pkg;
     end else begin
       mask[32+:32] = {32{entry[SET_MASK_LSB]}};
       mask[96+:32] = {32{entry[SET_MASK_LSB+1]}};
+      mask[32*LANE_WORD_DUMP+:32] = {32{entry[SET_MASK_LSB+SET_DUMP]}};
     end
     return mask;
   endfunction

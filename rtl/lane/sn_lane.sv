@@ -46,6 +46,8 @@ module sn_lane
   logic         fetch_push;
   logic         next_valid;
   sn_lane_job_t next_job;
+  logic         sec_load;
+  logic [GENS-1:0][SEC_W-1:0] sec_place;
   logic         take;
   sn_ctx_beat_t cs_restore;
 
@@ -63,6 +65,8 @@ module sn_lane
       .fetch_push_o    (fetch_push),
       .next_valid_o    (next_valid),
       .next_o          (next_job),
+      .sec_load_o      (sec_load),
+      .sec_place_o     (sec_place),
       .take_i          (take)
   );
 
@@ -166,6 +170,9 @@ module sn_lane
     cs_req_o.advance = cs_advance;
     cs_req_o.start   = cs_start;
     cs_req_o.restore = cs_restore;
+    cs_req_o.sec_hold  = (next_job.ctx.sec_index == SEC_HELD);
+    cs_req_o.sec_load  = sec_load;
+    cs_req_o.sec_index = sec_place;
   end
 
   // ---------------------------------------------------------------------------

@@ -46,6 +46,7 @@ module sn_lane_mask
   // Mask-stage state of the active job
   logic          [ PERIODS_W-1:0]      dump_count_q;
   logic          [     SEC_W-1:0]      sec_index_q;
+  logic                                sec_held_q;
   logic          [   EPOCH_W-1:0]      periods_q;
   logic                                armed_q;
   logic          [   NOISE_W-1:0]      noise_q;
@@ -96,7 +97,7 @@ module sn_lane_mask
       end
     end
 
-    sec_edge    = wrap_any && ((cfg.sec_length <= SEC_W'(1)) ||
+    sec_edge    = wrap_any && !sec_held_q && ((cfg.sec_length <= SEC_W'(1)) ||
         ({1'b0, sec_index_q} + (SEC_W + 1)'(1) >= {1'b0, cfg.sec_length}));
     dump        = wrap_any && (({1'b0, dump_count_q} + (PERIODS_W + 1)'(1) >=
         {1'b0, cfg.dump_periods}) || (cfg.sec_align && sec_edge));
@@ -191,7 +192,8 @@ module sn_lane_mask
   logic                 deadline_miss;
 
   assign periods_next  = periods_q + EPOCH_W'(wrap_any);
-  assign sec_next      = !wrap_any ? sec_index_q : (sec_edge ? '0 : sec_index_q + SEC_W'(1));
+  assign sec_next      = (!wrap_any || sec_held_q) ? sec_index_q :
+      (sec_edge ? '0 : sec_index_q + SEC_W'(1));
   assign count_next    = !wrap_any ? dump_count_q : (dump ? '0 : dump_count_q + PERIODS_W'(1));
   assign deadline_miss = act_q.ctx.deadline_miss || (tick_i > act_q.deadline);
 
@@ -342,12 +344,14 @@ module sn_lane_mask
     if (!rst_ni) begin
       dump_count_q <= '0;
       sec_index_q  <= '0;
+      sec_held_q   <= 1'b0;
       periods_q    <= '0;
       armed_q      <= 1'b0;
       noise_q      <= '0;
     end else if (load_i) begin
       dump_count_q <= act_q.ctx.dump_count;
       sec_index_q  <= act_q.ctx.sec_index;
+      sec_held_q   <= (act_q.ctx.sec_index == SEC_HELD);
       periods_q    <= act_q.ctx.periods;
       armed_q      <= !act_q.epoch_begin;
       noise_q      <= act_q.ctx.noise;

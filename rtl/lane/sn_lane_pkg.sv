@@ -18,6 +18,8 @@ package sn_lane_pkg;
   localparam int unsigned CARR_STEP_W = 37;
   localparam int unsigned NOISE_W = 20;
   localparam int unsigned SEC_W = 7;
+  // Secondary edge count of a context whose secondary codes are held
+  localparam logic [SEC_W-1:0] SEC_HELD = 7'h7f;
   localparam int unsigned PERIODS_W = 12;
   localparam int unsigned ADVANCE_W = 4;
   localparam int unsigned MAX_ADVANCE = 8;

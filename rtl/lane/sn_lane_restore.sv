@@ -22,6 +22,8 @@ module sn_lane_restore
     output logic           fetch_push_o,
     output logic           next_valid_o,
     output sn_lane_job_t   next_o,
+    output logic           sec_load_o,
+    output logic [GENS-1:0][SEC_W-1:0] sec_place_o,
     input  logic           take_i
 );
 
@@ -36,6 +38,8 @@ module sn_lane_restore
     REST_IDLE,
     REST_BEATS,
     REST_PREP,
+    REST_REDUCE,
+    REST_PLACE,
     REST_MUL,
     REST_READY
   } rest_state_e;
@@ -169,6 +173,7 @@ module sn_lane_restore
   logic                         update_ok;
   logic                         apply;
   logic                         closed;
+  logic                         switch_on;
   logic signed  [   JUMP_W-1:0] jump_raw;
   logic signed  [   JUMP_W-1:0] jump;
   logic         [ CODE_X_W-1:0] prompt_start;
@@ -194,6 +199,7 @@ module sn_lane_restore
       base.code_frac  = words_q[4];
       base.noise      = (words_q[7][NOISE_W-1:0] == '0) ? NOISE_W'(1) : words_q[7][NOISE_W-1:0];
       base.mode       = MODE_OPEN;
+      base.sec_index  = words_q[0][17] ? SEC_HELD : '0;
     end
   end
 
@@ -224,6 +230,8 @@ module sn_lane_restore
       record_d.ctx.mode = cmd_beat_q.cmd.mode;
     end
     closed = (record_d.ctx.mode == MODE_CLOSED);
+
+    switch_on            = apply && closed && update_ok && cmd_beat_q.update.sec_set;
 
     if (apply) begin
       if (closed && update_ok) begin
@@ -290,6 +298,75 @@ module sn_lane_restore
   end
 
   // ---------------------------------------------------------------------------
+  // Secondary index placement
+  // ---------------------------------------------------------------------------
+  // The update's index is reduced modulo each generator's secondary length by
+  // restoring division, one quotient bit per clock from bit 6 down, only for an
+  // epoch start that switches.
+  logic [ 2:0]                  reduce_step_q;
+  logic [GENS-1:0][  SEC_W-1:0] remainder_q;
+  logic                         engine_behind_q;
+  logic [GENS-1:0][  SEC_W-1:0] placed;
+  logic                         sec_load_q;
+  logic [GENS-1:0][  SEC_W-1:0] sec_place_q;
+  logic [GENS-1:0]              reduce_fits;
+
+  always_comb begin
+    for (int unsigned g = 0; g < GENS; g++) begin
+      reduce_fits[g] = (14'(remainder_q[g]) >= (14'(gen_sec_q[g]) << reduce_step_q));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sec_load_q  <= 1'b0;
+      sec_place_q <= '0;
+    end else if (state_q == REST_PREP) begin
+      sec_load_q  <= 1'b0;
+      sec_place_q <= '0;
+    end else if (state_q == REST_PLACE) begin
+      sec_load_q  <= 1'b1;
+      sec_place_q <= placed;
+    end
+  end
+
+  assign sec_load_o  = sec_load_q;
+  assign sec_place_o = sec_place_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reduce_step_q   <= '0;
+      remainder_q     <= '0;
+      engine_behind_q <= 1'b0;
+    end else if (state_q == REST_PREP) begin
+      reduce_step_q   <= 3'd6;
+      remainder_q     <= {GENS{cmd_beat_q.update.sec_index}};
+      engine_behind_q <= (base.chip != '0);
+    end else if (state_q == REST_REDUCE) begin
+      reduce_step_q <= reduce_step_q - 3'd1;
+      for (int unsigned g = 0; g < GENS; g++) begin
+        if (reduce_fits[g]) begin
+          remainder_q[g] <= remainder_q[g] - (gen_sec_q[g] << reduce_step_q);
+        end
+      end
+    end
+  end
+
+  // An engine that is still in the period before the epoch's first prompt chip
+  // takes the index before the placed one, and its next wrap advances it
+  always_comb begin
+    for (int unsigned g = 0; g < GENS; g++) begin
+      if (gen_sec_q[g] <= SEC_W'(1)) begin
+        placed[g] = '0;
+      end else if (engine_behind_q) begin
+        placed[g] = (remainder_q[g] == '0) ? gen_sec_q[g] - SEC_W'(1) : remainder_q[g] - SEC_W'(1);
+      end else begin
+        placed[g] = remainder_q[g];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Slew products, carrier advance and capture in the slewed span
   // ---------------------------------------------------------------------------
   logic        slew_start;
@@ -334,7 +411,12 @@ module sn_lane_restore
     case (state_q)
       REST_IDLE:  if (job_i.valid && job_ready_o) state_d = REST_BEATS;
       REST_BEATS: if (beat_take && beat_i.last) state_d = REST_PREP;
-      REST_PREP:  state_d = (record_d.kind == KIND_SLEW) ? REST_MUL : REST_READY;
+      REST_PREP: begin
+        if (switch_on) state_d = REST_REDUCE;
+        else state_d = (record_d.kind == KIND_SLEW) ? REST_MUL : REST_READY;
+      end
+      REST_REDUCE: if (reduce_step_q == '0) state_d = REST_PLACE;
+      REST_PLACE:  state_d = (record_q.kind == KIND_SLEW) ? REST_MUL : REST_READY;
       REST_MUL:   if (!advance_busy && !capture_busy) state_d = REST_READY;
       REST_READY: if (take_i) state_d = REST_IDLE;
       default:    state_d = REST_IDLE;
@@ -364,6 +446,10 @@ module sn_lane_restore
         record_q       <= record_d;
         slew_capture_q <= slew_capture_d;
         slew_seq_q     <= meas_epoch_i.seq;
+      end
+      if (state_q == REST_PLACE) begin
+        record_q.ctx.sec_index <= (gen_sec_q[epoch_gen] <= SEC_W'(1)) ? '0 :
+            remainder_q[epoch_gen];
       end
       if (state_q == REST_MUL && state_d == REST_READY) begin
         record_q.ctx.carr_phase <= record_q.ctx.carr_phase + advance_product;

@@ -119,6 +119,7 @@ module sn_lane_retire
           dump_q.deadline_miss <= end_q.deadline_miss;
           dump_q.overrun       <= end_q.overrun;
           dump_q.sample_count  <= result_count_i;
+          dump_q.sec_on        <= (end_q.ctx.sec_index != SEC_HELD);
           dump_q.end_sample    <= end_q.end_sample;
           dump_q.acc           <= result_acc_i;
           dump_q.meas          <= end_q.meas;

@@ -50,6 +50,7 @@ package sn_pkg;
   localparam int unsigned CODE_FRAC_W       = 32;
   localparam int unsigned CODE_CHIP_W       = 20;
   localparam int unsigned JUMP_W            = 9;
+  localparam int unsigned SEC_INDEX_W       = 7;
 
   // Records and host memory
   localparam int unsigned RECORD_BEATS      = 16;
@@ -311,6 +312,8 @@ package sn_pkg;
     logic [31:0]                carr_rate;
     logic [31:0]                code_rate;
     logic signed [JUMP_W-1:0]   jump_sixteenths;
+    logic                       sec_set;
+    logic [SEC_INDEX_W-1:0]     sec_index;
   } sn_update_t;
 
   typedef struct packed {
@@ -335,6 +338,7 @@ package sn_pkg;
     logic                       deadline_miss;
     logic                       overrun;
     logic [SCOUNT_W-1:0]        sample_count;
+    logic                       sec_on;
     logic [SIDX_W-1:0]          end_sample;
     logic [NUM_TAPS-1:0][2*ACC_W-1:0] acc;
     sn_meas_capture_t           meas;

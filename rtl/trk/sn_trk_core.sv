@@ -338,6 +338,7 @@ module sn_trk_core
       .rst_ni        (rst_ni),
       .start_i       (loop_start),
       .closed_i      (dump_q.mode == MODE_CLOSED),
+      .sec_on_i      (dump_q.sec_on),
       .taps_i        (dump_q.acc),
       .chan_i        (dump_q.chan),
       .gen_i         (dump_q.gen),
@@ -381,6 +382,7 @@ module sn_trk_core
     words[REC_WORD_HEADER][28]    = dump_q.deadline_miss;
     words[REC_WORD_HEADER][29]    = dump_q.overrun;
     words[REC_WORD_HEADER][30]    = loop_result.is_null;
+    words[REC_WORD_HEADER][31]    = dump_q.sec_on;
     words[REC_WORD_HEADER][63:32] = dump_q.epoch;
 
     words[REC_WORD_END][47:0]     = dump_q.end_sample;
@@ -421,6 +423,7 @@ module sn_trk_core
       words[REC_WORD_NOISE][53]     = loop_result.init;
       words[REC_WORD_NOISE][54]     = loop_result.boc_skip;
       words[REC_WORD_NOISE][61:55]  = loop_result.sec_index;
+      words[REC_WORD_NOISE][62]     = loop_result.sec_set;
       words[REC_WORD_EML][47:32]    = loop_result.e16;
       words[REC_WORD_EML][63:48]    = loop_result.fe16;
     end
@@ -465,6 +468,8 @@ module sn_trk_core
       update_q.carr_rate       <= loop_result.carr_rate;
       update_q.code_rate       <= loop_result.code_rate;
       update_q.jump_sixteenths <= loop_result.jump;
+      update_q.sec_set         <= loop_result.sec_set;
+      update_q.sec_index       <= loop_result.sec_place;
       update_chan_q            <= dump_q.chan;
     end
   end

@@ -12,6 +12,7 @@ module sn_trk_loop
     input  logic                                            rst_ni,
     input  logic                                            start_i,
     input  logic                                            closed_i,
+    input  logic                                            sec_on_i,
     input  logic                [NUM_TAPS-1:0][2*ACC_W-1:0] taps_i,
     input  logic                [  CHAN_W-1:0]              chan_i,
     input  logic                [   GEN_W-1:0]              gen_i,
@@ -365,7 +366,7 @@ module sn_trk_loop
   assign sec_chip = sec_bits[sec_j];
   assign sec_chip_previous = sec_bits[sec_previous];
   assign sign_now = prompt_i[WORD_W-1];
-  assign sec_compare = sec_active && cont_q && !misc_q.sec_sync;
+  assign sec_compare = sec_active && cont_q && !misc_q.sec_sync && !sec_on_i;
   assign sec_match = (sec_j == '0) || ((sign_now ^ misc_q.sign) == (sec_chip ^ sec_chip_previous));
 
   always_comb begin
@@ -388,15 +389,30 @@ module sn_trk_loop
       sec_next = sec_next - {1'b0, sec_length};
     end
     sec_misc.sec_index = sec_active ? sec_next[SEC_W-1:0] : '0;
+    // The lane has wiped the secondary code, so the index stops
+    if (sec_on_i) begin
+      sec_misc.sec_index = misc_q.sec_index;
+    end
   end
 
+  // Index of epoch k + 2 for the lane's switch
+  logic [SEC_W:0] sec_ahead;
+  logic           sec_set;
+  logic [SEC_W-1:0] sec_place;
+
+  assign sec_ahead = {1'b0, sec_j} + (SEC_W + 1)'(2);
+  assign sec_place = (sec_ahead >= {1'b0, sec_length}) ? SEC_W'(sec_ahead - {1'b0, sec_length}) :
+      sec_ahead[SEC_W-1:0];
+  assign sec_set   = sec_active && sec_misc.sec_sync && !sec_on_i;
+
   assign pure_pll       = !ctl.costas && (!sec_active || sec_misc.sec_sync);
-  assign wipe           = pure_pll && sec_active && (sec_chip ^ sec_misc.sec_pol);
+  assign wipe           = pure_pll && sec_active && (sec_on_i ? sec_misc.sec_pol :
+                                                     (sec_chip ^ sec_misc.sec_pol));
   assign wiped_angle    = theta_i + {wipe, 31'd0};
   assign phase_error    = pure_pll ? wiped_angle : fold32(theta_i);
 
-  // The previous angle was wiped only if sync was already held before this dump
-  assign four_quadrant  = !ctl.costas && (!sec_active || misc_q.sec_sync);
+  // The previous angle was wiped if sync was held before this dump or the lane wiped both
+  assign four_quadrant  = !ctl.costas && (!sec_active || misc_q.sec_sync || sec_on_i);
   assign theta_high     = theta_i[31:16];
   assign frequency_step = wiped_angle[31:16] - tag.theta16;
   assign fe16_d         = !(ctl.fll && cont_q) ? '0 :
@@ -659,6 +675,8 @@ module sn_trk_loop
         misc_q             <= sec_misc;
         result_q.sec_sync  <= sec_misc.sec_sync;
         result_q.sec_index <= sec_j;
+        result_q.sec_set   <= sec_set;
+        result_q.sec_place <= sec_set ? sec_place : '0;
         result_q.fll       <= fll_applied;
         result_q.pll       <= pure_pll;
         fa_q               <= fll_applied ? fe16_d : '0;

@@ -286,6 +286,8 @@ package sn_trk_pkg;
     logic                    init;
     logic                    boc_skip;
     logic [SEC_W-1:0]        sec_index;
+    logic                    sec_set;
+    logic [SEC_W-1:0]        sec_place;
     logic [15:0]             e16;
     logic [15:0]             fe16;
   } sn_trk_loop_result_t;

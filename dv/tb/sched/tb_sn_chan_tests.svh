@@ -1115,6 +1115,105 @@
   endtask
 
   // ---------------------------------------------------------------------------
+  // Dump interval staged on a running channel and checked at the commit
+  // ---------------------------------------------------------------------------
+  bit          dump_watch;
+  int          dump_chan;
+  int unsigned dump_switch_epoch;
+  logic [31:0] dump_before;
+  logic [31:0] dump_after;
+  int          dump_seen_before;
+  int          dump_seen_after;
+
+  always @(posedge clk) begin
+    if (rst_n && dump_watch) begin
+      for (int l = 0; l < N; l++) begin
+        if (restore[l].valid && restore_ready_q[l] && (restore[l].kind == BEAT_CFG) &&
+            (restore[l].index == 0) && (int'(pre_job[l].chan) == dump_chan)) begin
+          automatic bit after = pre_job[l].epoch >= dump_switch_epoch;
+          check(restore[l].data[32*LW_DUMP+:32] == (after ? dump_after : dump_before),
+                $sformatf("channel %0d epoch %0d restored word 6 0x%08x, expected 0x%08x",
+                          dump_chan, pre_job[l].epoch, restore[l].data[32*LW_DUMP+:32],
+                          after ? dump_after : dump_before));
+          if (after) dump_seen_after++;
+          else dump_seen_before++;
+        end
+      end
+    end
+  end
+
+  task automatic test_dump_word();
+    int          c;
+    logic [31:0] v;
+    int unsigned target;
+    c = 6;
+    set_lane(0, 0, 0, 0);
+    idle(2);
+    alloc(c, 0, 0);
+
+    // Periods of 0.6 ms: one per epoch is refused at START, two are accepted
+    configure(c, 0, samples_per_ms(0) * 6 / 10);
+    start_expect(c, widx_at(0, tick) + 512, R_INTERVAL, "one period of 0.6 ms");
+    periods_of[c] = 2;
+    write_expect(0, c, W_CFG + LW_DUMP, 32'd2, R_OK, "two periods while stopped");
+    dump_chan         = c;
+    dump_switch_epoch = '1;
+    dump_before       = 32'd2;
+    dump_after        = 32'd2;
+    dump_seen_before  = 0;
+    dump_seen_after   = 0;
+    dump_watch        = 1'b1;
+    start_soon(c, 1'b0, 128);
+    wait_epoch_start(c, 1);
+
+    // One period staged while running: stored word unchanged, commit refused, no command
+    write_expect(0, c, W_CFG + LW_DUMP, 32'd1, R_OK, "one period staged while running");
+    read(0, c, W_CFG + LW_DUMP, v);
+    check(v == 32'd2, $sformatf("staged word 6 reads 0x%08x", v));
+    read(0, c, W_EPOCH, v);
+    target = v + 2;
+    write_expect(0, c, W_CMD_FLAGS, 32'h0, R_OK, "stage an empty command");
+    write_expect(0, c, W_COMMIT, target, R_INTERVAL, "commit with an interval of 0.6 ms");
+    read(0, c, W_RESULT, v);
+    check((v[3:0] == 4'(R_INTERVAL)) && (v[15:8] == 8'(W_COMMIT)),
+          $sformatf("interval refusal RESULT 0x%08x", v));
+    read(0, c, W_STATUS, v);
+    check(!v[6] && !v[7], "refused commit left a command");
+
+    // Three periods pass and reach the restores from the command's epoch on
+    write_expect(0, c, W_CFG + LW_DUMP, 32'd3, R_OK, "three periods staged");
+    read(0, c, W_EPOCH, v);
+    target            = v + 2;
+    dump_switch_epoch = target;
+    dump_after        = 32'd3;
+    write_expect(0, c, W_COMMIT, target, R_OK, "commit with an interval of 1.8 ms");
+    write_expect(0, c, W_CFG + LW_DUMP, 32'd4, R_PENDING, "word 6 while a command is pending");
+    wait_epoch_start(c, target);
+    idle(400);
+    read(0, c, W_CFG + LW_DUMP, v);
+    check(v == 32'd3, $sformatf("word 6 reads 0x%08x after its epoch", v));
+    check(dump_seen_before >= 1, $sformatf("%0d restores before the epoch", dump_seen_before));
+    check(dump_seen_after >= 1, $sformatf("%0d restores from the epoch on", dump_seen_after));
+
+    // A commit without a staged word 6 is not checked, as START has checked the stored one
+    write_expect(0, c, W_STOP, 0, m.stop(0, c), "stop");
+    wait_drained(c, 20000);
+    write_expect(0, c, W_CFG + LW_DUMP, 32'd2, R_OK, "two periods while stopped again");
+    dump_before       = 32'd2;
+    dump_after        = 32'd2;
+    dump_switch_epoch = '1;
+    start_soon(c, 1'b0, 128);
+    wait_epoch_start(c, 1);
+    read(0, c, W_EPOCH, v);
+    write_expect(0, c, W_COMMIT, v + 2, R_OK, "commit with the stored interval");
+    wait_epoch_start(c, v + 2);
+    idle(400);
+    dump_watch = 1'b0;
+    free_all();
+    idle(4000);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Control register value at power-up
   // ---------------------------------------------------------------------------
   task automatic test_power_up();
@@ -1160,6 +1259,7 @@
       "busy_churn":   test_busy_churn();
       "key":          test_key();
       "loop_words":   test_loop_words();
+      "dump_word":    test_dump_word();
       "power_up":     test_power_up();
       default: $fatal(1, "unknown test %s", name);
     endcase

@@ -118,6 +118,8 @@ package sn_trk_model_pkg;
     bit          init;
     bit          boc_skip;
     int unsigned sec_index;
+    bit          sec_set;
+    int unsigned sec_place;
     int          e16;
     int          fe16;
   } loop_result_t;
@@ -311,7 +313,7 @@ package sn_trk_model_pkg;
       j    = sec_index;
       skip = 0;
       synced_before = sec_sync;
-      if (m >= 2) begin
+      if (m >= 2 && !dump.sec_on) begin
         if (cont && !sec_sync) begin
           if (j == 0 || ((b ^ sign) == (sec_chip(bank, j) ^ sec_chip(bank, (j + m - 1) % m)))) begin
             sec_count++;
@@ -329,11 +331,18 @@ package sn_trk_model_pkg;
       sign        = b;
       r.sec_index = j;
       r.sec_sync  = sec_sync;
+      // The lane is asked to switch until a dump shows it has
+      if (m >= 2 && sec_sync && !dump.sec_on) begin
+        r.sec_set   = 1;
+        r.sec_place = (j + 2) % m;
+      end
 
       // 7. Carrier discriminator
       unambiguous = !costas && (m < 2 || sec_sync);
       angle = theta;
-      if (unambiguous && m >= 2 && (sec_chip(bank, j) ^ sec_pol)) angle = angle + 32'h8000_0000;
+      if (unambiguous && m >= 2 && (dump.sec_on ? sec_pol : (sec_chip(bank, j) ^ sec_pol))) begin
+        angle = angle + 32'h8000_0000;
+      end
       e     = unambiguous ? int'(angle) : fold32(int'(theta));
       e16   = e >>> 16;
       r.e16 = e16;
@@ -343,7 +352,7 @@ package sn_trk_model_pkg;
       fe16 = 0;
       if (fll && cont) begin
         fe16 = signed16(longint'((angle >> 16) - prev16));
-        if (!(!costas && (m < 2 || synced_before))) fe16 = fold16(fe16);
+        if (!(!costas && (m < 2 || synced_before || dump.sec_on))) fe16 = fold16(fe16);
       end
       r.fe16 = fe16;
 
@@ -469,6 +478,7 @@ package sn_trk_model_pkg;
       words[13][53]    = r.init;
       words[13][54]    = r.boc_skip;
       words[13][61:55] = 7'(r.sec_index);
+      words[13][62]    = r.sec_set;
       words[15][47:32] = 16'(r.e16);
       words[15][63:48] = 16'(r.fe16);
     end
@@ -483,6 +493,7 @@ package sn_trk_model_pkg;
     words[0][28]    = dump.deadline_miss;
     words[0][29]    = dump.overrun;
     words[0][30]    = r.is_null;
+    words[0][31]    = dump.sec_on;
     words[0][63:32] = dump.epoch;
 
     entry                 = '0;
@@ -493,6 +504,8 @@ package sn_trk_model_pkg;
     entry.carr_rate       = r.carr_rate;
     entry.code_rate       = r.code_rate;
     entry.jump_sixteenths = JUMP_W'(r.jump);
+    entry.sec_set         = r.sec_set;
+    entry.sec_index       = SEC_INDEX_W'(r.sec_place);
     return words;
   endfunction
 

@@ -225,6 +225,7 @@ module tb_sn_trk;
     dump.deadline_miss = ($urandom_range(15) == 0);
     dump.overrun       = ($urandom_range(15) == 0);
     dump.sample_count  = SCOUNT_W'($urandom);
+    dump.sec_on        = $urandom_range(1);
     dump.end_sample    = {16'($urandom), 32'($urandom)};
     for (int t = 0; t < NUM_TAPS; t++) begin
       dump.acc[t] = {random_tap(), random_tap()};
@@ -799,6 +800,174 @@ module tb_sn_trk;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Secondary-code switch entries
+  // ---------------------------------------------------------------------------
+  localparam int unsigned SEC_LENGTH = 5;
+  localparam int unsigned SEC_OFFSET = 3;
+  localparam logic [4:0] SEC_CODE = 5'b10110;
+
+  function automatic bit sec_code_chip(int unsigned index);
+    return SEC_CODE[index%SEC_LENGTH];
+  endfunction
+
+  // Dump at which secondary sync is declared, from the sync rule applied to the plan's signs
+  function automatic int planned_sync();
+    int unsigned j;
+    int unsigned count;
+    bit          sign;
+    j     = 0;
+    count = 0;
+    sign  = 0;
+    for (int k = 0; k < 200; k++) begin
+      automatic bit b = !sec_code_chip(k + SEC_OFFSET);
+      automatic int unsigned skip = 0;
+      if (k > 0) begin
+        if (j == 0 || ((b ^ sign) == (sec_code_chip(j) ^ sec_code_chip(j + SEC_LENGTH - 1)))) begin
+          count++;
+          if (count == SEC_LENGTH) return k;
+        end else begin
+          count = 0;
+          skip  = 1;
+        end
+      end
+      j    = (j + 1 + skip) % SEC_LENGTH;
+      sign = b;
+    end
+    return -1;
+  endfunction
+
+  // Channel A switches at the epoch after the first entry. Channel B loses that entry to an
+  // open-loop epoch, switches one epoch later with a new loop state, and then turns fast.
+  task automatic scenario_sec();
+    localparam int unsigned CHAN_A = 6;
+    localparam int unsigned CHAN_B = 9;
+    localparam int unsigned DUMPS = 40;
+    localparam real AMPLITUDE = 1048576.0;
+    localparam real STEP = 0.001;
+    localparam real FAST_STEP = 0.3;
+    longint unsigned words[7];
+    tap_plan_t       plan;
+    int              sync_dump;
+    bit              sec_on;
+    bit              open_loop;
+    real             phase;
+
+    assign_channels(50);
+    words[0] = {32'h0aaa_aaab, 32'h0123_4567};
+    words[1] = {32'd0, 24'(SEC_LENGTH) << 8 | 32'h2};
+    words[2] = {16'h3c00, 16'h2d00, 16'h4e00, 16'h5700};
+    words[3] = {16'h8000, 16'h4a00, 16'h3e00, 16'h3400};
+    words[4] = {32'h0100_0100};
+    words[5] = 64'(SEC_CODE);
+    words[6] = 0;
+    set_settings(CHAN_A, words);
+    set_settings(CHAN_B, words);
+    reset_dut();
+    record_stall_percent = '{10, 10};
+    update_stall_percent = 10;
+    loop_stall_percent   = 10;
+    lane_gap             = 3;
+
+    sync_dump = planned_sync();
+    $display("sec: planned sync at dump %0d", sync_dump);
+    check(sync_dump > 0 && sync_dump + 6 < DUMPS, "plan reaches sync early enough");
+    if (sync_dump <= 0 || sync_dump + 6 >= DUMPS) return;
+
+    for (int k = 0; k < DUMPS; k++) begin
+      for (int c = 0; c < 2; c++) begin
+        automatic int unsigned chan = (c == 0) ? CHAN_A : CHAN_B;
+        automatic bit chip = sec_code_chip(k + SEC_OFFSET);
+        sec_on    = (c == 0) ? (k >= sync_dump + 2) : (k >= sync_dump + 3);
+        open_loop = (c == 1) && (k == sync_dump + 2);
+        phase     = 0.01 + STEP * k;
+        if (c == 1 && k > sync_dump + 3) phase = 0.01 + STEP * k + FAST_STEP * (k - sync_dump - 3);
+        // A wiped prompt keeps the sign that the polarity at sync names
+        plan.prompt      = sec_on ? -AMPLITUDE : (chip ? AMPLITUDE : -AMPLITUDE);
+        plan.phase       = phase;
+        plan.early       = 0.5 * plan.prompt;
+        plan.late        = 0.5 * plan.prompt;
+        plan.very_early  = 0.2 * plan.prompt;
+        plan.very_late   = 0.2 * plan.prompt;
+        plan.noise       = 4096.0;
+        plan.noise_phase = 0.37 * k;
+        begin
+          automatic sn_dump_t dump = planned_dump(chan, k, open_loop ? MODE_OPEN : MODE_CLOSED,
+                                                  plan);
+          dump.sec_on = sec_on;
+          send_dump(dump);
+        end
+      end
+    end
+    drain();
+    check_bank();
+
+    check(seen_records[CHAN_A].size() == DUMPS && seen_updates[CHAN_A].size() == DUMPS &&
+          seen_records[CHAN_B].size() == DUMPS && seen_updates[CHAN_B].size() == DUMPS,
+          "an update entry and a record for every dump");
+    if (seen_records[CHAN_A].size() != DUMPS || seen_updates[CHAN_A].size() != DUMPS) return;
+    if (seen_records[CHAN_B].size() != DUMPS || seen_updates[CHAN_B].size() != DUMPS) return;
+
+    // Entries ask for the switch from sync until the lane reports it
+    for (int k = 0; k < DUMPS; k++) begin
+      for (int c = 0; c < 2; c++) begin
+        automatic int unsigned chan = (c == 0) ? CHAN_A : CHAN_B;
+        automatic longint unsigned header = record_word(seen_records[chan][k], 0);
+        automatic longint unsigned state = record_word(seen_records[chan][k], 13);
+        automatic sn_update_t entry = seen_updates[chan][k];
+        automatic bit planned_on = (c == 0) ? (k >= sync_dump + 2) : (k >= sync_dump + 3);
+        automatic bit planned_set = (k >= sync_dump) && (k < sync_dump + 2);
+        automatic int unsigned planned_index = (k + SEC_OFFSET + 2) % SEC_LENGTH;
+        check(field(header, 31, 1) == planned_on, $sformatf(
+              "channel %0d dump %0d record sec_on %0d", chan, k, field(header, 31, 1)));
+        check(entry.sec_set == planned_set && field(state, 62, 1) == planned_set, $sformatf(
+              "channel %0d dump %0d sec_set %0d, record %0d, plan %0d", chan, k, entry.sec_set,
+              field(state, 62, 1), planned_set));
+        check(entry.sec_index == SEC_INDEX_W'(planned_set ? planned_index : 0), $sformatf(
+              "channel %0d dump %0d entry index %0d, plan %0d", chan, k, entry.sec_index,
+              planned_set ? planned_index : 0));
+      end
+    end
+
+    // Channel A: the index stops at that of the first wiped dump, and the polarity wipes it
+    for (int k = sync_dump + 2; k < DUMPS; k++) begin
+      automatic longint unsigned state = record_word(seen_records[CHAN_A][k], 13);
+      automatic longint unsigned dll = record_word(seen_records[CHAN_A][k], 15);
+      automatic int expect_phase = int'((0.01 + STEP * k) * 65536.0);
+      automatic int expect_step = int'(STEP * 65536.0);
+      check(field(state, 52, 1) == 1 && field(state, 50, 1) == 1 &&
+            field(state, 55, 7) == (sync_dump + 2 + SEC_OFFSET) % SEC_LENGTH, $sformatf(
+            "channel A dump %0d sync %0d, pure %0d, index %0d", k, field(state, 52, 1),
+            field(state, 50, 1), field(state, 55, 7)));
+      check(signed_field(dll, 32, 16) - expect_phase <= 2 &&
+            expect_phase - signed_field(dll, 32, 16) <= 2, $sformatf(
+            "channel A dump %0d phase error %0d, plan %0d", k, signed_field(dll, 32, 16),
+            expect_phase));
+      check(signed_field(dll, 48, 16) - expect_step <= 2 &&
+            expect_step - signed_field(dll, 48, 16) <= 2, $sformatf(
+            "channel A dump %0d frequency error %0d, plan %0d", k, signed_field(dll, 48, 16),
+            expect_step));
+    end
+
+    // Channel B: open-loop entry is null, the new state has no sync, and the FLL keeps four
+    // quadrants on the wiped dumps
+    check(seen_updates[CHAN_B][sync_dump+2].is_null && !seen_updates[CHAN_B][sync_dump+2].sec_set,
+          "channel B open-loop entry is null without sec_set");
+    check(field(record_word(seen_records[CHAN_B][sync_dump+3], 13), 53, 1) == 1,
+          "channel B state initialized after the open-loop epoch");
+    for (int k = sync_dump + 3; k < DUMPS; k++) begin
+      automatic longint unsigned state = record_word(seen_records[CHAN_B][k], 13);
+      automatic longint unsigned dll = record_word(seen_records[CHAN_B][k], 15);
+      automatic int expect_step = (k == sync_dump + 3) ? 0 : int'((STEP + FAST_STEP) * 65536.0);
+      check(field(state, 52, 1) == 0 && field(state, 50, 1) == 0, $sformatf(
+            "channel B dump %0d sync %0d, pure %0d", k, field(state, 52, 1), field(state, 50, 1)));
+      check(signed_field(dll, 48, 16) - expect_step <= 2 &&
+            expect_step - signed_field(dll, 48, 16) <= 2, $sformatf(
+            "channel B dump %0d frequency error %0d, plan %0d", k, signed_field(dll, 48, 16),
+            expect_step));
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Settings copy from restore beats
   // ---------------------------------------------------------------------------
   typedef struct {
@@ -951,6 +1120,7 @@ module tb_sn_trk;
       "reset":       scenario_reset();
       "loops":       scenario_loops();
       "copy":        scenario_copy();
+      "sec":         scenario_sec();
       default:       $fatal(1, "unknown scenario %s", scenario);
     endcase
 
