@@ -251,9 +251,9 @@ def coefficient(gain):
     return mantissa | (exponent << 11)
 
 
-def loop_words(spec, args, fs):
-    """Configuration words 8 to 15 from the loop bandwidths."""
-    period = spec["length"] / spec["chip_rate"]
+def loop_words(spec, args, fs, periods=1):
+    """Configuration words 8 to 15 from the loop bandwidths, for dumps of some periods."""
+    period = periods * spec["length"] / spec["chip_rate"]
     words = [0] * 8
     words[0] = ((1 if args.sync_data else 0) | (1 if args.fll_bw > 0 else 0) << 1
                 | (1 if args.boc else 0) << 2
@@ -304,7 +304,8 @@ def channel_plan(spec, args, truth):
     words = [0] * 8
     pilot_gen = spec["data_gen"] if args.sync_data else spec["pilot_gen"]
     words[0] = (spec["pilot_mod"] | (spec["data_mod"] << 4) | (pilot_gen << 8)
-                | (spec["data_gen"] << 10) | (spec["epoch_gen"] << 12))
+                | (spec["data_gen"] << 10) | (spec["epoch_gen"] << 12)
+                | (1 << 17 if args.sec_wait else 0))
     nco_hz = truth.frequency(args.start) + args.carrier_error
     words[1] = int(round(nco_hz / fs * UNITS)) & 0xFFFFFFFF
     # The code seed carries the same Doppler as the carrier seed, because the code loop's
@@ -328,15 +329,20 @@ def channel_plan(spec, args, truth):
             generators.append((name, args.prn))
     code_words = codes.code_config_words(generators)
 
-    # For sync the pilot generator keeps its chips but runs without its secondary code
-    if args.sec_length:
+    # For sync the pilot generator keeps its chips but runs without its secondary code, unless
+    # the lane holds every secondary code until the switch
+    if args.sec_length and not args.sec_wait:
         first = 12 * pilot_gen
         if (code_words[first] >> 8) & 0x7F != args.sec_length:
             raise SystemExit(f"loopsig: the pilot secondary code is not {args.sec_length} chips")
         code_words[first] &= ~(0x7F << 8)
     words += code_words
-    return dict(cfg=words, code=memory, start=args.start, band=spec["band"],
+    plan = dict(cfg=words, code=memory, start=args.start, band=spec["band"],
                 closed=not args.open_loop)
+    if args.lengthen:
+        longer = loop_words(spec, args, fs, args.lengthen)
+        plan["lengthen"] = dict(periods=args.lengthen, words=longer[2:6])
+    return plan
 
 
 def mode_schedule(args):
@@ -392,6 +398,12 @@ def parse_args(argv):
                         help="the host closes the loops again without writing new seeds")
     parser.add_argument("--sec-length", type=int, default=0,
                         help="secondary code length for sync; the lane then runs without it")
+    parser.add_argument("--sec-wait", action="store_true",
+                        help="every secondary code held until the processor's switch")
+    parser.add_argument("--lengthen", type=int, default=0,
+                        help="periods per dump that the host commands after the switch")
+    parser.add_argument("--lose-first-switch", action="store_true",
+                        help="open loop for the epoch of the first switch entry")
     parser.add_argument("--sync-data", action="store_true",
                         help="prompt taps and sync on the data component, Costas loop")
     return parser.parse_args(argv)
@@ -425,6 +437,10 @@ def main(argv):
     lines = [f"cfg {w} {value:08x}" for w, value in enumerate(plan["cfg"])]
     lines += [f"mode {epoch} {mode}" for epoch, mode in sorted(schedule.items())]
     lines += ["keep_seeds 1"] if args.keep_seeds else []
+    if "lengthen" in plan:
+        lines += ["lengthen %d " % plan["lengthen"]["periods"]
+                  + " ".join(f"{w:08x}" for w in plan["lengthen"]["words"])]
+    lines += ["lose_first_switch 1"] if args.lose_first_switch else []
     lines += [f"code {pilot} {addr} {value:016x}" for pilot, addr, value in plan["code"]]
     lines += [f"band {plan['band']}", f"start {plan['start']}", f"closed {int(plan['closed'])}"]
     with open(os.path.join(args.out, "plan.txt"), "w", encoding="ascii") as handle:
@@ -438,7 +454,8 @@ def main(argv):
                 carrier_hz=spec["carrier_hz"],
                 chip_rate=spec["chip_rate"], length=spec["length"], code_zero=truth.code_zero,
                 q2_threshold=Q2_THRESHOLD, prn=args.prn, components=spec["components"],
-                plan=plan, keep_seeds=args.keep_seeds,
+                plan=plan, keep_seeds=args.keep_seeds, lengthen=plan.get("lengthen"),
+                lose_first_switch=args.lose_first_switch,
                 schedule={str(k): dict(mode=v) for k, v in schedule.items()})
     with open(os.path.join(args.out, "loopsig.json"), "w", encoding="ascii") as handle:
         json.dump(info, handle, indent=1)

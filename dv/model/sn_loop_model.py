@@ -70,6 +70,7 @@ class Lane:
         self.pilot_gen = (w0 >> 8) & 3
         self.data_gen = (w0 >> 10) & 3
         self.epoch_gen = (w0 >> 12) & 3
+        self.sec_wait = bool((w0 >> 17) & 1)
         self.carr_rate = signed32(cfg[1]) / UNITS
         self.carr_phase = cfg[2] / UNITS
         self.code_rate = (cfg[3] & 0x7FFFFFFF) / UNITS
@@ -99,6 +100,10 @@ class Lane:
         self.length = self.primary[self.epoch_gen]
         self.tables = [None] * 4
 
+        # Secondary codes held until a switch, then indexed from the switch's offsets
+        self.sec_on = not self.sec_wait
+        self.sec_offset = [0] * 4
+
     def attach_codes(self, tables):
         """Primary chip tables (+1/-1) by generator, from the project code set."""
         self.tables = tables
@@ -109,8 +114,20 @@ class Lane:
             return np.zeros(index.shape)
         length = table.size
         period = np.floor_divide(index, length)
+        if not self.sec_on:
+            return table[np.mod(index, length)]
         sec = self.secondary[g]
-        return table[np.mod(index, length)] * sec[np.mod(period, sec.size)]
+        return table[np.mod(index, length)] * sec[np.mod(period + self.sec_offset[g], sec.size)]
+
+    def load_secondary(self, prompt, index):
+        """The period of every generator that holds the prompt gets index mod S."""
+        for g in range(4):
+            if self.primary[g] is None:
+                continue
+            size = self.secondary[g].size
+            period = int(np.floor(prompt / self.primary[g]))
+            self.sec_offset[g] = (index % size - period) % size
+        self.sec_on = True
 
     def replica(self, pilot, y):
         """Complex replica of one tap kind at code phases y (chips)."""
@@ -152,16 +169,20 @@ class Settings:
         self.avg = 2.0 ** -((w8 >> 16) & 0xF)
         self.boc_window = ((w8 >> 24) & 0xFF) or 1
         self.aid_ratio = signed32(cfg[9]) / UNITS
-        self.c1, self.c2 = coefficient(cfg[10] & 0xFFFF), coefficient(cfg[10] >> 16)
-        self.c3, self.f1 = coefficient(cfg[11] & 0xFFFF), coefficient(cfg[11] >> 16)
-        self.f2, self.k1 = coefficient(cfg[12] & 0xFFFF), coefficient(cfg[12] >> 16)
-        self.k2 = coefficient(cfg[13] & 0xFFFF)
+        self.set_gains(cfg)
         self.phase_thr = (cfg[13] >> 16) / 65536.0
         self.snr_thr = (cfg[14] & 0xFFFF) / 256.0
         self.boc_thr = (cfg[14] >> 16) / 256.0
         self.snr_scale = ((cfg[15] & 0xFFFF) or 0x4000) / 16384.0
         words = cfg[16 + 12 * lane.pilot_gen + 8:16 + 12 * lane.pilot_gen + 12]
         self.sec_bits = [(words[k // 32] >> (k % 32)) & 1 for k in range(SEC_MAX)]
+
+    def set_gains(self, cfg):
+        """Gains of configuration words 10 to 13."""
+        self.c1, self.c2 = coefficient(cfg[10] & 0xFFFF), coefficient(cfg[10] >> 16)
+        self.c3, self.f1 = coefficient(cfg[11] & 0xFFFF), coefficient(cfg[11] >> 16)
+        self.f2, self.k1 = coefficient(cfg[12] & 0xFFFF), coefficient(cfg[12] >> 16)
+        self.k2 = coefficient(cfg[13] & 0xFFFF)
 
 
 # =============================================================================
@@ -195,8 +216,9 @@ class Loops:
         self.valid = False
         self.epoch = epoch
 
-    def step(self, epoch, taps):
-        """One closed-loop dump. Returns the entry (carr, code, jump) or None, and results."""
+    def step(self, epoch, taps, sec_on):
+        """One closed-loop dump. Returns the entry (carr, code, jump, sec_set, sec_index)
+        or None, and results."""
         cfg = self.cfg
         ve, e, p, l, vl, _, n = taps
         pp, pn = abs(p) ** 2, abs(n) ** 2
@@ -234,7 +256,7 @@ class Loops:
             j = self.sec_index
             bits = cfg.sec_bits
             synced_before = self.sec_sync
-            if m >= 2:
+            if m >= 2 and not sec_on:
                 skip = 0
                 if continued and not self.sec_sync:
                     t = bits[j] != bits[(j + m - 1) % m]
@@ -250,14 +272,19 @@ class Loops:
                 self.sec_index = (j + 1 + skip) % m
             self.sign = b
 
+            # Switch request until the dumps come back with the code wiped
+            sec_set = m >= 2 and self.sec_sync and not sec_on
+            sec_index = (j + 2) % m if sec_set else 0
+
             # Carrier and FLL discriminators, four quadrants once the prompt is unambiguous
             pure = not cfg.costas and (m < 2 or self.sec_sync)
-            flip = pure and m >= 2 and bool(bits[j]) != self.sec_pol
+            chip = False if sec_on else bool(bits[j])
+            flip = pure and m >= 2 and chip != self.sec_pol
             angle = wrap(theta + (0.5 if flip else 0.0))
             err = angle if pure else fold(theta)
             ferr = 0.0
             if cfg.fll and continued:
-                quad = not cfg.costas and (m < 2 or synced_before)
+                quad = not cfg.costas and (m < 2 or synced_before or sec_on)
                 ferr = wrap(angle - self.theta) if quad else fold(angle - self.theta)
 
             # Filters, the FLL only until phase lock
@@ -285,8 +312,9 @@ class Loops:
                         self.Sve = self.Svl = self.Sp = 0.0
                         self.boc_count = 0
                         self.holdoff = jump != 0
-            entry = (carr, code, jump)
-            result.update(err=err, ferr=ferr, d=d, jump=jump, sec_sync=self.sec_sync)
+            entry = (carr, code, jump, sec_set, sec_index)
+            result.update(err=err, ferr=ferr, d=d, jump=jump, sec_sync=self.sec_sync,
+                          sec_set=int(sec_set))
 
         self.valid = True
         self.epoch = epoch
@@ -319,7 +347,7 @@ class Channel:
         lane = self.lane
         held = int(np.ceil(hold / self.code_rate)) if hold > 0 else 0
         first = self.psi + held * self.code_rate
-        target = (np.floor(first / lane.length) + 1.0) * lane.length
+        target = (np.floor(first / lane.length) + lane.periods) * lane.length
         end = held + max(int(np.ceil((target - self.psi) / self.code_rate)), held + 1)
         return held, end
 
@@ -350,7 +378,10 @@ class Channel:
         jump = 0
         entry = self.entries.pop(k - 2, None)
         if self.mode and entry is not None:
-            self.carr_rate, self.code_rate, jump = entry
+            self.carr_rate, self.code_rate, jump, sec_set, sec_index = entry
+            if sec_set:
+                self.lane.load_secondary(self.psi, sec_index)
+        sec_on = self.lane.sec_on
         hold = 0.0
         if jump > 0:
             self.psi += jump / 16.0
@@ -362,7 +393,7 @@ class Channel:
         held, end = self.epoch_samples(hold)
         taps = self.correlate(held, end)
         if self.mode:
-            next_entry, result = self.loops.step(k, taps)
+            next_entry, result = self.loops.step(k, taps, sec_on)
         else:
             self.loops.open_loop(k)
             next_entry, result = None, dict(open=True)
@@ -373,6 +404,7 @@ class Channel:
         self.psi += end * self.code_rate
         self.b += end
         result["samples"] = end - held
+        result["sec_on"] = int(sec_on)
         return start, result
 
 
@@ -404,14 +436,39 @@ def main(argv):
     channel = Channel(lane, settings, samples, plan["start"], info["seed"] ^ 0x5EED,
                       info.get("keep_seeds", False))
     schedule = {int(k): v for k, v in info.get("schedule", {}).items()}
+    lengthen = info.get("lengthen")
+    lose_first = info.get("lose_first_switch", False)
 
+    # Host actions that follow the records: the command to longer dumps two epochs after the
+    # first record with sec_on, and with lose_first_switch an open-loop epoch where the first
+    # switch entry would apply
+    actions = {}
+    first_on = None
+    first_set = None
     mode = not args.open_loop and plan.get("closed", True)
     with open(os.path.join(args.dir, "trajectory.txt"), "w", encoding="ascii") as trajectory, \
             open(os.path.join(args.dir, "model.txt"), "w", encoding="ascii") as results:
         for k in range(args.epochs):
             if k in schedule:
                 mode = bool(schedule[k]["mode"])
+            for action in actions.pop(k, []):
+                if action == "open":
+                    mode = False
+                elif action == "closed":
+                    mode = True
+                else:
+                    lane.periods = lengthen["periods"]
+                    settings.set_gains([0] * 10 + [int(w) for w in lengthen["words"]])
             start, result = channel.run_epoch(k, mode)
+            if result.get("sec_set") and first_set is None:
+                first_set = k
+                if lose_first:
+                    actions.setdefault(k + 2, []).append("open")
+                    actions.setdefault(k + 3, []).append("closed")
+            if result["sec_on"] and mode and first_on is None:
+                first_on = k
+                if lengthen:
+                    actions.setdefault(k + 2, []).append("lengthen")
             result["mode"] = int(mode)
             trajectory.write("%d %.12f %.15e %.12f %.15e\n" % start)
             results.write(f"{k} " + " ".join(f"{key}={value}" for key, value in

@@ -113,19 +113,25 @@ GenSequence::GenSequence(const GenConfig& cfg, int generator, const CodeSram& sr
   if (active_) primary_ = primary_code(cfg, generator, sram);
 }
 
-int GenSequence::bit(int64_t n) const {
+int GenSequence::bit(int64_t n, bool on, int64_t offset) const {
   if (!active_) return 0;
   const int64_t c      = floor_mod(n, period_);
   const int64_t period = (n - c) / period_;
-  return primary_->chip(static_cast<uint32_t>(c)) ^ sec_[floor_mod(period, secondary_)];
+  const int     sec    = on ? sec_[floor_mod(period + offset, secondary_)] : 0;
+  return primary_->chip(static_cast<uint32_t>(c)) ^ sec;
+}
+
+int64_t GenSequence::period_of(int64_t n) const {
+  if (!active_) return 0;
+  return (n - floor_mod(n, period_)) / period_;
 }
 
 bool GenSequence::primary_start(int64_t n) const {
   return active_ && floor_mod(n, period_) == 0;
 }
 
-bool GenSequence::secondary_start(int64_t n) const {
-  return active_ && floor_mod(n, period_ * secondary_) == 0;
+bool GenSequence::secondary_start(int64_t n, int64_t offset) const {
+  return active_ && floor_mod(n, period_) == 0 && floor_mod(period_of(n) + offset, secondary_) == 0;
 }
 
 // -----------------------------------------------------------------------------
@@ -139,7 +145,7 @@ CodeModel::CodeModel(const uint32_t* cfg_words, const CodeSram& sram)
 }
 
 int CodeModel::window_bit(int generator, int64_t lane_chip, bool* zero, bool* primary_start,
-                          bool* secondary_start) const {
+                          bool* secondary_start, const SecondaryPhase* phase) const {
   const GenSequence& seq = *seq_[generator];
   int64_t            own = lane_chip;
   bool               is_zero = false;
@@ -156,20 +162,28 @@ int CodeModel::window_bit(int generator, int64_t lane_chip, bool* zero, bool* pr
   }
   if (is_zero) {
     // Flags of a zero slot belong to the code that owns it
-    const GenSequence& other = *seq_[generator ^ 1];
+    const GenSequence& other  = *seq_[generator ^ 1];
+    const int64_t      shift  = phase ? phase->offset[generator ^ 1] : 0;
     if (primary_start) *primary_start = other.active() && other.primary_start(own);
-    if (secondary_start) *secondary_start = other.active() && other.secondary_start(own);
+    if (secondary_start) *secondary_start = other.active() && other.secondary_start(own, shift);
     return 0;
   }
+  const int64_t shift = phase ? phase->offset[generator] : 0;
   if (primary_start) *primary_start = seq.primary_start(own);
-  if (secondary_start) *secondary_start = seq.secondary_start(own);
-  return seq.bit(own);
+  if (secondary_start) *secondary_start = seq.secondary_start(own, shift);
+  return seq.bit(own, phase ? phase->on : true, shift);
 }
 
-int CodeModel::value(int generator, int64_t lane_chip) const {
+int64_t CodeModel::period_of(int generator, int64_t lane_chip) const {
+  int64_t own = lane_chip;
+  if (cfg_.interleave && generator < 2) own = (lane_chip - floor_mod(lane_chip, 2)) / 2;
+  return seq_[generator]->period_of(own);
+}
+
+int CodeModel::value(int generator, int64_t lane_chip, const SecondaryPhase* phase) const {
   bool zero = false;
   if (!seq_[generator]->active()) return 0;
-  const int b = window_bit(generator, lane_chip, &zero, nullptr, nullptr);
+  const int b = window_bit(generator, lane_chip, &zero, nullptr, nullptr, phase);
   if (zero) return 0;
   return b ? -1 : 1;
 }

@@ -81,15 +81,23 @@ class PrimaryCode {
   std::vector<uint8_t> primary_;
 };
 
-// Generator sequence: primary XOR secondary over the generator's own chips
+// Secondary code state of a channel: held or on, and each generator's index offset
+struct SecondaryPhase {
+  bool    on                   = true;
+  int64_t offset[kGenerators]  = {};
+};
+
+// Generator sequence: primary XOR secondary over the generator's own chips. The secondary
+// index of period p is (p + offset) mod S, and a held code contributes chip 0.
 class GenSequence {
  public:
   GenSequence(const GenConfig& cfg, int generator, const CodeSram& sram);
 
-  int  bit(int64_t n) const;
-  bool primary_start(int64_t n) const;
-  bool secondary_start(int64_t n) const;
-  bool active() const { return active_; }
+  int     bit(int64_t n, bool on = true, int64_t offset = 0) const;
+  bool    primary_start(int64_t n) const;
+  bool    secondary_start(int64_t n, int64_t offset = 0) const;
+  bool    active() const { return active_; }
+  int64_t period_of(int64_t n) const;
 
  private:
   bool                         active_;
@@ -109,10 +117,12 @@ class CodeModel {
   CodeModel(const uint32_t* cfg_words, const CodeSram& sram);
 
   // Chip value in lane chip i: +1 for bit 0, -1 for bit 1, 0 for a zero slot or an idle generator
-  int  value(int generator, int64_t lane_chip) const;
+  int  value(int generator, int64_t lane_chip, const SecondaryPhase* phase = nullptr) const;
   // Chip bit and flags as the engine presents them in a window
   int  window_bit(int generator, int64_t lane_chip, bool* zero, bool* primary_start,
-                  bool* secondary_start) const;
+                  bool* secondary_start, const SecondaryPhase* phase = nullptr) const;
+  // Primary period of a generator's own code that holds lane chip i
+  int64_t period_of(int generator, int64_t lane_chip) const;
   const CodeConfig& config() const { return cfg_; }
   // Primary length and secondary length of a generator in lane chips
   uint64_t lane_period(int generator) const;

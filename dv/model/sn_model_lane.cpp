@@ -54,6 +54,7 @@ LaneConfig decode_lane_config(const uint32_t* w) {
   cfg.data_gen     = (w[0] >> 10) & 3u;
   cfg.epoch_gen    = (w[0] >> 12) & 3u;
   cfg.sec_align    = (w[0] >> 16) & 1u;
+  cfg.sec_wait     = (w[0] >> 17) & 1u;
   cfg.carr_rate    = w[1];
   cfg.carr_phase   = w[2];
   cfg.code_rate    = w[3];
@@ -87,9 +88,30 @@ void LaneModel::fresh_start(ChannelState& state) const {
   const uint64_t d0     = static_cast<uint64_t>(std::max(cfg_.early_offset, cfg_.very_offset)) << 16;
   state.code_phase      = static_cast<int64_t>(d0 + cfg_.code_phase);
   state.noise           = cfg_.noise_seed;
+  state.secondary.on    = !cfg_.sec_wait;
 }
 
-void LaneModel::replica(int pilot, int64_t y, int* r_i, int* r_q) const {
+void LaneModel::set_dump_periods(uint32_t word) {
+  cfg_.dump_periods = word & kPeriodsMask;
+  if (cfg_.dump_periods == 0) cfg_.dump_periods = 1;
+}
+
+// The epoch's first prompt chip gets index (index mod S_g) on every generator g. The same
+// offset holds for every other period, so taps that still reach into the previous period
+// use the index before it.
+void LaneModel::load_secondary(ChannelState& state, uint32_t index) const {
+  const int64_t chip = floor_div(state.code_phase, int64_t{1} << 32);
+  for (int g = 0; g < kGenerators; g++) {
+    const int64_t length       = static_cast<int64_t>(code_.secondary(g));
+    const int64_t want         = static_cast<int64_t>(index) % length;
+    state.secondary.offset[g]  = floor_mod(want - code_.period_of(g, chip), length);
+  }
+  state.secondary.on    = true;
+  state.secondary_count = static_cast<uint32_t>(index % epoch_secondary_);
+}
+
+void LaneModel::replica(int pilot, int64_t y, int* r_i, int* r_q,
+                        const SecondaryPhase* phase) const {
   const int64_t  i    = floor_div(y, int64_t{1} << 32);
   const uint64_t f    = static_cast<uint64_t>(y - i * (int64_t{1} << 32));
   const int      h2   = static_cast<int>(f >> 31);
@@ -101,10 +123,10 @@ void LaneModel::replica(int pilot, int64_t y, int* r_i, int* r_q) const {
 
   if (mod == kModAltboc) {
     const int k = static_cast<int>(floor_mod(h12 + 4 * floor_mod(i, 2), 8));
-    const int a = code_.value(0, i);
-    const int p = code_.value(1, i);
-    const int b = code_.value(2, i);
-    const int q = code_.value(3, i);
+    const int a = code_.value(0, i, phase);
+    const int p = code_.value(1, i, phase);
+    const int b = code_.value(2, i, phase);
+    const int q = code_.value(3, i, phase);
     if (pilot) {
       *r_i = (p - q) * kSidebandS[k];
       *r_q = (p + q) * kSidebandC[k];
@@ -115,7 +137,7 @@ void LaneModel::replica(int pilot, int64_t y, int* r_i, int* r_q) const {
     return;
   }
 
-  const int c = code_.value(gen, i);
+  const int c = code_.value(gen, i, phase);
   *r_q        = 0;
   switch (mod) {
     case kModBoc11:     *r_i = c * s1; break;
@@ -162,6 +184,10 @@ JobResult LaneModel::run_job(ChannelState& state, const Job& job, const Command&
         state.carr_rate = update.carr_rate;
         state.code_rate = update.code_rate;
         jump            = update.jump_sixteenths;
+        if (update.sec_set) {
+          load_secondary(state, update.sec_index);
+          result.sec_loaded = true;
+        }
       }
       if (cmd_e) {
         if (cmd.set_carr_rate) state.carr_rate = cmd.carr_rate;
@@ -267,9 +293,10 @@ JobResult LaneModel::run_job(ChannelState& state, const Job& job, const Command&
         state.period_count++;
         state.secondary_count = (state.secondary_count + 1) % epoch_secondary_;
         const bool edge = state.secondary_count == 0;
-        if (state.period_count >= cfg_.dump_periods || (cfg_.sec_align && edge)) {
+        const bool align = cfg_.sec_align && state.secondary.on;
+        if (state.period_count >= cfg_.dump_periods || (align && edge)) {
           boundary              = true;
-          result.secondary_edge = edge && epoch_secondary_ > 1;
+          result.secondary_edge = edge && epoch_secondary_ > 1 && state.secondary.on;
           x        = s;
           break;
         }
@@ -302,8 +329,8 @@ JobResult LaneModel::run_job(ChannelState& state, const Job& job, const Command&
 
       int r_i[kTaps];
       int r_q[kTaps];
-      for (int t = 0; t < 5; t++) replica(1, psi + offsets[t], &r_i[t], &r_q[t]);
-      replica(0, psi, &r_i[kTapD], &r_q[kTapD]);
+      for (int t = 0; t < 5; t++) replica(1, psi + offsets[t], &r_i[t], &r_q[t], &state.secondary);
+      replica(0, psi, &r_i[kTapD], &r_q[kTapD], &state.secondary);
       r_i[kTapN] = r_i[kTapP] * noise;
       r_q[kTapN] = r_q[kTapP] * noise;
 
@@ -336,6 +363,7 @@ JobResult LaneModel::run_job(ChannelState& state, const Job& job, const Command&
     dump.saturated     = state.saturated;
     dump.deadline_miss = state.deadline_miss;
     dump.overrun       = overrun;
+    dump.sec_on        = state.secondary.on;
     dump.sample_count  = state.sample_count & 0xFFFFFFu;
     dump.end_sample    = x;
     for (int t = 0; t < kTaps; t++) {

@@ -51,6 +51,7 @@ struct LaneConfig {
   uint32_t data_gen;
   uint32_t epoch_gen;
   bool     sec_align;
+  bool     sec_wait;
   uint32_t carr_rate;
   uint32_t carr_phase;
   uint32_t code_rate;
@@ -92,6 +93,8 @@ struct Update {
   uint32_t carr_rate       = 0;
   uint32_t code_rate       = 0;
   int32_t  jump_sixteenths = 0;
+  bool     sec_set         = false;
+  uint32_t sec_index       = 0;
 };
 
 struct Job {
@@ -130,6 +133,7 @@ struct Dump {
   bool        saturated     = false;
   bool        deadline_miss = false;
   bool        overrun       = false;
+  bool        sec_on        = true;
   uint32_t    sample_count  = 0;
   uint64_t    end_sample    = 0;
   int32_t     acc_i[kTaps]  = {};
@@ -161,6 +165,7 @@ struct ChannelState {
   bool        epoch_begun    = false; // a sample of the epoch was not held
   uint32_t    period_count   = 0;
   uint32_t    secondary_count = 0;
+  SecondaryPhase secondary;           // held or on, and the index offsets of a switch
   uint32_t    noise          = 1;
   int64_t     acc_i[kTaps]   = {};
   int64_t     acc_q[kTaps]   = {};
@@ -180,6 +185,7 @@ struct JobResult {
   uint32_t  blanked  = 0;   // samples masked by blank flags
   bool      slewed   = false;
   bool      secondary_edge = false;   // the dump boundary is also an edge of a secondary code
+  bool      sec_loaded     = false;   // the epoch start loaded the secondary indices
 };
 
 // -----------------------------------------------------------------------------
@@ -195,11 +201,16 @@ class LaneModel {
   const LaneConfig& config() const { return cfg_; }
   const CodeModel&  code() const { return code_; }
 
+  // Word 6 as a later restore carries it, after a command that made a staged value visible
+  void set_dump_periods(uint32_t word);
+
   // Complex replica of one tap at tap phase y (chips with 32 fraction bits)
-  void replica(int tap_kind_pilot, int64_t y, int* r_i, int* r_q) const;
+  void replica(int tap_kind_pilot, int64_t y, int* r_i, int* r_q,
+               const SecondaryPhase* phase = nullptr) const;
 
  private:
   void fresh_start(ChannelState& state) const;
+  void load_secondary(ChannelState& state, uint32_t index) const;
   void capture(ChannelState& state, const MeasEpoch& meas, int64_t code_phase,
                uint64_t carr_phase) const;
 

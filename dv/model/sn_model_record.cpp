@@ -143,7 +143,7 @@ void form_record(const Dump& dump, const RecordContext& context, uint64_t words[
              field(dump.gen, 16, 8) | field(context.lane, 24, 2) | field(dump.mode, 26, 1) |
              field(dump.saturated, 27, 1) | field(dump.deadline_miss, 28, 1) |
              field(dump.overrun, 29, 1) | field(context.update_null, 30, 1) |
-             field(dump.epoch, 32, 32);
+             field(dump.sec_on, 31, 1) | field(dump.epoch, 32, 32);
   words[1] = field(dump.end_sample, 0, 48) | field(dump.meas.seq, 48, 16);
   words[2] = field(dump.sample_count, 0, 24) | field(dump.meas.valid, 24, 1) |
              field(dump.meas.code_chip, 32, 20);
@@ -293,7 +293,8 @@ LoopOutcome run_loop(LoopState& st, const LoopSettings& cfg, const Dump& dump) {
     const uint32_t j     = st.sec_index;
     const bool     synced_before = st.sec_sync;
     auto           bit   = [&](uint32_t i) -> bool { return i < kSecondaryMax && cfg.sec_bits[i]; };
-    if (m >= 2) {
+    // Once the lane wipes the secondary code, sync neither compares nor advances
+    if (m >= 2 && !dump.sec_on) {
       uint32_t skip = 0;
       if (continued && !st.sec_sync) {
         const bool t = bit(j) != bit((j + m - 1) % m);
@@ -315,9 +316,15 @@ LoopOutcome run_loop(LoopState& st, const LoopSettings& cfg, const Dump& dump) {
     out.sec_index = j;
     out.sec_sync  = st.sec_sync;
 
+    // Switch request, repeated until a dump arrives with the code wiped
+    const bool sec_set = m >= 2 && st.sec_sync && !dump.sec_on;
+    out.update.sec_set   = sec_set;
+    out.update.sec_index = sec_set ? (j + 2) % m : 0;
+
     // 7 carrier discriminator
     const bool     pure = !cfg.costas && (m < 2 || st.sec_sync);
-    const bool     w    = pure && m >= 2 && (bit(j) != st.sec_pol);
+    const bool     chip = dump.sec_on ? false : bit(j);
+    const bool     w    = pure && m >= 2 && (chip != st.sec_pol);
     const uint32_t a    = static_cast<uint32_t>(theta) + (w ? 0x80000000u : 0u);
     const int32_t  e    = pure ? static_cast<int32_t>(a) : fold32(theta);
     const int16_t  e16  = static_cast<int16_t>(e >> 16);
@@ -329,7 +336,7 @@ LoopOutcome run_loop(LoopState& st, const LoopSettings& cfg, const Dump& dump) {
     int16_t fe16 = 0;
     if (cfg.fll && continued) {
       const int16_t v    = static_cast<int16_t>(static_cast<uint16_t>(angle16 - st.theta16));
-      const bool    quad = !cfg.costas && (m < 2 || synced_before);
+      const bool    quad = !cfg.costas && (m < 2 || synced_before || dump.sec_on);
       fe16               = quad ? v : fold16(v);
     }
     out.fe16 = fe16;
@@ -408,7 +415,8 @@ void form_loop_record(const Dump& dump, uint32_t lane, const LoopOutcome& outcom
               (uint64_t{outcome.phase_lock} << 48) | (uint64_t{outcome.code_lock} << 49) |
               (uint64_t{outcome.pll} << 50) | (uint64_t{outcome.fll} << 51) |
               (uint64_t{outcome.sec_sync} << 52) | (uint64_t{outcome.init} << 53) |
-              (uint64_t{outcome.boc_skip} << 54) | (uint64_t{outcome.sec_index & 0x7Fu} << 55);
+              (uint64_t{outcome.boc_skip} << 54) | (uint64_t{outcome.sec_index & 0x7Fu} << 55) |
+              (uint64_t{u.is_null ? false : u.sec_set} << 62);
   words[15] = (words[15] & 0xFFFFFFFFull) | (uint64_t{static_cast<uint16_t>(outcome.e16)} << 32) |
               (uint64_t{static_cast<uint16_t>(outcome.fe16)} << 48);
 }
