@@ -83,7 +83,7 @@ The first review produced the following findings.
      - A backward jump is a code hold that masks samples and holds the code engine while the code
        NCO advances. A forward jump steps the engine. Neither moves the epoch count or the
        secondary-code index.
-     - ``cluster_jumps`` (jumps of 2.5 and 8 chips either way on the E1 pilot with its secondary code), ``lane_commands``, ``cs_lfsr``
+     - ``cluster_jumps`` (jumps of 2.5 and 8 chips either way on the E1 pilot with its secondary code), ``cluster_sec_switch`` (jumps of 1.5 chips forward and 2.5 chips back at the epoch start that places the secondary code), ``lane_commands``, ``cs_lfsr``
    * - 9
      - One partition loads 16-chip codes on 64 channels and dumps every code period. Each job then
        costs more lane time than admission assumes, and its dumps delay the other partition's in

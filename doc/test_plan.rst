@@ -33,11 +33,12 @@ Prefix             Scope
 ``sched_``         Admission, EDF order, deadline key wrap and late ranks, hold, resume, churn,
                    control register forced to an ALLOC in reset
 ``ctx_``           Commit race, start checks, null entries, free and reallocate, lock change,
-                   loop words staged on a running channel and applied by a command
+                   loop words staged on a running channel and applied by a command, a staged
+                   dump interval refused with INTERVAL at the commit
 ``trk_``           Records and loop state against the testbench model, stale drops, aligned
                    bursts with every loop enabled, alternate service, reset, directed loop
-                   cases (secondary sync, BOC hold-off, loss of lock, reopened loop), settings
-                   copy from restore beats
+                   cases (secondary sync, BOC hold-off, loss of lock, reopened loop, switch
+                   entries of the secondary code), settings copy from restore beats
 ``acq_``           FFT bit-exact at every size, E1 CBOC acquisition, weighted sharing,
                    detection and false-alarm rates, code regions and code read errors
 ``dma_``           Dump, peak and snapshot rings, dumps first, token buckets per class and
@@ -249,6 +250,41 @@ partition are loaded into its half of both code SRAMs before the first allocatio
 
 The L2 channels with C/A codes give the short run records on the L2 port, because a 20 ms L2C
 epoch does not end within it.
+
+Secondary-Code Switch
+=====================
+
+The unit tests of the switch that lets a pilot integrate across primary periods are listed in
+the following table. The loop bench runs that close the switch around the lane model are given
+in section `Loop Tests`_.
+
+========================  ==========================================================================
+Test                      Case and check
+========================  ==========================================================================
+``cluster_sec_switch``    Five channels with held secondary codes (E1 twice, an open-loop E1, L5,
+                          and E5a with its codes on from the start) switched or placed again by
+                          update entries, together with a forward jump, a backward jump, a slew
+                          at the same epoch start, an index above 100 and an entry whose epoch
+                          starts in open loop. Every dump, including ``sec_on``, is bit-exact
+                          against the C++ lane model.
+``ctx_sec_interval``      Word 6 refused at START for 0.6 ms, then accepted with two periods.
+                          On the running channel a staged word 6 of one period is refused at the
+                          commit with INTERVAL and leaves no command, three periods pass and reach
+                          the restores from the command's epoch on, and a commit without a staged
+                          word 6 is not checked.
+``trk_sec``               E1-like pilot with a 5-chip code on two channels. From the sync dump,
+                          which the bench derives from the signs of its plan, every entry and
+                          record has ``sec_set`` and the index of epoch k + 2 until the first
+                          dump with ``sec_on``. Wiped dumps keep the index, use the polarity for
+                          the phase and four quadrants for the FLL. On the second channel the
+                          entry's epoch is open loop, so the new state has no sync and ``pure``
+                          stays 0. All records and entries are also bit-exact against the
+                          testbench model.
+========================  ==========================================================================
+
+The testbench model of ``trk_sec`` (``dv/tb/trk/sn_trk_model_pkg.sv``) was extended for
+``sec_on`` and ``sec_set`` together with the RTL, so for these fields the independent checks are
+the ones derived from the plan.
 
 Acquisition Tests
 =================

@@ -412,9 +412,11 @@ receive ``sec_set`` every generator with a secondary length above 1 must have th
 of the epoch generator, CM/CL interleave must be off, and every secondary length must divide the
 tracking processor's ``sec_length``.
 
-The lane context holds ``sec_on`` as the value 127 of its secondary edge count (``sec_index`` of
-``sn_lane_ctx_t``), which no secondary length reaches, because the context has no free bit. The
-count is 127 while the codes are held, and a fresh context with ``sec_wait`` set starts with it.
+The restore of a job that switches takes eight clocks more, in which the index is reduced modulo
+each secondary length. The lane context holds ``sec_on`` as the value 127 of its secondary edge
+count (``sec_index`` of ``sn_lane_ctx_t``), which no secondary length reaches, because the
+context has no free bit. The count is 127 while the codes are held, and a fresh context with
+``sec_wait`` set starts with it.
 
 Measurement Capture
 -------------------

@@ -147,6 +147,13 @@ int sn_model_update(int chan, int epoch, int gen, int* is_null, int* entry_epoch
   return update.valid ? 1 : 0;
 }
 
+int sn_model_update_sec(int chan, int epoch, int gen, int* sec_index) {
+  const Update update = scenario->update_for(chan, static_cast<uint32_t>(epoch),
+                                             static_cast<uint32_t>(gen));
+  *sec_index = static_cast<int>(update.sec_index);
+  return update.sec_set ? 1 : 0;
+}
+
 // -----------------------------------------------------------------------------
 // Jobs
 // -----------------------------------------------------------------------------
@@ -177,6 +184,8 @@ void sn_model_restart(int chan) { cluster->restart(static_cast<uint32_t>(chan));
 
 int sn_model_job_samples() { return static_cast<int>(last.samples); }
 
+int sn_model_job_sec_loaded() { return last.sec_loaded ? 1 : 0; }
+
 void sn_model_job_info(int* jump, int* held, int* blanked, int* slewed, int* secondary_edge) {
   *secondary_edge = last.secondary_edge ? 1 : 0;
   *jump    = last.jump;
@@ -205,6 +214,8 @@ void sn_model_dump(int* epoch, int* mode, int* saturated, int* deadline_miss, in
   *sample_count  = static_cast<int>(dump.sample_count);
   *end_sample    = static_cast<long long>(dump.end_sample);
 }
+
+int sn_model_dump_sec_on() { return last.dump.sec_on ? 1 : 0; }
 
 void sn_model_dump_acc(int tap, int* acc_i, int* acc_q) {
   *acc_i = last.dump.acc_i[tap];

@@ -124,6 +124,15 @@ std::string Scenario::load(const std::string& path) {
       update.valid   = true;
       update.is_null = false;
       updates[{chan, update.epoch}] = update;
+    } else if (key == "update_sec") {
+      uint32_t chan;
+      Update   update;
+      in >> chan >> update.epoch >> update.carr_rate >> update.code_rate >>
+          update.jump_sixteenths >> update.sec_index;
+      update.valid   = true;
+      update.is_null = false;
+      update.sec_set = true;
+      updates[{chan, update.epoch}] = update;
     } else if (key == "meas") {
       MeasPlan plan = {};
       in >> plan.seq >> plan.sample[0] >> plan.sample[1] >> plan.sample[2] >> plan.sample[3];

@@ -77,7 +77,9 @@ module tb_cluster;
       "closed_loop",
       "stop",
       "secondary_edge_dump",
-      "meas_in_boundary_block"
+      "meas_in_boundary_block",
+      "sec_loaded",
+      "sec_held_dump"
   };
 
   // Block of the last model dump's end sample
@@ -342,6 +344,7 @@ module tb_cluster;
       if (held > 0) count_stimulus("backward_jump");
       if (blanked > 0) count_stimulus("blanked");
       if (slewed != 0) count_stimulus("slew");
+      if (sn_model_job_sec_loaded() != 0) count_stimulus("sec_loaded");
     end
 
     sn_model_wb(wb_next_start, wb_next_epoch_start, wb_next_epoch, wb_overrun, wb_stopped);
@@ -389,6 +392,7 @@ module tb_cluster;
       exp_dump.deadline_miss = deadline_miss[0];
       exp_dump.overrun       = overrun[0];
       exp_dump.sample_count  = SCOUNT_W'(sample_count);
+      exp_dump.sec_on        = sn_model_dump_sec_on() != 0;
       exp_dump.end_sample    = SIDX_W'(end_sample);
       for (int t = 0; t < NUM_TAPS; t++) begin
         sn_model_dump_acc(t, acc_i, acc_q);
@@ -408,6 +412,7 @@ module tb_cluster;
       if (exp_dump.deadline_miss) count_stimulus("deadline_miss");
       if (exp_dump.meas.valid) count_stimulus("meas");
       if (exp_dump.mode == MODE_CLOSED) count_stimulus("closed_loop");
+      if (!exp_dump.sec_on) count_stimulus("sec_held_dump");
     end
   endfunction
 
@@ -424,6 +429,7 @@ module tb_cluster;
     int                           slew;
     int                           is_null;
     int                           entry_epoch;
+    int                           sec_index;
     packed_beat = '0;
     if (issued.epoch_start) begin
       if (sn_model_command(
@@ -466,6 +472,10 @@ module tb_cluster;
       packed_beat.update.carr_rate = carr_rate;
       packed_beat.update.code_rate = code_rate;
       packed_beat.update.jump_sixteenths = JUMP_W'(jump);
+      packed_beat.update.sec_set = sn_model_update_sec(
+          int'(issued.chan), int'(issued.epoch), int'(issued.gen), sec_index
+      ) != 0;
+      packed_beat.update.sec_index = SEC_INDEX_W'(sec_index);
     end
     return CTX_BEAT_W'(packed_beat);
   endfunction
@@ -742,6 +752,8 @@ module tb_cluster;
       text = {text, $sformatf(" overrun %0d vs %0d", seen.overrun, want.overrun)};
     if (seen.sample_count != want.sample_count)
       text = {text, $sformatf(" samples %0d vs %0d", seen.sample_count, want.sample_count)};
+    if (seen.sec_on != want.sec_on)
+      text = {text, $sformatf(" sec_on %0d vs %0d", seen.sec_on, want.sec_on)};
     if (seen.end_sample != want.end_sample)
       text = {text, $sformatf(" end %0d vs %0d", seen.end_sample, want.end_sample)};
     for (int t = 0; t < NUM_TAPS; t++) begin

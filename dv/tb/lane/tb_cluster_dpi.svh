@@ -73,6 +73,12 @@ import "DPI-C" function int sn_model_update(
   output int code_rate,
   output int jump
 );
+import "DPI-C" function int sn_model_update_sec(
+  input  int chan,
+  input  int epoch,
+  input  int gen,
+  output int sec_index
+);
 import "DPI-C" function int sn_model_job(
   input int chan,
   input int gen,
@@ -111,6 +117,8 @@ import "DPI-C" function void sn_model_dump(
   output int sample_count,
   output longint end_sample
 );
+import "DPI-C" function int sn_model_dump_sec_on();
+import "DPI-C" function int sn_model_job_sec_loaded();
 import "DPI-C" function void sn_model_dump_acc(
   input  int tap,
   output int acc_i,

@@ -16,6 +16,7 @@ testbench. Lines:
     cfg C WORD HEX32                         channel configuration word
     cmd C EPOCH SCR SCO SCP SMD JMP SLW STP MODE CARR CODE PHASE JUMP SLEW
     update C EPOCH CARR CODE JUMP            update entry of dump EPOCH
+    update_sec C EPOCH CARR CODE JUMP INDEX  update entry that switches the secondary codes on
     meas SEQ S0 S1 S2 S3                     measurement epoch sample per band
 """
 
@@ -179,7 +180,8 @@ class Channel:
 
     def __init__(self, chan, lane, band, kind, prn, start, build, part=0, dumps=2,
                  early=0x4000, very=0x8000, code_phase=0, doppler_hz=0.0, dump_periods=1,
-                 sec_align=False, noise_seed=None, bases=(0, 0), deadline_zero=False,
+                 sec_align=False, sec_wait=False, noise_seed=None, bases=(0, 0),
+                 deadline_zero=False,
                  roles=None, pilot_mod=None, data_mod=None, reserved=0):
         self.chan = chan
         self.lane = lane
@@ -217,7 +219,7 @@ class Channel:
         words[0] = ((spec["pilot_mod"] if pilot_mod is None else pilot_mod)
                     | ((spec["data_mod"] if data_mod is None else data_mod) << 4)
                     | (pilot_gen << 8) | (data_gen << 10) | (epoch_gen << 12)
-                    | (int(sec_align) << 16))
+                    | (int(sec_align) << 16) | (int(sec_wait) << 17))
         words[1] = s32(self.carr_rate)
         words[2] = s32(self.carr_phase)
         words[3] = s32(self.code_rate)
@@ -338,8 +340,12 @@ class Scenario:
             lines.append(f"cmd {chan} {epoch} " + " ".join(str(int(f)) for f in flags)
                          + f" {s32(carr_rate or 0)} {s32(code_rate or 0)}"
                          f" {s32(carr_phase or 0)} {int(jump or 0)} {int(slew or 0)}")
-        for chan, epoch, carr_rate, code_rate, jump in self.updates:
-            lines.append(f"update {chan} {epoch} {s32(carr_rate)} {s32(code_rate)} {jump}")
+        for chan, epoch, carr_rate, code_rate, jump, *sec in self.updates:
+            if sec:
+                lines.append(f"update_sec {chan} {epoch} {s32(carr_rate)} {s32(code_rate)}"
+                             f" {jump} {sec[0]}")
+            else:
+                lines.append(f"update {chan} {epoch} {s32(carr_rate)} {s32(code_rate)} {jump}")
         for seq, samples in self.meas:
             padded = list(samples) + [0] * (4 - len(samples))
             lines.append(f"meas {seq} " + " ".join(str(s) for s in padded))
@@ -735,6 +741,41 @@ def scenario_code_sram(build):
     return plan.fillers()
 
 
+def scenario_sec_switch(build):
+    """Secondary codes held from the start and switched on by update entries."""
+    plan = Plan(build, "cluster_sec_switch")
+    sc = plan.sc
+    lanes = BUILDS[build]["lanes"]
+    # E1 pilot, three periods per epoch with secondary edges as boundaries once switched on,
+    # placed two periods before an edge, with a forward jump in the same entry
+    ch = plan.channel(0, 0, "e1", 8, 999, 6, code_phase=0x0800_0000, doppler_hz=1500.0,
+                      sec_wait=True, sec_align=True, dump_periods=3)
+    sc.command(ch.chan, 1, mode=1)
+    sc.updates.append((ch.chan, 1, ch.carr_rate, ch.code_rate, 24, 23))
+    # E1 pilot, one period per epoch, switched with a backward jump and a slew at the same
+    # epoch start, then placed again at an index of its own
+    ch = plan.channel(1 % lanes, 0, "e1", 11, 1777, 7, code_phase=0xFFFF_0000, sec_wait=True)
+    sc.command(ch.chan, 1, mode=1)
+    sc.updates.append((ch.chan, 1, ch.carr_rate + 3, ch.code_rate, -40, 7))
+    sc.command(ch.chan, 3, slew=20000)
+    sc.updates.append((ch.chan, 3, ch.carr_rate, ch.code_rate, 0, 110))
+    # An entry whose epoch starts in open loop does not switch
+    ch = plan.channel(2 % lanes, 0, "e1", 12, 2500, 4, sec_wait=True)
+    sc.updates.append((ch.chan, 1, ch.carr_rate, ch.code_rate, 0, 5))
+    if build == "large":
+        # L5 with 10 and 20-chip codes on the data and pilot generators
+        band = 2
+        ch = plan.channel(3 % lanes, band, "l5", 21, 3000, 6, code_phase=0x4000_0000,
+                          doppler_hz=-700.0, sec_wait=True)
+        sc.command(ch.chan, 1, mode=1)
+        sc.updates.append((ch.chan, 1, ch.carr_rate, ch.code_rate, 0, 13))
+        # Secondary codes on from the start, placed again by an entry
+        ch = plan.channel(0, band, "e5a", 23, 4100, 5, sec_align=True, dump_periods=2)
+        sc.command(ch.chan, 1, mode=1)
+        sc.updates.append((ch.chan, 2, ch.carr_rate, ch.code_rate, 0, 61))
+    return plan.fillers()
+
+
 def scenario_throughput(build):
     """Full jobs on many channels per lane, to measure the block rate."""
     return scenario_switch(build, "cluster_throughput")
@@ -752,6 +793,7 @@ SCENARIOS = {
     "switch":       scenario_switch,
     "throughput":   scenario_throughput,
     "code_sram":    scenario_code_sram,
+    "sec_switch":   scenario_sec_switch,
 }
 
 
