@@ -428,6 +428,19 @@ the pilot alone and it carries half the signal power. The estimate is the mean o
 to the inverse of the SNR loss of its 2-bit samples (0.881 at the generator's threshold of one
 noise sigma), computed from the Gaussian formula of the tracking section.
 
+The secondary-code switch tests start the channel with ``sec_wait`` set, one primary period per
+dump and the gains of the table. The bench acts as the host does. When the first record with
+``sec_on`` is that of epoch s, it stages ``dump_periods`` K and the gains for K periods (PLL
+bandwidth 10 Hz on E1 and 5 Hz on L5, because 15 Hz at 20 ms is not stable) and commits a command
+for epoch s + 2. Before it issues that epoch it waits for the record of epoch s + 1, so that the
+last short dump is processed with the gains it was integrated for. In the lost-entry test the
+bench commits open loop for the epoch in which the first entry with ``sec_set`` would apply and
+closed loop for the epoch after it. The double-precision model follows the same host rules on its
+own records. Besides the bit-exact records and entries (``sec_set`` and ``sec_index`` included),
+every record's ``sec_on`` must equal the double-precision model's, and its ``sample_count`` must be
+within 2 samples of that model's and within 0.01% plus 32 samples of K periods at the configured
+code rate, with K = 1 before the command.
+
 The loop tests are listed in the following table. Tests in ``dv/tests/long/`` run longer than the
 per-landing suite allows and are run by ``make loops-long``.
 
@@ -472,6 +485,18 @@ per-landing suite allows and are run by ``make loops-long``.
    * - ``loops_sec_e5aq``, ``loops_sec_e5bq``, ``loops_sec_e6c``, ``loops_sec_l5q``
      - Sync on the pilot code with the pure PLL after sync: E5a-Q, E5b-Q, E6-C (100 chips) and
        L5 Q (20), seven chips off, checked as above.
+   * - ``loops_sec_switch_e1``
+     - E1 pilot at 45 dB-Hz, 25-chip code, which the signal leads by three chips. Sync by epoch
+       45, codes on by epoch 47, then K = 5 (20 ms) for at least 25 epochs. Estimates within
+       0.002 chip and 2 degrees rms over the whole run and over the 20 ms epochs alone.
+   * - ``loops_sec_switch_l5q``
+     - The same on L5 Q (20-chip code, 1 ms periods) with K = 20, codes on by epoch 42 and at
+       least 20 epochs of 20 ms.
+   * - ``loops_sec_switch_lost_e1``
+     - The E1 case with the first switch entry meeting an open-loop epoch. The codes must come on
+       one epoch later from the repeated entry. At least 20 epochs of 20 ms.
+   * - ``loops_sec_switch_e1_long``, ``loops_sec_switch_l5q_long`` (long)
+     - The E1 and L5 Q cases with at least 100 epochs of 20 ms.
    * - ``e2e_e5_altboc_closed_large``
      - E5 AltBOC started in closed loop through ``sn_top``, 6 records bit-exact. The signal's
        code is placed on the channel's first chip at a fixed start sample.

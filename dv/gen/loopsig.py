@@ -251,9 +251,10 @@ def coefficient(gain):
     return mantissa | (exponent << 11)
 
 
-def loop_words(spec, args, fs, periods=1):
+def loop_words(spec, args, fs, periods=1, pll_bw=None):
     """Configuration words 8 to 15 from the loop bandwidths, for dumps of some periods."""
     period = periods * spec["length"] / spec["chip_rate"]
+    pll_bw = args.pll_bw if pll_bw is None else pll_bw
     words = [0] * 8
     words[0] = ((1 if args.sync_data else 0) | (1 if args.fll_bw > 0 else 0) << 1
                 | (1 if args.boc else 0) << 2
@@ -262,10 +263,10 @@ def loop_words(spec, args, fs, periods=1):
 
     # Carrier loop, phase error in turns, rates in cycles per sample
     if args.pll_order == 3:
-        w0 = args.pll_bw / 0.7845
+        w0 = pll_bw / 0.7845
         c1, c2, c3 = 2.4 * w0 / fs, 1.1 * w0**2 * period / fs, w0**3 * period**2 / fs
     else:
-        w0 = args.pll_bw / 0.53
+        w0 = pll_bw / 0.53
         c1, c2, c3 = np.sqrt(2.0) * w0 / fs, w0**2 * period / fs, 0.0
     f1 = 4.0 * args.fll_bw / fs
     k1 = 4.0 * args.dll_bw / (fs * dll_slope(args.signal))
@@ -340,7 +341,7 @@ def channel_plan(spec, args, truth):
     plan = dict(cfg=words, code=memory, start=args.start, band=spec["band"],
                 closed=not args.open_loop)
     if args.lengthen:
-        longer = loop_words(spec, args, fs, args.lengthen)
+        longer = loop_words(spec, args, fs, args.lengthen, args.pll_bw_long or args.pll_bw)
         plan["lengthen"] = dict(periods=args.lengthen, words=longer[2:6])
     return plan
 
@@ -402,6 +403,8 @@ def parse_args(argv):
                         help="every secondary code held until the processor's switch")
     parser.add_argument("--lengthen", type=int, default=0,
                         help="periods per dump that the host commands after the switch")
+    parser.add_argument("--pll-bw-long", type=float, default=0.0,
+                        help="PLL noise bandwidth of the longer dumps, Hz, 0 for --pll-bw")
     parser.add_argument("--lose-first-switch", action="store_true",
                         help="open loop for the epoch of the first switch entry")
     parser.add_argument("--sync-data", action="store_true",

@@ -13,7 +13,7 @@ dump k applies at the start of epoch k + 2, as in the hardware.
 trajectory.txt gets one line per epoch: first sample, code phase (chips)
 after any jump, code rate (chips per sample), carrier phase (cycles) and
 carrier rate (cycles per sample). model.txt gets the loop results of every
-dump.
+dump, and epochs.txt the epoch, loop mode, sec_on and integrated samples.
 """
 
 import argparse
@@ -447,7 +447,8 @@ def main(argv):
     first_set = None
     mode = not args.open_loop and plan.get("closed", True)
     with open(os.path.join(args.dir, "trajectory.txt"), "w", encoding="ascii") as trajectory, \
-            open(os.path.join(args.dir, "model.txt"), "w", encoding="ascii") as results:
+            open(os.path.join(args.dir, "model.txt"), "w", encoding="ascii") as results, \
+            open(os.path.join(args.dir, "epochs.txt"), "w", encoding="ascii") as epochs:
         for k in range(args.epochs):
             if k in schedule:
                 mode = bool(schedule[k]["mode"])
@@ -473,6 +474,7 @@ def main(argv):
             trajectory.write("%d %.12f %.15e %.12f %.15e\n" % start)
             results.write(f"{k} " + " ".join(f"{key}={value}" for key, value in
                                               sorted(result.items())) + "\n")
+            epochs.write(f"{k} {int(mode)} {result['sec_on']} {result['samples']}\n")
     print(f"sn_loop_model: {args.epochs} epochs -> {args.dir}/trajectory.txt")
 
 

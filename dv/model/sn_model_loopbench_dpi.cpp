@@ -83,9 +83,11 @@ void sn_loop_code(int pilot, int addr, long long data) {
   sram.write(pilot, static_cast<uint32_t>(addr), static_cast<uint64_t>(data));
 }
 
+// On a running channel a word takes effect with the job whose restore first carries it
 void sn_loop_cfg(int word, int value) {
   if (word >= 0 && word < kCfgWords) cfg[word] = static_cast<uint32_t>(value);
   if (lane) settings = decode_loop_settings(cfg);
+  if (lane && word == 6) lane->set_dump_periods(cfg[6]);
 }
 
 // Current NCO rates of the lane model, which the host writes as seeds before it closes the loops
@@ -112,7 +114,7 @@ int sn_loop_job(int chan, int gen, int part, int band_index, long long start, in
                 int epoch, int cmd_valid, int cmd_flags, int cmd_carr_rate, int cmd_code_rate,
                 int cmd_carr_phase, int cmd_jump, int cmd_slew, int update_valid,
                 int update_null, int update_gen, int update_carr_rate, int update_code_rate,
-                int update_jump) {
+                int update_jump, int update_sec_set, int update_sec_index) {
   if (!lane) return -1;
   Job job;
   job.chan        = static_cast<uint32_t>(chan);
@@ -148,6 +150,8 @@ int sn_loop_job(int chan, int gen, int part, int band_index, long long start, in
   update.carr_rate       = static_cast<uint32_t>(update_carr_rate);
   update.code_rate       = static_cast<uint32_t>(update_code_rate);
   update.jump_sixteenths = update_jump;
+  update.sec_set         = update_sec_set != 0;
+  update.sec_index       = static_cast<uint32_t>(update_sec_index);
 
   const MeasEpoch meas;
   last = lane->run_job(state, job, cmd, update, meas, band);
@@ -192,16 +196,18 @@ int sn_loop_model_run(int epochs, int closed, long long start, int band_index) {
     if (static_cast<uint64_t>(next) + 2 * kJobMax > band.write_index) return -2;
     int cmd_flags = 0;
     if (epoch == 0 && epoch_start && closed) cmd_flags = (1 << 3) | (1 << 8);
-    int upd_null = 1, upd_carr = 0, upd_code = 0, upd_jump = 0;
+    int upd_null = 1, upd_carr = 0, upd_code = 0, upd_jump = 0, upd_set = 0, upd_index = 0;
     if (epoch_start && epoch >= 2) {
       const Update& u = updates[static_cast<size_t>(epoch - 2)];
-      upd_null = u.is_null;
-      upd_carr = static_cast<int>(u.carr_rate);
-      upd_code = static_cast<int>(u.code_rate);
-      upd_jump = u.jump_sixteenths;
+      upd_null  = u.is_null;
+      upd_carr  = static_cast<int>(u.carr_rate);
+      upd_code  = static_cast<int>(u.code_rate);
+      upd_jump  = u.jump_sixteenths;
+      upd_set   = u.sec_set;
+      upd_index = static_cast<int>(u.sec_index);
     }
     sn_loop_job(0, 1, 0, band_index, next, epoch_start, epoch, cmd_flags != 0, cmd_flags, 0, 0, 0,
-                0, 0, epoch_start, upd_null, 1, upd_carr, upd_code, upd_jump);
+                0, 0, epoch_start, upd_null, 1, upd_carr, upd_code, upd_jump, upd_set, upd_index);
     jobs++;
     if (last.wb.stopped) return -3;
     if (last.wb.next_epoch != static_cast<uint32_t>(epoch)) chan_epochs++;
@@ -218,7 +224,7 @@ int sn_loop_model_run(int epochs, int closed, long long start, int band_index) {
 int sn_loop_record_count() { return static_cast<int>(records.size()); }
 
 int sn_loop_update(int index, int* epoch, int* gen, int* is_null, int* carr_rate,
-                   int* code_rate, int* jump) {
+                   int* code_rate, int* jump, int* sec_set, int* sec_index) {
   if (index < 0 || index >= static_cast<int>(updates.size())) return 0;
   const Update& u = updates[static_cast<size_t>(index)];
   *epoch     = static_cast<int>(u.epoch);
@@ -227,6 +233,8 @@ int sn_loop_update(int index, int* epoch, int* gen, int* is_null, int* carr_rate
   *carr_rate = static_cast<int>(u.carr_rate);
   *code_rate = static_cast<int>(u.code_rate);
   *jump      = u.jump_sixteenths;
+  *sec_set   = u.sec_set;
+  *sec_index = static_cast<int>(u.sec_index);
   return 1;
 }
 
@@ -247,9 +255,10 @@ void sn_loop_wb(long long* next_start, int* next_epoch_start, int* next_epoch, i
   *stopped          = last.wb.stopped;
 }
 
-void sn_loop_dump(int* epoch, int* mode, int* saturated, int* overrun, int* sample_count,
-                  long long* end_sample) {
+void sn_loop_dump(int* epoch, int* mode, int* saturated, int* overrun, int* sec_on,
+                  int* sample_count, long long* end_sample) {
   const Dump& dump = last.dump;
+  *sec_on       = dump.sec_on;
   *epoch        = static_cast<int>(dump.epoch);
   *mode         = dump.mode;
   *saturated    = dump.saturated;

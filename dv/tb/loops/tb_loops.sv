@@ -29,6 +29,10 @@ module tb_loops;
   localparam int unsigned W_CMD_COMMIT = 'h7F;
   localparam int unsigned FLAG_SET_MODE = 3;
   localparam int unsigned FLAG_MODE = 8;
+  localparam int unsigned WORD_DUMP_PERIODS = 6;
+  localparam int unsigned WORD_GAINS = 10;
+  localparam int unsigned GAIN_WORDS = 4;
+  localparam int unsigned RESULT_INTERVAL = 5;
 
   // Code, carrier and C/N0 limits of the loop accuracy requirement
   localparam real CODE_RMS_LIMIT = 0.002;
@@ -58,13 +62,13 @@ module tb_loops;
     input int cmd_carr_rate, input int cmd_code_rate, input int cmd_carr_phase,
     input int cmd_jump, input int cmd_slew, input int update_valid, input int update_null,
     input int update_gen, input int update_carr_rate, input int update_code_rate,
-    input int update_jump);
+    input int update_jump, input int update_sec_set, input int update_sec_index);
   import "DPI-C" function void sn_loop_wb(
     output longint next_start, output int next_epoch_start, output int next_epoch,
     output int overrun, output int stopped);
   import "DPI-C" function void sn_loop_dump(
     output int epoch, output int mode, output int saturated, output int overrun,
-    output int sample_count, output longint end_sample);
+    output int sec_on, output int sample_count, output longint end_sample);
   import "DPI-C" function void sn_loop_dump_acc(input int tap, output int acc_i, output int acc_q);
   import "DPI-C" function int sn_loop_compare(
     input string path, input int first, input int count, output real code_rms,
@@ -75,7 +79,7 @@ module tb_loops;
                                                 input longint start, input int band);
   import "DPI-C" function int sn_loop_update(
     input int index, output int epoch, output int gen, output int is_null, output int carr_rate,
-    output int code_rate, output int jump);
+    output int code_rate, output int jump, output int sec_set, output int sec_index);
 
   // ---------------------------------------------------------------------------
   // Checks
@@ -233,6 +237,14 @@ module tb_loops;
   bit          check_accuracy;
   longint      samples;
 
+  // Switch to longer dumps, issued by the host two epochs after the first record with sec_on
+  int          lengthen_periods = 0;
+  logic [31:0] lengthen_gains[GAIN_WORDS];
+  int          lengthen_epoch = -1;
+  int          long_epochs;
+  bit          lose_first_switch;
+  int          lost_switch_epoch = -1;
+
   task automatic read_plan();
     int     fd;
     int     code_count = 0;
@@ -267,6 +279,17 @@ module tb_loops;
         "mode": begin
           void'($fscanf(fd, "%d %d", a, b));
           mode_change[a] = b[0];
+        end
+        "lengthen": begin
+          void'($fscanf(fd, "%d", lengthen_periods));
+          for (int w = 0; w < GAIN_WORDS; w++) begin
+            void'($fscanf(fd, "%h", data));
+            lengthen_gains[w] = data[31:0];
+          end
+        end
+        "lose_first_switch": begin
+          void'($fscanf(fd, "%d", a));
+          lose_first_switch = a[0];
         end
         default: $fatal(1, "tb_loops: unparsed plan line starting '%s'", kind);
       endcase
@@ -328,6 +351,22 @@ module tb_loops;
     $display("epoch %0d: %0s loop", epoch, closed ? "closed" : "open");
   endtask
 
+  // Longer dumps from epoch e with their loop gains, staged and made visible by one command
+  task automatic lengthen(input int epoch);
+    plan_cfg[WORD_DUMP_PERIODS] = 32'(lengthen_periods);
+    write_ok(W_CFG + WORD_DUMP_PERIODS, plan_cfg[WORD_DUMP_PERIODS]);
+    for (int w = 0; w < GAIN_WORDS; w++) begin
+      plan_cfg[WORD_GAINS+w] = lengthen_gains[w];
+      write_ok(W_CFG + WORD_GAINS + w, lengthen_gains[w]);
+    end
+    write_ok(W_CMD_FLAGS, 32'd0);
+    write_ok(W_CMD_COMMIT, 32'(epoch));
+    sn_loop_cfg(WORD_DUMP_PERIODS, int'(plan_cfg[WORD_DUMP_PERIODS]));
+    for (int w = 0; w < GAIN_WORDS; w++) sn_loop_cfg(WORD_GAINS + w, int'(lengthen_gains[w]));
+    lengthen_epoch = epoch;
+    $display("epoch %0d: %0d periods per dump", epoch, lengthen_periods);
+  endtask
+
   // ---------------------------------------------------------------------------
   // Update entries present, as the scheduler would see them
   // ---------------------------------------------------------------------------
@@ -358,6 +397,39 @@ module tb_loops;
   int  sec_offset;
   int  last_unlocked_phase = -1;
 
+  // Loop mode, sec_on and integrated samples of every epoch in the double-precision model
+  int  float_sec_on[$];
+  int  float_samples[$];
+
+  task automatic read_float_epochs();
+    int fd;
+    int k;
+    int mode;
+    int sec_on;
+    int count;
+    fd = $fopen({out_dir, "/epochs.txt"}, "r");
+    if (fd == 0) $fatal(1, "tb_loops: no epochs.txt in %s", out_dir);
+    while ($fscanf(fd, "%d %d %d %d", k, mode, sec_on, count) == 4) begin
+      if (k != float_sec_on.size()) $fatal(1, "tb_loops: epochs.txt out of order at %0d", k);
+      float_sec_on.push_back(sec_on);
+      float_samples.push_back(count);
+    end
+    $fclose(fd);
+  endtask
+
+  // Nominal samples of one epoch of n periods at the configured code rate
+  function automatic real period_samples();
+    int unsigned epoch_gen;
+    int unsigned length;
+    epoch_gen = plan_cfg[0][13:12];
+    length    = plan_cfg[16+12*epoch_gen+1][19:0];
+    return real'(length) * 4294967296.0 / real'(plan_cfg[3][30:0]);
+  endfunction
+
+  int  first_on = -1;
+  int  records_on = 0;
+  int  switch_by;
+
   function automatic real band_rate(int band);
     return 98.208e6 / real'(BAND_RATE_DIV[band]);
   endfunction
@@ -371,6 +443,34 @@ module tb_loops;
     closed    = data[26];
     loop_word = data[64*13+:64];
     count     = int'(data[64*2+:24]);
+
+    // Switch flag and dump length of every record, against the double-precision model and
+    // the host's own dump interval
+    if (data[31]) begin
+      records_on++;
+      if (first_on < 0) first_on = epoch;
+    end
+    if (float_sec_on.size() > 0) begin
+      if (epoch < float_sec_on.size()) begin
+        int periods;
+        real nominal;
+        check(int'(data[31]) == float_sec_on[epoch],
+              $sformatf("epoch %0d sec_on %0d, double-precision model %0d", epoch, data[31],
+                        float_sec_on[epoch]));
+        check(count >= float_samples[epoch] - 2 && count <= float_samples[epoch] + 2,
+              $sformatf("epoch %0d of %0d samples, double-precision model %0d", epoch, count,
+                        float_samples[epoch]));
+        periods = (lengthen_epoch >= 0 && epoch >= lengthen_epoch) ? lengthen_periods : 1;
+        nominal = real'(periods) * period_samples();
+        if (epoch > 0) begin
+          check(real'(count) > nominal * 0.9999 - 32.0 && real'(count) < nominal * 1.0001 + 32.0,
+                $sformatf("epoch %0d of %0d samples, %0d periods are %.0f", epoch, count,
+                          periods, nominal));
+        end
+      end else begin
+        check(1'b0, $sformatf("epoch %0d beyond the double-precision model", epoch));
+      end
+    end
     if (!closed) return;
 
     // C/N0 = snr / 2^16 / T, averaged over the window as a linear ratio
@@ -390,8 +490,9 @@ module tb_loops;
     if (loop_word[40:32] != 0) jumps++;
     if (loop_word[52] && first_sync < 0) first_sync = epoch;
 
-    // The signal's secondary chip of epoch k is (k + offset) mod M
-    if (loop_word[52] && sec_offset >= 0) begin
+    // The signal's secondary chip of epoch k is (k + offset) mod M while each dump is one period.
+    // Once the lane wipes the code the index stays where it was.
+    if (loop_word[52] && sec_offset >= 0 && !data[31]) begin
       int length;
       length = int'(plan_cfg[8][14:8]);
       check(int'(loop_word[61:55]) == (epoch + sec_offset) % length,
@@ -435,6 +536,7 @@ module tb_loops;
   // ---------------------------------------------------------------------------
   int updates_seen = 0;
   int updates_closed = 0;
+  int switch_entries = 0;
 
   always @(posedge clk) begin
     if (rst_n && trk_update.valid && ctx_update_ready) begin
@@ -444,7 +546,10 @@ module tb_loops;
       int carr_rate;
       int code_rate;
       int jump;
-      if (sn_loop_update(updates_seen, epoch, gen, is_null, carr_rate, code_rate, jump) == 0) begin
+      int sec_set;
+      int sec_index;
+      if (sn_loop_update(updates_seen, epoch, gen, is_null, carr_rate, code_rate, jump, sec_set,
+                         sec_index) == 0) begin
         check(1'b0, $sformatf("update entry %0d arrived before its dump was predicted",
                               updates_seen));
       end else begin
@@ -460,6 +565,10 @@ module tb_loops;
               $sformatf("update entry %0d: rates 0x%08x 0x%08x jump %0d, model 0x%08x 0x%08x %0d",
                         updates_seen, trk_update.carr_rate, trk_update.code_rate,
                         int'(trk_update.jump_sixteenths), carr_rate, code_rate, jump));
+        check(trk_update.sec_set == sec_set[0] && int'(trk_update.sec_index) == sec_index,
+              $sformatf("update entry %0d: sec_set %0d index %0d, model %0d %0d", updates_seen,
+                        trk_update.sec_set, trk_update.sec_index, sec_set, sec_index));
+        if (sec_set != 0) switch_entries++;
         if (!is_null) updates_closed++;
       end
       updates_seen++;
@@ -554,7 +663,8 @@ module tb_loops;
         int'(cmd_beat.cmd.carr_phase), int'(cmd_beat.cmd.jump_sixteenths),
         int'(cmd_beat.cmd.slew_samples), cmd_beat.update.valid, cmd_beat.update.is_null,
         int'(cmd_beat.update.gen), int'(cmd_beat.update.carr_rate),
-        int'(cmd_beat.update.code_rate), int'(cmd_beat.update.jump_sixteenths));
+        int'(cmd_beat.update.code_rate), int'(cmd_beat.update.jump_sixteenths),
+        int'(cmd_beat.update.sec_set), int'(cmd_beat.update.sec_index));
     check(has_dump >= 0, "lane model not started");
     sn_loop_wb(wb_start, wb_epoch_start, wb_epoch, overrun, stop_flag);
 
@@ -564,9 +674,10 @@ module tb_loops;
       int     d_mode;
       int     d_saturated;
       int     d_overrun;
+      int     d_sec_on;
       int     d_count;
       longint d_end;
-      sn_loop_dump(d_epoch, d_mode, d_saturated, d_overrun, d_count, d_end);
+      sn_loop_dump(d_epoch, d_mode, d_saturated, d_overrun, d_sec_on, d_count, d_end);
       next_dump               = '0;
       next_dump.valid         = 1'b1;
       next_dump.chan          = CHAN_W'(CHAN);
@@ -577,6 +688,7 @@ module tb_loops;
       next_dump.mode          = sn_loop_mode_e'(d_mode);
       next_dump.saturated     = d_saturated[0];
       next_dump.overrun       = d_overrun[0];
+      next_dump.sec_on        = d_sec_on[0];
       next_dump.sample_count  = SCOUNT_W'(d_count);
       next_dump.end_sample    = SIDX_W'(d_end);
       for (int t = 0; t < NUM_TAPS; t++) begin
@@ -631,6 +743,48 @@ module tb_loops;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Host actions that follow the records
+  // ---------------------------------------------------------------------------
+  task automatic wait_records(input int count);
+    int unsigned waited = 0;
+    while (records_seen < count) begin
+      @(posedge clk);
+      waited++;
+      if (waited > STALL_LIMIT) $fatal(1, "watchdog: record %0d not seen", count - 1);
+    end
+  endtask
+
+  task automatic host_actions(input int epoch);
+    // Open loop for the epoch that the first switch entry would start, closed again after it
+    if (lose_first_switch && lost_switch_epoch < 0 && epoch >= 2) begin
+      int entry_epoch;
+      int gen;
+      int is_null;
+      int carr_rate;
+      int code_rate;
+      int jump;
+      int sec_set;
+      int sec_index;
+      if (sn_loop_update(epoch - 2, entry_epoch, gen, is_null, carr_rate, code_rate, jump, sec_set,
+                         sec_index) != 0 && sec_set != 0) begin
+        lost_switch_epoch      = epoch;
+        mode_change[epoch]     = 1'b0;
+        mode_change[epoch + 1] = 1'b1;
+      end
+    end
+
+    // Longer dumps two epochs after the first record with sec_on. The previous epoch's record
+    // is awaited too, because a dump processed after this restore would take the new gains.
+    if (lengthen_periods > 0 && lengthen_epoch < 0 && epoch >= 2) begin
+      wait_records(epoch - 1);
+      if (first_on == epoch - 2) begin
+        wait_records(epoch);
+        lengthen(epoch);
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Channel run through the store and the tracking processor
   // ---------------------------------------------------------------------------
   task automatic run_design(output int epochs_done);
@@ -661,6 +815,7 @@ module tb_loops;
         check(1'b0, $sformatf("samples end at epoch %0d", epoch));
         break;
       end
+      if (epoch_start) host_actions(epoch);
       if (epoch_start && mode_change.exists(epoch)) begin
         change_mode(epoch, mode_change[epoch]);
         mode_change.delete(epoch);
@@ -714,11 +869,14 @@ module tb_loops;
     if (!$value$plusargs("sync_by=%d", sync_by)) sync_by = -1;
     if (!$value$plusargs("lock_by=%d", lock_by)) lock_by = -1;
     if (!$value$plusargs("sec_offset=%d", sec_offset)) sec_offset = -1;
+    if (!$value$plusargs("switch_by=%d", switch_by)) switch_by = -1;
+    if (!$value$plusargs("long_epochs=%d", long_epochs)) long_epochs = 0;
     check_accuracy = !$test$plusargs("no_accuracy");
 
     samples = sn_loop_open({out_dir, "/samples.q2"}, CODE_WORDS);
     if (samples <= 0) $fatal(1, "tb_loops: no samples");
     read_plan();
+    if ($test$plusargs("check_epochs")) read_float_epochs();
     closed_loop = plan_closed;
     $display("seed %s, %0d epochs, %0s loop", seed_name, epochs_wanted,
              closed_loop ? "closed" : "open");
@@ -770,6 +928,20 @@ module tb_loops;
                used, code_rms, code_max, carr_rms, carr_max);
       check(code_rms <= CODE_RMS_LIMIT, $sformatf("code %.5f chip rms", code_rms));
       check(carr_rms <= CARRIER_RMS_LIMIT, $sformatf("carrier %.3f deg rms", carr_rms));
+
+      // The same limits over the epochs of the longer dumps alone
+      if (lengthen_periods > 0 && lengthen_epoch >= 0) begin
+        used = sn_loop_compare({out_dir, "/trajectory.txt"}, lengthen_epoch,
+                               epochs_done - lengthen_epoch, code_rms, carr_rms, code_max, carr_max);
+        check(used >= long_epochs, $sformatf("%0d epochs of %0d periods compared, %0d wanted",
+                                             used, lengthen_periods, long_epochs));
+        $display("accuracy from epoch %0d, %0d periods per dump: %0d epochs, code %.5f chip rms (max %.5f), carrier %.3f deg rms (max %.3f)",
+                 lengthen_epoch, lengthen_periods, used, code_rms, code_max, carr_rms, carr_max);
+        check(code_rms <= CODE_RMS_LIMIT, $sformatf("code %.5f chip rms after the command",
+                                                    code_rms));
+        check(carr_rms <= CARRIER_RMS_LIMIT, $sformatf("carrier %.3f deg rms after the command",
+                                                       carr_rms));
+      end
     end
 
     // Loop results of the design's records
@@ -802,6 +974,23 @@ module tb_loops;
       $display("secondary sync at epoch %0d", first_sync);
       check(first_sync >= 0 && first_sync <= sync_by,
             $sformatf("secondary sync at epoch %0d, wanted by %0d", first_sync, sync_by));
+    end
+    if (switch_by >= 0) begin
+      $display("secondary codes on from epoch %0d, %0d records with sec_on, %0d switch entries",
+               first_on, records_on, switch_entries);
+      check(first_on >= 0 && first_on <= switch_by,
+            $sformatf("secondary codes on from epoch %0d, wanted by %0d", first_on, switch_by));
+    end
+    if (lose_first_switch) begin
+      $display("open loop at epoch %0d for the first switch entry", lost_switch_epoch);
+      check(lost_switch_epoch >= 0 && first_on == lost_switch_epoch + 1,
+            $sformatf("first switch entry lost at epoch %0d, codes on from epoch %0d",
+                      lost_switch_epoch, first_on));
+    end
+    if (lengthen_periods > 0) begin
+      check(lengthen_epoch >= 0 && epochs_done - lengthen_epoch >= long_epochs,
+            $sformatf("%0d epochs after the command at epoch %0d, %0d wanted",
+                      epochs_done - lengthen_epoch, lengthen_epoch, long_epochs));
     end
 
     $display("%0d epochs, %0d records checked, %0d update entries checked (%0d not null), %0d checks",
