@@ -416,6 +416,8 @@ def parse_args(argv):
     parser.add_argument("--dir", required=True, help="folder of loopsig.json and samples.q2")
     parser.add_argument("--epochs", type=int, required=True)
     parser.add_argument("--open-loop", action="store_true")
+    parser.add_argument("--long-epochs", type=int, default=0,
+                        help="end this many epochs after the command to longer dumps, plus two")
     return parser.parse_args(argv)
 
 
@@ -445,11 +447,16 @@ def main(argv):
     actions = {}
     first_on = None
     first_set = None
+    lengthen_epoch = None
+    ran = 0
     mode = not args.open_loop and plan.get("closed", True)
     with open(os.path.join(args.dir, "trajectory.txt"), "w", encoding="ascii") as trajectory, \
             open(os.path.join(args.dir, "model.txt"), "w", encoding="ascii") as results, \
             open(os.path.join(args.dir, "epochs.txt"), "w", encoding="ascii") as epochs:
         for k in range(args.epochs):
+            if args.long_epochs and lengthen_epoch is not None and \
+                    k >= lengthen_epoch + args.long_epochs + 2:
+                break
             if k in schedule:
                 mode = bool(schedule[k]["mode"])
             for action in actions.pop(k, []):
@@ -458,9 +465,11 @@ def main(argv):
                 elif action == "closed":
                     mode = True
                 else:
+                    lengthen_epoch = k
                     lane.periods = lengthen["periods"]
                     settings.set_gains([0] * 10 + [int(w) for w in lengthen["words"]])
             start, result = channel.run_epoch(k, mode)
+            ran = k + 1
             if result.get("sec_set") and first_set is None:
                 first_set = k
                 if lose_first:
@@ -475,7 +484,7 @@ def main(argv):
             results.write(f"{k} " + " ".join(f"{key}={value}" for key, value in
                                               sorted(result.items())) + "\n")
             epochs.write(f"{k} {int(mode)} {result['sec_on']} {result['samples']}\n")
-    print(f"sn_loop_model: {args.epochs} epochs -> {args.dir}/trajectory.txt")
+    print(f"sn_loop_model: {ran} epochs -> {args.dir}/trajectory.txt")
 
 
 if __name__ == "__main__":

@@ -807,7 +807,9 @@ module tb_loops;
     epoch_start = 1'b1;
     epoch       = 0;
     present     = '{1'b1, 1'b1};
-    while (epochs_done < epochs_wanted) begin
+    // With longer dumps the run ends a fixed number of epochs after the command
+    while (epochs_done < epochs_wanted &&
+           !(lengthen_epoch >= 0 && long_epochs > 0 && epochs_done >= lengthen_epoch + long_epochs)) begin
       longint next_start;
       bit     next_epoch_start;
       int     next_epoch;
@@ -860,7 +862,7 @@ module tb_loops;
     if (!$value$plusargs("seed_name=%s", seed_name)) seed_name = "none";
     if (!$value$plusargs("epochs=%d", epochs_wanted)) epochs_wanted = 100;
     if (!$value$plusargs("compare_first=%d", compare_first)) compare_first = 0;
-    if (!$value$plusargs("compare_count=%d", compare_count)) compare_count = epochs_wanted;
+    if (!$value$plusargs("compare_count=%d", compare_count)) compare_count = -1;
     if (!$value$plusargs("cn0_set=%f", cn0_set)) cn0_set = 0.0;
     if (!$value$plusargs("cn0_first=%d", cn0_first)) cn0_first = 20;
     if (!$value$plusargs("cn0_count=%d", cn0_count)) cn0_count = 100;
@@ -921,6 +923,7 @@ module tb_loops;
 
     // Estimates against the double-precision model
     if (check_accuracy) begin
+      if (compare_count < 0) compare_count = epochs_done;
       used = sn_loop_compare({out_dir, "/trajectory.txt"}, compare_first, compare_count,
                              code_rms, carr_rms, code_max, carr_max);
       check(used >= compare_count - 2, $sformatf("%0d epochs compared", used));
