@@ -32,7 +32,6 @@ module tb_loops;
   localparam int unsigned WORD_DUMP_PERIODS = 6;
   localparam int unsigned WORD_GAINS = 10;
   localparam int unsigned GAIN_WORDS = 4;
-  localparam int unsigned RESULT_INTERVAL = 5;
 
   // Code, carrier and C/N0 limits of the loop accuracy requirement
   localparam real CODE_RMS_LIMIT = 0.002;
@@ -417,7 +416,7 @@ module tb_loops;
     $fclose(fd);
   endtask
 
-  // Nominal samples of one epoch of n periods at the configured code rate
+  // Nominal samples of one period of the epoch generator at the configured code rate
   function automatic real period_samples();
     int unsigned epoch_gen;
     int unsigned length;
