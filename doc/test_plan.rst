@@ -487,16 +487,17 @@ per-landing suite allows and are run by ``make loops-long``.
        L5 Q (20), seven chips off, checked as above.
    * - ``loops_sec_switch_e1``
      - E1 pilot at 45 dB-Hz, 25-chip code, which the signal leads by three chips. Sync by epoch
-       45, codes on by epoch 47, then K = 5 (20 ms) for at least 25 epochs. Estimates within
+       45, codes on by epoch 47, then K = 5 (20 ms) for 25 epochs. Estimates within
        0.002 chip and 2 degrees rms over the whole run and over the 20 ms epochs alone.
    * - ``loops_sec_switch_l5q``
-     - The same on L5 Q (20-chip code, 1 ms periods) with K = 20, codes on by epoch 42 and at
-       least 20 epochs of 20 ms.
+     - The same on L5 Q (20-chip code, 1 ms periods) with K = 20, codes on by epoch 42 and 20
+       epochs of 20 ms.
    * - ``loops_sec_switch_lost_e1``
      - The E1 case with the first switch entry meeting an open-loop epoch. The codes must come on
-       one epoch later from the repeated entry. At least 20 epochs of 20 ms.
+       one epoch later from the repeated entry. 20 epochs of 20 ms.
    * - ``loops_sec_switch_e1_long``, ``loops_sec_switch_l5q_long`` (long)
-     - The E1 and L5 Q cases with at least 100 epochs of 20 ms.
+     - The E1 and L5 Q cases, ending 100 epochs of 20 ms after the command, with sync and the
+       switch by epoch 80 and 82.
    * - ``e2e_e5_altboc_closed_large``
      - E5 AltBOC started in closed loop through ``sn_top``, 6 records bit-exact. The signal's
        code is placed on the channel's first chip at a fixed start sample.
