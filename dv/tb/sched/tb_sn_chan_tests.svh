@@ -1197,7 +1197,7 @@
 
     // A commit without a staged word 6 is not checked, as START has checked the stored one
     write_expect(0, c, W_STOP, 0, m.stop(0, c), "stop");
-    wait_drained(c, 20000);
+    wait_drained(c, 4 * MS);
     write_expect(0, c, W_CFG + LW_DUMP, 32'd2, R_OK, "two periods while stopped again");
     dump_before       = 32'd2;
     dump_after        = 32'd2;
