@@ -431,7 +431,8 @@ noise sigma), computed from the Gaussian formula of the tracking section.
 The secondary-code switch tests start the channel with ``sec_wait`` set, one primary period per
 dump and the gains of the table. The bench acts as the host does. When the first record with
 ``sec_on`` is that of epoch s, it stages ``dump_periods`` K and the gains for K periods (PLL
-bandwidth 10 Hz on E1 and 5 Hz on L5, because 15 Hz at 20 ms is not stable) and commits a command
+bandwidth 5 Hz, because the PLL of the table is poorly damped at 20 ms with the update applied two
+epochs after its dump) and commits a command
 for epoch s + 2. Before it issues that epoch it waits for the record of epoch s + 1, so that the
 last short dump is processed with the gains it was integrated for. In the lost-entry test the
 bench commits open loop for the epoch in which the first entry with ``sec_set`` would apply and
@@ -476,9 +477,10 @@ per-landing suite allows and are run by ``make loops-long``.
        before the loss and drops after it, and from then on every entry is null. Estimates are
        compared over the first 200 epochs.
    * - ``loops_sec_e1``
-     - E1 pilot with the lane running without its secondary code and the loops syncing to the
-       25-chip code, which the signal leads by seven chips. Sync by epoch 90, and from sync on
-       every record's secondary index is that of the signal.
+     - E1 pilot started with ``sec_wait`` set, so the lane holds its secondary codes while the
+       loops sync to the 25-chip code, which the signal leads by seven chips. Sync by epoch 90,
+       and from sync until the codes come on every record's secondary index is that of the
+       signal. The switch follows two epochs after sync, with one period per dump throughout.
    * - ``loops_sec_e5ai``, ``loops_sec_e5bi``, ``loops_sec_l5i``
      - Sync on the data code with a Costas loop: E5a-I (20 chips), E5b-I (4) and L5 I (10),
        seven chips off. Sync within 10 epochs of the double-precision model's, index checked.
