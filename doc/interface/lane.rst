@@ -61,7 +61,7 @@ Configuration Words
 Channel configuration words 0 to 15 belong to the lane. They are read at every restore, so a
 change takes effect at the next job. The tap offsets must not change while the channel is
 started. Word 6 of a running channel is changed through a command (channel section,
-Configuration Words), so a new dump interval applies from the first sample of the command's
+Configuration Writes), so a new dump interval applies from the first sample of the command's
 epoch. The words are listed in the following table.
 
 ====  =======  ====================  ===========================================================
