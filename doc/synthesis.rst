@@ -88,7 +88,7 @@ ring      full     4,502      4.498       9          0      0.528      0.528  do
 meas      full    21,666      0.376       0          0      0.847      4.144  done
 reg       full    65,470      0.898       0          0      0.583      0.833  done
 dma       full   135,307      2.793      12          0      0.171      1.015  done
-trk       full   151,581      2.856      11        141     -0.735     -0.735  done
+trk       full   152,338      2.865      11         72     -0.676     -0.676  done
 trk_core  full   111,277      1.379       0          0      0.462      0.462  done
 sched     full    15,995      0.556       5          0      0.458      0.458  done
 lane      full   272,967      3.248       0      3,560    -18.448    -18.448  skipped
@@ -105,13 +105,13 @@ divider, CORDIC and microcode paths of the trk rows in section 5 were measured o
 datapath, and in trk_core they meet timing.
 
 The trk row was measured by ``make synth-trk`` on the current datapath, loops, mailbox and
-settings copies, with sizing done. It misses the clock by 0.735 ns at 141 endpoints. Of these, 80
-are bits of the datapath's temporary register (``u_core.temp_q``), reached from the microword
-register through the operand select and arithmetic, 92 cells deep, and 51 are bits of the loop
-bank request (``loop_o``), which leaves the unit through the same select. The remaining ten lie in
-the loop filter's frequency register and the CORDIC angle. The mailbox writer, the settings
-copies and the record outputs meet the clock. The datapath and loops alone met the clock in their
-own run (trk_core row), so the two runs differ in how that operand path was mapped.
+settings copies, with the secondary-code switch (``sec_on`` of the dump, the ``sec_set`` entry
+and the record flags), and with sizing done. It misses the clock by 0.676 ns at 72 endpoints. The
+worst path runs from the microword register (``u_core.inst``) through the operand select and
+arithmetic into the datapath's temporary register (``u_core.temp_q``), 91 cells deep, which is
+the path that missed the clock before the switch was added (0.735 ns at 141 endpoints, 151,581
+cells). The datapath and loops alone met the clock in their own run (trk_core row, not repeated
+with the switch), so the two runs differ in how that operand path was mapped.
 
 The ctx row is the current store at full size (128 channels, four lanes). Its Yosys run took
 about 32 minutes in ABC. It is more than a clock period short, so sizing was skipped, and most of
