@@ -534,14 +534,21 @@ C/N0 E5 AltBOC at 35 dB-Hz          34.70 dB-Hz               35 +- 1 dB-Hz     
 FLL pull-in from 250 Hz, from 200   0.00059 chip, 1.57 deg    0.002 chip, 2 deg     ``make test-loops_fll_e5``
 FLL pull-in from 150 Hz, from 200   0.00040 chip, 1.19 deg    0.002 chip, 2 deg     ``make test-loops_fll150_e5``
 Mode switches, first seeds          0.00045 chip, 1.35 deg    0.002 chip, 2 deg     ``make test-loops_switch_seeds_e5``
+E1 switch, 100 epochs of 20 ms      0.00009 chip, 0.18 deg    0.002 chip, 2 deg     ``make loops-long``
+L5 Q switch, 100 epochs of 20 ms    0.00086 chip, 0.35 deg    0.002 chip, 2 deg     ``make loops-long``
+E1 switch, 25 epochs of 20 ms       0.00017 chip, 0.32 deg    0.002 chip, 2 deg     ``make test-loops_sec_switch_e1``
+L5 Q switch, 20 epochs of 20 ms     L5SHORT                   0.002 chip, 2 deg     ``make test-loops_sec_switch_l5q``
+Lost switch entry, 20 of 20 ms      0.00115 chip, 1.07 deg    0.002 chip, 2 deg     ``make test-loops_sec_switch_lost_e1``
 E5 AltBOC in sn_top, 50 epochs      50 records bit-exact      bit-exact, 2.0 ms     ``make loops-long``
 ==================================  ========================  ====================  ====================================
 
 The 1,000-epoch runs took 19 minutes (E1 pilot) and 26 minutes (E5 AltBOC) of wall time on a
 shared machine under heavy load, most of it in the signal generator and the double-precision
 model. The 50 closed-loop epochs of E5 AltBOC through ``sn_top`` (``e2e_e5_altboc_closed_long``)
-took 51 minutes, with a worst record latency of 966 clocks, and every record held code and phase
-lock. That run and the loop bench use different sample streams, so their estimates agree through
+were rerun after the FLL, phase lock and C/N0 changes, before the secondary-code switch was added.
+All 50 records were bit-exact, with a worst record latency of 1,161 clocks. The run took 104
+minutes of wall time (20 minutes to build and 84 to simulate) on a machine with a load of about
+26 on 8 cores. That run and the loop bench use different sample streams, so their estimates agree through
 the fixed-point model that both match bit for bit, not sample for sample. Every record and update entry of every run listed was bit-exact with the fixed-point model,
 including the runs that miss a target.
 
@@ -552,11 +559,13 @@ not for every one. In the FLL runs the design holds phase lock from epoch 266 (2
 applied until phase lock is declared and it opposes the frequency offset that the PLL needs to
 move the phase.
 
-``loops_switch_e5`` is a known issue. The store now accepts the seeds on a running channel and
-stages them until the command that closes the loops, but it lowers its loop port's ready for one
-clock after a loop bank write, and the loop port select of ``sn_trk`` replaces a waiting request
-of the loop engine with a settings copy while ready is low. The handshake assertion of the store
-fires at epoch 75.
+The switch rows give the epochs of K periods alone, from the command on. Over the whole runs, sync
+included, the figures are 0.00009 chip and 0.17 degree (E1, long), 0.00067 chip and 0.28 degree
+(L5 Q, long), 0.00011 chip and 0.26 degree (E1) and 0.00070 chip and 0.66 degree (lost entry).
+The long runs took 7 minutes (E1) and 14 minutes (L5 Q) of wall time on the loaded machine, of
+which the simulation was 5 and 11 minutes. With the 10 Hz PLL of the table kept for the
+20 ms dumps, the long E1 run drifted to 2.9 degrees rms, because both models then ring with a
+period of about ten epochs and their noise-driven swings part.
 
 Planned Tests
 =============
