@@ -61,7 +61,7 @@ Configuration Words
 Channel configuration words 0 to 15 belong to the lane. They are read at every restore, so a
 change takes effect at the next job. The tap offsets must not change while the channel is
 started. Word 6 of a running channel is changed through a command (channel section,
-Configuration Words), so a new dump interval applies from the first sample of the command's
+Configuration Writes), so a new dump interval applies from the first sample of the command's
 epoch. The words are listed in the following table.
 
 ====  =======  ====================  ===========================================================
@@ -412,9 +412,11 @@ receive ``sec_set`` every generator with a secondary length above 1 must have th
 of the epoch generator, CM/CL interleave must be off, and every secondary length must divide the
 tracking processor's ``sec_length``.
 
-The lane context holds ``sec_on`` as the value 127 of its secondary edge count (``sec_index`` of
-``sn_lane_ctx_t``), which no secondary length reaches, because the context has no free bit. The
-count is 127 while the codes are held, and a fresh context with ``sec_wait`` set starts with it.
+The restore of a job that switches takes eight clocks more, in which the index is reduced modulo
+each secondary length. The lane context holds ``sec_on`` as the value 127 of its secondary edge
+count (``sec_index`` of ``sn_lane_ctx_t``), which no secondary length reaches, because the
+context has no free bit. The count is 127 while the codes are held, and a fresh context with
+``sec_wait`` set starts with it.
 
 Measurement Capture
 -------------------
