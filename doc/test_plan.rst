@@ -573,7 +573,7 @@ Mode switches, first seeds          0.00045 chip, 1.35 deg    0.002 chip, 2 deg 
 E1 switch, 100 epochs of 20 ms      0.00009 chip, 0.18 deg    0.002 chip, 2 deg     ``make loops-long``
 L5 Q switch, 100 epochs of 20 ms    0.00086 chip, 0.35 deg    0.002 chip, 2 deg     ``make loops-long``
 E1 switch, 25 epochs of 20 ms       0.00017 chip, 0.32 deg    0.002 chip, 2 deg     ``make test-loops_sec_switch_e1``
-L5 Q switch, 20 epochs of 20 ms     L5SHORT                   0.002 chip, 2 deg     ``make test-loops_sec_switch_l5q``
+L5 Q switch, 20 epochs of 20 ms     0.00136 chip, 0.59 deg   0.002 chip, 2 deg     ``make test-loops_sec_switch_l5q``
 Lost switch entry, 20 of 20 ms      0.00115 chip, 1.07 deg    0.002 chip, 2 deg     ``make test-loops_sec_switch_lost_e1``
 E5 AltBOC in sn_top, 50 epochs      50 records bit-exact      bit-exact, 2.0 ms     ``make loops-long``
 ==================================  ========================  ====================  ====================================
@@ -597,7 +597,9 @@ move the phase.
 
 The switch rows give the epochs of K periods alone, from the command on. Over the whole runs, sync
 included, the figures are 0.00009 chip and 0.17 degree (E1, long), 0.00067 chip and 0.28 degree
-(L5 Q, long), 0.00011 chip and 0.26 degree (E1) and 0.00070 chip and 0.66 degree (lost entry).
+(L5 Q, long), 0.00011 chip and 0.26 degree (E1), 0.00090 chip and 0.38 degree (L5 Q) and 0.00070
+chip and 0.66 degree (lost entry). On L5 Q most of the code difference comes from the first few
+epochs after the command, while both loops settle to the new gains.
 The long runs took 7 minutes (E1) and 14 minutes (L5 Q) of wall time on the loaded machine, of
 which the simulation was 5 and 11 minutes. With the 10 Hz PLL of the table kept for the
 20 ms dumps, the long E1 run drifted to 2.9 degrees rms, because both models then ring with a
