@@ -541,6 +541,9 @@ per-landing suite allows and are run by ``make loops-long``.
        code is placed on the channel's first chip at a fixed start sample.
    * - ``e2e_e5_altboc_closed_long``, ``e2e_e1_pilot_closed_long`` (long)
      - The same for 50 closed-loop epochs of each signal.
+   * - ``e2e_e5_altboc_closed_20`` (long)
+     - The E5 AltBOC case for 20 closed-loop epochs, because the 50-epoch run takes more than 90
+       minutes on a loaded machine.
    * - ``loops_switch_e5``
      - Open and closed loop switched by commands at eight seeded epochs over 300 epochs. Before
        each switch to closed loop the bench writes the current NCO rates as the seeds.
