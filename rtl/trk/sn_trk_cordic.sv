@@ -55,19 +55,30 @@ module sn_trk_cordic
   // ---------------------------------------------------------------------------
   // Rotation step
   // ---------------------------------------------------------------------------
-  // Each iteration takes two clocks: the shifts by the iteration count are
-  // registered first, and the additions use them in the next clock.
-  logic signed [WORD_W-1:0] x_shifted_q;
-  logic signed [WORD_W-1:0] y_shifted_q;
-  logic        [WORD_W-1:0] atan_q;
+  // Each iteration takes two clocks. The first registers the three terms,
+  // inverted where the rotation subtracts them, and the second adds them with
+  // a carry in of one for a subtraction. Every register is updated through a
+  // single adder, and no negation sits behind the shifter.
+  logic signed [WORD_W-1:0] x_shifted;
+  logic signed [WORD_W-1:0] y_shifted;
+  logic        [WORD_W-1:0] atan;
+  logic                     upper;
+  logic signed [WORD_W-1:0] x_step_q;
+  logic signed [WORD_W-1:0] y_step_q;
+  logic        [WORD_W-1:0] z_step_q;
   logic                     upper_q;
+
+  assign x_shifted = x_q >>> iter_q;
+  assign y_shifted = y_q >>> iter_q;
+  assign atan      = CORDIC_ATAN[iter_q];
+  assign upper     = !y_q[WORD_W-1];
 
   always_ff @(posedge clk_i) begin
     if (busy_q && !add_q) begin
-      x_shifted_q <= x_q >>> iter_q;
-      y_shifted_q <= y_q >>> iter_q;
-      atan_q      <= CORDIC_ATAN[iter_q];
-      upper_q     <= !y_q[WORD_W-1];
+      x_step_q <= upper ? y_shifted : ~y_shifted;
+      y_step_q <= upper ? ~x_shifted : x_shifted;
+      z_step_q <= upper ? atan : ~atan;
+      upper_q  <= upper;
     end
   end
 
@@ -96,15 +107,9 @@ module sn_trk_cordic
     end else if (busy_q && !add_q) begin
       add_d = 1'b1;
     end else if (busy_q) begin
-      if (upper_q) begin
-        x_d = x_q + y_shifted_q;
-        y_d = y_q - x_shifted_q;
-        z_d = z_q + atan_q;
-      end else begin
-        x_d = x_q - y_shifted_q;
-        y_d = y_q + x_shifted_q;
-        z_d = z_q - atan_q;
-      end
+      x_d    = x_q + x_step_q + WORD_W'(!upper_q);
+      y_d    = y_q + y_step_q + WORD_W'(upper_q);
+      z_d    = z_q + z_step_q + WORD_W'(!upper_q);
       iter_d = iter_q + 1'b1;
       if (iter_q == ITER_W'(CORDIC_ITER - 1)) begin
         busy_d = 1'b0;
