@@ -120,6 +120,12 @@ The trk_core row is the datapath with its loops (``sn_trk_core``), without the m
 settings copies, measured by ``make synth-trk_core`` before the operand and loop request
 registers were added. It has not been run again.
 
+The secondary-code switch (``sec_on`` of the dump, the ``sec_set`` entry and the record flags)
+was measured by ``make synth-trk`` on the datapath before its operand registers were added. There
+it took the unit from 151,581 to 152,338 cells, and the worst slack from -0.735 ns at 141
+endpoints to -0.676 ns at 72 endpoints, on the same operand path into ``u_core.temp_q``. The
+current datapath with the switch has not been synthesized.
+
 The ctx row is the current store at full size (128 channels, four lanes). Its Yosys run took
 about 32 minutes in ABC. It is more than a clock period short, so sizing was skipped, and most of
 its slack is unbuffered fanout. The worst path runs from a write-back unit's channel register
