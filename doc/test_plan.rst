@@ -33,13 +33,15 @@ Prefix             Scope
 ``sched_``         Admission, EDF order, deadline key wrap and late ranks, hold, resume, churn,
                    control register forced to an ALLOC in reset
 ``ctx_``           Commit race, start checks, null entries, free and reallocate, lock change,
-                   loop words staged on a running channel and applied by a command, deadline
-                   misses counted by partition
+                   loop words staged on a running channel and applied by a command, a staged
+                   dump interval refused with INTERVAL at the commit, deadline misses counted
+                   by partition
 ``trk_``           Records and loop state against the testbench model, stale drops, aligned
                    bursts with every loop enabled, alternate service, reset, directed loop
-                   cases (secondary sync, BOC hold-off, loss of lock, reopened loop), settings
-                   copy from restore beats, one partition's held record output beside the
-                   other partition on one lane, with and without the scheduler's hold
+                   cases (secondary sync, BOC hold-off, loss of lock, reopened loop, switch
+                   entries of the secondary code), settings copy from restore beats, one
+                   partition's held record output beside the other partition on one lane, with
+                   and without the scheduler's hold
 ``acq_``           FFT bit-exact at every size, E1 CBOC acquisition, weighted sharing,
                    detection and false-alarm rates, code regions and code read errors
 ``dma_``           Dump, peak and snapshot rings, dumps first, token buckets per class and
@@ -252,6 +254,41 @@ partition are loaded into its half of both code SRAMs before the first allocatio
 The L2 channels with C/A codes give the short run records on the L2 port, because a 20 ms L2C
 epoch does not end within it.
 
+Secondary-Code Switch
+=====================
+
+The unit tests of the switch that lets a pilot integrate across primary periods are listed in
+the following table. The loop bench runs that close the switch around the lane model are given
+in section `Loop Tests`_.
+
+========================  ==========================================================================
+Test                      Case and check
+========================  ==========================================================================
+``cluster_sec_switch``    Five channels with held secondary codes (E1 twice, an open-loop E1, L5,
+                          and E5a with its codes on from the start) switched or placed again by
+                          update entries, together with a forward jump, a backward jump, a slew
+                          at the same epoch start, an index above 100 and an entry whose epoch
+                          starts in open loop. Every dump, including ``sec_on``, is bit-exact
+                          against the C++ lane model.
+``ctx_sec_interval``      Word 6 refused at START for 0.6 ms, then accepted with two periods.
+                          On the running channel a staged word 6 of one period is refused at the
+                          commit with INTERVAL and leaves no command, three periods pass and reach
+                          the restores from the command's epoch on, and a commit without a staged
+                          word 6 is not checked.
+``trk_sec``               E1-like pilot with a 5-chip code on two channels. From the sync dump,
+                          which the bench derives from the signs of its plan, every entry and
+                          record has ``sec_set`` and the index of epoch k + 2 until the first
+                          dump with ``sec_on``. Wiped dumps keep the index, use the polarity for
+                          the phase and four quadrants for the FLL. On the second channel the
+                          entry's epoch is open loop, so the new state has no sync and ``pure``
+                          stays 0. All records and entries are also bit-exact against the
+                          testbench model.
+========================  ==========================================================================
+
+The testbench model of ``trk_sec`` (``dv/tb/trk/sn_trk_model_pkg.sv``) was extended for
+``sec_on`` and ``sec_set`` together with the RTL, so for these fields the independent checks are
+the ones derived from the plan.
+
 Acquisition Tests
 =================
 
@@ -430,6 +467,20 @@ the pilot alone and it carries half the signal power. The estimate is the mean o
 to the inverse of the SNR loss of its 2-bit samples (0.881 at the generator's threshold of one
 noise sigma), computed from the Gaussian formula of the tracking section.
 
+The secondary-code switch tests start the channel with ``sec_wait`` set, one primary period per
+dump and the gains of the table. The bench acts as the host does. When the first record with
+``sec_on`` is that of epoch s, it stages ``dump_periods`` K and the gains for K periods (PLL
+bandwidth 5 Hz, because the PLL of the table is poorly damped at 20 ms with the update applied two
+epochs after its dump) and commits a command
+for epoch s + 2. Before it issues that epoch it waits for the record of epoch s + 1, so that the
+last short dump is processed with the gains it was integrated for. In the lost-entry test the
+bench commits open loop for the epoch in which the first entry with ``sec_set`` would apply and
+closed loop for the epoch after it. The double-precision model follows the same host rules on its
+own records. Besides the bit-exact records and entries (``sec_set`` and ``sec_index`` included),
+every record's ``sec_on`` must equal the double-precision model's, and its ``sample_count`` must be
+within 2 samples of that model's and within 0.01% plus 32 samples of K periods at the configured
+code rate, with K = 1 before the command.
+
 The loop tests are listed in the following table. Tests in ``dv/tests/long/`` run longer than the
 per-landing suite allows and are run by ``make loops-long``.
 
@@ -465,20 +516,37 @@ per-landing suite allows and are run by ``make loops-long``.
        before the loss and drops after it, and from then on every entry is null. Estimates are
        compared over the first 200 epochs.
    * - ``loops_sec_e1``
-     - E1 pilot with the lane running without its secondary code and the loops syncing to the
-       25-chip code, which the signal leads by seven chips. Sync by epoch 90, and from sync on
-       every record's secondary index is that of the signal.
+     - E1 pilot started with ``sec_wait`` set, so the lane holds its secondary codes while the
+       loops sync to the 25-chip code, which the signal leads by seven chips. Sync by epoch 90,
+       and from sync until the codes come on every record's secondary index is that of the
+       signal. The switch follows two epochs after sync, with one period per dump throughout.
    * - ``loops_sec_e5ai``, ``loops_sec_e5bi``, ``loops_sec_l5i``
      - Sync on the data code with a Costas loop: E5a-I (20 chips), E5b-I (4) and L5 I (10),
        seven chips off. Sync within 10 epochs of the double-precision model's, index checked.
    * - ``loops_sec_e5aq``, ``loops_sec_e5bq``, ``loops_sec_e6c``, ``loops_sec_l5q``
      - Sync on the pilot code with the pure PLL after sync: E5a-Q, E5b-Q, E6-C (100 chips) and
        L5 Q (20), seven chips off, checked as above.
+   * - ``loops_sec_switch_e1``
+     - E1 pilot at 45 dB-Hz, 25-chip code, which the signal leads by three chips. Sync by epoch
+       45, codes on by epoch 47, then K = 5 (20 ms) for 25 epochs. Estimates within
+       0.002 chip and 2 degrees rms over the whole run and over the 20 ms epochs alone.
+   * - ``loops_sec_switch_l5q``
+     - The same on L5 Q (20-chip code, 1 ms periods) with K = 20, codes on by epoch 42 and 20
+       epochs of 20 ms.
+   * - ``loops_sec_switch_lost_e1``
+     - The E1 case with the first switch entry meeting an open-loop epoch. The codes must come on
+       one epoch later from the repeated entry. 20 epochs of 20 ms.
+   * - ``loops_sec_switch_e1_long``, ``loops_sec_switch_l5q_long`` (long)
+     - The E1 and L5 Q cases, ending 100 epochs of 20 ms after the command, with sync and the
+       switch by epoch 80 and 82.
    * - ``e2e_e5_altboc_closed_large``
      - E5 AltBOC started in closed loop through ``sn_top``, 6 records bit-exact. The signal's
        code is placed on the channel's first chip at a fixed start sample.
    * - ``e2e_e5_altboc_closed_long``, ``e2e_e1_pilot_closed_long`` (long)
      - The same for 50 closed-loop epochs of each signal.
+   * - ``e2e_e5_altboc_closed_20`` (long)
+     - The E5 AltBOC case for 20 closed-loop epochs, because the 50-epoch run takes more than 90
+       minutes on a loaded machine.
    * - ``loops_switch_e5``
      - Open and closed loop switched by commands at eight seeded epochs over 300 epochs. Before
        each switch to closed loop the bench writes the current NCO rates as the seeds.
@@ -508,14 +576,21 @@ C/N0 E5 AltBOC at 35 dB-Hz          34.70 dB-Hz               35 +- 1 dB-Hz     
 FLL pull-in from 250 Hz, from 200   0.00059 chip, 1.57 deg    0.002 chip, 2 deg     ``make test-loops_fll_e5``
 FLL pull-in from 150 Hz, from 200   0.00040 chip, 1.19 deg    0.002 chip, 2 deg     ``make test-loops_fll150_e5``
 Mode switches, first seeds          0.00045 chip, 1.35 deg    0.002 chip, 2 deg     ``make test-loops_switch_seeds_e5``
+E1 switch, 100 epochs of 20 ms      0.00009 chip, 0.18 deg    0.002 chip, 2 deg     ``make loops-long``
+L5 Q switch, 100 epochs of 20 ms    0.00086 chip, 0.35 deg    0.002 chip, 2 deg     ``make loops-long``
+E1 switch, 25 epochs of 20 ms       0.00017 chip, 0.32 deg    0.002 chip, 2 deg     ``make test-loops_sec_switch_e1``
+L5 Q switch, 20 epochs of 20 ms     0.00136 chip, 0.59 deg   0.002 chip, 2 deg     ``make test-loops_sec_switch_l5q``
+Lost switch entry, 20 of 20 ms      0.00115 chip, 1.07 deg    0.002 chip, 2 deg     ``make test-loops_sec_switch_lost_e1``
 E5 AltBOC in sn_top, 50 epochs      50 records bit-exact      bit-exact, 2.0 ms     ``make loops-long``
 ==================================  ========================  ====================  ====================================
 
 The 1,000-epoch runs took 19 minutes (E1 pilot) and 26 minutes (E5 AltBOC) of wall time on a
 shared machine under heavy load, most of it in the signal generator and the double-precision
 model. The 50 closed-loop epochs of E5 AltBOC through ``sn_top`` (``e2e_e5_altboc_closed_long``)
-took 51 minutes, with a worst record latency of 966 clocks, and every record held code and phase
-lock. That run and the loop bench use different sample streams, so their estimates agree through
+were rerun after the FLL, phase lock and C/N0 changes, before the secondary-code switch was added.
+All 50 records were bit-exact, with a worst record latency of 1,161 clocks. The run took 104
+minutes of wall time (20 minutes to build and 84 to simulate) on a machine with a load of about
+26 on 8 cores. That run and the loop bench use different sample streams, so their estimates agree through
 the fixed-point model that both match bit for bit, not sample for sample. Every record and update entry of every run listed was bit-exact with the fixed-point model,
 including the runs that miss a target.
 
@@ -525,6 +600,16 @@ not for every one. In the FLL runs the design holds phase lock from epoch 266 (2
 (150 Hz). The phase converges slowly after the frequency pull-in, because the FLL error stays
 applied until phase lock is declared and it opposes the frequency offset that the PLL needs to
 move the phase.
+
+The switch rows give the epochs of K periods alone, from the command on. Over the whole runs, sync
+included, the figures are 0.00009 chip and 0.17 degree (E1, long), 0.00067 chip and 0.28 degree
+(L5 Q, long), 0.00011 chip and 0.26 degree (E1), 0.00090 chip and 0.38 degree (L5 Q) and 0.00070
+chip and 0.66 degree (lost entry). On L5 Q most of the code difference comes from the first few
+epochs after the command, while both loops settle to the new gains.
+The long runs took 7 minutes (E1) and 14 minutes (L5 Q) of wall time on the loaded machine, of
+which the simulation was 5 and 11 minutes. With the 10 Hz PLL of the table kept for the
+20 ms dumps, the long E1 run drifted to 2.9 degrees rms, because both models then ring with a
+period of about ten epochs and their noise-driven swings part.
 
 In ``loops_switch_e5`` the store accepts the seeds on a running channel and stages them until
 the command that closes the loops, and it lowers its loop port's ready for one clock after a loop
