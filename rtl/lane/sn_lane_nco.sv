@@ -110,6 +110,7 @@ module sn_lane_nco
   logic                 armed_q;
   logic [PERIODS_W-1:0] dump_count_q;
   logic [    SEC_W-1:0] sec_index_q;
+  logic                 sec_held_q;
   logic                 armed_d;
   logic                 seen;
   logic                 wrap_seen;
@@ -202,7 +203,7 @@ module sn_lane_nco
       seen = seen || unheld;
     end
     armed_d = seen;
-    sec_edge = wrap_seen && ((act_q.cfg.sec_length <= SEC_W'(1)) ||
+    sec_edge = wrap_seen && !sec_held_q && ((act_q.cfg.sec_length <= SEC_W'(1)) ||
         ({1'b0, sec_index_q} + (SEC_W + 1)'(1) >= {1'b0, act_q.cfg.sec_length}));
     dump = wrap_seen && (({1'b0, dump_count_q} + (PERIODS_W + 1)'(1) >=
         {1'b0, act_q.cfg.dump_periods}) || (act_q.cfg.sec_align && sec_edge));
@@ -337,6 +338,7 @@ module sn_lane_nco
       armed_q           <= 1'b0;
       dump_count_q      <= '0;
       sec_index_q       <= '0;
+      sec_held_q        <= 1'b0;
     end else begin
       // The last block of a job meets its window three clocks after its end, and the
       // engine's window stays valid up to the clock of the start
@@ -412,11 +414,14 @@ module sn_lane_nco
         armed_q      <= !act_q.epoch_begin;
         dump_count_q <= act_q.ctx.dump_count;
         sec_index_q  <= act_q.ctx.sec_index;
+        sec_held_q   <= (act_q.ctx.sec_index == SEC_HELD);
       end else if (issue) begin
         armed_q <= armed_d;
         if (wrap_seen) begin
           dump_count_q <= dump ? '0 : dump_count_q + PERIODS_W'(1);
-          sec_index_q  <= sec_edge ? '0 : sec_index_q + SEC_W'(1);
+          if (!sec_held_q) begin
+            sec_index_q <= sec_edge ? '0 : sec_index_q + SEC_W'(1);
+          end
         end
       end
 
