@@ -579,6 +579,7 @@ E1 switch, 25 epochs of 20 ms       0.00017 chip, 0.32 deg    0.002 chip, 2 deg 
 L5 Q switch, 20 epochs of 20 ms     0.00136 chip, 0.59 deg   0.002 chip, 2 deg     ``make test-loops_sec_switch_l5q``
 Lost switch entry, 20 of 20 ms      0.00115 chip, 1.07 deg    0.002 chip, 2 deg     ``make test-loops_sec_switch_lost_e1``
 E5 AltBOC in sn_top, 50 epochs      50 records bit-exact      bit-exact, 2.0 ms     ``make loops-long``
+E5 AltBOC in sn_top, 20 epochs      20 records bit-exact      bit-exact, 2.0 ms     ``make loops-long``
 ==================================  ========================  ====================  ====================================
 
 The 1,000-epoch runs took 19 minutes (E1 pilot) and 26 minutes (E5 AltBOC) of wall time on a
@@ -587,7 +588,9 @@ model. The 50 closed-loop epochs of E5 AltBOC through ``sn_top`` (``e2e_e5_altbo
 were rerun after the FLL, phase lock and C/N0 changes, before the secondary-code switch was added.
 All 50 records were bit-exact, with a worst record latency of 1,161 clocks. The run took 104
 minutes of wall time (20 minutes to build and 84 to simulate) on a machine with a load of about
-26 on 8 cores. That run and the loop bench use different sample streams, so their estimates agree through
+26 on 8 cores. The 20-epoch run (``e2e_e5_altboc_closed_20``), made with the secondary-code switch
+in the design, gave 20 bit-exact records with a worst latency of 1,145 clocks, and took 61 minutes
+(23 to build and 39 to simulate) under the same load. That run and the loop bench use different sample streams, so their estimates agree through
 the fixed-point model that both match bit for bit, not sample for sample. Every record and update entry of every run listed was bit-exact with the fixed-point model,
 including the runs that miss a target.
 
