@@ -38,7 +38,9 @@ Prefix             Scope
 ``trk_``           Records and loop state against the testbench model, stale drops, aligned
                    bursts with every loop enabled, alternate service, reset, directed loop
                    cases (secondary sync, BOC hold-off, loss of lock, reopened loop, switch
-                   entries of the secondary code), settings copy from restore beats
+                   entries of the secondary code), settings copy from restore beats, one
+                   partition's held record output beside the other partition on one lane, with
+                   and without the scheduler's hold
 ``acq_``           FFT bit-exact at every size, E1 CBOC acquisition, weighted sharing,
                    detection and false-alarm rates, code regions and code read errors
 ``dma_``           Dump, peak and snapshot rings, dumps first, token buckets per class and
@@ -610,6 +612,11 @@ The long runs took 7 minutes (E1) and 14 minutes (L5 Q) of wall time on the load
 which the simulation was 5 and 11 minutes. With the 10 Hz PLL of the table kept for the
 20 ms dumps, the long E1 run drifted to 2.9 degrees rms, because both models then ring with a
 period of about ten epochs and their noise-driven swings part.
+
+In ``loops_switch_e5`` the store accepts the seeds on a running channel and stages them until
+the command that closes the loops, and it lowers its loop port's ready for one clock after a loop
+bank write. The loop port of ``sn_trk`` keeps a request in its output register until the store
+takes it, so a settings copy never replaces a waiting request of the loop engine.
 
 Planned Tests
 =============
