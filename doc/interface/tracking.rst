@@ -401,6 +401,10 @@ epoch on lasts K periods. The loops take T from each dump's ``sample_count``. Th
 the command with INTERVAL when K would give an epoch shorter than 1 ms (channel section,
 Commands).
 
+Step 6 compares only dumps with ``sec_on`` clear, so a channel is synchronized by the processor
+only when it starts with ``sec_wait`` set. A channel started with ``sec_wait`` clear correlates with
+its secondary codes from the start, and the host must then start it in step with them.
+
 The switch needs a secondary length that divides ``sec_length`` M on every generator of the
 channel. This holds for the signals of the block: 25 on E1-C with none on E1-B, 20 and 10 on L5,
 100 with 20 or 4 on E5a and E5b, and 100 on E6-C.
