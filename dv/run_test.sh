@@ -74,6 +74,11 @@ key=$({
   for d in $INCDIRS; do find "$d" -maxdepth 1 -type f | sort | xargs cat; done
   # shellcheck disable=SC2086
   cat $SRCS $CSRCS
+  # Headers that the sources include, found from the root or an include folder
+  # shellcheck disable=SC2086
+  for h in $(sed -n 's/^[[:space:]]*`include "\([^"]*\)".*/\1/p' $SRCS | sort -u); do
+    for d in . $INCDIRS; do [ -f "$d/$h" ] && cat "$d/$h"; done
+  done
 } 2> /dev/null | sha1sum | cut -c1-16)
 cache=$root/.cache
 obj=$cache/$key

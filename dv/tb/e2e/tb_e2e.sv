@@ -2327,6 +2327,8 @@ module tb_e2e
           "partition B ran no acquisition job");
   endtask
 
+`include "dv/tb/e2e/tb_e2e_cases.svh"
+
   // ===========================================================================
   // Test
   // ===========================================================================
@@ -2377,6 +2379,9 @@ module tb_e2e
       "reassign":    scenario_reassign(count);
       "isolation":   scenario_isolation(longint'(run_us) * TICKS_PER_MS / 1000,
                                         longint'(churn_us) * TICKS_PER_MS / 1000);
+      "free_in_flight": scenario_free_in_flight(longint'(run_us) * TICKS_PER_MS / 1000, count);
+      "ring_full":      scenario_ring_full(longint'(run_us) * TICKS_PER_MS / 1000);
+      "reset_waiting":  scenario_reset_waiting(longint'(run_us) * TICKS_PER_MS / 1000);
       default:       $fatal(1, "unknown scenario %s", scenario);
     endcase
 
