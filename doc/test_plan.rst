@@ -159,6 +159,38 @@ The scenarios are listed in the following table.
        in the first read after the FREE and busy must clear, and the channel is allocated on
        another lane and started. Partition A's records are checked in full, and B's records that
        land are checked word for word with missing ones allowed.
+   * - ``e2e_free_in_flight_large``
+     - Rated mix. After the records of an aligned epoch have landed, the lock page stops B's
+       dump class (``REGULATOR_B_DUMP`` set to 0). B's records of the next epoch then fill its
+       DMA queue, and the tracking processor keeps B's dumps of the epoch after in their
+       mailboxes. The bench reads ``STATUS`` of B's channels in turn until one shows its job, dump
+       and record bits together, frees that channel at once and restores the regulator. After the
+       FREE, ``STATUS`` must read FREE with the record bit clear and busy equal to job or dump.
+       The channel is allocated on another lane of B at once. A START must answer BUSY when the
+       job or dump bit is still set after it and OK when all three were clear before it.
+       ``DMA_STALE`` of B must rise by exactly one, and B's ``STALE_COUNT`` by one when the job
+       bit was still set after the FREE (at most one otherwise). ``stale_drop`` must be raised for
+       B and not for A. Every record of both partitions, B's held records included, stays
+       bit-exact and within 2.0 ms, and the reallocated channel must deliver its records.
+       Up to three epochs are tried.
+   * - ``e2e_ring_full_large``
+     - Rated mix, every channel dumping once per primary code period, the shortest interval its
+       signal allows, with the epochs aligned. B's dump ring has 16 slots and is not read, and B
+       keeps its acquisition queue full with jobs of 1,024 points. When an epoch has settled
+       (0.7 ms after its end), ``DUMP_DROPS`` of B must equal B's records in the model less those
+       that landed. When full, exactly 15 records must have landed, ``DUMP_WIDX`` must read 15, the
+       ring must be active and not halted and ``dma_ring_full`` must be set for B. B then reads
+       its ring once, and the count is checked again after the next epoch and at the end. A's
+       records stay bit-exact and on time, A's ``DUMP_DROPS`` stays 0 and its ``dma_ring_full``
+       stays clear.
+   * - ``e2e_reset_waiting_large``
+     - Rated mix. B is soft reset 5,000 clocks after the model releases the jobs that end an
+       aligned epoch, and at least 16 of B's channels must show a dump held by the tracking
+       processor just before. The reset must end within the fence bound, and B then sets up its
+       ring and starts its channels again. No record of the old run may be issued after the reset
+       starts. ``DMA_STALE`` of B must read 0 after the reset and at the end, A's ``STALE_COUNT``,
+       ``DMA_STALE`` and ``stale_drop`` must stay clear, A's records stay exact and on time, and
+       every B channel whose new run has ended two epochs must have delivered a record.
    * - ``e2e_e1_pilot_*``, ``e2e_e5a_large``, ``e2e_l5_small``, ``e2e_two_partitions_large``
      - One or two channels started a little after the write index, five records each.
    * - ``e2e_pulses_*``, ``e2e_cw_*``
@@ -169,9 +201,11 @@ The scenarios are listed in the following table.
      - One E5 AltBOC channel started in closed loop at a fixed sample, six records bit-exact
        against the loop model.
 
-The long rated-mix runs (``make rated``) are the same scenario with 45 ms of traffic, 12 slews and
-the same churn. Their manifests are in ``dv/tests/rated/``, so ``make test`` does not run them,
-and ``make rated`` prints the run time of each.
+The long rated-mix runs (``rated_long_large``, ``rated_long_small``) are the same scenario with
+45 ms of traffic, 12 slews and the same churn. Their manifests are in ``dv/tests/rated/`` with those
+of ``e2e_free_in_flight_large``, ``e2e_ring_full_large`` and ``e2e_reset_waiting_large``, which
+configure all 128 channels and take over ten minutes each. ``make test`` does not run them, and
+``make rated`` runs them two at a time and prints the run time of each.
 
 Build and Run Times
 -------------------
@@ -545,10 +579,6 @@ The following tests wait for features that are not built or for runs that are no
      - ``e2e_isolation_large`` on all 128 channels, with B at its shortest dump interval and all
        its channels dumping at once, a dump ring small enough to fill before the halt, and
        submissions past a full acquisition queue.
-   * - Churn with everything in flight
-     - A FREE and reallocation on another lane at a moment when ``STATUS`` shows the channel's
-       job, dump and record all in flight. The rated runs look for that moment before each churn
-       and did not meet it in 30 churns.
    * - Soft reset with dumps waiting
      - A partition is soft reset while 64 aligned dumps of its channels wait in their mailboxes.
        No record of the old run reaches the new ring, and the reset ends within its bound.
