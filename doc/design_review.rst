@@ -91,7 +91,7 @@ The first review produced the following findings.
      - High
      - Dump intervals under 1 ms at the nominal chip rate and code rates above the code engine's
        capacity are refused. The tracking processor serves one queue per partition alternately.
-     - ``ctx_start_checks`` (interval), ``cs_refusal`` (code rate), ``trk_alternate`` (alternate service under a flood), ``e2e_isolation_large`` (B churns, slews, floods acquisition and has its ring halted while A's records stay exact and on time). B at its shortest dump interval with all its channels dumping at once is not built.
+     - ``ctx_start_checks`` (interval), ``cs_refusal`` (code rate), ``trk_alternate`` (alternate service under a flood), ``e2e_isolation_large`` (B churns, slews, floods acquisition and has its ring halted while A's records stay exact and on time)., ``e2e_ring_full_large`` (rated mix with B at its shortest dump interval and its epochs aligned, its ring full and its acquisition queue kept full, its drop count exact and A's records exact and on time)
    * - 10
      - 32 E1 and 32 E6 memory codes need 4,608 words in each code SRAM, which held 4,096.
      - High

@@ -576,9 +576,9 @@ The following tests wait for features that are not built or for runs that are no
    * - Test
      - Case
    * - Partition isolation at the rated mix
-     - ``e2e_isolation_large`` on all 128 channels, with B at its shortest dump interval and all
-       its channels dumping at once, a dump ring small enough to fill before the halt, and
-       submissions past a full acquisition queue.
+     - ``e2e_isolation_large`` on all 128 channels, with B's churn, slews and ring halt, and
+       submissions past a full acquisition queue. ``e2e_ring_full_large`` covers the rated mix
+       with B's ring full and its acquisition queue kept full, without churn, slews or a halt.
    * - Soft reset with dumps waiting
      - A partition is soft reset while 64 aligned dumps of its channels wait in their mailboxes.
        No record of the old run reaches the new ring, and the reset ends within its bound.
