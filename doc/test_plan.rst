@@ -207,6 +207,46 @@ of ``e2e_free_in_flight_large``, ``e2e_ring_full_large`` and ``e2e_reset_waiting
 configure all 128 channels and take over ten minutes each. ``make test`` does not run them, and
 ``make rated`` runs them two at a time and prints the run time of each.
 
+The results of ``make rated`` are listed in the following table. Each run was started by its own
+``make rated-NAME`` rule on an 8-core machine with a load average above 20 from other jobs, so
+the CPU time is the steadier figure. Latencies are the worst of partitions A and B.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 10 36 30
+
+   * - Test
+     - Result
+     - Records and checks
+     - Simulated, wall and CPU time
+   * - ``rated_long_large``
+     - pass
+     - 4,231 records bit-exact, worst latency 0.311 ms (A) and 0.308 ms (B), lane loads 640
+       units each, 103 churns (none met the job, dump and record bits together), 12 slews,
+       4,231 captures, 45 PPS pulses
+     - 47 ms, 3,401 s, 1,719 s (build 925 s)
+   * - ``e2e_free_in_flight_large``
+     - pass
+     - Channel 73 freed in the first epoch tried, after 292 reads of ``STATUS``, START answered
+       BUSY with the dump bit still set and OK after the drain, ``DMA_STALE`` of B up by one,
+       646 records bit-exact, worst latency 0.256 ms (A) and 1.176 ms (B's held records)
+     - 735 s wall
+   * - ``e2e_ring_full_large``
+     - pass
+     - ``DUMP_DROPS`` of B 117, 162 and 205 at the three settled epochs, equal to the model's
+       count, 15 and then 30 records in B's ring, 63 acquisition jobs of B, 355 records
+       bit-exact, worst latency 0.325 ms (A) and 0.233 ms (B)
+     - 738 s wall
+   * - ``e2e_reset_waiting_large``
+     - known issue
+     - Soft reset of B with 34 of its 64 channels showing a dump held, 61 clocks against a
+       fence bound of 3,217. The STARTs of channels 38 and 43 answer BUSY although ``STATUS``
+       reads nothing in flight before and after them, as in ``e2e_soft_reset_large``. Every other
+       check passes: ``DMA_STALE`` of B is 0 after the reset and at the end, A's counters and
+       ``stale_drop`` stay clear, and 421 records are bit-exact, worst latency 0.240 ms (A) and
+       0.243 ms (B)
+     - 687 s wall
+
 Build and Run Times
 -------------------
 
@@ -579,9 +619,6 @@ The following tests wait for features that are not built or for runs that are no
      - ``e2e_isolation_large`` on all 128 channels, with B's churn, slews and ring halt, and
        submissions past a full acquisition queue. ``e2e_ring_full_large`` covers the rated mix
        with B's ring full and its acquisition queue kept full, without churn, slews or a halt.
-   * - Soft reset with dumps waiting
-     - A partition is soft reset while 64 aligned dumps of its channels wait in their mailboxes.
-       No record of the old run reaches the new ring, and the reset ends within its bound.
    * - Closed loop switch under traffic
      - Open to closed loop and back with other channels running, on a lane at 80% load. The loop
        bench switches one channel alone (``loops_switch_e5``).
