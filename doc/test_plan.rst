@@ -225,6 +225,12 @@ the CPU time is the steadier figure. Latencies are the worst of partitions A and
        units each, 103 churns (none met the job, dump and record bits together), 12 slews,
        4,231 captures, 45 PPS pulses
      - 47 ms, 3,401 s, 1,719 s (build 925 s)
+   * - ``rated_long_small``
+     - pass
+     - 1,531 records bit-exact, worst latency 0.104 ms (A) and 0.109 ms (B), lane load 768
+       units, 103 churns (none met the job, dump and record bits together), 12 slews,
+       1,531 captures, 45 PPS pulses
+     - 46 ms, 964 s, 606 s (build 957 s)
    * - ``e2e_free_in_flight_large``
      - pass
      - Channel 73 freed in the first epoch tried, after 292 reads of ``STATUS``, START answered
