@@ -254,6 +254,10 @@ the CPU time is the steadier figure. Latencies are the worst of partitions A and
        0.243 ms (B)
      - 687 s wall
 
+After a later merge that changed the tracking processor, ``e2e_free_in_flight_large`` and
+``e2e_ring_full_large`` passed again with the same figures, in 355 s and 313 s of simulation at a
+lower load. The two long rated runs and ``e2e_reset_waiting_large`` were not run again after it.
+
 Build and Run Times
 -------------------
 
