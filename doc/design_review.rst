@@ -60,7 +60,7 @@ The first review produced the following findings.
      - A generation per channel in flops, bumped on allocation, free and ownership change, is
        carried by every job, write-back, dump, update and record. A busy bit is visible to every
        lane, and stop or free completes only when nothing of the channel is in flight.
-     - ``ctx_free_realloc``, ``sched_busy_churn``, ``trk_stale_queue``, ``dma_release`` (stale records dropped by generation, a freed channel released under a halted ring and under a stalled memory, reallocation to the other partition), ``e2e_isolation_large`` (a channel freed under a halted ring through ``sn_top`` and started on another lane)
+     - ``ctx_free_realloc``, ``sched_busy_churn``, ``trk_stale_queue``, ``dma_release`` (stale records dropped by generation, a freed channel released under a halted ring and under a stalled memory, reallocation to the other partition), ``e2e_isolation_large`` (a channel freed under a halted ring through ``sn_top`` and started on another lane), ``e2e_free_in_flight_large`` (a FREE through ``sn_top`` while ``STATUS`` shows the channel's job, dump and record in flight, reallocation on another lane, the old record dropped as stale and every record bit-exact)
    * - 6
      - A partition soft reset clears its ring while its 8-beat burst has sent 3 W beats. The
        remaining beats are never sent, and the other partition's next burst can never send data.
@@ -91,7 +91,7 @@ The first review produced the following findings.
      - High
      - Dump intervals under 1 ms at the nominal chip rate and code rates above the code engine's
        capacity are refused. The tracking processor serves one queue per partition alternately.
-     - ``ctx_start_checks`` (interval), ``cs_refusal`` (code rate), ``trk_alternate`` (alternate service under a flood), ``trk_held_with_hold`` (a partition's held records fill its mailbox entries on a lane shared with the other partition, whose dump passes), ``e2e_isolation_large`` (B churns, slews, floods acquisition and has its ring halted while A's records stay exact and on time). B at its shortest dump interval with all its channels dumping at once is not built.
+     - ``ctx_start_checks`` (interval), ``cs_refusal`` (code rate), ``trk_alternate`` (alternate service under a flood), ``trk_held_with_hold`` (a partition's held records fill its mailbox entries on a lane shared with the other partition, whose dump passes), ``e2e_isolation_large`` (B churns, slews, floods acquisition and has its ring halted while A's records stay exact and on time)., ``e2e_ring_full_large`` (rated mix with B at its shortest dump interval and its epochs aligned, its ring full and its acquisition queue kept full, its drop count exact and A's records exact and on time)
    * - 10
      - 32 E1 and 32 E6 memory codes need 4,608 words in each code SRAM, which held 4,096.
      - High
@@ -161,7 +161,7 @@ A second review of the plan produced the following cases.
      - High
      - Soft reset bumps the generation of every channel of the partition, discards its stale
        dumps and queued records without needing DMA space, and ends only when none remain.
-     - ``ctx_soft_reset``, ``dma_rings`` (queued records dropped during the fence), ``trk_stale_queue``, ``e2e_soft_reset_large`` and ``e2e_soft_reset_small`` (each partition's soft reset in traffic with a burst half sent under backpressure, while the other partition's records stay bit-exact and on time). A soft reset timed to land while aligned dumps of the partition wait in the mailboxes is not built.
+     - ``ctx_soft_reset``, ``dma_rings`` (queued records dropped during the fence), ``trk_stale_queue``, ``e2e_soft_reset_large`` and ``e2e_soft_reset_small`` (each partition's soft reset in traffic with a burst half sent under backpressure, while the other partition's records stay bit-exact and on time). ``e2e_reset_waiting_large`` lands the soft reset while 34 of the partition's aligned dumps wait in the mailboxes and is a known issue, because two STARTs after the reset answer BUSY with nothing in flight.
    * - 18
      - The measurement sample falls inside a slew, which no job processes, so the channel's next
        dump carries no capture or an old one.
