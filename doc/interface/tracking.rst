@@ -44,6 +44,13 @@ is seen. ``update_ready_i`` and ``loop_ready_i`` may be tied high when the store
 access on arrival. In ``sn_top`` the loop port is connected to ``loop_req_i`` of ``sn_ctx``, whose
 loop bank drops a write with a stale generation.
 
+``chan_busy_o[c]`` is high from the clock after a current dump of channel ``c`` is accepted until
+the clock after both its record and its update entry have been taken, or after the dump is dropped
+at the fetch check, and in no other clock. A
+dump dropped at intake never sets it. Between two clocks in which a dump of ``c`` is held the bit
+never falls, and a fetch of one channel's dump never shows another channel busy. The store's
+``STATUS`` busy bit and its ``START`` check read this bit, so it must be exact in both directions.
+
 Dump Intake
 -----------
 
@@ -68,8 +75,9 @@ Mailbox and Arrival Queues
 
 The mailbox holds two entries per channel, at address ``2*chan + parity``, in a single-port RAM of
 ``2 * NUM_CHANNELS`` words of one ``sn_dump_t`` each. An entry is released in the clock in which
-the datapath reads it, so the lane can deliver the dump of epoch ``k + 2`` as soon as the dump of
-epoch ``k`` has been read.
+its dump is handed to the datapath, one clock after the mailbox read, so the channel stays busy
+while its dump moves from the mailbox into the datapath. The lane can deliver the dump of epoch
+``k + 2`` as soon as the dump of epoch ``k`` has been handed over.
 
 Each partition has an arrival queue of ``2^ceil(log2(2 * NUM_CHANNELS))`` entries, which holds
 every mailbox entry at once, so a burst of aligned dumps on every channel never stalls a lane.

@@ -521,11 +521,10 @@ module sn_trk_core
   assign busy_o = (state_q != CORE_IDLE);
 
   // Channel in flight
-  // While a fetch is under way the channel is not known yet, so every channel reads busy.
+  // During a fetch the mailbox still shows the channel, so no other channel reads busy.
   always_comb begin
     for (int c = 0; c < NUM_CHANNELS; c++) begin
-      chan_busy_o[c] = (state_q == CORE_FETCH)
-                    || (busy_o && dump_q.chan == CHAN_W'(c))
+      chan_busy_o[c] = (busy_o && (state_q != CORE_FETCH) && dump_q.chan == CHAN_W'(c))
                     || (update_valid_q && update_chan_q == CHAN_W'(c))
                     || (record_valid_q[PART_A] && record_chan_q[PART_A] == CHAN_W'(c))
                     || (record_valid_q[PART_B] && record_chan_q[PART_B] == CHAN_W'(c));

@@ -269,12 +269,23 @@ module sn_trk_mailbox
     endcase
   end
 
-  // An entry is occupied from the pick of its dump and released as soon as it
-  // has been read
+  // An entry is occupied from the pick of its dump until the clock in which
+  // the datapath takes it. Releasing it at the read would leave the channel
+  // shown idle for one clock while its dump is on the way to the datapath.
+  logic [CHAN_IDX_W-1:0] release_chan_q;
+  logic                  release_parity_q;
+
+  always_ff @(posedge clk_i) begin
+    if (mail_read) begin
+      release_chan_q   <= queue_rdata.chan[CHAN_IDX_W-1:0];
+      release_parity_q <= queue_rdata.parity;
+    end
+  end
+
   always_comb begin
     occupied_d = occupied_q;
-    if (mail_read) begin
-      occupied_d[queue_rdata.chan[CHAN_IDX_W-1:0]][queue_rdata.parity] = 1'b0;
+    if (fetch_state_q == FETCH_MAIL) begin
+      occupied_d[release_chan_q][release_parity_q] = 1'b0;
     end
     if (pick_load) begin
       occupied_d[hold_q[pick_lane].chan[CHAN_IDX_W-1:0]][hold_q[pick_lane].epoch[0]] = 1'b1;
@@ -361,6 +372,8 @@ module sn_trk_mailbox
              write_valid_q |-> write_dump.chan == write_chan_q && write_dump.part == write_part_q)
   `SN_ASSERT(FetchedEntryOccupied,
              mail_read |-> occupied_q[queue_rdata.chan[CHAN_IDX_W-1:0]][queue_rdata.parity])
+  `SN_ASSERT(HandedEntryOccupied,
+             fetch_valid_o |-> occupied_q[fetch_dump_o.chan[CHAN_IDX_W-1:0]][fetch_dump_o.epoch[0]])
   `SN_ASSERT(FetchedEntryMatches,
              fetch_valid_o |-> fetch_dump_o.valid && fetch_dump_o.part == $past(fetch_part_i, 2))
   `SN_ASSERT_KNOWN(ReadyKnown, dump_ready_o)

@@ -383,6 +383,47 @@ module tb_sn_trk;
   end
 
   // ---------------------------------------------------------------------------
+  // Channel busy monitor
+  // ---------------------------------------------------------------------------
+  // A channel holds a dump from the lane handshake until both its record and
+  // its update entry have been taken. Handshakes of an edge count after the
+  // check of that edge, because the busy bits come from flops.
+  int unsigned busy_taken   [NUM_CHANNELS];
+  int unsigned busy_recorded[NUM_CHANNELS];
+  int unsigned busy_updated [NUM_CHANNELS];
+  bit          busy_check_on;
+  int unsigned busy_wrong;
+  int unsigned busy_held_cycles;
+  int unsigned busy_idle_cycles;
+
+  always @(posedge clk) begin
+    if (rst_n && busy_check_on) begin
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        int unsigned done;
+        bit          held;
+        done = (busy_recorded[c] < busy_updated[c]) ? busy_recorded[c] : busy_updated[c];
+        held = busy_taken[c] != done;
+        if (held) busy_held_cycles++;
+        else if (busy_taken[c] != 0) busy_idle_cycles++;
+        if (chan_busy[c] != held) begin
+          busy_wrong++;
+          if (busy_wrong <= 10) begin
+            $error("cycle %0d: channel %0d busy %0d with %0d dumps taken, %0d recorded, %0d updated",
+                   cycle, c, chan_busy[c], busy_taken[c], busy_recorded[c], busy_updated[c]);
+          end
+        end
+      end
+      for (int l = 0; l < NUM_LANES; l++) begin
+        if (lane_dump[l].valid && lane_ready[l]) busy_taken[lane_dump[l].chan]++;
+      end
+      for (int p = 0; p < 2; p++) begin
+        if (record[p].valid && record_ready[p]) busy_recorded[record[p].chan]++;
+      end
+      if (update.valid && update_ready) busy_updated[update_chan]++;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Watchdog
   // ---------------------------------------------------------------------------
   initial begin
@@ -578,6 +619,37 @@ module tb_sn_trk;
     end
     record_stall_percent = '{0, 0};
     drain();
+    check_bank();
+  endtask
+
+  // Busy bits of every channel follow its held dumps exactly, with idle
+  // spells between bursts and backpressure on records and updates
+  task automatic scenario_busy();
+    int unsigned epoch[NUM_CHANNELS];
+    assign_channels(50);
+    for (int c = 0; c < NUM_CHANNELS; c++) random_settings(c);
+    loop_stall_percent = 20;
+    reset_dut();
+    record_stall_percent = '{30, 60};
+    update_stall_percent = 30;
+    lane_gap             = 3;
+    busy_check_on        = 1'b1;
+    foreach (epoch[c]) epoch[c] = $urandom_range(1000);
+    for (int n = 0; n < 320; n++) begin
+      automatic int unsigned chan = $urandom_range(NUM_CHANNELS - 1);
+      send(chan, epoch[chan], 0);
+      epoch[chan]++;
+      if (n % 16 == 15) begin
+        drain();
+        repeat ($urandom_range(50)) @(posedge clk);
+      end
+    end
+    drain();
+    busy_check_on = 1'b0;
+    $display("busy: %0d channel-cycles held, %0d idle after traffic, %0d wrong", busy_held_cycles,
+             busy_idle_cycles, busy_wrong);
+    check(busy_wrong == 0, $sformatf("%0d channel-cycles with a wrong busy bit", busy_wrong));
+    check(busy_held_cycles != 0 && busy_idle_cycles != 0, "busy bits never exercised");
     check_bank();
   endtask
 
@@ -951,6 +1023,7 @@ module tb_sn_trk;
       "reset":       scenario_reset();
       "loops":       scenario_loops();
       "copy":        scenario_copy();
+      "busy":        scenario_busy();
       default:       $fatal(1, "unknown scenario %s", scenario);
     endcase
 
