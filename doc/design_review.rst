@@ -60,7 +60,7 @@ The first review produced the following findings.
      - A generation per channel in flops, bumped on allocation, free and ownership change, is
        carried by every job, write-back, dump, update and record. A busy bit is visible to every
        lane, and stop or free completes only when nothing of the channel is in flight.
-     - ``ctx_free_realloc``, ``sched_busy_churn``, ``trk_stale_queue``, ``dma_release`` (stale records dropped by generation, a freed channel released under a halted ring and under a stalled memory, reallocation to the other partition), ``e2e_isolation_large`` (a channel freed under a halted ring through ``sn_top`` and started on another lane)
+     - ``ctx_free_realloc``, ``sched_busy_churn``, ``trk_stale_queue``, ``trk_busy`` (each channel's tracking busy bit set exactly while a dump of it is held, with no gap and no other channel shown), ``dma_release`` (stale records dropped by generation, a freed channel released under a halted ring and under a stalled memory, reallocation to the other partition), ``e2e_isolation_large`` (a channel freed under a halted ring through ``sn_top`` and started on another lane)
    * - 6
      - A partition soft reset clears its ring while its 8-beat burst has sent 3 W beats. The
        remaining beats are never sent, and the other partition's next burst can never send data.

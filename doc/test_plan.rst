@@ -37,12 +37,13 @@ Prefix             Scope
 ``trk_``           Records and loop state against the testbench model, stale drops, aligned
                    bursts with every loop enabled, alternate service, reset, directed loop
                    cases (secondary sync, BOC hold-off, loss of lock, reopened loop), settings
-                   copy from restore beats
+                   copy from restore beats, channel busy bits against the dumps held
 ``acq_``           FFT bit-exact at every size, E1 CBOC acquisition, weighted sharing,
                    detection and false-alarm rates, code regions and code read errors
 ``dma_``           Dump, peak and snapshot rings, dumps first, token buckets per class and
                    partition, window-checked reads, snapshot capture with overrun, channel
-                   release by generation under a halted ring, soft reset fencing writes and reads
+                   release by generation under a halted ring, soft reset fencing writes and
+                   reads, channel busy from the clock after its record is taken
 ``reg_``           Register map, ownership, code window, C header against the RTL package
 ``top_``           Sample path, registers, resets and isolation through ``sn_top``
 ``e2e_``           Channels from band port to memory, records bit-exact within 2.0 ms, pulse

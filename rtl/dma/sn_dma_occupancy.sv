@@ -83,9 +83,17 @@ module sn_dma_occupancy
     end
   end
 
+  // A record taken in the previous clock is not in the count yet. It is shown
+  // from the register, because the tracking processor has already let the
+  // channel go.
   always_comb begin
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       busy_o[c] = (count_q[c] != '0);
+      for (int e = 0; e < ADDS; e++) begin
+        if (current_q[e] && event_q[e].chan == CHAN_W'(c)) begin
+          busy_o[c] = 1'b1;
+        end
+      end
     end
   end
 

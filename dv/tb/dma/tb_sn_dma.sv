@@ -159,6 +159,39 @@ module tb_sn_dma;
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Channel busy from the clock after a record is taken
+  // ---------------------------------------------------------------------------
+  // The tracking processor drops its own busy bit when the record is taken,
+  // so the engine must show the channel in the next clock unless the
+  // generation has moved meanwhile.
+  logic [1:0]              taken_q;
+  logic [1:0][CHAN_W-1:0]  taken_chan_q;
+  logic [1:0][GEN_W-1:0]   taken_gen_q;
+  int unsigned             taken_checked;
+  int unsigned             taken_total;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      taken_q <= '0;
+    end else begin
+      for (int p = 0; p < 2; p++) begin
+        if (record[p].valid && record_ready[p]) taken_total++;
+        if (taken_q[p] && chan_gen[taken_chan_q[p]] == taken_gen_q[p]) begin
+          taken_checked++;
+          check(chan_busy[taken_chan_q[p]], $sformatf(
+                "cycle %0d: channel %0d not busy in the clock after its record was taken", cycle,
+                taken_chan_q[p]));
+        end
+        taken_q[p]      <= record[p].valid && record_ready[p] && !soft_reset[p] &&
+                           record[p].cls == CLASS_DUMP &&
+                           record[p].gen == chan_gen[record[p].chan[$clog2(NUM_CHANNELS)-1:0]];
+        taken_chan_q[p] <= record[p].chan;
+        taken_gen_q[p]  <= record[p].gen;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Record contents
   // ---------------------------------------------------------------------------
   function automatic logic [63:0] mix(int unsigned p, int unsigned seq, int unsigned k);
@@ -1584,7 +1617,10 @@ module tb_sn_dma;
           ));
     $display("memory: %0d bursts, %0d beats, longest AW wait %0d, W gap %0d, B latency %0d",
              mem.bursts, mem.beats, mem.aw_wait_max, mem.w_gap_max, mem.b_latency_seen);
-    $display("checks %0d, errors %0d", checks, errors);
+    $display("checks %0d, errors %0d, busy checks after a taken record %0d", checks, errors,
+             taken_checked);
+    check(taken_total == 0 || taken_checked != 0,
+          "no record was taken with its channel's current generation");
     if (errors == 0 && checks > 0) begin
       $display("TEST PASSED");
     end else begin
