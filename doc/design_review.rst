@@ -51,7 +51,7 @@ The first review produced the following findings.
      - Commands become visible on a final commit write. The epoch-start restore and the commit
        pass one arbiter that records the started epoch in flops, and a later commit for that
        epoch is refused as late.
-     - ``ctx_commit_race``
+     - ``ctx_commit_race``, ``e2e_commit_race_large`` (eight commits per partition around the release of epoch-start jobs on the rated start, each applied at its epoch or answered late, and every commit answered before the release accepted)
    * - 5
      - A channel freed on lane 0 with a job in flight is allocated on lane 2 and started. Lane 0's
        write-back then overwrites the new state and its old dump reaches memory after the new

@@ -143,10 +143,15 @@ The scenarios are listed in the following table.
        ``STATUS`` after the start and the first three records on time, which shows that no epoch
        was held.
    * - ``e2e_commit_race_large``
-     - Eight commits per partition, each sent at a random offset from -250 to +150 clocks around
-       the tick at which the ring releases the job that starts the target epoch. Each commit sets a
-       new carrier phase. OK means the next records must carry it from that epoch, LATE means
-       they must not, and ``LATE_COUNT`` must equal the LATE answers. Both answers must occur.
+     - Eight commits per partition. Every channel races at each of its epoch starts until its
+       partition has had eight, so the four channels of a partition race at once, on the epochs
+       of the rated start. Each commit sets a new carrier phase and is sent at a random offset
+       from -250 to +150 clocks around the tick at which the ring releases the job that starts
+       the target epoch. OK means the next records must carry it from that epoch, LATE means
+       they must not, and a commit answered before that tick must be OK. ``LATE_COUNT`` must
+       equal the LATE answers, both answers must occur, and the record of every raced epoch must
+       be checked. A run whose races take more than 3 ms per commit of a partition, or whose raced
+       records are not all checked 3 ms later, fails.
    * - ``e2e_reassign_large``
      - A channel of partition A is reassigned to B on the lock page as soon as ``STATUS`` shows its
        job in flight. No record of the old allocation may be issued after the change, the channel
@@ -206,7 +211,8 @@ Large build (12 + 124 + 1,243 s)       --          1,390 s    --          built
 Small build (7 + 202 + 706 s)          --          922 s      --          built
 ``e2e_e5a_large``                      5 ms        461 s      169 s       pass
 ``e2e_two_partitions_large``           5 ms        481 s      179 s       pass
-``e2e_soft_reset_large``               4 ms        273 s      147 s       pass
+``e2e_soft_reset_large``               4 ms        264 s      159 s       pass
+``e2e_commit_race_large``              2 ms        193 s      92 s        pass
 ``e2e_isolation_large``                6 ms        428 s      215 s       pass
 ``e2e_l5_small``                       5 ms        81 s       41 s        pass
 ``e2e_e1_pilot_small``                 20 ms       574 s      183 s       pass
@@ -225,7 +231,9 @@ The large build simulates at about 27 us of signal per second of CPU and the sma
 100 us. After a later merge of the RTL, the two builds took 792 s and 673 s at a lower load, and
 the small-build tests above except ``e2e_e1_pilot_small`` were run on it with the results
 shown, and ``e2e_admission_large`` and ``e2e_core_reset_large`` were run only on it. After the
-last merge, ``rated_small``, ``e2e_core_reset_small`` and ``e2e_soft_reset_small`` passed again. The tests that were not run are listed in the README's known
+last merge, ``rated_small``, ``e2e_core_reset_small`` and ``e2e_soft_reset_small`` passed again.
+The rows of ``e2e_soft_reset_large`` and ``e2e_commit_race_large`` were measured later, on a build
+that took 979 s, after the change of the tracking processor's busy bits. The tests that were not run are listed in the README's known
 issues.
 
 Rated Mixes

@@ -2064,40 +2064,69 @@ module tb_e2e
   int unsigned commits_ok;
   int unsigned commits_late;
 
-  // The commit is sent at a random offset from the tick at which the ring
-  // releases the job that starts the target epoch
-  task automatic race_one(int unsigned slot, int offset);
+  localparam longint unsigned RACE_WAIT_TICKS = 3 * TICKS_PER_MS;
+
+  // Stream and target epoch of every race, whose record must be checked
+  int          raced_stream[$];
+  int          raced_epoch[$];
+
+  function automatic bit races_checked();
+    foreach (raced_stream[k]) begin
+      int s;
+      s = raced_stream[k];
+      if (streams[s].checked == 0) return 0;
+      if (sn_e2e_record_epoch(s, streams[s].checked - 1) < raced_epoch[k]) return 0;
+    end
+    return 1;
+  endfunction
+
+  // One loop serves the races of every channel, so no forked process waits
+  // on the model. A channel is armed when the model's next job starts an
+  // epoch whose release tick lies far enough ahead. Its command is staged at
+  // once, and the commit is sent at a random offset from that release tick.
+  // A commit answered before the release tick was performed before the job
+  // could be issued, so it must be accepted.
+  bit              race_armed  [SLOTS];
+  int              race_offset [SLOTS];
+  int              race_epoch  [SLOTS];
+  longint unsigned race_release[SLOTS];
+  logic [31:0]     race_carr   [SLOTS];
+
+  // The margin is formed apart from the 64-bit tick sum, where a negative
+  // offset would be widened without its sign
+  task automatic race_arm(int unsigned slot);
     int          s;
     int          epoch;
     longint      next_start;
-    longint unsigned release_tick;
-    longint unsigned target;
-    logic [31:0] phase;
-    int unsigned result;
-    int unsigned part;
-    part = plan[slot].part;
-    s    = slot_stream[slot];
-
-    // Wait for the model to reach an epoch start far enough ahead
-    forever begin
-      void'(sn_e2e_predict(s));
-      epoch      = sn_e2e_next_epoch(s);
-      next_start = sn_e2e_next_start(s);
-      if (epoch >= 0) begin
-        release_tick = tick_of(plan[slot].band, ((next_start + 2048 + 127) / 128) * 128 - 1);
-        if (release_tick > tick + 600 + (offset < 0 ? -offset : 0)) break;
-      end
-      repeat (64) @(posedge clk);
-    end
+    int unsigned margin;
+    s = slot_stream[slot];
+    void'(sn_e2e_predict(s));
+    epoch      = sn_e2e_next_epoch(s);
+    next_start = sn_e2e_next_start(s);
+    if (epoch < 0) return;
+    margin             = 600 + ((race_offset[slot] < 0) ? -race_offset[slot] : 0);
+    race_release[slot] = tick_of(plan[slot].band, ((next_start + 2048 + 127) / 128) * 128 - 1);
+    if (race_release[slot] <= tick + margin) return;
     sn_e2e_hold(s, epoch);
-    phase = rng.next32();
-    page_write(part, chan_reg(plan[slot].chan, CHAN_CMD_FLAGS), 32'h4);
-    page_write(part, chan_reg(plan[slot].chan, CHAN_CMD_CARR), phase);
-    target = release_tick + offset;
-    while (tick < target) @(posedge clk);
-    chan_write(part, plan[slot].chan, CHAN_CMD_COMMIT, epoch, result);
+    race_epoch[slot] = epoch;
+    race_carr[slot]  = rng.next32();
+    race_armed[slot] = 1'b1;
+    page_write(plan[slot].part, chan_reg(plan[slot].chan, CHAN_CMD_FLAGS), 32'h4);
+    page_write(plan[slot].part, chan_reg(plan[slot].chan, CHAN_CMD_CARR), race_carr[slot]);
+  endtask
+
+  task automatic race_commit(int unsigned slot);
+    int          s;
+    int unsigned result;
+    s = slot_stream[slot];
+    chan_write(plan[slot].part, plan[slot].chan, CHAN_CMD_COMMIT, race_epoch[slot], result);
+    if (tick < race_release[slot]) begin
+      check(result == RESULT_OK, $sformatf("commit of channel %0d for epoch %0d answered %0d at tick %0d, before the job's release at %0d",
+                                           plan[slot].chan, race_epoch[slot], result, tick,
+                                           race_release[slot]));
+    end
     if (result == RESULT_OK) begin
-      sn_e2e_command(s, epoch, 32'h4, 0, 0, phase, 0);
+      sn_e2e_command(s, race_epoch[slot], 32'h4, 0, 0, race_carr[slot], 0);
       commits_ok++;
     end else begin
       check(result == RESULT_LATE, $sformatf("commit of channel %0d answered %0d",
@@ -2105,36 +2134,63 @@ module tb_e2e
       if (result == RESULT_LATE) commits_late++;
     end
     sn_e2e_release(s);
+    raced_stream.push_back(s);
+    raced_epoch.push_back(race_epoch[slot]);
+    race_armed[slot] = 1'b0;
     if (verbose) begin
-      $display("commit: channel %0d epoch %0d offset %0d result %0d", plan[slot].chan, epoch,
-               offset, result);
+      $display("[tick %0d] commit: channel %0d epoch %0d offset %0d release %0d result %0d", tick,
+               plan[slot].chan, race_epoch[slot], race_offset[slot], race_release[slot], result);
     end
   endtask
 
   task automatic scenario_commit_race(int unsigned races);
-    logic [31:0] data;
+    logic [31:0]     data;
+    int unsigned     left[2];
+    int unsigned     armed_count;
+    longint unsigned give_up;
     scenario_rated_start();
-    traffic_on = 1'b1;
-    fork
-      begin
-        fork
-          for (int k = 0; k < races; k++) begin
-            int unsigned slot;
-            do slot = rng.below(slot_count); while (plan[slot].part != 0);
-            race_one(slot, int'(rng.below(401)) - 250);
-          end
-          for (int k = 0; k < races && parts_used[1]; k++) begin
-            int unsigned slot;
-            do slot = rng.below(slot_count); while (plan[slot].part != 1);
-            race_one(slot, int'(rng.below(401)) - 250);
-          end
-        join
-        traffic_on = 1'b0;
+
+    // Every channel races at each of its epochs until its partition has
+    // had its share
+    left[0] = races;
+    left[1] = parts_used[1] ? races : 0;
+    for (int slot = 0; slot < slot_count; slot++) begin
+      race_armed[slot]  = 1'b0;
+      race_offset[slot] = int'(rng.below(401)) - 250;
+    end
+    give_up = tick + races * RACE_WAIT_TICKS;
+    forever begin
+      armed_count = 0;
+      for (int slot = 0; slot < slot_count; slot++) begin
+        if (!plan[slot].used) continue;
+        if (!race_armed[slot] && left[plan[slot].part] != 0) begin
+          race_arm(slot);
+          if (race_armed[slot]) left[plan[slot].part]--;
+        end
+        if (race_armed[slot] &&
+            longint'(tick) >= longint'(race_release[slot]) + longint'(race_offset[slot])) begin
+          race_commit(slot);
+          race_offset[slot] = int'(rng.below(401)) - 250;
+        end
+        if (race_armed[slot]) armed_count++;
       end
-      while (traffic_on) run_until(tick + 16384);
-    join
-    run_until(tick + DUMP_LATENCY);
+      if (left[0] == 0 && left[1] == 0 && armed_count == 0) break;
+      if (tick >= give_up) begin
+        check(1'b0, $sformatf("races not finished within %0d ticks: %0d and %0d left, %0d armed",
+                              races * RACE_WAIT_TICKS, left[0], left[1], armed_count));
+        break;
+      end
+      @(posedge clk);
+    end
+
+    // The records of the raced epochs show whether each command was applied
+    give_up = tick + RACE_WAIT_TICKS;
+    while (!races_checked() && tick < give_up) run_until(tick + 1024);
+    check(races_checked(), "the records of the raced epochs were not all checked");
     $display("commits: %0d applied, %0d late", commits_ok, commits_late);
+    check(commits_ok + commits_late == races * (parts_used[1] ? 2 : 1),
+          $sformatf("%0d commits answered of %0d", commits_ok + commits_late,
+                    races * (parts_used[1] ? 2 : 1)));
     check(commits_ok != 0 && commits_late != 0, "the commit offsets did not straddle the prefetch");
     page_read(0, chan_reg(plan[0].chan, CHAN_LATE_COUNT), data);
     if (parts_used[1]) begin
