@@ -87,7 +87,7 @@ im        full    41,227      0.472       0          0      0.895      0.895  do
 ring      full     4,502      4.498       9          0      0.528      0.528  done
 meas      full    21,666      0.376       0          0      0.847      4.144  done
 reg       full    65,470      0.898       0          0      0.583      0.833  done
-dma       full   135,307      2.793      12          0      0.171      1.015  done
+dma       full   135,453      2.837      12          0      0.688      1.463  done
 trk       full   148,714      2.858      11          0      0.185      0.304  done
 trk_core  full   111,277      1.379       0          0      0.462      0.462  done
 sched     full    15,995      0.556       5          0      0.458      0.458  done
@@ -173,9 +173,9 @@ small build two.
 The dma row was measured on the engine whose queues write each record into their SRAM straight
 from the held record port, so no queue has a staging register, and whose rings sample their
 settings, the memory windows and the ring write indices into flops before any check. The engine
-meets the slow corner after sizing. Its worst path runs from a dump queue's write flag to
-``record_ready_o`` (0.171 ns, 16 cells), and its worst register path from a queue's head pointer
-through the tag and generation lookups of the channel occupancy (1.015 ns, 31 cells).
+meets the slow corner after sizing. Its last run, with the occupancy showing a record from the
+clock after it is taken, gave a worst path from ``soft_reset_i`` to ``peak_ready_o`` (0.688 ns, 11
+cells) and a worst register path of 1.463 ns (26 cells).
 
 The SRAM macros account for 4.420 mm² of ring (nine 2048x64), 1.120 mm² of dma (twelve),
 0.958 mm² of trk (eleven), 2.950 mm² of cs (six 2048x64), 1.574 mm² of ctx (fourteen),
