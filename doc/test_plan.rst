@@ -41,12 +41,13 @@ Prefix             Scope
                    cases (secondary sync, BOC hold-off, loss of lock, reopened loop, switch
                    entries of the secondary code), settings copy from restore beats, one
                    partition's held record output beside the other partition on one lane, with
-                   and without the scheduler's hold
+                   and without the scheduler's hold, channel busy bits against the dumps held
 ``acq_``           FFT bit-exact at every size, E1 CBOC acquisition, weighted sharing,
                    detection and false-alarm rates, code regions and code read errors
 ``dma_``           Dump, peak and snapshot rings, dumps first, token buckets per class and
                    partition, window-checked reads, snapshot capture with overrun, channel
-                   release by generation under a halted ring, soft reset fencing writes and reads
+                   release by generation under a halted ring, soft reset fencing writes and
+                   reads, channel busy from the clock after its record is taken
 ``reg_``           Register map, ownership, code window, C header against the RTL package
 ``top_``           Sample path, registers, resets and isolation through ``sn_top``
 ``e2e_``           Channels from band port to memory, records bit-exact within 2.0 ms, pulse
@@ -146,10 +147,15 @@ The scenarios are listed in the following table.
        ``STATUS`` after the start and the first three records on time, which shows that no epoch
        was held.
    * - ``e2e_commit_race_large``
-     - Eight commits per partition, each sent at a random offset from -250 to +150 clocks around
-       the tick at which the ring releases the job that starts the target epoch. Each commit sets a
-       new carrier phase. OK means the next records must carry it from that epoch, LATE means
-       they must not, and ``LATE_COUNT`` must equal the LATE answers. Both answers must occur.
+     - Eight commits per partition. Every channel races at each of its epoch starts until its
+       partition has had eight, so the four channels of a partition race at once, on the epochs
+       of the rated start. Each commit sets a new carrier phase and is sent at a random offset
+       from -250 to +150 clocks around the tick at which the ring releases the job that starts
+       the target epoch. OK means the next records must carry it from that epoch, LATE means
+       they must not, and a commit answered before that tick must be OK. ``LATE_COUNT`` must
+       equal the LATE answers, both answers must occur, and the record of every raced epoch must
+       be checked. A run whose races take more than 3 ms per commit of a partition, or whose raced
+       records are not all checked 3 ms later, fails.
    * - ``e2e_reassign_large``
      - A channel of partition A is reassigned to B on the lock page as soon as ``STATUS`` shows its
        job in flight. No record of the old allocation may be issued after the change, the channel
@@ -293,7 +299,8 @@ Large build (12 + 124 + 1,243 s)       --          1,390 s    --          built
 Small build (7 + 202 + 706 s)          --          922 s      --          built
 ``e2e_e5a_large``                      5 ms        461 s      169 s       pass
 ``e2e_two_partitions_large``           5 ms        481 s      179 s       pass
-``e2e_soft_reset_large``               4 ms        273 s      147 s       pass
+``e2e_soft_reset_large``               4 ms        264 s      159 s       pass
+``e2e_commit_race_large``              2 ms        193 s      92 s        pass
 ``e2e_isolation_large``                6 ms        428 s      215 s       pass
 ``e2e_l5_small``                       5 ms        81 s       41 s        pass
 ``e2e_e1_pilot_small``                 20 ms       574 s      183 s       pass
@@ -312,7 +319,9 @@ The large build simulates at about 27 us of signal per second of CPU and the sma
 100 us. After a later merge of the RTL, the two builds took 792 s and 673 s at a lower load, and
 the small-build tests above except ``e2e_e1_pilot_small`` were run on it with the results
 shown, and ``e2e_admission_large`` and ``e2e_core_reset_large`` were run only on it. After the
-last merge, ``rated_small``, ``e2e_core_reset_small`` and ``e2e_soft_reset_small`` passed again. The tests that were not run are listed in the README's known
+last merge, ``rated_small``, ``e2e_core_reset_small`` and ``e2e_soft_reset_small`` passed again.
+The rows of ``e2e_soft_reset_large`` and ``e2e_commit_race_large`` were measured later, on a build
+that took 979 s, after the change of the tracking processor's busy bits. The tests that were not run are listed in the README's known
 issues.
 
 Rated Mixes
@@ -663,7 +672,7 @@ Mode switches, first seeds          0.00045 chip, 1.35 deg    0.002 chip, 2 deg 
 E1 switch, 100 epochs of 20 ms      0.00009 chip, 0.18 deg    0.002 chip, 2 deg     ``make loops-long``
 L5 Q switch, 100 epochs of 20 ms    0.00086 chip, 0.35 deg    0.002 chip, 2 deg     ``make loops-long``
 E1 switch, 25 epochs of 20 ms       0.00017 chip, 0.32 deg    0.002 chip, 2 deg     ``make test-loops_sec_switch_e1``
-L5 Q switch, 20 epochs of 20 ms     0.00136 chip, 0.59 deg   0.002 chip, 2 deg     ``make test-loops_sec_switch_l5q``
+L5 Q switch, 20 epochs of 20 ms     0.00136 chip, 0.59 deg    0.002 chip, 2 deg     ``make test-loops_sec_switch_l5q``
 Lost switch entry, 20 of 20 ms      0.00115 chip, 1.07 deg    0.002 chip, 2 deg     ``make test-loops_sec_switch_lost_e1``
 E5 AltBOC in sn_top, 50 epochs      50 records bit-exact      bit-exact, 2.0 ms     ``make loops-long``
 E5 AltBOC in sn_top, 20 epochs      20 records bit-exact      bit-exact, 2.0 ms     ``make loops-long``
