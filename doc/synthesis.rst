@@ -88,7 +88,7 @@ ring      full     4,502      4.498       9          0      0.528      0.528  do
 meas      full    21,666      0.376       0          0      0.847      4.144  done
 reg       full    65,470      0.898       0          0      0.583      0.833  done
 dma       full   135,453      2.837      12          0      0.688      1.463  done
-trk       full   148,714      2.858      11          0      0.185      0.304  done
+trk       full   147,652      2.956      11         19     -1.044     -1.044  done
 trk_core  full   111,277      1.379       0          0      0.462      0.462  done
 sched     full    15,995      0.556       5          0      0.458      0.458  done
 lane      full   277,605      3.303       0      2,851    -10.596    -10.596  skipped
@@ -98,9 +98,15 @@ acq       full   269,657     11.022      21          0      0.009      0.009  do
 ========  =====  =======  =========  ======  =========  =========  =========  =======
 
 The trk row was measured by ``make synth-trk`` on the whole tracking processor (mailbox, settings
-copies, datapath and loops), with sizing done, and it meets the clock. Its worst path runs from
-the mailbox's write select register to ``dump_ready_o`` (0.185 ns, 2 cells), and its worst
-register path is a partial product of the multiplier (0.304 ns, 62 cells). The datapath registers
+copies, datapath and loops) with the secondary-code switch, with sizing done. It misses the clock
+by 1.044 ns at 19 endpoints. The worst path is a partial product of the multiplier, a 16 by 5 bit
+product of the registered operand and one nibble (``u_core.u_mul.high_q``), which ABC mapped as a
+ripple array 69 cells deep with a buffer behind nearly every gate. The others lie in the loop's
+secondary fields (-0.554 ns), the noise power difference (-0.226 ns) and the accumulator
+(-0.094 ns). The same datapath before the switch was merged met the clock in its own run, with
+148,714 cells, 0.185 ns on the path from the mailbox's write select register to ``dump_ready_o``
+and 0.304 ns on the same partial product (62 cells), so the two runs differ mostly in how ABC
+mapped the unchanged multiplier. The datapath registers
 its operands in the clock before a microword issues. Their select is driven by a register that
 holds the decoded microword after the current one (``u_core.ahead_q``), so no counter or ROM logic
 lies in front of it, and a subtraction inverts its second operand there and adds the one as the
@@ -440,6 +446,16 @@ failing register group. Depth counts the combinational cells on the path, buffer
      - Slack (ns)
      - Depth
      - Cause
+   * - trk
+     - multiplier operand (``u_mul.a_high``) to a partial product (``u_mul.high_q``)
+     - -1.044
+     - 69
+     - 16 by 5 bit product mapped as a ripple array, a buffer behind nearly every gate
+   * - trk
+     - loop secondary fields to themselves (``u_loop.misc_q``)
+     - -0.554
+     - 75
+     - secondary sync and switch decisions of step 6 in one clock
    * - lane
      - fill-state flag (``load``) to the mask-stage noise register
      - -10.596
