@@ -161,7 +161,7 @@ A second review of the plan produced the following cases.
      - High
      - Soft reset bumps the generation of every channel of the partition, discards its stale
        dumps and queued records without needing DMA space, and ends only when none remain.
-     - ``ctx_soft_reset``, ``dma_rings`` (queued records dropped during the fence), ``trk_stale_queue``, ``e2e_soft_reset_large`` and ``e2e_soft_reset_small`` (each partition's soft reset in traffic with a burst half sent under backpressure, while the other partition's records stay bit-exact and on time). ``e2e_reset_waiting_large`` lands the soft reset while 34 of the partition's aligned dumps wait in the mailboxes and is a known issue, because two STARTs after the reset answer BUSY with nothing in flight.
+     - ``ctx_soft_reset``, ``dma_rings`` (queued records dropped during the fence), ``trk_stale_queue``, ``e2e_soft_reset_large`` and ``e2e_soft_reset_small`` (each partition's soft reset in traffic with a burst half sent under backpressure, while the other partition's records stay bit-exact and on time). ``e2e_reset_waiting_large`` lands the soft reset while 34 of the partition's aligned dumps wait in the mailboxes, and every START after it answers OK.
    * - 18
      - The measurement sample falls inside a slew, which no job processes, so the channel's next
        dump carries no capture or an old one.

@@ -254,18 +254,18 @@ the CPU time is the steadier figure. Latencies are the worst of partitions A and
        bit-exact, worst latency 0.325 ms (A) and 0.233 ms (B)
      - 738 s wall
    * - ``e2e_reset_waiting_large``
-     - known issue
+     - pass
      - Soft reset of B with 34 of its 64 channels showing a dump held, 61 clocks against a
-       fence bound of 3,217. The STARTs of channels 38 and 43 answer BUSY although ``STATUS``
-       reads nothing in flight before and after them, as in ``e2e_soft_reset_large``. Every other
-       check passes: ``DMA_STALE`` of B is 0 after the reset and at the end, A's counters and
-       ``stale_drop`` stay clear, and 421 records are bit-exact, worst latency 0.240 ms (A) and
-       0.243 ms (B)
-     - 687 s wall
+       fence bound of 3,217. Every START after the reset answers OK. ``DMA_STALE`` of B is 0
+       after the reset and at the end, A's counters and ``stale_drop`` stay clear, and 423
+       records are bit-exact, worst latency 0.240 ms (A) and 0.243 ms (B)
+     - 542 s build, 299 s simulation
 
 After a later merge that changed the tracking processor, ``e2e_free_in_flight_large`` and
 ``e2e_ring_full_large`` passed again with the same figures, in 355 s and 313 s of simulation at a
-lower load. The two long rated runs and ``e2e_reset_waiting_large`` were not run again after it.
+lower load. ``e2e_reset_waiting_large`` first answered BUSY to two STARTs after the reset, the
+fault of ``e2e_soft_reset_large``, and passed once the tracking processor stopped showing every
+channel busy during a dump fetch. The two long rated runs were not run again after these merges.
 
 Build and Run Times
 -------------------
