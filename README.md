@@ -106,6 +106,7 @@ Each figure below names the make target that measured it.
 | Measurement captures on common epochs, rated mix | every capture of 84 to 117 channels per epoch against the model, including 23 after reallocation, 4 after a slew and 86 on a job boundary, with PPS and two time marks | same tick on every channel | `make test-rated_large` |
 | Partition soft reset in traffic with a burst half sent | 71 and 111 clocks (large), 53 and 77 clocks (small), other partition bit-exact and on time | bound of `doc/interface/dma.rst` | `make test-e2e_soft_reset_large`, `make test-e2e_soft_reset_small` |
 | Commits around the epoch-start prefetch, 8 per partition | 15 applied, 1 answered late, every raced record bit-exact | specified answers | `make test-e2e_commit_race_large` |
+| Partition soft reset while 34 of B's aligned dumps wait in the tracking mailboxes | 61 clocks, every START after it answered OK, 423 records bit-exact | bound of `doc/interface/dma.rst` | `make rated` (`e2e_reset_waiting_large`) |
 | A/B isolation: B churns, slews, floods acquisition and has its ring halted | A's 24 records bit-exact and on time, B's freed channel released 18 clocks after FREE | bit-exact, 2.0 ms | `make test-e2e_isolation_large` |
 | Admission at the reachable boundary | 816 units accepted, 832 refused | 819 accepted, 820 refused | `make test-e2e_admission_large`, `make test-sched_admission` |
 | Release of a freed channel under a halted ring, unit | 1 clock | at most 2 | `make test-dma_release` |
@@ -121,15 +122,14 @@ These features are not built yet, or these checks are unmet. Each line gives its
 
 | Item | Reason |
 |---|---|
-| Slow-corner timing and cell budgets | `sn_lane` is 277,605 cells against 200,000 and -10.596 ns with sizing skipped, most of it the unbuffered fanout of the fetch unit's fill-state flag. The best run of this session's three attempts was 274,834 cells and -3.971 ns after sizing, on an earlier version of the same fetch and phase stage (`make synth-lane`). `sn_cs` is 284,637 cells against 240,000 and misses by 0.197 ns on the path from the lane's start bit into a generator's wrap-distance flag, with register paths at +0.018 ns (`make synth-cs`). A rework of its window events passed every code unit and cluster test but was not merged, because its full-size run did not finish and smaller runs showed it about 4% larger. `sn_ctx` was restructured with registered one-hot channel decodes and AND-OR reads in place of indexed multiplexers, and has not been synthesized since. Its last full-size run, before that change, gave 199,759 cells and -34.308 ns with sizing skipped (`make synth-ctx`). About half the cells of the lane and code unit are buffers that ABC's speed script places under the library's largest wire-load model. `sn_acq` meets by 0.009 ns before placement. See `doc/synthesis.rst` |
+| Slow-corner timing and cell budgets | `sn_lane` is 277,605 cells against 200,000 and -10.596 ns with sizing skipped, most of it the unbuffered fanout of the fetch unit's fill-state flag. The best run of this session's three attempts was 274,834 cells and -3.971 ns after sizing, on an earlier version of the same fetch and phase stage (`make synth-lane`). `sn_cs` is 284,637 cells against 240,000 and misses by 0.197 ns on the path from the lane's start bit into a generator's wrap-distance flag, with register paths at +0.018 ns (`make synth-cs`). A rework of its window events passed every code unit and cluster test but was not merged, because its full-size run did not finish and smaller runs showed it about 4% larger. `sn_ctx` was restructured with registered one-hot channel decodes and AND-OR reads in place of indexed multiplexers, and has not been synthesized since. Its last full-size run, before that change, gave 199,759 cells and -34.308 ns with sizing skipped (`make synth-ctx`). `sn_trk` with the secondary-code switch is 147,652 cells and misses by 1.044 ns at 19 endpoints, worst on a partial product of its multiplier that ABC mapped as a ripple array, although the same multiplier met by 0.304 ns in the run before the switch was merged (`make synth-trk`). About half the cells of the lane and code unit are buffers that ABC's speed script places under the library's largest wire-load model. `sn_acq` meets by 0.009 ns before placement. See `doc/synthesis.rst` |
 | Synthesis of the whole large-build `sn_top`, and `make pnr` | SYNTH_TOP_LINE |
-| Secondary-code switch | A channel is synchronized by the tracking processor only when it starts with `sec_wait` set, because the processor stops comparing once a dump reports its codes on. A loop state that is initialized again after the switch, for example after a switch entry lost to an open-loop epoch, has no sync and no polarity, so its PLL stays two-quadrant until the channel is restarted (`loops_sec_switch_lost_e1` shows it within the accuracy bound). The store does not check the host rules of the switch (equal primary lengths, no CM/CL interleave, secondary lengths that divide `sec_length`, one period per dump until the switch). The last dump before a dump-interval command may be processed with the new gains, depending on the tracking queue. Gains for 20 ms dumps need a PLL noise bandwidth of about 5 Hz, because an update applies two epochs after its dump and 10 Hz rings. The switch is not run through `sn_top`. The merged tracking processor with the switch was SYNTH_TRK_LINE |
+| Secondary-code switch | A channel is synchronized by the tracking processor only when it starts with `sec_wait` set, because the processor stops comparing once a dump reports its codes on. A loop state that is initialized again after the switch, for example after a switch entry lost to an open-loop epoch, has no sync and no polarity, so its PLL stays two-quadrant until the channel is restarted (`loops_sec_switch_lost_e1` shows it within the accuracy bound). The store does not check the host rules of the switch (equal primary lengths, no CM/CL interleave, secondary lengths that divide `sec_length`, one period per dump until the switch). The last dump before a dump-interval command may be processed with the new gains, depending on the tracking queue. Gains for 20 ms dumps need a PLL noise bandwidth of about 5 Hz, because an update applies two epochs after its dump and 10 Hz rings. The switch is not run through `sn_top`. With the switch merged, `sn_trk` misses the slow corner (first row) |
 | FLL pull-in before secondary-code sync | The FLL uses the four-quadrant error (range 1/(2T)) only when the prompt is unambiguous. Until a pilot with a secondary code is synchronized, its error is folded into a quarter cycle per dump, so such a channel pulls in from at most 1/(4T), 62.5 Hz on the 4 ms E1 pilot, and sync itself needs frequency lock first. A sync that ignores frequency error is not built. `loops_fll_e5` pulls in from 250 Hz on E5 at 1 ms |
 | C/N0 estimate | The requantizer loss is removed by the `snr_scale` setting, which the host must set for its threshold. One noise value per dump spreads a 100-dump estimate by about 0.4 dB (one sigma), so the 1 dB bound does not hold for every seed |
 | BOC check tap offset | The check jumps the right way only with the very-early and very-late taps at half a chip (found by reasoning and checked numerically). The specification does not state the offset |
 | Closed loop through `sn_top` | The 50-epoch E1 pilot run is through the small build's top. The 50-epoch E5 AltBOC run took 104 minutes and was made before the secondary-code switch was merged, and its 20-epoch run with the switch 61 minutes, both on a loaded machine. An open-to-closed switch under traffic through `sn_top` is not built (the loop bench runs it) |
 | Measurement capture after a long slew | By reasoning, an epoch that is published after a slew job has retired is never captured, so a slew longer than one measurement interval misses an epoch. The specification must define this case |
-| Soft reset with dumps waiting in the mailboxes | RESET_WAITING_LINE |
 | Tracking wait at the processor's own ports | `trk_held_partition` is known. A lane that delivers a channel's dump k + 2 while dump k waits behind its partition's held record output stalls, and the other partition's dumps on that lane wait past 0.52 ms. In `sn_top` the scheduler's hold on the update entry of epoch k prevents this (`trk_held_with_hold`), which is argued from the specification and not run at the top level with a full dump queue |
 | Loop bank write after busy falls | The last loop bank write of a dump can still wait in the tracking processor's registered loop port after its busy bit has fallen. After a STOP the generation is kept, so by reasoning that write could land after a new START. Not tested |
 | Commit in the cycle of an epoch-start take | By reasoning, a commit for the next epoch made in the same cycle as the epoch-start take of the current one stays pending and is never applied, because it takes its target from the started epoch before the take. `ctx_commit_race` and `e2e_commit_race_large` race commits against the first epoch and the rated start only |
