@@ -519,6 +519,46 @@ of a 32-bit compare, reads the loop bank from eight 256-word macros (5.2 ns acce
 registered one-hot select, and selects per-channel state by registered one-hot decodes (section
 `Results`_). None of these paths has been timed again at full size.
 
+Whole Top
+=========
+
+``make synth-top`` synthesizes the whole large-build ``sn_top`` with ``syn/synth_top.sh``. One
+Yosys run elaborates the top with one module per instance, keeps every instance placed directly
+in the top (generate blocks included) and flattens everything below it, as the per-unit runs do,
+and writes each unit and the top's own logic to its own file. The units are then mapped onto the
+cells with the same ABC script, several at a time (``SYNTH_JOBS``, 4 by default), largest first,
+and the netlists are joined, checked and counted. OpenSTA times the whole netlist with
+``syn/sn_top.sdc`` after the same pre-placement repair as a unit.
+
+The run was made on the RTL as it stood before the latest changes to the lane, store, tracking
+processor and secondary codes, with three mapping jobs on a shared machine. Elaboration and the split took about 90 minutes, the mapping
+about 95 (the four lanes about 32 minutes each) and the timing about 30. The mapping and timing
+steps were resumed on the same split after two script errors were fixed (a job placeholder that a
+variable name contained, and a path report that expected one path group). The result is given in
+the following table.
+
+==============================================  ==============================================
+Quantity                                        Value
+==============================================  ==============================================
+Cells, SRAM macros included                     2,562,163
+Area                                            60.626 mm²
+SRAM macros                                     134, 29.177 mm²
+Failing endpoints after repair                  140,569
+Worst slack                                     -71.619 ns
+Worst path                                      ``u_rst_sync`` reset flop to ``u_acq`` peak list
+Worst path from any other register              -20.017 ns, 49 cells, a lane's fetch band
+                                                register (``g_lane[3].u_lane/u_fetch.out_band_q``)
+                                                to its fetch buffer head
+Sizing                                          skipped
+==============================================  ==============================================
+
+The worst paths all start at the synchronized reset, a single flop that drives the reset pin of
+every flop of the block and the data logic of a few. Pre-placement repair leaves that net far
+too slow (68 ns at the flop output), because a reset of that fanout is only built as a buffer tree
+in the layout, so these paths say nothing about the logic. The worst path that starts anywhere
+else is given in the row below it, and the units' own failing paths are those of section
+`Results`_.
+
 Not Run
 =======
 
@@ -528,10 +568,8 @@ The following checks were not run.
   optimistic by the wire delay that placement adds.
 * Hold analysis and the fast corner. The clocks are ideal before clock-tree synthesis, so hold
   cannot be judged yet.
-* Synthesis of the whole ``sn_top``, and of the small build.
-  ``make synth-top`` keeps the hierarchy, so every instance is mapped on its own. Its one run on
-  the large build was stopped after two hours, while ABC was still mapping the code engines, on a
-  machine shared with other jobs.
+* Synthesis of the whole small-build ``sn_top``, and of the large build's top on the current
+  RTL (section `Whole Top`_ gives the run on the RTL at the start of this round of changes).
 * Gate-level simulation of the netlists.
 * Minimum input and output delays, which only matter for hold.
 * Timing of the store with its channel decodes in flops (section `Results`_).

@@ -58,19 +58,41 @@ proc path_row {path_end} {
 }
 
 # Worst path and worst register to register path
-set worst [find_timing_paths -path_delay max -group_path_count 1]
-if {[llength $worst] != 1} {
+# A netlist can hold more than one path group, so the worst of each is sorted
+set worst [find_timing_paths -path_delay max -group_path_count 1 -sort_by_slack]
+if {[llength $worst] == 0} {
   puts "sta $unit: no constrained path found"
   exit 1
 }
-set worst_row [path_row $worst]
-set internal [find_timing_paths -path_delay max -group_path_count 1 \
+set worst_row [path_row [lindex $worst 0]]
+set internal [find_timing_paths -path_delay max -group_path_count 1 -sort_by_slack \
   -from [all_registers -clock_pins] -to [all_registers -data_pins]]
-if {[llength $internal] != 1} {
+if {[llength $internal] == 0} {
   puts "sta $unit: no register to register path found"
   exit 1
 }
-set internal_row [path_row $internal]
+set internal_row [path_row [lindex $internal 0]]
+
+# The whole top also reports its worst path launched by any register other
+# than the reset synchronizer, whose fanout is left to the reset tree of the
+# layout
+if {$top eq "sn_top"} {
+  set launch {}
+  foreach pin [all_registers -clock_pins] {
+    if {![string match u_rst_sync/* [get_full_name $pin]]} {
+      lappend launch $pin
+    }
+  }
+  set other [find_timing_paths -path_delay max -group_path_count 1 -sort_by_slack -from $launch]
+  if {[llength $other] == 0} {
+    puts "sta $unit: no path outside the reset synchronizer found"
+    exit 1
+  }
+  set file [open $out/other.txt w]
+  puts $file [join [path_row [lindex $other 0]] "\t"]
+  close $file
+  report_checks -path_delay max -digits 3 -from $launch > $out/other_path.txt
+}
 
 # Cell count and area from Yosys
 set file [open $out/stat.txt r]

@@ -113,8 +113,9 @@ Each figure below names the make target that measured it.
 | Snapshot captured through `sn_top`, acquired, peak record against the job model and the truth | delay 1,361 (truth 1,360.996), bin 1 (truth 1.2) | half a sample, one bin | `make test-top_acq_large`, `make test-top_acq_small` |
 | Dump order through the tracking mailbox, two lanes and four channels | proved to depth 30 | proof | `make formal` |
 | Partition isolation at the register pages, two lanes and four channels | proved to depth 24 for each partition, a write of the other partition covered | proof | `make formal` |
-| Mutants, 49 rows | 43 killed, 3 proved equivalent, 2 waived, 1 known survivor | every row killed or proved equivalent | `make mutants` |
+| Mutants, 61 rows | 55 killed, 3 proved equivalent, 2 waived, 1 known survivor | every row killed or proved equivalent | `make mutants` |
 | Cells and worst slack at the slow corner, per unit | see `doc/synthesis.rst` | 0 at 10.183 ns | `make synth` |
+| Whole large-build `sn_top`, RTL before the latest changes | 2,562,163 cells, 60.626 mm², 134 SRAM macros, worst slack -71.619 ns on the reset net; -20.017 ns from any other register, in a lane's fetch stage | 0 at 10.183 ns | `make synth-top` |
 
 ## Known issues
 
@@ -123,7 +124,7 @@ These features are not built yet, or these checks are unmet. Each line gives its
 | Item | Reason |
 |---|---|
 | Slow-corner timing and cell budgets | `sn_lane` is 277,605 cells against 200,000 and -10.596 ns with sizing skipped, most of it the unbuffered fanout of the fetch unit's fill-state flag. The best run of this session's three attempts was 274,834 cells and -3.971 ns after sizing, on an earlier version of the same fetch and phase stage (`make synth-lane`). `sn_cs` is 284,637 cells against 240,000 and misses by 0.197 ns on the path from the lane's start bit into a generator's wrap-distance flag, with register paths at +0.018 ns (`make synth-cs`). A rework of its window events passed every code unit and cluster test but was not merged, because its full-size run did not finish and smaller runs showed it about 4% larger. `sn_ctx` was restructured with registered one-hot channel decodes and AND-OR reads in place of indexed multiplexers, and has not been synthesized since. Its last full-size run, before that change, gave 199,759 cells and -34.308 ns with sizing skipped (`make synth-ctx`). `sn_trk` with the secondary-code switch is 147,652 cells and misses by 1.044 ns at 19 endpoints, worst on a partial product of its multiplier that ABC mapped as a ripple array, although the same multiplier met by 0.304 ns in the run before the switch was merged (`make synth-trk`). About half the cells of the lane and code unit are buffers that ABC's speed script places under the library's largest wire-load model. `sn_acq` meets by 0.009 ns before placement. See `doc/synthesis.rst` |
-| Synthesis of the whole large-build `sn_top`, and `make pnr` | SYNTH_TOP_LINE |
+| Synthesis of the whole large-build `sn_top`, and `make pnr` | `make synth-top` ran once, on the RTL before the latest lane, store, tracking and secondary-code changes, and gave 2,562,163 cells, 60.626 mm² and 134 SRAM macros. Its worst slack, -71.619 ns, lies on the single synchronized-reset flop that drives every reset pin, a net that only the layout's reset tree can close, and 140,569 endpoints fail. The worst path from any other register, -20.017 ns, runs from a lane's fetch band register into its fetch buffer head, the fanout that the latest lane change registers one-hot. It has not been rerun on the current RTL. `make pnr` was not run |
 | Secondary-code switch | A channel is synchronized by the tracking processor only when it starts with `sec_wait` set, because the processor stops comparing once a dump reports its codes on. A loop state that is initialized again after the switch, for example after a switch entry lost to an open-loop epoch, has no sync and no polarity, so its PLL stays two-quadrant until the channel is restarted (`loops_sec_switch_lost_e1` shows it within the accuracy bound). The store does not check the host rules of the switch (equal primary lengths, no CM/CL interleave, secondary lengths that divide `sec_length`, one period per dump until the switch). The last dump before a dump-interval command may be processed with the new gains, depending on the tracking queue. Gains for 20 ms dumps need a PLL noise bandwidth of about 5 Hz, because an update applies two epochs after its dump and 10 Hz rings. The switch is not run through `sn_top`. With the switch merged, `sn_trk` misses the slow corner (first row) |
 | FLL pull-in before secondary-code sync | The FLL uses the four-quadrant error (range 1/(2T)) only when the prompt is unambiguous. Until a pilot with a secondary code is synchronized, its error is folded into a quarter cycle per dump, so such a channel pulls in from at most 1/(4T), 62.5 Hz on the 4 ms E1 pilot, and sync itself needs frequency lock first. A sync that ignores frequency error is not built. `loops_fll_e5` pulls in from 250 Hz on E5 at 1 ms |
 | C/N0 estimate | The requantizer loss is removed by the `snr_scale` setting, which the host must set for its threshold. One noise value per dump spreads a 100-dump estimate by about 0.4 dB (one sigma), so the 1 dB bound does not hold for every seed |
@@ -141,10 +142,10 @@ These features are not built yet, or these checks are unmet. Each line gives its
 | Scheduler detection delay | Release, late and stale are found by a scan of the record table, up to 64 clocks or more after they become true, as specified. The path where a miss read waits behind a record write is covered by an assertion only |
 | DMA engine limits | Generations count modulo 256 in the per-channel release. Only one partition's acquisition reads are on the bus at a time. Each snapshot record holds one 64-byte ring word in 128 bytes |
 | Admission at exactly 819 and 820 units, and the SLOTS refusal | Cannot occur, because every channel costs a multiple of 16 units. The tests check 816 accepted and 832 refused |
-| Mutants | MUTANT_LINE |
+| Mutant m68 survives, m12 and m28 are waived | m68 moves the stale threshold by one tick and no test places a job there. m12 and m28 are waived by argument, not proved: each register is loaded before every use and otherwise drives only an AXI address or bank addresses that nothing reads. m07, m17 and m30 are proved equivalent in every mutant run (`dv/mutants/table.csv`) |
 | Coverage | `make coverage` merges line and branch coverage over the suite, but it is not part of `make ci` because the instrumented builds lengthen the run, and it has not been run, so no figure against the 90% goal exists |
 | Proofs | Two bounded proofs: dump order through the tracking mailbox (depth 30) and partition isolation at the register pages (depth 24). The order proof leaves out its wait bound, because no proof of that depth can reach it, and the per-dump wait bound of the tracking section is not checked anywhere. The isolation proof covers the register pages, not the channel state store's own owner check or the DMA memory windows. The deadline invariant is not proved |
-| Test run time | TEST_TIME_LINE |
+| Test run time | From a clean clone on this 8-core machine, with the whole-top synthesis running beside it, `.ci/run` took 95 minutes: `lint` and `elab` about 8, `test` about 54 for 166 tests, `formal` 5 and `mutants` about 28. The store's bench alone takes up to 26 minutes to build under load, the large end-to-end build about 12, and the longest large-build simulations 10 to 15 minutes (`e2e_e1_pilot_large`, `rated_large`). This misses the ten-minute aim for `lint`, `elab` and `test` and the half-hour aim for the whole of `make ci`. Each test's build and simulation seconds are printed by the summary of `make test` |
 
 ## Builds
 
@@ -180,4 +181,4 @@ The test command is `make ci`, which runs `lint`, `elab`, `test`, `formal` and `
 | `rated` | The 45 ms rated-mix runs of both builds (not in `ci`) |
 | `breakdown-<unit>` | Word-level cells per module of a unit with the hierarchy kept |
 | `synth` | Yosys synthesis and OpenSTA timing per unit on the IHP SG13G2 slow corner |
-| `synth-top` | The same for the whole top of the build, with its hierarchy kept (not in `synth`) |
+| `synth-top` | The whole top of the build, each unit instance mapped in its own parallel job and the joined netlist timed as one (not in `synth`) |
