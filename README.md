@@ -123,7 +123,7 @@ These features are not built yet, or these checks are unmet. Each line gives its
 
 | Item | Reason |
 |---|---|
-| Slow-corner timing and cell budgets | `sn_lane` is 277,605 cells against 200,000 and -10.596 ns with sizing skipped, most of it the unbuffered fanout of the fetch unit's fill-state flag. The best run of this session's three attempts was 274,834 cells and -3.971 ns after sizing, on an earlier version of the same fetch and phase stage (`make synth-lane`). `sn_cs` is 284,637 cells against 240,000 and misses by 0.197 ns on the path from the lane's start bit into a generator's wrap-distance flag, with register paths at +0.018 ns (`make synth-cs`). A rework of its window events passed every code unit and cluster test but was not merged, because its full-size run did not finish and smaller runs showed it about 4% larger. `sn_ctx` was restructured with registered one-hot channel decodes and AND-OR reads in place of indexed multiplexers, and has not been synthesized since. Its last full-size run, before that change, gave 199,759 cells and -34.308 ns with sizing skipped (`make synth-ctx`). `sn_trk` with the secondary-code switch is 147,652 cells and misses by 1.044 ns at 19 endpoints, worst on a partial product of its multiplier that ABC mapped as a ripple array, although the same multiplier met by 0.304 ns in the run before the switch was merged (`make synth-trk`). About half the cells of the lane and code unit are buffers that ABC's speed script places under the library's largest wire-load model. `sn_acq` meets by 0.009 ns before placement. See `doc/synthesis.rst` |
+| Slow-corner timing and cell budgets | `sn_lane` is 277,605 cells against 200,000 and -10.596 ns with sizing skipped, most of it the unbuffered fanout of the fetch unit's fill-state flag. The best of its three latest runs was 274,834 cells and -3.971 ns after sizing, on an earlier version of the same fetch and phase stage (`make synth-lane`). `sn_cs` is 284,637 cells against 240,000 and misses by 0.197 ns on the path from the lane's start bit into a generator's wrap-distance flag, with register paths at +0.018 ns (`make synth-cs`). A rework of its window events passed every code unit and cluster test but was not merged, because its full-size run did not finish and smaller runs showed it about 4% larger. `sn_ctx` was restructured with registered one-hot channel decodes and AND-OR reads in place of indexed multiplexers, and has not been synthesized since. Its last full-size run, before that change, gave 199,759 cells and -34.308 ns with sizing skipped (`make synth-ctx`). `sn_trk` with the secondary-code switch is 147,652 cells and misses by 1.044 ns at 19 endpoints, worst on a partial product of its multiplier that ABC mapped as a ripple array, although the same multiplier met by 0.304 ns in the run before the switch was merged (`make synth-trk`). About half the cells of the lane and code unit are buffers that ABC's speed script places under the library's largest wire-load model. `sn_acq` meets by 0.009 ns before placement. See `doc/synthesis.rst` |
 | Synthesis of the whole large-build `sn_top`, and `make pnr` | `make synth-top` ran once, on the RTL before the latest lane, store, tracking and secondary-code changes, and gave 2,562,163 cells, 60.626 mm² and 134 SRAM macros. Its worst slack, -71.619 ns, lies on the single synchronized-reset flop that drives every reset pin, a net that only the layout's reset tree can close, and 140,569 endpoints fail. The worst path from any other register, -20.017 ns, runs from a lane's fetch band register into its fetch buffer head, the fanout that the latest lane change registers one-hot. It has not been rerun on the current RTL. `make pnr` was not run |
 | Secondary-code switch | A channel is synchronized by the tracking processor only when it starts with `sec_wait` set, because the processor stops comparing once a dump reports its codes on. A loop state that is initialized again after the switch, for example after a switch entry lost to an open-loop epoch, has no sync and no polarity, so its PLL stays two-quadrant until the channel is restarted (`loops_sec_switch_lost_e1` shows it within the accuracy bound). The store does not check the host rules of the switch (equal primary lengths, no CM/CL interleave, secondary lengths that divide `sec_length`, one period per dump until the switch). The last dump before a dump-interval command may be processed with the new gains, depending on the tracking queue. Gains for 20 ms dumps need a PLL noise bandwidth of about 5 Hz, because an update applies two epochs after its dump and 10 Hz rings. The switch is not run through `sn_top`. With the switch merged, `sn_trk` misses the slow corner (first row) |
 | FLL pull-in before secondary-code sync | The FLL uses the four-quadrant error (range 1/(2T)) only when the prompt is unambiguous. Until a pilot with a secondary code is synchronized, its error is folded into a quarter cycle per dump, so such a channel pulls in from at most 1/(4T), 62.5 Hz on the 4 ms E1 pilot, and sync itself needs frequency lock first. A sync that ignores frequency error is not built. `loops_fll_e5` pulls in from 250 Hz on E5 at 1 ms |
