@@ -656,13 +656,8 @@ module tb_sn_trk;
     check_bank();
   endtask
 
-  // B's record output held while B's dumps fill both entries of a channel that
-  // shares a lane with an A channel. A's dump must still come out within the
-  // tracking wait of the specification (0.52 ms).
-  task automatic scenario_held_partition();
-    int unsigned a_chan;
-    int unsigned b_chan;
-    int unsigned waited;
+  // Channel 0 of B and the A channel on its lane, with B's record output held
+  task automatic held_setup(output int unsigned a_chan, output int unsigned b_chan);
     assign_channels(50);
     for (int c = 0; c < NUM_CHANNELS; c++) random_settings(c);
     lock.chan_owner[0]         = PART_B;
@@ -673,6 +668,16 @@ module tb_sn_trk;
     record_stall_percent = '{0, 100};
     update_stall_percent = 0;
     lane_gap             = 1;
+  endtask
+
+  // B's record output held while B's dumps fill both entries of a channel that
+  // shares a lane with an A channel. A's dump must still come out within the
+  // tracking wait of the specification (0.52 ms).
+  task automatic scenario_held_partition();
+    int unsigned a_chan;
+    int unsigned b_chan;
+    int unsigned waited;
+    held_setup(a_chan, b_chan);
 
     for (int epoch = 200; epoch < 204; epoch++) send(b_chan, epoch, 0);
     send(a_chan, 300, 0);
@@ -699,16 +704,7 @@ module tb_sn_trk;
     int unsigned b_chan;
     int unsigned waited;
     int unsigned updates_before;
-    assign_channels(50);
-    for (int c = 0; c < NUM_CHANNELS; c++) random_settings(c);
-    lock.chan_owner[0]         = PART_B;
-    lock.chan_owner[NUM_LANES] = PART_A;
-    b_chan = 0;
-    a_chan = NUM_LANES;
-    reset_dut();
-    record_stall_percent = '{0, 100};
-    update_stall_percent = 0;
-    lane_gap             = 1;
+    held_setup(a_chan, b_chan);
 
     updates_before = seen_updates[b_chan].size();
     send(b_chan, 200, 0);
