@@ -135,7 +135,6 @@ mutants:
 # Synthesis
 # -----------------------------------------------------------------------------
 SYNTH_UNITS     := fe im ring meas reg dma trk cs lane sched ctx acq
-SYNTH_PERIOD_NS := 10.183
 SYNTH_BUILD     ?= large
 SYNTH_DIR       := build/synth/$(SYNTH_BUILD)
 SYNTH_BASE      := -f rtl/pkg/$(SYNTH_BUILD).f -f rtl/common/common.f
@@ -145,7 +144,8 @@ synth_top       = sn_$(1)
 synth_sources   = $(SYNTH_BASE) -f rtl/$(1)/$(1).f
 
 # The E5 ring is the deepest, so it stands for every band.
-SYNTH_SOURCES_ring  := $(SYNTH_BASE) -f rtl/ring/ring.f -G BAND=$(SYNTH_E5_BAND)
+SYNTH_SOURCES_ring  := $(SYNTH_BASE) -f rtl/ring/ring.f
+SYNTH_PARAMS_ring   := BAND $(SYNTH_E5_BAND)
 SYNTH_SOURCES_im    := $(SYNTH_BASE) rtl/fe/sn_fe_pkg.sv -f rtl/im/im.f
 SYNTH_SOURCES_dma   := $(SYNTH_BASE) rtl/reg/sn_reg_pkg.sv -f rtl/dma/dma.f
 SYNTH_SOURCES_lane  := $(SYNTH_BASE) rtl/sched/sn_sched_pkg.sv rtl/ctx/sn_ctx_pkg.sv \
@@ -154,39 +154,80 @@ SYNTH_SOURCES_sched := $(SYNTH_BASE) rtl/cs/sn_cs_pkg.sv -f rtl/sched/sched.f
 SYNTH_SOURCES_ctx   := $(SYNTH_BASE) rtl/cs/sn_cs_pkg.sv -f rtl/sched/sched.f -f rtl/ctx/ctx.f
 SYNTH_SOURCES_acq   := $(SYNTH_BASE) rtl/cs/sn_cs_pkg.sv -f rtl/acq/acq.f
 SYNTH_SOURCES_reg   := $(SYNTH_BASE) rtl/cs/sn_cs_pkg.sv rtl/acq/sn_acq_pkg.sv -f rtl/reg/reg.f
+SYNTH_SOURCES_top   := -f rtl/sn_$(SYNTH_BUILD).f
 
 # The tracking datapath and loops alone, without the mailbox and the settings
 # copies (make synth-trk_core)
 SYNTH_SOURCES_trk_core := $(SYNTH_BASE) -f rtl/trk/trk.f
 
-synth:
-	@rm -f $(foreach u,$(SYNTH_UNITS),$(SYNTH_DIR)/$(u)/row.txt)
-	@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix synth-,$(SYNTH_UNITS)); true
-	@syn/summary.sh $(SYNTH_DIR) $(SYNTH_UNITS)
+# Stock OpenROAD flow
+# Every run takes the shared synthesis lock, so only one flow runs on the
+# machine at a time.
+FLOW_CORES      ?= 4
+FLOW_LOCK       := /tmp/sn_synth.lock
+FLOW_PLATFORM   := ihp-sg13g2
 
-# The whole top, each unit instance mapped on its own, several at a time
-# (make synth-top, not part of synth)
+flow_env        = SN_UNIT=$(1) SN_TOP=$(call synth_top,$(1)) \
+                  SN_SOURCES="$(or $(SYNTH_SOURCES_$(1)),$(call synth_sources,$(1)))" \
+                  SN_PARAMS="$(SYNTH_PARAMS_$(1))"
+flow_make       = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(call flow_env,$(1)) \
+                  flock $(FLOW_LOCK) $(MAKE) -f $(FLOW_HOME)/Makefile \
+                  DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(2) \
+                  NUM_CORES=$(FLOW_CORES)
+flow_results    = $(2)/results/$(FLOW_PLATFORM)/$(1)/base
+
+# One unit through the floorplan step, or the whole flow
+define flow_run
+@rm -rf $(2)/$(1)
+@mkdir -p $(2)/$(1)
+@start=$$(date +%s); \
+$(call flow_make,$(1),$(2)/$(1)) $(3) > $(2)/$(1)/flow.log 2>&1; rc=$$?; \
+echo "$$(( $$(date +%s) - start ))" > $(2)/$(1)/seconds.txt; \
+[ $$rc -eq 0 ] || { tail -20 $(2)/$(1)/flow.log; echo "$(1): flow failed, see $(2)/$(1)/flow.log"; exit 1; }
+endef
+
+synth:
+	@for unit in $(SYNTH_UNITS); do \
+	  $(MAKE) --no-print-directory synth-$$unit || echo "synth: synth-$$unit failed"; \
+	done
+	syn/flow_report.py synth $(SYNTH_DIR) $(SYNTH_UNITS)
+
+# The whole top with its larger modules kept (make synth-top, not part of synth)
 synth-top:
-	SYNTH_PERIOD_NS=$(SYNTH_PERIOD_NS) syn/synth_top.sh $(SYNTH_DIR)/top "-f rtl/sn_$(SYNTH_BUILD).f"
+	$(call flow_run,top,$(SYNTH_DIR),$(call flow_results,top,$(CURDIR)/$(SYNTH_DIR)/top)/2_1_floorplan.odb)
+	syn/flow_report.py synth $(SYNTH_DIR) top
 
 synth-%:
-	@rm -rf $(SYNTH_DIR)/$*
-	@mkdir -p $(SYNTH_DIR)/$*
-	SYNTH_TOP=$(call synth_top,$*) SYNTH_OUT=$(SYNTH_DIR)/$* SYNTH_PERIOD_NS=$(SYNTH_PERIOD_NS) \
-	  SYNTH_SOURCES="$(or $(SYNTH_SOURCES_$*),$(call synth_sources,$*))" \
-	  yosys -q -l $(SYNTH_DIR)/$*/yosys.log -c syn/synth.tcl
-	SYNTH_UNIT=$* SYNTH_TOP=$(call synth_top,$*) SYNTH_OUT=$(SYNTH_DIR)/$* \
-	  openroad -no_init -no_splash -exit syn/sta.tcl > $(SYNTH_DIR)/$*/sta.log
-	@tail -1 $(SYNTH_DIR)/$*/sta.log
+	$(call flow_run,$*,$(SYNTH_DIR),$(call flow_results,$*,$(CURDIR)/$(SYNTH_DIR)/$*)/2_1_floorplan.odb)
+	syn/flow_report.py synth $(SYNTH_DIR) $*
 
 # Word-level cells per module with the hierarchy kept, before technology
 # mapping, to rank the modules of a unit
 breakdown-%:
 	@mkdir -p $(SYNTH_DIR)/$*
 	SYNTH_TOP=$(call synth_top,$*) SYNTH_OUT=$(SYNTH_DIR)/$* \
-	  SYNTH_SOURCES="$(or $(SYNTH_SOURCES_$*),$(call synth_sources,$*))" \
+	  SYNTH_SOURCES="$(or $(SYNTH_SOURCES_$*),$(call synth_sources,$*)) \
+	  $(if $(SYNTH_PARAMS_$*),-G $(subst $() ,=,$(SYNTH_PARAMS_$*)))" \
 	  yosys -q -l $(SYNTH_DIR)/$*/breakdown.log -c syn/breakdown.tcl
 	awk -f syn/breakdown.awk $(SYNTH_DIR)/$*/breakdown.txt | tee $(SYNTH_DIR)/$*/breakdown_table.txt
+
+# -----------------------------------------------------------------------------
+# Layout
+# -----------------------------------------------------------------------------
+PNR_UNITS       ?= $(SYNTH_UNITS)
+PNR_DIR         := build/pnr/$(SYNTH_BUILD)
+
+.PHONY: pnr
+
+pnr:
+	@for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-$$unit || echo "pnr: pnr-$$unit failed"; \
+	done
+	syn/flow_report.py pnr $(PNR_DIR) $(PNR_UNITS)
+
+pnr-%:
+	$(call flow_run,$*,$(PNR_DIR),finish)
+	syn/flow_report.py pnr $(PNR_DIR) $*
 
 clean:
 	rm -rf build

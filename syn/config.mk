@@ -1,0 +1,91 @@
+# =============================================================================
+# config.mk : stock OpenROAD flow settings for every unit
+# =============================================================================
+# The project Makefile runs the flow from the repository root and sets
+# SN_UNIT, SN_TOP, SN_SOURCES (slang file lists) and SN_PARAMS in the
+# environment.
+SN_ROOT             := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+SRAM_DIR            := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
+
+export PLATFORM            = ihp-sg13g2
+export DESIGN_NAME         = $(SN_TOP)
+export DESIGN_NICKNAME     = $(SN_UNIT)
+export SDC_FILE            = $(SN_ROOT)/syn/sn_top.sdc
+
+# -----------------------------------------------------------------------------
+# Sources
+# -----------------------------------------------------------------------------
+# The slang file lists are expanded to plain files, so the flow tracks them
+sn_expand = $(shell printf '%s\n' $(1) | awk ' \
+  function list(path,  line) { \
+    while ((getline line < path) > 0) { \
+      if (line ~ /^-f /) list(substr(line, 4)); else if (line ~ /\.sv$$/) print line \
+    } \
+    close(path) \
+  } \
+  previous == "-f" { list($$0) } \
+  previous != "-f" && /\.sv$$/ { print } \
+  { previous = $$0 }')
+
+export SYNTH_HDL_FRONTEND   = slang
+export VERILOG_FILES       := $(call sn_expand,$(SN_SOURCES))
+export VERILOG_INCLUDE_DIRS = $(SN_ROOT)/rtl/include
+export VERILOG_DEFINES      = -D SN_IHP_SRAM
+export VERILOG_TOP_PARAMS   = $(SN_PARAMS)
+
+ifeq ($(strip $(VERILOG_FILES)),)
+  $(error config.mk: no sources for unit '$(SN_UNIT)')
+endif
+
+# -----------------------------------------------------------------------------
+# Synthesis
+# -----------------------------------------------------------------------------
+# -noabc only drops the generic ABC pass inside Yosys's synth, which would
+# flatten the carry trees into ripple chains. The flow adds the Kogge-Stone
+# carry map itself as long as SYNTH_OPERATIONS_ARGS is empty, so that
+# variable must stay unset. Cells are mapped with the slow-corner Liberty.
+export SYNTH_ARGS          = -noabc
+export LIB_FILES           = $(SLOW_LIB_FILES)
+
+# Units past about 100,000 cells keep their larger modules, so each is mapped
+# on its own
+SN_HIERARCHICAL_UNITS      = trk trk_core lane cs ctx acq top
+export SYNTH_HIERARCHICAL  = $(if $(filter $(SN_UNIT),$(SN_HIERARCHICAL_UNITS)),1,0)
+
+# -----------------------------------------------------------------------------
+# Corners and SRAM macros
+# -----------------------------------------------------------------------------
+SRAM_MACROS := $(sort $(basename $(notdir $(wildcard $(SRAM_DIR)/lef/RM_IHPSG13_1P_*_bm_bist.lef))))
+
+ifeq ($(strip $(SRAM_MACROS)),)
+  $(error config.mk: no SRAM macros in $(SRAM_DIR))
+endif
+
+export CORNERS              = slow fast
+export ADDITIONAL_LEFS      = $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/lef/$(m).lef)
+export ADDITIONAL_GDS       = $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/gds/$(m).gds)
+export ADDITIONAL_SLOW_LIBS = $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(m)_slow_1p08V_125C.lib)
+export ADDITIONAL_TYP_LIBS  = $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(m)_typ_1p20V_25C.lib)
+export ADDITIONAL_FAST_LIBS = $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(m)_fast_1p32V_m55C.lib)
+
+# -----------------------------------------------------------------------------
+# Floorplan
+# -----------------------------------------------------------------------------
+# Units with macros get more room for the macro halos and channels
+SN_MACRO_UNITS              = ring sched cs ctx acq dma trk top
+export CORE_UTILIZATION    ?= $(if $(filter $(SN_UNIT),$(SN_MACRO_UNITS)),30,45)
+export CORE_MARGIN          = 20
+export PDN_TCL              = $(SN_ROOT)/syn/pdn.tcl
+export PRE_FLOORPLAN_TCL    = $(SN_ROOT)/syn/floorplan_pre.tcl
+export POST_FLOORPLAN_TCL   = $(SN_ROOT)/syn/floorplan_report.tcl
+
+# -----------------------------------------------------------------------------
+# Placement, clock tree and routing
+# -----------------------------------------------------------------------------
+export PLACE_DENSITY        = 0.60
+export HOLD_SLACK_MARGIN    = 0.2
+export TNS_END_PERCENT      = 100
+
+# Fill cells only, because the decap cells break rule M1.b
+export FILL_CELLS           = sg13g2_fill_1 sg13g2_fill_2
+export POST_FINAL_REPORT_TCL = $(SN_ROOT)/syn/layout_report.tcl

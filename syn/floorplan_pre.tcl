@@ -1,0 +1,7 @@
+# =============================================================================
+# floorplan_pre.tcl : data pins only before placement
+# =============================================================================
+# The reset nets are left unbuffered until placement repair builds their trees,
+# so recovery and removal checks on reset pins are turned off for the floorplan
+# step. Every data pin is still timed.
+set sta_recovery_removal_checks_enabled 0

@@ -1,0 +1,166 @@
+#!/usr/bin/env python3
+# =============================================================================
+# flow_report.py : unit results from the stock flow's reports
+# =============================================================================
+import re
+import sys
+from pathlib import Path
+
+PLATFORM = "ihp-sg13g2"
+CORNERS = ("slow", "fast")
+
+
+class ReportError(Exception):
+    pass
+
+
+def read(path):
+    if not path.is_file():
+        raise ReportError(f"missing report {path}")
+    return path.read_text()
+
+
+def key_values(path):
+    values = {}
+    for line in read(path).splitlines():
+        match = re.fullmatch(r"(\w+)\s+(-?[0-9.]+|INF|-INF)", line.strip())
+        if not match:
+            raise ReportError(f"unparsed line in {path}: {line!r}")
+        values[match.group(1)] = float(match.group(2).replace("INF", "inf"))
+    return values
+
+
+def need(values, key, path):
+    if key not in values:
+        raise ReportError(f"no {key} in {path}")
+    return values[key]
+
+
+# -----------------------------------------------------------------------------
+# Synthesis and floorplan
+# -----------------------------------------------------------------------------
+def yosys_stat(path):
+    text = read(path)
+    # A hierarchical netlist is counted from the totals of the design hierarchy
+    hierarchy = text.find("=== design hierarchy ===")
+    if hierarchy >= 0:
+        text = text[hierarchy:]
+    cells = re.search(r"^\s*(\d+)\s+(?:[0-9.E+-]+\s+)?cells$", text, re.M)
+    area = re.search(r"Chip area for (?:top )?module '[^']+': ([0-9.]+)", text)
+    if not cells or not area:
+        raise ReportError(f"cell count or chip area not found in {path}")
+    return int(cells.group(1)), float(area.group(1))
+
+
+def synth_row(unit_dir, unit):
+    reports = unit_dir / "reports" / PLATFORM / unit / "base"
+    summary = reports / "2_1_floorplan_units.rpt"
+    values = key_values(summary)
+    yosys_cells, _ = yosys_stat(reports / "synth_stat.txt")
+
+    # The stock floorplan report must be there and agree on the worst slack
+    stock = read(reports / "2_floorplan_final.rpt")
+    match = re.search(r"report_worst_slack\n-+\nworst slack max (-?[0-9.]+|INF)", stock)
+    if not match:
+        raise ReportError(f"no worst setup slack in {reports / '2_floorplan_final.rpt'}")
+    corners = min(need(values, f"{corner}_worst_slack_ns", summary) for corner in CORNERS)
+    if match.group(1) != "INF" and abs(float(match.group(1)) - corners) > 0.01:
+        raise ReportError(f"worst slack {match.group(1)} of the stock report differs from "
+                          f"{corners:.3f} in {summary}")
+
+    seconds = read(unit_dir / "seconds.txt").strip()
+    if not seconds.isdigit():
+        raise ReportError(f"unparsed run time in {unit_dir / 'seconds.txt'}")
+
+    return {
+        "unit": unit,
+        "yosys_cells": yosys_cells,
+        "cells": int(need(values, "cells", summary)),
+        "area_mm2": (need(values, "cell_area_um2", summary)
+                     + need(values, "macro_area_um2", summary)) / 1e6,
+        "macros": int(need(values, "macros", summary)),
+        "slack": need(values, "slow_worst_slack_ns", summary),
+        "failing": int(need(values, "slow_failing_endpoints", summary)),
+        "minutes": int(seconds) / 60,
+    }
+
+
+def synth(build, units):
+    print(f"{'unit':<9} {'yosys':>8} {'cells':>8} {'area_mm2':>9} {'macros':>6} "
+          f"{'slack_ns':>9} {'failing':>8} {'minutes':>8}")
+    failed = 0
+    for unit in units:
+        try:
+            row = synth_row(build / unit, unit)
+        except ReportError as error:
+            print(f"{unit:<9} not reported: {error}")
+            failed += 1
+            continue
+        print(f"{unit:<9} {row['yosys_cells']:>8,} {row['cells']:>8,} {row['area_mm2']:>9.3f} "
+              f"{row['macros']:>6} {row['slack']:>9.3f} {row['failing']:>8,} {row['minutes']:>8.1f}")
+        if row["failing"] > 0 or row["slack"] < 0:
+            failed += 1
+    print(f"synth: {failed} of {len(units)} units missing or with negative setup slack "
+          f"at the slow corner")
+    return failed == 0
+
+
+# -----------------------------------------------------------------------------
+# Layout
+# -----------------------------------------------------------------------------
+def drc_count(path):
+    count = 0
+    for line in read(path).splitlines():
+        if line.startswith("violation type:"):
+            count += 1
+    return count
+
+
+def pnr_row(unit_dir, unit):
+    reports = unit_dir / "reports" / PLATFORM / unit / "base"
+    summary = reports / "6_units.rpt"
+    values = key_values(summary)
+    read(reports / "6_finish.rpt")
+    row = {
+        "unit": unit,
+        "cells": int(need(values, "cells", summary)),
+        "unrouted": int(need(values, "unrouted_nets", summary)),
+        "drc": drc_count(reports / "5_route_drc.rpt"),
+    }
+    for corner in CORNERS:
+        for check in ("setup", "hold"):
+            row[f"{corner}_{check}"] = need(values, f"{corner}_{check}_worst_slack_ns", summary)
+            row[f"{corner}_{check}_failing"] = int(
+                need(values, f"{corner}_{check}_failing_endpoints", summary))
+    return row
+
+
+def pnr(build, units):
+    print(f"{'unit':<9} {'cells':>8} {'unrouted':>8} {'drc':>6} {'slow_setup':>10} "
+          f"{'slow_hold':>9} {'fast_setup':>10} {'fast_hold':>9}")
+    failed = 0
+    for unit in units:
+        try:
+            row = pnr_row(build / unit, unit)
+        except ReportError as error:
+            print(f"{unit:<9} not reported: {error}")
+            failed += 1
+            continue
+        print(f"{unit:<9} {row['cells']:>8,} {row['unrouted']:>8} {row['drc']:>6} "
+              f"{row['slow_setup']:>10.3f} {row['slow_hold']:>9.3f} "
+              f"{row['fast_setup']:>10.3f} {row['fast_hold']:>9.3f}")
+        misses = [row["unrouted"], row["drc"]]
+        misses += [row[f"{c}_{k}_failing"] for c in CORNERS for k in ("setup", "hold")]
+        slacks = [row[f"{c}_{k}"] for c in CORNERS for k in ("setup", "hold")]
+        if any(misses) or min(slacks) < 0:
+            failed += 1
+    print(f"pnr: {failed} of {len(units)} units missing or with an unrouted net, a DRC "
+          f"violation or negative slack")
+    return failed == 0
+
+
+if __name__ == "__main__":
+    if len(sys.argv) < 4 or sys.argv[1] not in ("synth", "pnr"):
+        sys.exit("usage: flow_report.py synth|pnr BUILD_DIR UNIT...")
+    step = synth if sys.argv[1] == "synth" else pnr
+    sys.exit(0 if step(Path(sys.argv[2]), sys.argv[3:]) else 1)
