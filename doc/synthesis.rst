@@ -7,19 +7,55 @@ Synthesis and Timing
 Flow
 ====
 
-Every unit of the large build is synthesized and timed on its own by ``make synth``, which runs
-``make synth-<unit>`` for each unit and then prints the table of section 3. Yosys reads the unit
-through read_slang with ``SYNTHESIS`` and ``SN_IHP_SRAM`` defined, so every ``sn_ram_sp`` becomes
-IHP SG13G2 single-port SRAM macros with bit masks. The macros stay black boxes with their
-slow-corner Liberty views. The netlist is flattened, adders are built as Kogge-Stone carry trees
-with the OpenROAD flow's map, and ABC maps the logic onto the SG13G2 standard cells of the slow
-corner (1.08 V, 125 °C) with the flow's speed script. OpenROAD then buffers and sizes the netlist
-without placement (``repair_design``, ``repair_timing -setup``), and OpenSTA checks setup at the
-slow corner. Scripts are ``syn/synth.tcl``, ``syn/sta.tcl`` and
-``syn/summary.sh``, and results are written to ``build/synth/large/<unit>/``.
+Every unit of the large build is synthesized and timed on its own in the stock OpenROAD flow
+(``$FLOW_HOME``, platform ``ihp-sg13g2``) by ``make synth``, which runs ``make synth-<unit>`` for
+each unit in turn and then prints the table of section 3. A unit is taken through the flow's
+floorplan step: Yosys synthesis, then the floorplan, where OpenROAD removes the mapper's buffers
+and repairs setup timing by sizing and swapping cells before placement. The figures of section 3
+are therefore those that layout starts from. ``make pnr`` takes the units through placement, clock
+tree, routing and the final report with the same configuration and SDC (section `Layout`_).
 
-The units and their file lists are given in the following table. The build package and
-``rtl/common/common.f`` come first in every run.
+The flow reads ``syn/config.mk``, which serves every unit. The Makefile names the unit, its top
+and its slang file lists, and the configuration expands the lists for the flow. The main settings
+are given in the following table.
+
+========================  ===================================================================
+Setting                   Value
+========================  ===================================================================
+``SYNTH_HDL_FRONTEND``    ``slang``, with ``SYNTHESIS`` and ``SN_IHP_SRAM`` defined
+``SYNTH_ARGS``            ``-noabc``
+``LIB_FILES``             slow-corner Liberty of the cells and macros, used for mapping
+``SYNTH_HIERARCHICAL``    1 for trk, trk_core, lane, cs, ctx, acq and the top, keeping modules
+                          above 10,000 NAND2 equivalents, 0 otherwise
+``CORNERS``               ``slow fast``
+SRAM macros               every single-port bit-mask macro of ``sg13g2_sram``, with LEF, GDS
+                          and slow, typical and fast Liberty
+``CORE_UTILIZATION``      30 % for units with macros, 45 % otherwise, 20 µm core margin
+``PDN_TCL``               ``syn/pdn.tcl``
+``HOLD_SLACK_MARGIN``     0.2 ns
+``PLACE_DENSITY``         0.60
+``FILL_CELLS``            ``sg13g2_fill_1``, ``sg13g2_fill_2``
+========================  ===================================================================
+
+With ``SN_IHP_SRAM`` defined, every ``sn_ram_sp`` instantiates IHP SG13G2 single-port macros with
+bit masks, which the flow keeps as black boxes. ``-noabc`` leaves out the generic ABC pass of
+Yosys's ``synth``, so the Kogge-Stone carry trees that the flow maps every adder to reach the
+timing-driven ABC run unchanged. The flow adds that carry map only while
+``SYNTH_OPERATIONS_ARGS`` is empty, so that variable must stay unset. ABC maps to the slow-corner cells at the clock period, which the
+platform reads from ``clk_period`` in the SDC.
+
+Two hooks run in the floorplan step. ``syn/floorplan_pre.tcl`` turns off recovery and removal
+checks (section `Constraints`_), and ``syn/floorplan_report.tcl`` writes the cells, area and the
+worst setup slack and failing endpoints of each corner to ``2_1_floorplan_units.rpt``.
+``syn/flow_report.py`` reads that report, the flow's own floorplan report
+(``2_floorplan_final.rpt``, whose worst slack must agree) and the Yosys statistics
+(``synth_stat.txt``). It fails on a missing report or an unparsed line. Each unit's flow runs in
+``build/synth/large/<unit>/`` with the flow's ``logs``, ``reports``, ``results`` and ``objects``
+folders, and its run time is kept in ``seconds.txt``.
+
+Every run takes the lock ``/tmp/sn_synth.lock``, so only one flow runs on the machine at a time,
+with four cores (``FLOW_CORES``). The units and their file lists are given in the following
+table. The build package and ``rtl/common/common.f`` come first in every run except the top.
 
 =====  ===========  ==============================================================================
 Unit   Top          Sources after the build package
@@ -28,7 +64,7 @@ fe     sn_fe        ``rtl/fe/fe.f``
 im     sn_im        ``rtl/fe/sn_fe_pkg.sv``, ``rtl/im/im.f``
 ring   sn_ring      ``rtl/ring/ring.f``, parameter ``BAND`` set to the E5 band (deepest ring)
 meas   sn_meas      ``rtl/meas/meas.f``
-reg    sn_reg       ``rtl/reg/reg.f``
+reg    sn_reg       ``rtl/cs/sn_cs_pkg.sv``, ``rtl/acq/sn_acq_pkg.sv``, ``rtl/reg/reg.f``
 dma    sn_dma       ``rtl/reg/sn_reg_pkg.sv``, ``rtl/dma/dma.f``
 trk    sn_trk       ``rtl/trk/trk.f``
 cs     sn_cs        ``rtl/cs/cs.f``
@@ -36,15 +72,12 @@ lane   sn_lane      scheduler, context and code packages, ``rtl/lane/lane.f``
 sched  sn_sched     ``rtl/cs/sn_cs_pkg.sv``, ``rtl/sched/sched.f``
 ctx    sn_ctx       ``rtl/cs/sn_cs_pkg.sv``, ``rtl/sched/sched.f``, ``rtl/ctx/ctx.f``
 acq    sn_acq       ``rtl/cs/sn_cs_pkg.sv``, ``rtl/acq/acq.f``
+top    sn_top       ``rtl/sn_large.f`` (``make synth-top``, not part of ``make synth``)
 =====  ===========  ==============================================================================
 
-``make breakdown-<unit>`` runs the same synthesis with the module hierarchy kept and prints the
-cells of every module, without timing. Its counts differ slightly from the flat run, because no
-logic is shared or removed across module boundaries.
-
 ``SYNTH_BUILD=small`` selects the small build package instead, with results in
-``build/synth/small/``. This is the reduced size used for a unit whose full-size synthesis takes
-too long, and the table of section 3 says where it was used.
+``build/synth/small/``. This is the reduced size for a unit whose full-size run takes too long,
+and section 3 says where it was used.
 
 Constraints
 ===========
@@ -60,8 +93,14 @@ Clock uncertainty          0.250 ns
 Input delay                4.000 ns maximum, 0.500 ns minimum, every data input
 Output delay               4.000 ns maximum, 0.500 ns minimum, every output
 ``rst_ni``                 false path, because only its synchronized copy is timed
-Corner                     slow, 1.08 V, 125 °C, standard cells and SRAM macros
+Reset pins                 recovery and removal not checked before placement
+Setup corner               slow, 1.08 V, 125 °C, standard cells and SRAM macros
+Hold corner                fast, 1.32 V, −40 °C (cells) and −55 °C (macros), layout only
 =========================  ===============================================================
+
+Before placement only data pins are timed. The reset nets are left unbuffered until placement
+repair builds their trees, so a recovery or removal check on a reset pin says nothing about the
+logic in the floorplan step. Layout checks them again.
 
 A unit port carries the same budget as a chip port, so logic between an input and the first
 register must fit in 5.7 ns and a path from an input straight to an output in 1.9 ns. Between two
@@ -70,6 +109,56 @@ ports of ``sn_fe``, which are chip ports.
 
 Results
 =======
+
+The following table was measured by ``make synth-<unit>`` in the stock flow, at the slow corner
+after the floorplan step. Yosys cells are those of the synthesized netlist. Cells are the
+standard cells after the floorplan step, macros excluded, and area includes the macros. Worst
+slack and failing endpoints are those of the setup check at the slow corner. Run time is the
+whole flow run on four cores, waiting for the lock excluded.
+
+=====  ======================  =======  =======  =====  ======  =======  =========  ========
+Unit   Make target             Yosys    Cells    Area   SRAM    Worst    Failing    Run time
+                               cells             (mm²)  macros  slack    endpoints  (min)
+                                                                (ns)
+=====  ======================  =======  =======  =====  ======  =======  =========  ========
+fe     ``make synth-fe``        93,390   93,411  1.201       0    0.566          0       6.8
+meas   ``make synth-meas``      22,036   23,152  0.386       0    0.476          0       2.0
+=====  ======================  =======  =======  =====  ======  =======  =========  ========
+
+Units without a row have not been run in the stock flow. Their figures from the earlier scripts
+are given in section `Earlier Results`_.
+
+Both units meet the slow corner, and their worst paths start at an input port. In ``sn_meas``
+it runs from the sample tick ``band_tick_i`` into the index difference of the time-mark capture
+(``u_mark.u_index.delta_q``), and in ``sn_fe`` from the settings port ``cfg_i`` into the error
+register of band 0's gain control. About half of the Yosys cells of fe are buffers from ABC's speed
+script (50,734 of 93,390). The floorplan step keeps them, because its repair removes buffers only
+on failing paths, so both cell counts include them. The tie cells that the floorplan step splits
+account for the few cells it adds.
+
+Layout
+======
+
+``make pnr`` runs every unit of ``PNR_UNITS`` (every unit by default) through the whole stock
+flow to the final report, with results in ``build/pnr/large/<unit>/``, and ``make pnr-<unit>``
+runs one. The macro power grid of ``syn/pdn.tcl`` joins the Metal4 supply columns of every macro
+(``VDD!``, ``VDDARRAY!`` and ``VSS!``) by horizontal Metal5 stripes at 12 µm pitch, which are
+connected to the TopMetal1 stripes of the core grid. ``syn/layout_report.tcl`` runs after the
+final report and writes the cell count, the unrouted nets and the worst setup and hold slack and
+failing endpoints at both corners to ``6_units.rpt``. ``syn/flow_report.py`` reads it with the
+router's DRC report (``5_route_drc.rpt``) and the final report (``6_finish.rpt``), and fails on an
+unrouted net, a DRC violation, negative setup or hold slack at either corner, a missing report or
+an unparsed line.
+
+Earlier Results
+===============
+
+The figures of this section and of sections 6 to 8 were measured with the earlier scripts, which
+``make synth`` no longer runs: Yosys with ABC's speed script under the library's largest wire-load
+model (``syn/synth.tcl``), then OpenROAD repair and OpenSTA without placement (``syn/sta.tcl``),
+and for the whole top ``syn/synth_top.sh``. The make targets named in these sections ran those
+scripts. They are kept until every unit has a figure from the stock flow.
+
 
 The following table was measured at the slow corner by ``make synth-<unit>``, the per-unit step
 of ``make synth``, and for the rows of size small by ``make synth-<unit> SYNTH_BUILD=small``.
@@ -218,7 +307,7 @@ buffers beside 112,107 gates and 19,885 flops, so a gate costs more than two cel
 Sizing is skipped for a unit that is short by more than one clock period, because sizing cannot
 close it. Without sizing, nets with fanouts in the hundreds or thousands are left unbuffered, so
 most of the slack of such a unit is fanout that placement will buffer. The depth of its paths is
-the better measure, and section 5 gives it.
+the better measure, and section `Failing Paths`_ gives it.
 
 The reg row holds both pages with their ring, capture and acquisition job blocks and the lock
 page with its regulator block. Its worst path runs from the lock page request port to the lock
@@ -517,7 +606,7 @@ checks their generation there against the generation of the handshake cycle, kee
 words and committed target epochs in RAM, claims a command from a one-bit next-epoch flag instead
 of a 32-bit compare, reads the loop bank from eight 256-word macros (5.2 ns access) through a
 registered one-hot select, and selects per-channel state by registered one-hot decodes (section
-`Results`_). None of these paths has been timed again at full size.
+`Earlier Results`_). None of these paths has been timed again at full size.
 
 Whole Top
 =========
@@ -557,22 +646,19 @@ every flop of the block and the data logic of a few. Pre-placement repair leaves
 too slow (68 ns at the flop output), because a reset of that fanout is only built as a buffer tree
 in the layout, so these paths say nothing about the logic. The worst path that starts anywhere
 else is given in the row below it, and the units' own failing paths are those of section
-`Results`_.
+`Earlier Results`_.
 
 Not Run
 =======
 
 The following checks were not run.
 
-* Placement and routing (``make pnr``). No wire load is modelled, so every slack above is
-  optimistic by the wire delay that placement adds.
-* Hold analysis and the fast corner. The clocks are ideal before clock-tree synthesis, so hold
-  cannot be judged yet.
-* Synthesis of the whole small-build ``sn_top``, and of the large build's top on the current
-  RTL (section `Whole Top`_ gives the run on the RTL at the start of this round of changes).
+* Placement and routing (``make pnr``) of any unit. The floorplan step places nothing, so every
+  slack of section 3 leaves out the wire delay that placement adds.
+* Hold analysis at the fast corner, which only layout can judge, because the clocks are ideal
+  before clock-tree synthesis.
+* The stock flow on the units without a row in section 3, and on the whole top
+  (``make synth-top``), which is run once every unit meets.
+* Synthesis of the whole small-build ``sn_top``.
 * Gate-level simulation of the netlists.
-* Minimum input and output delays, which only matter for hold.
-* Timing of the store with its channel decodes in flops (section `Results`_).
-* Sizing of the rows marked skipped (ctx and lane). On a shared machine the full-size ``sn_lane``
-  took 53 minutes in Yosys, ``sn_ctx`` about 40, ``sn_sched`` 10 to 25 and ``sn_cs`` 80.
 * The other three rings. Only the E5 ring (``BAND`` = 2) was synthesized.

@@ -47,10 +47,11 @@ endif
 export SYNTH_ARGS          = -noabc
 export LIB_FILES           = $(SLOW_LIB_FILES)
 
-# Units past about 100,000 cells keep their larger modules, so each is mapped
-# on its own
-SN_HIERARCHICAL_UNITS      = trk trk_core lane cs ctx acq top
-export SYNTH_HIERARCHICAL  = $(if $(filter $(SN_UNIT),$(SN_HIERARCHICAL_UNITS)),1,0)
+# Units past about 100,000 cells keep their modules above 10,000 NAND2
+# equivalents, so each is mapped on its own
+SN_HIERARCHICAL_UNITS          = trk trk_core lane cs ctx acq top
+export SYNTH_HIERARCHICAL      = $(if $(filter $(SN_UNIT),$(SN_HIERARCHICAL_UNITS)),1,0)
+export SYNTH_MINIMUM_KEEP_SIZE = 10000
 
 # -----------------------------------------------------------------------------
 # Corners and SRAM macros

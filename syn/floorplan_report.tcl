@@ -7,6 +7,7 @@ set dbu    [$block getDbUnitsPerMicron]
 
 # Cells and area
 set cells      0
+set buffers    0
 set macros     0
 set cell_area  0.0
 set macro_area 0.0
@@ -19,11 +20,15 @@ foreach inst [$block getInsts] {
   } else {
     incr cells
     set cell_area [expr {$cell_area + $area}]
+    if {[string match sg13g2_buf_* [$master getName]]} {
+      incr buffers
+    }
   }
 }
 
 set file [open $report w]
 puts $file [format "%-24s %d" cells $cells]
+puts $file [format "%-24s %d" buffers $buffers]
 puts $file [format "%-24s %.1f" cell_area_um2 $cell_area]
 puts $file [format "%-24s %d" macros $macros]
 puts $file [format "%-24s %.1f" macro_area_um2 $macro_area]

@@ -69,24 +69,25 @@ def synth_row(unit_dir, unit):
                           f"{corners:.3f} in {summary}")
 
     seconds = read(unit_dir / "seconds.txt").strip()
-    if not seconds.isdigit():
+    if not re.fullmatch(r"[0-9]+(\.[0-9]+)?", seconds):
         raise ReportError(f"unparsed run time in {unit_dir / 'seconds.txt'}")
 
     return {
         "unit": unit,
         "yosys_cells": yosys_cells,
         "cells": int(need(values, "cells", summary)),
+        "buffers": int(need(values, "buffers", summary)),
         "area_mm2": (need(values, "cell_area_um2", summary)
                      + need(values, "macro_area_um2", summary)) / 1e6,
         "macros": int(need(values, "macros", summary)),
         "slack": need(values, "slow_worst_slack_ns", summary),
         "failing": int(need(values, "slow_failing_endpoints", summary)),
-        "minutes": int(seconds) / 60,
+        "minutes": float(seconds) / 60,
     }
 
 
 def synth(build, units):
-    print(f"{'unit':<9} {'yosys':>8} {'cells':>8} {'area_mm2':>9} {'macros':>6} "
+    print(f"{'unit':<9} {'yosys':>8} {'cells':>8} {'buffers':>8} {'area_mm2':>9} {'macros':>6} "
           f"{'slack_ns':>9} {'failing':>8} {'minutes':>8}")
     failed = 0
     for unit in units:
@@ -96,7 +97,8 @@ def synth(build, units):
             print(f"{unit:<9} not reported: {error}")
             failed += 1
             continue
-        print(f"{unit:<9} {row['yosys_cells']:>8,} {row['cells']:>8,} {row['area_mm2']:>9.3f} "
+        print(f"{unit:<9} {row['yosys_cells']:>8,} {row['cells']:>8,} {row['buffers']:>8,} "
+              f"{row['area_mm2']:>9.3f} "
               f"{row['macros']:>6} {row['slack']:>9.3f} {row['failing']:>8,} {row['minutes']:>8.1f}")
         if row["failing"] > 0 or row["slack"] < 0:
             failed += 1
