@@ -162,7 +162,7 @@ SYNTH_SOURCES_trk_core := $(SYNTH_BASE) -f rtl/trk/trk.f
 
 # Stock OpenROAD flow
 # Every run takes the shared synthesis lock, so only one flow runs on the
-# machine at a time. The run time is measured inside the lock.
+# machine at a time.
 FLOW_CORES      ?= 4
 FLOW_LOCK       := /tmp/sn_synth.lock
 FLOW_PLATFORM   := ihp-sg13g2
@@ -171,8 +171,7 @@ flow_env        = SN_UNIT=$(1) SN_TOP=$(call synth_top,$(1)) \
                   SN_SOURCES="$(or $(SYNTH_SOURCES_$(1)),$(call synth_sources,$(1)))" \
                   SN_PARAMS="$(SYNTH_PARAMS_$(1))"
 flow_make       = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(call flow_env,$(1)) \
-                  flock $(FLOW_LOCK) /usr/bin/time -f %e -o $(2)/seconds.txt \
-                  $(MAKE) -f $(FLOW_HOME)/Makefile \
+                  flock $(FLOW_LOCK) $(MAKE) -f $(FLOW_HOME)/Makefile \
                   DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(2) \
                   NUM_CORES=$(FLOW_CORES)
 flow_results    = $(2)/results/$(FLOW_PLATFORM)/$(1)/base

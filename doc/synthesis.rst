@@ -10,9 +10,9 @@ Flow
 Every unit of the large build is synthesized and timed on its own in the stock OpenROAD flow
 (``$FLOW_HOME``, platform ``ihp-sg13g2``) by ``make synth``, which runs ``make synth-<unit>`` for
 each unit in turn and then prints the table of section 3. A unit is taken through the flow's
-floorplan step: Yosys synthesis, then the floorplan, where OpenROAD removes the mapper's buffers
-and repairs setup timing by sizing and swapping cells before placement. The figures of section 3
-are therefore those that layout starts from. ``make pnr`` takes the units through placement, clock
+floorplan step: Yosys synthesis, then the floorplan, where OpenROAD repairs setup timing before
+placement by removing the mapper's buffers and sizing up and swapping cells on failing paths. The
+figures of section 3 are therefore those that layout starts from. ``make pnr`` takes the units through placement, clock
 tree, routing and the final report with the same configuration and SDC (section `Layout`_).
 
 The flow reads ``syn/config.mk``, which serves every unit. The Makefile names the unit, its top
@@ -41,17 +41,17 @@ With ``SN_IHP_SRAM`` defined, every ``sn_ram_sp`` instantiates IHP SG13G2 single
 bit masks, which the flow keeps as black boxes. ``-noabc`` leaves out the generic ABC pass of
 Yosys's ``synth``, so the Kogge-Stone carry trees that the flow maps every adder to reach the
 timing-driven ABC run unchanged. The flow adds that carry map only while
-``SYNTH_OPERATIONS_ARGS`` is empty, so that variable must stay unset. ABC maps to the slow-corner cells at the clock period, which the
-platform reads from ``clk_period`` in the SDC.
+``SYNTH_OPERATIONS_ARGS`` is empty, so that variable must stay unset. ABC maps to the slow-corner
+cells at the clock period, which the platform reads from ``clk_period`` in the SDC.
 
 Two hooks run in the floorplan step. ``syn/floorplan_pre.tcl`` turns off recovery and removal
-checks (section `Constraints`_), and ``syn/floorplan_report.tcl`` writes the cells, area and the
-worst setup slack and failing endpoints of each corner to ``2_1_floorplan_units.rpt``.
+checks (section `Constraints`_), and ``syn/floorplan_report.tcl`` writes the cells, buffers,
+area and the worst setup slack and failing endpoints of each corner to ``2_1_floorplan_units.rpt``.
 ``syn/flow_report.py`` reads that report, the flow's own floorplan report
 (``2_floorplan_final.rpt``, whose worst slack must agree) and the Yosys statistics
-(``synth_stat.txt``). It fails on a missing report or an unparsed line. Each unit's flow runs in
-``build/synth/large/<unit>/`` with the flow's ``logs``, ``reports``, ``results`` and ``objects``
-folders, and its run time is kept in ``seconds.txt``.
+(``synth_stat.txt``), and it adds up the elapsed times of the flow's step logs. It fails on a
+missing report or an unparsed line. Each unit's flow runs in ``build/synth/large/<unit>/`` with
+the flow's ``logs``, ``reports``, ``results`` and ``objects`` folders.
 
 Every run takes the lock ``/tmp/sn_synth.lock``, so only one flow runs on the machine at a time,
 with four cores (``FLOW_CORES``). The units and their file lists are given in the following
@@ -111,30 +111,35 @@ Results
 =======
 
 The following table was measured by ``make synth-<unit>`` in the stock flow, at the slow corner
-after the floorplan step. Yosys cells are those of the synthesized netlist. Cells are the
-standard cells after the floorplan step, macros excluded, and area includes the macros. Worst
-slack and failing endpoints are those of the setup check at the slow corner. Run time is the
-whole flow run on four cores, waiting for the lock excluded.
+after the floorplan step. Yosys cells and buffers are those of the synthesized netlist. Cells are
+the standard cells after the floorplan step, macros excluded, and area includes the macros. Worst
+slack and failing endpoints are those of the setup check at the slow corner. Run time is the sum
+of the flow's step times on four cores, so it leaves out any wait for the lock.
 
-=====  ======================  =======  =======  =====  ======  =======  =========  ========
-Unit   Make target             Yosys    Cells    Area   SRAM    Worst    Failing    Run time
-                               cells             (mm²)  macros  slack    endpoints  (min)
-                                                                (ns)
-=====  ======================  =======  =======  =====  ======  =======  =========  ========
-fe     ``make synth-fe``        93,390   93,411  1.201       0    0.566          0       6.8
-meas   ``make synth-meas``      22,036   23,152  0.386       0    0.476          0       2.0
-=====  ======================  =======  =======  =====  ======  =======  =========  ========
+=====  ======================  =======  =======  =======  =====  ======  =======  =========  =======
+Unit   Make target             Yosys    Yosys    Cells    Area   SRAM    Worst    Failing    Run
+                               cells    buffers           (mm²)  macros  slack    endpoints  time
+                                                                         (ns)                (min)
+=====  ======================  =======  =======  =======  =====  ======  =======  =========  =======
+fe     ``make synth-fe``        93,390   50,734   93,411  1.201       0    0.566          0      6.6
+ring   ``make synth-ring``       7,276    3,405    9,185  4.531       9    0.537          0      0.4
+meas   ``make synth-meas``      22,036    3,168   23,152  0.386       0    0.476          0      1.8
+=====  ======================  =======  =======  =======  =====  ======  =======  =========  =======
 
 Units without a row have not been run in the stock flow. Their figures from the earlier scripts
 are given in section `Earlier Results`_.
 
-Both units meet the slow corner, and their worst paths start at an input port. In ``sn_meas``
-it runs from the sample tick ``band_tick_i`` into the index difference of the time-mark capture
-(``u_mark.u_index.delta_q``), and in ``sn_fe`` from the settings port ``cfg_i`` into the error
-register of band 0's gain control. About half of the Yosys cells of fe are buffers from ABC's speed
-script (50,734 of 93,390). The floorplan step keeps them, because its repair removes buffers only
-on failing paths, so both cell counts include them. The tie cells that the floorplan step splits
-account for the few cells it adds.
+Every unit run so far meets the slow corner. The worst paths of ``sn_meas`` and ``sn_fe`` start
+at an input port. In ``sn_meas`` it runs from the sample tick ``band_tick_i`` into the index
+difference of the time-mark capture (``u_mark.u_index.delta_q``), and in ``sn_fe`` from the
+settings port ``cfg_i`` into the error register of band 0's gain control. The ring's worst path
+runs from the read data of a blank-flag macro (2048x64, 9.0 ns access) into its response register
+(``rsp_blank_q``). The ring holds nine 2048x64 macros, 4.425 mm² of its area.
+
+About half of the Yosys cells of fe are buffers from ABC's speed script (50,734 of 93,390). The
+floorplan step keeps them, because its repair removes buffers only on failing paths, so the cell
+counts include them. The floorplan step adds tie cells, one for each tied input, which are 1,920
+of the ring's cells in the floorplan database of ``make synth-ring``.
 
 Layout
 ======

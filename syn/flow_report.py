@@ -46,17 +46,33 @@ def yosys_stat(path):
     if hierarchy >= 0:
         text = text[hierarchy:]
     cells = re.search(r"^\s*(\d+)\s+(?:[0-9.E+-]+\s+)?cells$", text, re.M)
-    area = re.search(r"Chip area for (?:top )?module '[^']+': ([0-9.]+)", text)
-    if not cells or not area:
-        raise ReportError(f"cell count or chip area not found in {path}")
-    return int(cells.group(1)), float(area.group(1))
+    if not cells:
+        raise ReportError(f"cell count not found in {path}")
+    buffers = sum(int(count) for count in
+                  re.findall(r"^\s*(\d+)\s+[0-9.E+-]+\s+sg13g2_buf_\d+$", text, re.M))
+    return int(cells.group(1)), buffers
+
+
+def flow_minutes(logs):
+    # Every step log of the flow ends with its elapsed time
+    minutes = 0.0
+    paths = sorted(logs.glob("*.log"))
+    if not paths:
+        raise ReportError(f"no step logs in {logs}")
+    for path in paths:
+        times = re.findall(r"^Elapsed time: (?:(\d+):)?(\d+):([0-9.]+)\[h:\]min:sec", read(path), re.M)
+        if len(times) != 1:
+            raise ReportError(f"no single elapsed time in {path}")
+        hours, mins, secs = times[0]
+        minutes += int(hours or 0) * 60 + int(mins) + float(secs) / 60
+    return minutes
 
 
 def synth_row(unit_dir, unit):
     reports = unit_dir / "reports" / PLATFORM / unit / "base"
     summary = reports / "2_1_floorplan_units.rpt"
     values = key_values(summary)
-    yosys_cells, _ = yosys_stat(reports / "synth_stat.txt")
+    yosys_cells, yosys_buffers = yosys_stat(reports / "synth_stat.txt")
 
     # The stock floorplan report must be there and agree on the worst slack
     stock = read(reports / "2_floorplan_final.rpt")
@@ -68,26 +84,23 @@ def synth_row(unit_dir, unit):
         raise ReportError(f"worst slack {match.group(1)} of the stock report differs from "
                           f"{corners:.3f} in {summary}")
 
-    seconds = read(unit_dir / "seconds.txt").strip()
-    if not re.fullmatch(r"[0-9]+(\.[0-9]+)?", seconds):
-        raise ReportError(f"unparsed run time in {unit_dir / 'seconds.txt'}")
 
     return {
         "unit": unit,
         "yosys_cells": yosys_cells,
+        "yosys_buffers": yosys_buffers,
         "cells": int(need(values, "cells", summary)),
-        "buffers": int(need(values, "buffers", summary)),
         "area_mm2": (need(values, "cell_area_um2", summary)
                      + need(values, "macro_area_um2", summary)) / 1e6,
         "macros": int(need(values, "macros", summary)),
         "slack": need(values, "slow_worst_slack_ns", summary),
         "failing": int(need(values, "slow_failing_endpoints", summary)),
-        "minutes": float(seconds) / 60,
+        "minutes": flow_minutes(unit_dir / "logs" / PLATFORM / unit / "base"),
     }
 
 
 def synth(build, units):
-    print(f"{'unit':<9} {'yosys':>8} {'cells':>8} {'buffers':>8} {'area_mm2':>9} {'macros':>6} "
+    print(f"{'unit':<9} {'yosys':>8} {'buffers':>8} {'cells':>8} {'area_mm2':>9} {'macros':>6} "
           f"{'slack_ns':>9} {'failing':>8} {'minutes':>8}")
     failed = 0
     for unit in units:
@@ -97,7 +110,7 @@ def synth(build, units):
             print(f"{unit:<9} not reported: {error}")
             failed += 1
             continue
-        print(f"{unit:<9} {row['yosys_cells']:>8,} {row['cells']:>8,} {row['buffers']:>8,} "
+        print(f"{unit:<9} {row['yosys_cells']:>8,} {row['yosys_buffers']:>8,} {row['cells']:>8,} "
               f"{row['area_mm2']:>9.3f} "
               f"{row['macros']:>6} {row['slack']:>9.3f} {row['failing']:>8,} {row['minutes']:>8.1f}")
         if row["failing"] > 0 or row["slack"] < 0:
