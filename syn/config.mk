@@ -40,10 +40,10 @@ endif
 # -----------------------------------------------------------------------------
 # Synthesis
 # -----------------------------------------------------------------------------
-# -noabc only drops the generic ABC pass inside Yosys's synth, which would
-# flatten the carry trees into ripple chains. The flow adds the Kogge-Stone
-# carry map itself as long as SYNTH_OPERATIONS_ARGS is empty, so that
-# variable must stay unset. Cells are mapped with the slow-corner Liberty.
+# -noabc only drops the generic ABC pass inside Yosys's synth, so the
+# Kogge-Stone carry trees reach the timing-driven ABC run unchanged. The flow
+# adds that carry map itself as long as SYNTH_OPERATIONS_ARGS is empty, so
+# that variable must stay unset. Cells are mapped with the slow-corner Liberty.
 export SYNTH_ARGS          = -noabc
 export LIB_FILES           = $(SLOW_LIB_FILES)
 
