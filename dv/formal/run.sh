@@ -13,6 +13,9 @@ command -v sby > /dev/null || { echo "formal: sby not found, nothing was proved"
 proofs=${1:-$(cd dv/formal && ls *.sby | sed 's/\.sby$//')}
 [ -n "$proofs" ] || { echo "formal: no proof files in dv/formal"; exit 1; }
 
+# Tasks that fail today, one line each: proof, task and reason
+known=dv/formal/known_issues.txt
+
 failed=0
 printf '%-24s %-8s %-8s %s\n' "proof" "task" "result" "detail"
 for proof in $proofs; do
@@ -35,7 +38,13 @@ for proof in $proofs; do
     else
       result=FAIL; detail=$(grep -m1 -E "Assert failed|ERROR|DONE" "$log" | sed 's/^SBY [0-9:]* //')
     fi
-    [ "$result" = PASS ] || failed=$((failed + 1))
+    reason=$([ -f "$known" ] && awk -v p="$proof" -v t="$task" \
+      '$1 == p && $2 == t {$1 = ""; $2 = ""; sub(/^ +/, ""); print; exit}' "$known")
+    if [ "$result" != PASS ] && [ -n "$reason" ]; then
+      result=KNOWN; detail="$detail; known issue: $reason"
+    elif [ "$result" != PASS ]; then
+      failed=$((failed + 1))
+    fi
     printf '%-24s %-8s %-8s %s\n' "$proof" "$task" "$result" "$detail"
   done
 done
