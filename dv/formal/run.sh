@@ -15,6 +15,8 @@ proofs=${1:-$(cd dv/formal && ls *.sby | sed 's/\.sby$//')}
 
 # Tasks that fail today, one line each: proof, task and reason
 known=dv/formal/known_issues.txt
+# Tasks that run for longer than the target allows, run only with FORMAL_LONG=1
+long=dv/formal/long_tasks.txt
 
 failed=0
 printf '%-24s %-8s %-8s %s\n' "proof" "task" "result" "detail"
@@ -22,6 +24,11 @@ for proof in $proofs; do
   tasks=$(awk '/^\[tasks\]/{on=1; next} /^\[/{on=0} on && NF {print $1}' "dv/formal/$proof.sby")
   for task in $tasks; do
     log=$out/${proof}_$task.log
+    if [ -z "${FORMAL_LONG:-}" ] && [ -f "$long" ] && awk -v p="$proof" -v t="$task" \
+      '$1 == p && $2 == t {found = 1} END {exit !found}' "$long"; then
+      printf '%-24s %-8s %-8s %s\n' "$proof" "$task" "SKIPPED" "long task, FORMAL_LONG=1 runs it"
+      continue
+    fi
     (cd dv/formal && timeout "${FORMAL_TIMEOUT:-1200}" sby -f -d "../../$out/${proof}_$task" \
       "$proof.sby" "$task") > "$log" 2>&1
     rc=$?
