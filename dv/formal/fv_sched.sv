@@ -1,0 +1,245 @@
+// =============================================================================
+// fv_sched.sv : proof bench of deadlines under admitted load
+// =============================================================================
+// One lane's scheduler with a model of the store, the lane and the sample
+// rings around it. Ticks count clocks from core reset and every ring advances
+// one word every 128 R(b) clocks, so B(b) stays 0. The store allocates and
+// starts channels on the lane within the admission limit, the lane takes each
+// job for a free time of at most JOB_CLOCKS and then writes it back.
+//
+// A job is released 2,048 R(b) ticks after its start sample and is due 2,048
+// R(b) ticks after that, so no bounded depth of practical size reaches a
+// deadline. The proof is run by induction of depth 12 instead.
+module fv_sched
+  import sn_pkg::*;
+  import sn_build_pkg::*;
+  import sn_sched_pkg::*;
+#(
+    parameter int unsigned JOB_CLOCKS = 144
+) (
+    input logic                             clk_i,
+    input logic                             rst_ni,
+    input logic                             alloc_i,
+    input logic                             start_i,
+    input logic [           1:0]            chan_i,
+    input logic [BAND_IDX_W-1:0]            band_i,
+    input logic [          15:0]            start_ahead_i,
+    input logic                             done_i,
+    input logic                             next_epoch_start_i,
+    input logic [NUM_CHANNELS-1:0][GEN_W-1:0] chan_gen_i
+);
+
+  localparam int unsigned WORD_CLOCKS_W = 12;
+  localparam int unsigned JOB_W         = $clog2(JOB_CLOCKS + 1);
+
+  // ---------------------------------------------------------------------------
+  // Ticks and rings
+  // ---------------------------------------------------------------------------
+  logic [TICK_W-1:0]                          tick_q;
+  logic [NUM_BANDS-1:0][SIDX_W-1:0]           widx_q;
+  logic [NUM_BANDS-1:0][WORD_CLOCKS_W-1:0]    word_clock_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tick_q       <= '0;
+      widx_q       <= '0;
+      word_clock_q <= '0;
+    end else begin
+      tick_q <= tick_q + 1'b1;
+      for (int b = 0; b < NUM_BANDS; b++) begin
+        if (32'(word_clock_q[b]) == RING_WORD_SAMPLES * BAND_RATE_DIV[b] - 1) begin
+          word_clock_q[b] <= '0;
+          widx_q[b]       <= widx_q[b] + SIDX_W'(RING_WORD_SAMPLES);
+        end else begin
+          word_clock_q[b] <= word_clock_q[b] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Store model
+  // ---------------------------------------------------------------------------
+  // One slot table change per clock, never in two consecutive clocks. An
+  // ALLOC takes the lowest free slot, and only while the lane's load plus
+  // the channel's cost stays within the admission limit. A START begins at
+  // or after the band's write index.
+  sn_sched_ctl_t                         ctl;
+  sn_sched_update_t                      update;
+  sn_sched_wb_t                          wb;
+  logic [NUM_CHANNELS-1:0]               alloc_q;
+  logic [NUM_CHANNELS-1:0]               run_q;
+  logic [NUM_CHANNELS-1:0][BAND_IDX_W-1:0] band_q;
+  logic [NUM_CHANNELS-1:0][SLOT_W-1:0]   slot_q;
+  logic [NUM_CHANNELS-1:0]               busy_q;
+  logic [LOAD_W-1:0]                     load_q;
+  logic [SLOT_W-1:0]                     free_slot;
+  logic [SLOT_W-1:0]                     slots_used_q;
+  logic                                  ctl_q;
+
+  assign free_slot = slots_used_q;
+
+  always_comb begin
+    ctl       = '0;
+    ctl.valid = (alloc_i || start_i) && !ctl_q && !wb.valid;
+    ctl.op    = alloc_i ? SCHED_OP_ALLOC : SCHED_OP_START;
+    ctl.lane  = '0;
+    ctl.slot  = alloc_i ? free_slot : slot_q[chan_i];
+    ctl.chan  = CHAN_W'(chan_i);
+    ctl.part  = PART_A;
+    ctl.band  = BAND_W'(alloc_i ? band_i : band_q[chan_i]);
+    ctl.start = widx_q[band_q[chan_i]] + SIDX_W'(start_ahead_i);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Lane model
+  // ---------------------------------------------------------------------------
+  // The lane runs one job at a time. It writes back with the next job one
+  // job length later, and the update entry of a new epoch is written with the
+  // write-back, so no channel is held.
+  sn_job_t                job;
+  sn_sched_claim_t        claim;
+  sn_sched_miss_t         miss;
+  sn_job_t                job_q;
+  logic                   job_busy_q;
+  logic [JOB_W-1:0]       job_clocks_q;
+  logic                   taken_q;
+
+  always_comb begin
+    wb                  = '0;
+    wb.valid            = job_busy_q && (done_i || (32'(job_clocks_q) == JOB_CLOCKS));
+    wb.chan             = job_q.chan;
+    wb.next_start       = job_q.start + SIDX_W'(JOB_MAX_SAMPLES);
+    wb.next_epoch_start = next_epoch_start_i;
+    wb.next_epoch       = job_q.epoch + EPOCH_W'(next_epoch_start_i);
+    wb.tick             = tick_q;
+    update              = '0;
+    update.valid        = wb.valid && next_epoch_start_i;
+    update.chan         = job_q.chan;
+    update.parity       = wb.next_epoch[0];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alloc_q      <= '0;
+      run_q        <= '0;
+      band_q       <= '0;
+      slot_q       <= '0;
+      busy_q       <= '0;
+      load_q       <= '0;
+      slots_used_q <= '0;
+      ctl_q        <= 1'b0;
+      job_q        <= '0;
+      job_busy_q   <= 1'b0;
+      job_clocks_q <= '0;
+      taken_q      <= 1'b0;
+    end else begin
+      ctl_q   <= ctl.valid;
+      taken_q <= job.valid;
+      if (ctl.valid && ctl.op == SCHED_OP_ALLOC) begin
+        alloc_q[chan_i] <= 1'b1;
+        band_q[chan_i]  <= band_i;
+        slot_q[chan_i]  <= free_slot;
+        slots_used_q    <= slots_used_q + 1'b1;
+        load_q          <= load_q + LOAD_W'(load_cost(band_i));
+      end
+      if (ctl.valid && ctl.op == SCHED_OP_START) begin
+        run_q[chan_i] <= 1'b1;
+      end
+      if (claim.valid) begin
+        busy_q[claim.chan[CHAN_IDX_W-1:0]] <= 1'b1;
+      end
+      if (wb.valid) begin
+        busy_q[wb.chan[CHAN_IDX_W-1:0]] <= 1'b0;
+      end
+      if (job.valid) begin
+        job_q        <= job;
+        job_busy_q   <= 1'b1;
+        job_clocks_q <= '0;
+      end else if (wb.valid) begin
+        job_busy_q <= 1'b0;
+      end else if (job_busy_q) begin
+        job_clocks_q <= job_clocks_q + 1'b1;
+      end
+    end
+  end
+
+  sn_sched #(
+      .LANE(0)
+  ) u_dut (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .tick_i      (tick_q),
+      .ring_widx_i (widx_q),
+      .ctl_i       (ctl),
+      .update_i    (update),
+      .wb_i        (wb),
+      .part_stop_i (2'b00),
+      .busy_i      (busy_q | (claim.valid ? NUM_CHANNELS'(1) << claim.chan : '0)),
+      .chan_gen_i  (chan_gen_i),
+      .chan_run_i  (run_q),
+      .lane_ready_i(!job_busy_q),
+      .ctx_ready_i (!taken_q),
+      .job_o       (job),
+      .claim_o     (claim),
+      .miss_o      (miss)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Environment
+  // ---------------------------------------------------------------------------
+  logic                              first_q = 1'b1;
+  logic [NUM_CHANNELS-1:0][GEN_W-1:0] chan_gen_q;
+
+  always_ff @(posedge clk_i) begin
+    first_q    <= 1'b0;
+    chan_gen_q <= chan_gen_i;
+  end
+
+  always_comb begin
+    if (first_q) begin
+      assume (!rst_ni);
+    end else begin
+      assume (rst_ni);
+      assume (chan_gen_i == chan_gen_q);
+      assume (!(alloc_i && start_i));
+      if (alloc_i) begin
+        assume (!alloc_q[chan_i]);
+        assume (32'(band_i) < NUM_BANDS);
+        assume (32'(load_q) + load_cost(band_i) <= LANE_LOAD_LIMIT);
+      end
+      if (start_i) begin
+        assume (alloc_q[chan_i] && !run_q[chan_i]);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Checks
+  // ---------------------------------------------------------------------------
+  // Every job is issued early enough for the lane to finish it by its
+  // deadline, which is the tick at which sample s + 4,096 reaches the ring,
+  // 4,096 R(b) ticks after the start because B(b) is 0. No miss is reported.
+  logic [TICK_W-1:0] due;
+  logic              chk_issue;
+  logic              chk_miss;
+  logic              chk_deadline;
+
+  always_comb begin
+    due          = TICK_W'(BAND_RATE_DIV[job.band[BAND_IDX_W-1:0]])
+                 * (TICK_W'(job.start) + TICK_W'(DEADLINE_SAMPLES));
+    chk_deadline = !job.valid || (job.deadline == due);
+    chk_issue    = !job.valid || (tick_q + TICK_W'(JOB_CLOCKS) <= due);
+    chk_miss     = !miss.valid;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rst_ni && !first_q) begin
+      assert (chk_deadline);
+      assert (chk_issue);
+      assert (chk_miss);
+      cover (job.valid);
+    end
+  end
+
+endmodule

@@ -1,0 +1,28 @@
+[tasks]
+prove
+
+[options]
+prove: mode prove
+prove: depth 12
+multiclock off
+vcd off
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -D FORMAL -D SYNTHESIS --top fv_sched -I rtl/include sn_build_pkg.sv rtl/pkg/sn_pkg.sv rtl/common/sn_ram_sp.sv rtl/sched/sn_sched_pkg.sv rtl/sched/sn_sched_tree.sv rtl/sched/sn_sched.sv fv_sched.sv
+prep -flatten -top fv_sched
+async2sync
+opt -full
+opt_clean
+
+[files]
+sn_build_pkg.sv
+fv_sched.sv
+rtl/include/sn_assert.svh ../../rtl/include/sn_assert.svh
+rtl/pkg/sn_pkg.sv ../../rtl/pkg/sn_pkg.sv
+rtl/common/sn_ram_sp.sv ../../rtl/common/sn_ram_sp.sv
+rtl/sched/sn_sched_pkg.sv ../../rtl/sched/sn_sched_pkg.sv
+rtl/sched/sn_sched_tree.sv ../../rtl/sched/sn_sched_tree.sv
+rtl/sched/sn_sched.sv ../../rtl/sched/sn_sched.sv
