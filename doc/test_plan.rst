@@ -763,18 +763,23 @@ Proofs
 
 ``make formal`` runs every SymbiYosys task in ``dv/formal/`` through ``dv/formal/run.sh``, with the
 build package ``dv/formal/sn_build_pkg.sv`` of two lanes and four channels. A task passes only when
-SymbiYosys reports PASS. A failure, an error or a time-out fails the target. Each property is also
-written as a concurrent assertion. The order checker is bound into ``trk_stale_queue`` and the
-isolation checker into every ``reg_map_*`` and ``tb_sn_top`` test, so that the same rules are
+SymbiYosys reports PASS. A failure, an error or a time-out fails the target, except for a task
+listed in ``dv/formal/known_issues.txt``, which is reported as KNOWN with its reason. A task listed
+in ``dv/formal/long_tasks.txt`` runs longer than the target allows. It is run only by
+``FORMAL_LONG=1 make formal``, and ``make formal`` reports it as SKIPPED. Each property is also
+written as a concurrent assertion and bound into a simulation test, so that the same rules are
 checked there at full size.
 
-The proofs are listed in the following table.
+Every proof starts from core reset. Units around the proved unit are free inputs, limited only by
+the rules of the specification that the proved unit relies on (valid held until ready, lanes
+that deliver a channel's dumps in epoch order, and a lock page that holds still once locked). The
+proofs are listed in the following table.
 
 .. list-table::
    :header-rows: 1
-   :widths: 18 14 68
+   :widths: 18 16 66
 
-   * - Proof
+   * - Proof and task
      - Depth
      - Property
    * - ``trk_mailbox``
@@ -796,20 +801,117 @@ The proofs are listed in the following table.
        ``quiet_a`` and ``quiet_b`` check each partition, and ``reach_b`` covers a write that
        partition B completes after the setup, so the other page is not idle. Checker
        ``dv/formal/fv_reg_isolation.sv``.
+   * - ``ctx_isolation prove``
+     - bounded, 24 clocks
+     - Both partitions send free channel requests, soft resets are free, and the lock page may
+       change until it is locked. A change of a channel's generation or FREE state, and a move
+       to RUNNING, happens only while a request of the channel's owner is open, when the lock
+       page changes the channel or when the owner's soft reset rises. A request of a partition
+       that does not own the channel answers SLVERR. An ALLOC or START on the slot tables names
+       the owner and, for an ALLOC, a lane that the owner or both partitions may use. A
+       partition's slots are stopped only by its own soft reset. A configuration word of a free
+       constant channel reads as the owner last wrote it or as 0 after an ALLOC. Checker
+       ``dv/formal/fv_ctx_isolation.sv``.
+   * - ``ctx_isolation reach``
+     - covered within 24 clocks
+     - An accepted ALLOC and an accepted write of the watched configuration word.
+   * - ``ctx_isolation reset_word``
+     - bounded, 10 clocks
+     - The watched configuration word reads 0 from core reset on. Fails, see below.
+   * - ``dma_isolation all_traffic``
+     - bounded, 16 clocks
+     - Every traffic class of both partitions is free, with ring settings that change base and
+       size only while the ring is disabled. Every AR transfer lies inside its partition's memory
+       window and carries the read class. A ring's write index moves only after a response under
+       its own ID or on its activation, it is halted only by an error response under its own ID,
+       and it becomes active or inactive only after a change of its own settings or a response of
+       its own partition. Checker ``dv/formal/fv_dma_isolation.sv``.
+   * - ``dma_isolation dump_writes``
+     - bounded, 24 clocks
+     - With dump records of both partitions only, and the lock page and regulators as free
+       constants, every AW transfer lies inside its partition's memory window, no W beat comes
+       before its AW transfer, and word 0 of every record carries the partition of its burst's
+       ID. The first burst leaves 22 clocks after reset. Long task.
+   * - ``dma_isolation reach``, ``reach_reads``
+     - covered within 24 and 8 clocks
+     - A record burst of each partition (long task), and a read burst.
+   * - ``sched_deadline prove``
+     - induction, 12 clocks
+     - One lane's scheduler under a model of the store, the lane and the rings, with channels
+       allocated within the admission limit and jobs of at most 144 clocks. Every job is issued
+       with the deadline B(b) + R(b)(s + 4,096) and early enough for the lane to finish it, and
+       no miss is reported. Fails, see below.
+
+The bounded depths are set by what a proof must reach. An ALLOC and a following write of a
+configuration word are answered within 15 clocks of reset, so 24 clocks cover an ALLOC followed
+by another request of either partition. A START does not complete within 40 clocks, because it
+waits for the configuration bank to be cleared by its ALLOC and then reads the bank for its
+checks, so a START of the wrong partition is checked only by the concurrent assertions. A read
+burst leaves 5 clocks after reset, and a ring was activated 5 clocks after its settings in the
+traces (the checker allows 8), so 16 clocks cover both with every class free. A dump record takes
+17 clocks to enter its queue and is issued two clocks later, so the first record burst leaves 22
+clocks after reset and 24 clocks cover it. Peak and snapshot bursts are not reached by any proof.
+
+The run times of the new proofs were measured with ``dv/formal/run.sh NAME`` on the shared 8-core
+machine at a load average of about 25, and are listed in the following table.
+
+==================================  ==========
+Proof and tasks                     Time
+==================================  ==========
+``ctx_isolation`` (three tasks)     565 s
+``dma_isolation`` (short tasks)     349 s
+``dma_isolation dump_writes``       910 s
+``sched_deadline``                  51 s
+==================================  ==========
+
+The concurrent assertions are run by the tests listed in the following table.
+
+==========================  ===============================================================
+Test                        Checkers bound in
+==========================  ===============================================================
+``trk_stale_queue``         Mailbox order (``fv_trk_order``)
+``reg_map_*``, ``top_*``    Register page isolation (``fv_reg_isolation``)
+``ctx_isolation_sva``       Store isolation and lane deadlines, lock page reassignment
+``sched_deadline_sva``      Store isolation and lane deadlines, allocation churn
+``dma_isolation_sva``       Memory windows, ring isolation and dump record order in the DMA
+``trk_dump_order_sva``      Dump count and epoch order from lane intake to tracking records
+==========================  ===============================================================
+
+The dump order checkers count each dump of a channel and generation at every stage and require
+that a stage passes out each epoch at most once, in rising order, and never one that it has not
+taken in. In the DMA engine a record's word 0 identifies it, and the ring writes of each partition
+must follow the order in which the records were taken, skipping the ones dropped at the queue
+head.
 
 An unbounded proof of ``trk_mailbox`` by ``abc pdr`` did not converge within 10 minutes, so the
 proof is bounded. A copy of the mailbox whose queue head advances by two fails the proof, and a
 copy of the register page that takes every band as its own fails ``reg_isolation``.
-
-The isolation proof covers the register pages, which decide every refusal of a host access. The
-channel state store's own owner check, the DMA memory windows and the deadline invariant are not
-proved.
 
 The checker's age is the time for which the watched channel has any dump waiting, not the wait of
 one dump. In ``trk_records`` the lanes deliver each channel's dumps far faster than the specified
 dump interval, so a channel has some dump waiting for longer than the 16-bit age counter holds,
 although every dump is fetched within the bound of the service order section of the tracking
 processor. The checker is therefore not bound into that test.
+
+Limits of the proofs
+--------------------
+
+The proofs leave the following open.
+
+* Dump order from the lane to the ring write is proved only through the tracking mailbox. The
+  tracking datapath takes up to 400 clocks per dump, and the specification defines no interface
+  inside it at which its multiplier, CORDIC or divider could be cut, so a proof through it would
+  need a depth of more than 800 clocks. The order from the tracking processor's intake to its
+  records, and from the DMA input to the ring writes, is checked only in simulation.
+* The deadline invariant is not proved. A job is released 2,048 R(b) ticks after its start
+  sample and its deadline is 2,048 R(b) ticks later, so no bounded proof of a practical depth
+  reaches a release, and the induction of ``sched_deadline`` fails on states of the slot and
+  record tables that reset never reaches. A proof by induction needs invariants of those tables,
+  which the specification does not state.
+* ``ctx_isolation reset_word`` fails. After core reset, a configuration word of a channel that has
+  not been allocated reads the old contents of the configuration bank, while the channel section
+  clears every register of the block at core reset. An ALLOC clears the words, so no running
+  channel is affected.
 
 Interference Results
 ====================

@@ -131,6 +131,14 @@ module fv_ctx
   );
 
   // ---------------------------------------------------------------------------
+  // Depth
+  // ---------------------------------------------------------------------------
+  // The proof runs 24 clocks. A request is taken, performed and answered
+  // within 15 clocks of reset, so the depth holds an ALLOC followed by a
+  // configuration write, STOP or FREE of either partition. A START completes
+  // more than 40 clocks after reset, so it is left to the concurrent checks.
+
+  // ---------------------------------------------------------------------------
   // Environment
   // ---------------------------------------------------------------------------
   // The lock page may change while it is unlocked and holds still once
