@@ -853,7 +853,9 @@ traces (the checker allows 8), so 16 clocks cover both with every class free. A 
 clocks after reset and 24 clocks cover it. Peak and snapshot bursts are not reached by any proof.
 
 The run times of the new proofs were measured with ``dv/formal/run.sh NAME`` on the shared 8-core
-machine at a load average of about 25, and are listed in the following table.
+machine at a load average of about 25, and are listed in the following table. At the same load
+the two earlier proofs took 550 s, so ``make formal`` takes about 25 minutes there, well past
+the ten minutes that CI aims at.
 
 ==================================  ==========
 Proof and tasks                     Time
@@ -861,6 +863,7 @@ Proof and tasks                     Time
 ``ctx_isolation`` (three tasks)     565 s
 ``dma_isolation`` (short tasks)     349 s
 ``dma_isolation dump_writes``       910 s
+``dma_isolation reach``             555 s
 ``sched_deadline``                  51 s
 ==================================  ==========
 
