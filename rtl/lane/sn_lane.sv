@@ -112,7 +112,7 @@ module sn_lane
   logic                                            end_valid;
   sn_lane_end_t                                    end_state;
   sn_lane_blk_c_t                                  blk_c;
-  logic                                            load;
+  logic           [LOAD_COPIES-1:0]                load;
   sn_lane_job_t                                    act;
   logic           [   PHASES-1:0][CARR_STEP_W-1:0] carr_step;
   sn_lane_blk_a_t                                  blk_a;

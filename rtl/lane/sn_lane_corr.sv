@@ -238,6 +238,31 @@ module sn_lane_corr
     count_next = count_sum[SCOUNT_W] ? '1 : count_sum[SCOUNT_W-1:0];
   end
 
+  // Each tap's accumulator, and the count with the flags, has its own flop copy
+  // of the preload and block flags, taken a stage earlier, so neither flag
+  // drives the whole accumulator bank. The copies must not be merged.
+  localparam int unsigned ACC_GROUPS = NUM_TAPS + 1;
+  localparam int unsigned COUNT_GROUP = NUM_TAPS;
+
+  logic [ACC_GROUPS-1:0] preload_q;
+  logic [ACC_GROUPS-1:0] block_q;
+  logic [ACC_GROUPS-1:0] slot_q;
+
+  for (genvar c = 0; c < ACC_GROUPS; c++) begin : g_acc_flags
+    (* keep *)
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        preload_q[c] <= 1'b0;
+        block_q[c]   <= 1'b0;
+        slot_q[c]    <= 1'b0;
+      end else begin
+        preload_q[c] <= flags_i.valid && flags_i.first;
+        block_q[c]   <= flags_e_q.valid;
+        slot_q[c]    <= flags_i.slot;
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       acc_q          <= '0;
@@ -248,15 +273,20 @@ module sn_lane_corr
       result_dump_o  <= 1'b0;
     end else begin
       result_valid_o <= flags_g_q.valid && flags_g_q.last;
-      if (preload) begin
-        acc_q        <= partial_acc_q[flags_e_q.slot];
-        sat_before_q <= partial_sat_q[flags_e_q.slot];
-        overflow_q   <= '0;
-        count_q      <= partial_count_q[flags_e_q.slot];
-      end else if (flags_g_q.valid) begin
-        acc_q        <= acc_next;
+      for (int unsigned t = 0; t < NUM_TAPS; t++) begin
+        if (preload_q[t]) begin
+          acc_q[t]      <= partial_acc_q[slot_q[t]][t];
+          overflow_q[t] <= '0;
+        end else if (block_q[t]) begin
+          acc_q[t]      <= acc_next[t];
+          overflow_q[t] <= overflow[t];
+        end
+      end
+      if (preload_q[COUNT_GROUP]) begin
+        sat_before_q <= partial_sat_q[slot_q[COUNT_GROUP]];
+        count_q      <= partial_count_q[slot_q[COUNT_GROUP]];
+      end else if (block_q[COUNT_GROUP]) begin
         sat_before_q <= saturated;
-        overflow_q   <= overflow;
         count_q      <= count_next;
       end
       if (flags_g_q.valid && flags_g_q.last) begin
@@ -293,6 +323,9 @@ module sn_lane_corr
   `SN_ASSERT(a_first_opens_job, flags_g_q.valid |-> (flags_g_q.first == !in_job_q))
   `SN_ASSERT_KNOWN(a_result_known, result_valid_o)
   `SN_ASSERT(a_gap_before_first, preload |-> !flags_g_q.valid)
+  `SN_ASSERT(a_preload_copies, preload_q == {ACC_GROUPS{preload}})
+  `SN_ASSERT(a_block_copies, block_q == {ACC_GROUPS{flags_g_q.valid}})
+  `SN_ASSERT(a_slot_copies, slot_q == {ACC_GROUPS{flags_e_q.slot}})
   `SN_COVER(c_saturated, flags_g_q.valid && (overflow != '0) && !saturated)
 
 endmodule

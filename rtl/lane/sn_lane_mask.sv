@@ -11,7 +11,7 @@ module sn_lane_mask
     input  logic                                            clk_i,
     input  logic                                            rst_ni,
     input  logic           [   TICK_W-1:0]                  tick_i,
-    input  logic                                            load_i,
+    input  logic           [LOAD_COPIES-1:0]                load_i,
     input  sn_lane_job_t                                    act_i,
     input  logic           [   PHASES-1:0][CARR_STEP_W-1:0] carr_step_i,
     input  sn_lane_blk_a_t                                  blk_a_i,
@@ -289,6 +289,12 @@ module sn_lane_mask
     end_d.meas.code_frac = meas_next.code_frac;
     end_d.meas.carr_cycles = meas_next.carr[63:32];
     end_d.meas.carr_frac = meas_next.carr[31:0];
+
+    // A capture in a slewed span has no phases and carries its epoch count
+    if (meas_next.chip == '1) begin
+      end_d.meas.code_epoch = EPOCH_W'(meas_next.code_frac);
+      end_d.meas.code_frac  = '0;
+    end
     if (!meas_next.valid) begin
       end_d.meas = '0;
     end
@@ -348,7 +354,7 @@ module sn_lane_mask
       periods_q    <= '0;
       armed_q      <= 1'b0;
       noise_q      <= '0;
-    end else if (load_i) begin
+    end else if (load_i[0]) begin
       dump_count_q <= act_q.ctx.dump_count;
       sec_index_q  <= act_q.ctx.sec_index;
       sec_held_q   <= (act_q.ctx.sec_index == SEC_HELD);
@@ -368,7 +374,7 @@ module sn_lane_mask
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       meas_q <= '0;
-    end else if (load_i) begin
+    end else if (load_i[1]) begin
       meas_q <= act_q.ctx.meas;
     end else if (capture_q.hit) begin
       meas_q <= meas_next;
@@ -475,7 +481,8 @@ module sn_lane_mask
   // ---------------------------------------------------------------------------
   `SN_ASSERT(a_advance_range, cs_advance_o <= ADVANCE_W'(MAX_ADVANCE))
   `SN_ASSERT(a_one_wrap_per_block, $onehot0(wrap))
-  `SN_ASSERT(a_load_after_capture, load_i |-> !capture_q.hit && !capture_q.ended)
+  `SN_ASSERT(a_load_after_capture, load_i[0] |-> !capture_q.hit && !capture_q.ended)
+  `SN_ASSERT(a_load_copies, load_i == '0 || load_i == '1)
   `SN_ASSERT(a_capture_after_base, capture_q.hit |-> !capture_q.phase[CODE_X_W-1])
   `SN_ASSERT(a_taps_in_window, fire |-> (outside & integ) == '0)
   `SN_ASSERT_KNOWN(a_fire_known, fire)

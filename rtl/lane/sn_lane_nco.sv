@@ -24,7 +24,7 @@ module sn_lane_nco
     output logic           [NUM_TAPS-1:0][    2*ACC_W-1:0] activate_acc_o,
     output logic                                           activate_saturated_o,
     output logic           [SCOUNT_W-1:0]                  activate_count_o,
-    output logic                                           load_o,
+    output logic           [LOAD_COPIES-1:0]               load_o,
     output sn_lane_job_t                                   act_o,
     output logic           [  PHASES-1:0][CARR_STEP_W-1:0] carr_step_o,
     output sn_lane_blk_a_t                                 blk_a_o,
@@ -54,7 +54,8 @@ module sn_lane_nco
   logic           [     PHASES-1:0][   CODE_X_W-1:0] code_step_q;
   logic           [     PHASES-1:0][CARR_STEP_W-1:0] carr_step_q;
   logic           [     CARR_W-1:0]                  carr_base_q;
-  logic           [   CODE_X_W-1:0]                  code_x_q;
+  logic           [     PHASES-1:0][   CODE_X_W-1:0] prompt_q;
+  logic           [            5:0]                  prev_chip_q;
   logic           [   CODE_X_W-1:0]                  hold_q;
   logic           [CODE_CHIP_W-1:0]                  chip_q;
 
@@ -170,14 +171,14 @@ module sn_lane_nco
     // and its lower 16 bits are zero, so only a borrow reaches the chip count.
     for (int unsigned k = 0; k < PHASES; k++) begin
       logic [CODE_X_W-33:0] end_chips;
-      blk_a_d.prompt[k]      = code_x_q + code_step_q[k];
+      blk_a_d.prompt[k]      = prompt_q[k];
       end_chips              = blk_a_d.prompt[k][CODE_X_W-1:32] -
           (CODE_X_W - 32)'(blk_a_d.prompt[k][31:16] < act_q.cfg.lead);
       blk_a_d.end_advance[k] = end_chips[CODE_X_W-33] ? '0 : ADVANCE_W'(end_chips);
     end
-    blk_a_d.prompt_prev_chip = 6'((code_x_q - code_step_q[1]) >> 32);
+    blk_a_d.prompt_prev_chip = prev_chip_q;
     blk_a_d.carr_base        = carr_base_q;
-    blk_a_d.epoch_phase      = code_x_q + hold_q;
+    blk_a_d.epoch_phase      = prompt_q[0] + hold_q;
     blk_a_d.chip             = chip_q;
     blk_a_d.target_low_ok    = (chip_q < CODE_CHIP_W'(32));
     blk_a_d.target_low       = 6'(-chip_q);
@@ -224,6 +225,29 @@ module sn_lane_nco
       ((chip_to_period[CODE_CHIP_W-1:ADVANCE_W] == '0) &&
        (chip_to_period[ADVANCE_W-1:0] <= advance));
   assign chip_next      = (chip_wraps ? chip_over : chip_q) + CODE_CHIP_W'(advance);
+
+  // ---------------------------------------------------------------------------
+  // Prompts of the next block
+  // ---------------------------------------------------------------------------
+  // Every prompt of a block comes from a register, so the end advance and the
+  // wrap marks start at a flop. The sums of the low halves do not wait for the
+  // advance, which only enters the six chip bits.
+  logic [PHASES-1:0][CODE_X_W-1:0] first_prompt;
+  logic [PHASES-1:0][CODE_X_W-1:0] next_prompt;
+  logic [  CODE_X_W-1:0]           first_x;
+  logic [           5:0]           first_prev_chip;
+
+  always_comb begin
+    first_x         = start_x_q - start_code_step_q;
+    first_prev_chip = 6'((first_x - code_step_q[1]) >> 32);
+    for (int unsigned k = 0; k < PHASES; k++) begin
+      logic [32:0] low;
+      first_prompt[k] = first_x + code_step_q[k];
+      low             = {1'b0, prompt_q[LANE_BLOCK][31:0]} + {1'b0, code_step_q[k][31:0]};
+      next_prompt[k]  = {prompt_q[LANE_BLOCK][CODE_X_W-1:32] + code_step_q[k][CODE_X_W-1:32] +
+                         6'(low[32]) - 6'(advance), low[31:0]};
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Step tables
@@ -310,7 +334,45 @@ module sn_lane_nco
   assign activate_saturated_o = next_i.ctx.saturated;
   assign activate_count_o = next_i.ctx.sample_count;
 
-  assign load_o = (state_q == SEQ_FILL_TABLES);
+  // ---------------------------------------------------------------------------
+  // Fill flags
+  // ---------------------------------------------------------------------------
+  // The step tables, bases and mask-stage counters of a job take about 3,000
+  // enables. Every group gets its own flop copy of the two fill flags, set from
+  // the start a clock ahead, so no flag drives more than a few hundred loads.
+  // The keep attribute stops synthesis from merging the copies again.
+  localparam int unsigned FILL_COPIES = PHASES + 1;
+  localparam int unsigned FILL_REST = PHASES;
+
+  logic [FILL_COPIES-1:0] tables_q;
+  logic [FILL_COPIES-1:0] bases_q;
+  logic [ LOAD_COPIES-1:0] load_q;
+
+  for (genvar c = 0; c < FILL_COPIES; c++) begin : g_fill_copy
+    (* keep *)
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        tables_q[c] <= 1'b0;
+        bases_q[c]  <= 1'b0;
+      end else begin
+        tables_q[c] <= start_activate;
+        bases_q[c]  <= tables_q[c];
+      end
+    end
+  end
+
+  for (genvar c = 0; c < LOAD_COPIES; c++) begin : g_load_copy
+    (* keep *)
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        load_q[c] <= 1'b0;
+      end else begin
+        load_q[c] <= start_activate;
+      end
+    end
+  end
+
+  assign load_o = load_q;
   assign act_o = act_q;
   assign carr_step_o = carr_step_q;
   assign blk_a_o = blk_a_q;
@@ -327,7 +389,8 @@ module sn_lane_nco
       code_step_q       <= '0;
       carr_step_q       <= '0;
       carr_base_q       <= '0;
-      code_x_q          <= '0;
+      prompt_q          <= '0;
+      prev_chip_q       <= '0;
       hold_q            <= '0;
       chip_q            <= '0;
       start_code_step_q <= '0;
@@ -377,18 +440,27 @@ module sn_lane_nco
 
       // Step tables from the job's rates, with the steps to the job's first sample
       // taken out here so that the bases need one adder each
-      if (state_q == SEQ_FILL_TABLES) begin
-        code_step_q       <= code_table;
-        carr_step_q       <= carr_table;
+      for (int unsigned k = 0; k < PHASES; k++) begin
+        if (tables_q[k]) begin
+          code_step_q[k] <= code_table[k];
+          carr_step_q[k] <= carr_table[k];
+        end
+      end
+      if (tables_q[FILL_REST]) begin
         start_code_step_q <= start_code_step;
         start_carr_step_q <= start_carr_step;
         start_x_q         <= act_q.code_x - act_q.hold;
       end
 
       // Bases of the job's first block, which starts before b by the offset
-      if (state_q == SEQ_FILL_BASE) begin
+      for (int unsigned k = 0; k < PHASES; k++) begin
+        if (bases_q[k]) begin
+          prompt_q[k] <= first_prompt[k];
+        end
+      end
+      if (bases_q[FILL_REST]) begin
         carr_base_q <= act_q.ctx.carr_phase - CARR_W'(signed'(start_carr_step_q));
-        code_x_q    <= start_x_q - start_code_step_q;
+        prev_chip_q <= first_prev_chip;
         hold_q      <= (act_q.hold == '0) ? '0 : act_q.hold + start_code_step_q;
         chip_q      <= act_q.ctx.chip;
         block_q     <= act_q.start[6:4];
@@ -405,12 +477,13 @@ module sn_lane_nco
         first_q <= 1'b0;
         block_q <= block_last_in_word ? 3'd0 : block_q + 3'd1;
         carr_base_q <= carr_base_q + CARR_W'(signed'(carr_step_q[LANE_BLOCK]));
-        code_x_q <= blk_a_d.prompt[LANE_BLOCK] - (CODE_X_W'(advance) << 32);
+        prompt_q    <= next_prompt;
+        prev_chip_q <= prompt_q[LANE_BLOCK-1][CODE_X_W-1:32] - 6'(advance);
         hold_q <= (hold_q > code_step_q[LANE_BLOCK]) ? hold_q - code_step_q[LANE_BLOCK] : '0;
         chip_q      <= chip_next;
       end
 
-      if (state_q == SEQ_FILL_TABLES) begin
+      if (tables_q[FILL_REST]) begin
         armed_q      <= !act_q.epoch_begin;
         dump_count_q <= act_q.ctx.dump_count;
         sec_index_q  <= act_q.ctx.sec_index;
@@ -442,6 +515,8 @@ module sn_lane_nco
   `SN_ASSERT(a_issue_ready, (issue || issue_phantom) |-> cs_ready_i)
   `SN_ASSERT(a_end_decided, blk_a_q.valid |-> (end_here == may_end_q))
   `SN_ASSERT(a_issue_after_fire, (issue || issue_phantom) && blk_a_q.valid |-> fire)
+  `SN_ASSERT(a_tables_copies, tables_q == {FILL_COPIES{state_q == SEQ_FILL_TABLES}})
+  `SN_ASSERT(a_bases_copies, bases_q == {FILL_COPIES{state_q == SEQ_FILL_BASE}})
   `SN_ASSERT_KNOWN(a_state_known, state_q)
 
 endmodule

@@ -13,6 +13,7 @@ package sn_lane_pkg;
   localparam int unsigned WINDOW = 16;
   localparam int unsigned PILOT_TAPS = 5;
   localparam int unsigned PHASES = LANE_BLOCK + 1;
+  localparam int unsigned LOAD_COPIES = 2;
   localparam int unsigned CODE_X_W = 38;
   localparam int unsigned CARR_W = 64;
   localparam int unsigned CARR_STEP_W = 37;
