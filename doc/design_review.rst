@@ -166,6 +166,18 @@ A second review of the plan produced the following cases.
      - The measurement sample falls inside a slew, which no job processes, so the channel's next
        dump carries no capture or an old one.
      - Medium
-     - For a measurement sample inside a slew, the next dump carries the held code phase and epoch
-       count and the carrier phase advanced from the slew start at the carrier rate.
+     - A measurement sample inside a slew is captured without phases, and the next dump carries
+       that capture (the fix of row 19, which replaced a capture of the held code phase and the
+       advanced carrier phase).
      - ``lane_commands`` (capture inside a slew), ``cluster_slew``
+   * - 19
+     - A slew longer than a measurement interval covers two epochs. The second is published after
+       the slew job has retired, and the next job starts past its sample, so no job captures it,
+       and a capture in the span would claim phases that the channel does not have.
+     - Medium
+     - An epoch whose sample lies in a slewed span is captured without phases, by the slew job or
+       by the job that follows it from the epochs published while it waited. The capture names
+       the latest epoch of the span and counts all of them, and the record flags it with
+       ``meas_no_phase``.
+     - ``cluster_slew_epochs`` (every epoch of the channel counted exactly once from its dumps,
+       against the lane model), ``cluster_slew``, ``lane_commands``

@@ -382,6 +382,26 @@ The testbench model of ``trk_sec`` (``dv/tb/trk/sn_trk_model_pkg.sv``) was exten
 ``sec_on`` and ``sec_set`` together with the RTL, so for these fields the independent checks are
 the ones derived from the plan.
 
+Measurement Capture in a Slew
+=============================
+
+The tests of captures in a slewed span are listed in the following table. Both compare every
+dump with the C++ lane model.
+
+========================  ==========================================================================
+Test                      Case and check
+========================  ==========================================================================
+``cluster_slew``          A slew of 30,011 samples over one epoch while the previous dump waits,
+                          and a slew of 103,208 samples with a rate change. The epoch in the span
+                          is captured without phases.
+``cluster_slew_epochs``   A C/A channel slews 60,000 samples at epoch 2 among five epochs spaced
+                          25,000 to 50,000 samples, two of them in the span. The bench counts the
+                          epochs of every dump of the channel (one for a capture with phases, the
+                          code epoch field for one without) and requires that every epoch whose
+                          sample lies between the channel start and its last dump is counted
+                          exactly once, with at least one capture without phases.
+========================  ==========================================================================
+
 Acquisition Tests
 =================
 

@@ -429,10 +429,40 @@ When ``b <= m < x`` for a job, the lane captures the phases of sample m into the
 * ``code_frac`` = ``Psi(m) mod 2**32``;
 * ``carr_cycles`` = ``phi(m)[63:32]`` and ``carr_frac`` = ``phi(m)[31:0]``.
 
-For a held sample m, the code values are those of the epoch start phase before the jump. When a
-slew job covers m (``b <= m < b + N_s``), the code values are those of the unchanged code state
-and the carrier phase is ``phi_b + (m - b) * R_c``. The capture is carried by the channel's next
-dump, in ``meas`` with ``valid`` = 1, and a later capture before that dump replaces it.
+For a held sample m, the code values are those of the epoch start phase before the jump. The
+capture is carried by the channel's next dump, in ``meas`` with ``valid`` = 1, and a later capture
+before that dump replaces it.
+
+A running channel makes exactly one capture for every epoch whose sample lies at or after its
+start, in epoch order. An epoch whose sample a job correlates or holds is captured with phases as
+above. An epoch whose sample lies in a slewed span is captured without phases, as described
+below. The host can therefore account for every epoch of a channel, either by the capture in a
+dump, by the count of a capture without phases, or as a gap in ``meas_seq`` where a later capture
+before the same dump replaced it.
+
+Captures in a Slewed Span
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A slew of N_s samples at b leaves the samples b to b + N_s - 1 without a code or carrier phase.
+No dump falls inside the span, so the latest epoch of the span replaces the earlier ones, and its
+capture stands for all of them. It has the values given in the following table.
+
+=============================================  =================================================================
+Field                                          Value
+=============================================  =================================================================
+``valid``                                      1
+``seq``                                        Sequence number of the latest epoch whose sample lies in the span
+``code_chip``                                  ``0xFFFFF``, which no capture with phases can have
+``code_epoch``                                 Number of epochs whose sample lies in the span, at least 1
+``code_frac``, ``carr_cycles``, ``carr_frac``  0
+=============================================  =================================================================
+
+The slew job captures the epoch that is published when its restore ends, if its sample lies in
+the span. The job that follows the slew captures the epochs published while the channel waited,
+and its capture replaces that of the slew job. Both rely on the rule of the sample path that an
+epoch stays published until every lane has read its sample, and they hold while the epoch
+schedule runs without being reloaded. A capture with phases made later in the same epoch replaces
+the capture without phases like any other capture.
 
 Ring Reads and Overrun
 ----------------------

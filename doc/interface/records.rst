@@ -58,6 +58,7 @@ Word  Bits     Field           Description
 1     63:48    meas_seq        Sequence number of the captured measurement
 2     23:0     sample_count    Number of samples integrated
 2     24       meas_valid      Words 10 and 11 hold a measurement capture
+2     25       meas_no_phase   The capture lies in a slewed span and has no phases
 2     51:32    code_chip       Captured code chip
 ====  =======  ==============  ============================================
 
@@ -75,6 +76,11 @@ Word 10 holds the captured code epoch in bits 31:0 and the code fraction in
 bits 63:32. Word 11 holds the captured carrier cycles in bits 31:0 and the
 carrier fraction in bits 63:32. Both words copy the dump whether or not
 ``meas_valid`` is set.
+
+A capture without phases has ``meas_no_phase`` set and ``code_chip`` all
+ones. Word 10 then holds the number of measurement epochs that it stands for
+in bits 31:0, and the rest of words 10 and 11 is zero (see the lane
+specification, section Captures in a Slewed Span).
 
 Discriminators
 --------------

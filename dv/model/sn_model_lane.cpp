@@ -159,6 +159,16 @@ void LaneModel::capture(ChannelState& state, const MeasEpoch& meas, int64_t code
   state.meas.carr_frac    = static_cast<uint32_t>(carr_phase);
 }
 
+// A capture in a slewed span has no phases. Its chip reads all ones and its code epoch
+// holds the number of epochs of the span.
+void LaneModel::capture_no_phase(ChannelState& state, uint32_t seq, uint32_t count) const {
+  state.meas             = MeasCapture();
+  state.meas.valid       = true;
+  state.meas.seq         = seq & 0xFFFFu;
+  state.meas.code_epoch  = count;
+  state.meas.code_chip   = kChipMask;
+}
+
 JobResult LaneModel::run_job(ChannelState& state, const Job& job, const Command& cmd,
                              const Update& update, const MeasEpoch& meas, const Band& band) const {
   JobResult result;
@@ -176,6 +186,20 @@ JobResult LaneModel::run_job(ChannelState& state, const Job& job, const Command&
   if (job.epoch_start) {
     if (state.prepared) {
       state.prepared = false;
+      // Epochs published while the channel waited after its slew. Each one after the
+      // epoch that the slew job saw lies in the span when its sample is before b, and
+      // the latest of them is captured for all.
+      const uint32_t j     = meas.seq & 0xFFFFu;
+      const bool     newer = meas.valid && (!state.slew_seen_valid || j != state.slew_seen_seq);
+      if (newer) {
+        const bool before = meas.sample < b;
+        uint32_t   missed = state.slew_seen_valid ? ((j - state.slew_seen_seq) & 0xFFFFu) : j + 1;
+        if (!before) missed--;
+        if (missed > 0) {
+          const uint32_t latest = before ? j : ((j - 1) & 0xFFFFu);
+          capture_no_phase(state, latest, missed + (state.meas.valid ? 1u : 0u));
+        }
+      }
       if (state.mode && upd_e) jump = update.jump_sixteenths;
       if (cmd_e && cmd.jump) jump = cmd.jump_sixteenths;
     } else {
@@ -208,8 +232,10 @@ JobResult LaneModel::run_job(ChannelState& state, const Job& job, const Command&
 
       if (cmd_e && cmd.slew) {
         const uint64_t rate = static_cast<uint64_t>(signed_rate(state.carr_rate));
+        state.slew_seen_valid = meas.valid;
+        state.slew_seen_seq   = meas.seq & 0xFFFFu;
         if (meas.valid && meas.sample >= b && meas.sample < b + cmd.slew_samples) {
-          capture(state, meas, state.code_phase, state.carr_phase + (meas.sample - b) * rate);
+          capture_no_phase(state, meas.seq, 1);
         }
         state.carr_phase += static_cast<uint64_t>(cmd.slew_samples) * rate;
         state.prepared            = true;

@@ -173,6 +173,8 @@ struct ChannelState {
   bool        deadline_miss  = false;
   uint32_t    sample_count   = 0;
   MeasCapture meas;
+  bool        slew_seen_valid = false;  // epoch published when the slew job ran
+  uint32_t    slew_seen_seq   = 0;
 };
 
 struct JobResult {
@@ -211,6 +213,7 @@ class LaneModel {
  private:
   void fresh_start(ChannelState& state) const;
   void load_secondary(ChannelState& state, uint32_t index) const;
+  void capture_no_phase(ChannelState& state, uint32_t seq, uint32_t count) const;
   void capture(ChannelState& state, const MeasEpoch& meas, int64_t code_phase,
                uint64_t carr_phase) const;
 

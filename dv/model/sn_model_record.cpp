@@ -146,6 +146,7 @@ void form_record(const Dump& dump, const RecordContext& context, uint64_t words[
              field(dump.sec_on, 31, 1) | field(dump.epoch, 32, 32);
   words[1] = field(dump.end_sample, 0, 48) | field(dump.meas.seq, 48, 16);
   words[2] = field(dump.sample_count, 0, 24) | field(dump.meas.valid, 24, 1) |
+             field(dump.meas.valid && dump.meas.code_chip == kChipMask, 25, 1) |
              field(dump.meas.code_chip, 32, 20);
 
   // Taps and measurement capture

@@ -58,9 +58,6 @@ module sn_lane_restore
   sn_ctx_cmd_beat_t                                     cmd_beat_q;
   sn_lane_job_t                                         record_q;
   sn_lane_job_t                                         record_d;
-  logic                                                 slew_capture_q;
-  logic                                                 slew_capture_d;
-  logic             [            15:0]                  slew_seq_q;
   logic                                                 push_q;
 
   logic                                                 beat_take;
@@ -182,8 +179,6 @@ module sn_lane_restore
   logic         [   JUMP_W-1:0] jump_size;
   logic         [         42:0] hold_request;
   logic         [         42:0] hold_limit;
-  logic         [   SIDX_W-1:0] meas_sample;
-  logic         [     SIDX_W:0] meas_offset;
   logic         [CODE_CHIP_W:0] chip_sum;
 
   assign restored = record_q.ctx;
@@ -367,21 +362,97 @@ module sn_lane_restore
   end
 
   // ---------------------------------------------------------------------------
-  // Slew products, carrier advance and capture in the slewed span
+  // Measurement epoch of the job's band
+  // ---------------------------------------------------------------------------
+  // The epoch is taken into flops and its offset from the job start is formed in
+  // a second stage, so the input port meets no arithmetic. Both stages settle
+  // during the beats, as the job header is held from its take on.
+  logic              epoch_valid_q;
+  logic [      15:0] epoch_seq_q;
+  logic [SIDX_W-1:0] epoch_sample_q;
+  logic              offset_valid_q;
+  logic [      15:0] offset_seq_q;
+  logic [  SIDX_W:0] offset_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      epoch_valid_q  <= 1'b0;
+      epoch_seq_q    <= '0;
+      epoch_sample_q <= '0;
+      offset_valid_q <= 1'b0;
+      offset_seq_q   <= '0;
+      offset_q       <= '0;
+    end else begin
+      epoch_valid_q  <= meas_epoch_i.valid;
+      epoch_seq_q    <= meas_epoch_i.seq;
+      epoch_sample_q <= meas_epoch_i.sample[job_q.band];
+      offset_valid_q <= epoch_valid_q;
+      offset_seq_q   <= epoch_seq_q;
+      offset_q       <= {1'b0, epoch_sample_q} - {1'b0, job_q.start};
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Captures in a slewed span
+  // ---------------------------------------------------------------------------
+  // A slewed span has no code or carrier phase, so an epoch in it gets a
+  // capture without phases, marked by a chip of all ones. The slew job
+  // captures the epoch it sees in its span, and it leaves the sequence number
+  // it saw in the context, so that the next job can capture the epochs
+  // published while the channel waited. The count of epochs that a capture
+  // stands for is kept in its code fraction.
+  logic              epoch_before;
+  logic              epoch_in_slew;
+  logic              seen_valid;
+  logic [      15:0] seen_seq;
+  logic              seen_captured;
+  logic              epoch_newer;
+  logic              missed_before;
+  logic [      15:0] late_seq;
+  sn_lane_meas_t     slew_meas;
+  sn_lane_meas_t     late_meas;
+
+  assign epoch_before  = offset_q[SIDX_W];
+  assign epoch_in_slew = offset_valid_q && !epoch_before &&
+      (offset_q[SIDX_W-1:0] < SIDX_W'(cmd_beat_q.cmd.slew_samples));
+
+  // What the slew job saw, read back in the job that follows it
+  assign seen_valid    = base.meas.periods[0];
+  assign seen_seq      = base.meas.seq;
+  assign seen_captured = base.meas.valid;
+  assign epoch_newer   = offset_valid_q && (!seen_valid || (offset_seq_q != seen_seq));
+  assign missed_before = epoch_newer && !epoch_before &&
+      (seen_valid ? (offset_seq_q - seen_seq >= 16'd2) : (offset_seq_q != '0));
+  assign late_seq      = epoch_before ? offset_seq_q : offset_seq_q - 16'd1;
+
+  always_comb begin
+    slew_meas              = '0;
+    slew_meas.valid        = epoch_in_slew;
+    slew_meas.seq          = offset_valid_q ? offset_seq_q : '0;
+    slew_meas.periods[0]   = offset_valid_q;
+    slew_meas.chip         = epoch_in_slew ? '1 : '0;
+    slew_meas.code_frac[0] = epoch_in_slew;
+
+    late_meas = base.meas;
+    late_meas.periods = '0;
+    if ((epoch_newer && epoch_before) || missed_before) begin
+      late_meas.valid     = 1'b1;
+      late_meas.seq       = late_seq;
+      late_meas.chip      = '1;
+      late_meas.code_frac = seen_valid ? 32'(16'(late_seq - seen_seq)) + 32'(seen_captured) :
+          32'(late_seq) + 32'd1;
+      late_meas.carr      = '0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Slew product and carrier advance
   // ---------------------------------------------------------------------------
   logic        slew_start;
   logic        advance_busy;
-  logic        capture_busy;
   logic [63:0] advance_product;
-  logic [63:0] capture_product;
-  logic [31:0] capture_offset;
 
-  assign meas_sample = meas_epoch_i.sample[job_q.band];
-  assign meas_offset = {1'b0, meas_sample} - {1'b0, job_q.start};
-  assign capture_offset = meas_offset[31:0];
   assign slew_start = (state_q == REST_PREP) && (record_d.kind == KIND_SLEW);
-  assign slew_capture_d = meas_epoch_i.valid && !meas_offset[SIDX_W] &&
-      (meas_offset[SIDX_W-1:0] < SIDX_W'(cmd_beat_q.cmd.slew_samples));
 
   sn_lane_mul u_advance_mul (
       .clk_i    (clk_i),
@@ -391,16 +462,6 @@ module sn_lane_restore
       .b_i      (record_d.ctx.carr_rate),
       .busy_o   (advance_busy),
       .product_o(advance_product)
-  );
-
-  sn_lane_mul u_capture_mul (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .start_i  (slew_start),
-      .a_i      (capture_offset),
-      .b_i      (record_d.ctx.carr_rate),
-      .busy_o   (capture_busy),
-      .product_o(capture_product)
   );
 
   // ---------------------------------------------------------------------------
@@ -417,22 +478,16 @@ module sn_lane_restore
       end
       REST_REDUCE: if (reduce_step_q == '0) state_d = REST_PLACE;
       REST_PLACE:  state_d = (record_q.kind == KIND_SLEW) ? REST_MUL : REST_READY;
-      REST_MUL:   if (!advance_busy && !capture_busy) state_d = REST_READY;
+      REST_MUL:   if (!advance_busy) state_d = REST_READY;
       REST_READY: if (take_i) state_d = REST_IDLE;
       default:    state_d = REST_IDLE;
     endcase
   end
 
-  logic [CODE_CHIP_W:0] slew_chip;
-
-  assign slew_chip = {1'b0, record_q.ctx.chip} + (CODE_CHIP_W + 1)'(record_q.code_x[32]);
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q        <= REST_IDLE;
       record_q       <= '0;
-      slew_capture_q <= 1'b0;
-      slew_seq_q     <= '0;
       push_q         <= 1'b0;
     end else begin
       state_q <= state_d;
@@ -443,9 +498,12 @@ module sn_lane_restore
         record_q.ctx[CTX_BEAT_W*beat_i.index+:CTX_BEAT_W] <= beat_i.data;
       end
       if (state_q == REST_PREP) begin
-        record_q       <= record_d;
-        slew_capture_q <= slew_capture_d;
-        slew_seq_q     <= meas_epoch_i.seq;
+        record_q <= record_d;
+        if (record_d.kind == KIND_SLEW) begin
+          record_q.ctx.meas <= slew_meas;
+        end else if (base.prepared) begin
+          record_q.ctx.meas <= late_meas;
+        end
       end
       if (state_q == REST_PLACE) begin
         record_q.ctx.sec_index <= (gen_sec_q[epoch_gen] <= SEC_W'(1)) ? '0 :
@@ -453,15 +511,6 @@ module sn_lane_restore
       end
       if (state_q == REST_MUL && state_d == REST_READY) begin
         record_q.ctx.carr_phase <= record_q.ctx.carr_phase + advance_product;
-        if (slew_capture_q) begin
-          record_q.ctx.meas.valid <= 1'b1;
-          record_q.ctx.meas.seq <= slew_seq_q;
-          record_q.ctx.meas.periods <= record_q.ctx.dump_count;
-          record_q.ctx.meas.chip      <= (slew_chip >= {1'b0, record_q.cfg.period}) ?
-              CODE_CHIP_W'(slew_chip - {1'b0, record_q.cfg.period}) : CODE_CHIP_W'(slew_chip);
-          record_q.ctx.meas.code_frac <= record_q.code_x[31:0];
-          record_q.ctx.meas.carr <= record_q.ctx.carr_phase + capture_product;
-        end
       end
     end
   end

@@ -446,6 +446,7 @@ module sn_trk_core
 
     words[REC_WORD_COUNT][23:0]   = dump_q.sample_count;
     words[REC_WORD_COUNT][24]     = dump_q.meas.valid;
+    words[REC_WORD_COUNT][25]     = dump_q.meas.valid && (dump_q.meas.code_chip == '1);
     words[REC_WORD_COUNT][51:32]  = dump_q.meas.code_chip;
 
     // Taps, I and Q sign-extended to 32 bits

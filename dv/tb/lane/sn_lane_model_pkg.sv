@@ -318,6 +318,17 @@ package sn_lane_model_pkg;
       meas_hold.meas_carr       = carrier_phase;
     endfunction
 
+    // A capture in a slewed span has no phases. The epoch is constant in this
+    // bench, so the span holds exactly the one epoch.
+    function void capture_no_phase();
+      meas_pending              = 1'b1;
+      meas_hold.meas_seq        = meas_seq;
+      meas_hold.meas_code_epoch = 1;
+      meas_hold.meas_code_chip  = (1 << 20) - 1;
+      meas_hold.meas_code_frac  = 0;
+      meas_hold.meas_carr       = 0;
+    endfunction
+
     function void emit_dump(longint end_sample, bit overrun);
       model_dump_t d;
       d            = meas_hold;
@@ -394,7 +405,7 @@ package sn_lane_model_pkg;
         end
         if (cmd.valid && cmd.slew) begin
           if (meas_enable && meas_sample >= b && meas_sample < b + longint'(cmd.slew_samples)) begin
-            capture(psi, phi + longint'(meas_sample - b) * carr_rate, period);
+            capture_no_phase();
           end
           phi = phi + longint'(cmd.slew_samples) * carr_rate;
           prepared = 1'b1;

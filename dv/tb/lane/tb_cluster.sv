@@ -79,7 +79,8 @@ module tb_cluster;
       "secondary_edge_dump",
       "meas_in_boundary_block",
       "sec_loaded",
-      "sec_held_dump"
+      "sec_held_dump",
+      "meas_no_phase"
   };
 
   // Block of the last model dump's end sample
@@ -411,6 +412,7 @@ module tb_cluster;
       if (exp_dump.overrun) count_stimulus("overrun");
       if (exp_dump.deadline_miss) count_stimulus("deadline_miss");
       if (exp_dump.meas.valid) count_stimulus("meas");
+      if (exp_dump.meas.valid && exp_dump.meas.code_chip == '1) count_stimulus("meas_no_phase");
       if (exp_dump.mode == MODE_CLOSED) count_stimulus("closed_loop");
       if (!exp_dump.sec_on) count_stimulus("sec_held_dump");
     end
@@ -716,6 +718,8 @@ module tb_cluster;
             $display("tb_cluster: cycle %0d lane %0d dump chan %0d epoch %0d samples %0d", cycle,
                      l, chan, seen.epoch, seen.sample_count);
           end
+          if (seen.meas.valid) account_capture(chan, seen);
+          last_end[chan] = longint'(seen.end_sample);
           dumps_seen[chan]++;
           dumps_total++;
           last_progress = cycle;
@@ -724,6 +728,53 @@ module tb_cluster;
       end
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Captures per epoch, from the dumps as the lanes deliver them
+  // ---------------------------------------------------------------------------
+  // A capture without phases stands for the number of epochs in its code epoch
+  // field, up to its own sequence number.
+  int     captures[MAX_CHANNELS][int];
+  longint first_start[MAX_CHANNELS];
+  longint last_end[MAX_CHANNELS];
+
+  function automatic void account_capture(input int chan, input sn_dump_t seen);
+    int epochs;
+    epochs = (seen.meas.code_chip == '1) ? int'(seen.meas.code_epoch) : 1;
+    check(epochs >= 1, $sformatf("chan %0d: capture of seq %0d stands for no epoch", chan,
+                                 seen.meas.seq));
+    for (int k = 0; k < epochs; k++) begin
+      int seq;
+      seq = (int'(seen.meas.seq) - k) & 16'hFFFF;
+      if (captures[chan].exists(seq)) captures[chan][seq]++;
+      else captures[chan][seq] = 1;
+    end
+  endfunction
+
+  // Every epoch whose sample lies in the channel's dumped span is captured once
+  task automatic check_captures(input int chan);
+    int covered;
+    covered = 0;
+    for (int i = 0; i < meas_count; i++) begin
+      longint sample;
+      int     seq;
+      int     seen;
+      sample = meas_sample_list[i][chan_band[chan]];
+      seq    = meas_seq_list[i] & 16'hFFFF;
+      if (sample < first_start[chan] || sample >= last_end[chan]) continue;
+      seen = captures[chan].exists(seq) ? captures[chan][seq] : 0;
+      check(seen == 1, $sformatf("chan %0d: epoch %0d at sample %0d captured %0d times", chan, seq,
+                                 sample, seen));
+      covered++;
+    end
+    foreach (captures[chan][seq]) begin
+      check(captures[chan][seq] == 1, $sformatf("chan %0d: epoch %0d captured %0d times", chan, seq,
+                                                captures[chan][seq]));
+    end
+    $display("tb_cluster: chan %0d: %0d epochs in its dumped span, each captured once", chan,
+             covered);
+    check(covered > 0, $sformatf("chan %0d: no epoch in its dumped span", chan));
+  endtask
 
   function automatic string describe_dump(input int lane, input sn_dump_t seen,
                                           input sn_dump_t want);
@@ -887,6 +938,8 @@ module tb_cluster;
       dumps_wanted[chan]     = dumps;
       deadline_zero[chan]    = zero != 0;
       next_start[chan]       = start;
+      first_start[chan]      = start;
+      last_end[chan]         = start;
       next_epoch_start[chan] = 1'b1;
       next_epoch[chan]       = 0;
       chan_gen[chan]         = GEN_W'(chan * 7 + 3);
@@ -984,6 +1037,10 @@ module tb_cluster;
         check(seen >= wanted, $sformatf(
               "only %0d jobs or dumps with %s, %0d required", seen, stimulus_names[k], wanted));
       end
+    end
+    begin
+      int exact_chan;
+      if ($value$plusargs("meas_exact_chan=%d", exact_chan)) check_captures(exact_chan);
     end
     $display("tb_cluster: %0d dumps, %0d write-backs, %0d checks, %0d errors", dumps_total,
              wbs_total, checks, errors);

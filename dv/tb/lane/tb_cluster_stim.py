@@ -646,6 +646,18 @@ def scenario_slew(build):
     return plan.fillers()
 
 
+def scenario_slew_epochs(build):
+    """A slew over two measurement epochs, with one epoch before and two after it."""
+    plan = Plan(build, "cluster_slew_epochs")
+    ch = plan.channel(0, 0, "gps_l1ca", 9, 1200, 7, code_phase=0x2345_6789, doppler_hz=1300.0)
+    plan.sc.command(ch.chan, 2, slew=60000)
+    start_of_slew = boundary(ch, 2)
+    for seq, offset in ((60, -10000), (61, 15000), (62, 40000), (63, 90000), (64, 115000)):
+        plan.sc.meas.append((seq, meas_samples(build, (start_of_slew + offset) * 4)))
+    plan.sc.need(0, epoch_samples(ch, 7) + 60000)
+    return plan.fillers()
+
+
 def scenario_jumps(build):
     """Forward and backward jumps at epoch starts on the E1 pilot, open and closed loop."""
     plan = Plan(build, "cluster_jumps")
@@ -787,6 +799,7 @@ SCENARIOS = {
     "single":       scenario_single,
     "epoch_edges":  scenario_epoch_edges,
     "slew":         scenario_slew,
+    "slew_epochs":  scenario_slew_epochs,
     "jumps":        scenario_jumps,
     "saturation":   scenario_saturation,
     "overrun":      scenario_overrun,
