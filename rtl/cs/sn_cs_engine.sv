@@ -278,7 +278,7 @@ module sn_cs_engine
         .next_period_i    (next_cfg.gen[g].period),
         .next_restart_a_i (next_cfg.gen[g].restart_a),
         .next_restart_b_i (next_cfg.gen[g].restart_b),
-        .steps_i          (start ? '0 : steps[g]),
+        .steps_i          (steps[g]),
         .word_current_i   (gen_word_current),
         .word_next_i      (gen_word_next),
         .words_i          (gen_words),

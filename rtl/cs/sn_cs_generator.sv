@@ -71,11 +71,14 @@ module sn_cs_generator
   // load the next context's position and lengths enter the subtractions.
   localparam int unsigned HIGH_W = CS_CHIP_W - NEAR_W - 1;
 
-  logic [CS_CHIP_W-1:0] base_chip;
-  logic [   HIGH_W:0]   base_high_next;
-  logic [CS_CHIP_W-1:0] end_wrap;
-  logic [CS_CHIP_W-1:0] end_a;
-  logic [CS_CHIP_W-1:0] end_b;
+  logic [   HIGH_W:0]   load_high_next;
+  logic [   HIGH_W:0]   chip_high_next;
+  logic                 near_wrap_load;
+  logic                 near_a_load;
+  logic                 near_b_load;
+  logic                 near_wrap_run;
+  logic                 near_a_run;
+  logic                 near_b_run;
   logic                 near_wrap_q;
   logic                 near_a_q;
   logic                 near_b_q;
@@ -99,11 +102,11 @@ module sn_cs_generator
     return short && (rest[NEAR_W+2:NEAR_W] == '0) && (rest[NEAR_W-1:0] != '0);
   endfunction
 
-  assign base_chip      = load_i ? load_record_i.chip : chip_q;
-  assign base_high_next = {1'b0, base_chip[CS_CHIP_W-1:NEAR_W+1]} + (HIGH_W + 1)'(1);
-  assign end_wrap       = load_i ? next_period_i : cfg_i.period;
-  assign end_a          = load_i ? next_restart_a_i : cfg_i.restart_a;
-  assign end_b          = load_i ? next_restart_b_i : cfg_i.restart_b;
+  // The load and the running context each get their own subtractions, and the
+  // start only selects between the two flags at the flop. The start is an input
+  // with several thousand loads, so it must not enter the arithmetic.
+  assign load_high_next = {1'b0, load_record_i.chip[CS_CHIP_W-1:NEAR_W+1]} + (HIGH_W + 1)'(1);
+  assign chip_high_next = {1'b0, chip_q[CS_CHIP_W-1:NEAR_W+1]} + (HIGH_W + 1)'(1);
 
   assign low_wrap  = cfg_i.period[NEAR_W-1:0] - chip_q[NEAR_W-1:0];
   assign low_a     = cfg_i.restart_a[NEAR_W-1:0] - chip_q[NEAR_W-1:0];
@@ -225,15 +228,31 @@ module sn_cs_generator
       near_a_q    <= 1'b0;
       near_b_q    <= 1'b0;
     end else begin
-      near_wrap_q <= near_after(end_wrap, base_chip, base_high_next, steps_i);
-      near_a_q    <= (end_a != '0) && near_after(end_a, base_chip, base_high_next, steps_i);
-      near_b_q    <= (end_b != '0) && near_after(end_b, base_chip, base_high_next, steps_i);
-      if (!load_i && wrap_reached) begin
-        near_a_q <= (cfg_i.restart_a != '0) &&
-            near_after(cfg_i.restart_a, '0, (HIGH_W + 1)'(1), wrap_beyond);
-        near_b_q <= (cfg_i.restart_b != '0) &&
-            near_after(cfg_i.restart_b, '0, (HIGH_W + 1)'(1), wrap_beyond);
-      end
+      near_wrap_q <= load_i ? near_wrap_load : near_wrap_run;
+      near_a_q    <= load_i ? near_a_load : near_a_run;
+      near_b_q    <= load_i ? near_b_load : near_b_run;
+    end
+  end
+
+  // A load comes with no steps
+  always_comb begin
+    near_wrap_load = near_after(next_period_i, load_record_i.chip, load_high_next, '0);
+    near_a_load    = (next_restart_a_i != '0) &&
+        near_after(next_restart_a_i, load_record_i.chip, load_high_next, '0);
+    near_b_load    = (next_restart_b_i != '0) &&
+        near_after(next_restart_b_i, load_record_i.chip, load_high_next, '0);
+
+    near_wrap_run  = near_after(cfg_i.period, chip_q, chip_high_next, steps_i);
+    if (wrap_reached) begin
+      near_a_run = (cfg_i.restart_a != '0) &&
+          near_after(cfg_i.restart_a, '0, (HIGH_W + 1)'(1), wrap_beyond);
+      near_b_run = (cfg_i.restart_b != '0) &&
+          near_after(cfg_i.restart_b, '0, (HIGH_W + 1)'(1), wrap_beyond);
+    end else begin
+      near_a_run = (cfg_i.restart_a != '0) &&
+          near_after(cfg_i.restart_a, chip_q, chip_high_next, steps_i);
+      near_b_run = (cfg_i.restart_b != '0) &&
+          near_after(cfg_i.restart_b, chip_q, chip_high_next, steps_i);
     end
   end
 
@@ -429,6 +448,7 @@ module sn_cs_generator
   `SN_ASSERT(ChipInPeriod, running |-> (chip_q < cfg_i.period))
   `SN_ASSERT(OffStateZero, (cfg_i.mode == CS_MODE_OFF) |->
              ({chip_q, sec_index_q, reg_a_q, reg_b_q} == '0))
+  `SN_ASSERT(NoStepsAtLoad, load_i |-> (steps_i == '0))
   `SN_ASSERT(NearWrapExact, running |-> (near_wrap_q == (exact_wrap < 32)))
   `SN_ASSERT(NearRestartExact, running && is_lfsr |->
              (near_a_q == ((cfg_i.restart_a != '0) && (exact_a >= 1) && (exact_a < 32))) &&
