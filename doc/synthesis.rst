@@ -197,6 +197,32 @@ flag and period counters, so the mask stage's decision no longer drives the issu
 2,000 flops. About half of the cells of each of these runs are buffers, most of them single buffers on
 nets of one load, so the cell count follows the logic and none of these changes reduced it.
 
+The lane was then changed as listed below, and these changes have not been synthesized.
+
+* The fill flags of the phase stage come from flop copies set from the start a clock ahead, one
+  copy per step-table entry (both rates and the prompt of that entry) and one for the bases and
+  counters, and the mask stage gets two copies of its own. The copies carry the keep attribute,
+  because Yosys merges identical flops otherwise.
+* The accumulator bank of the correlator takes its preload, block and slot flags from one flop
+  copy per tap and one for the count, each set a stage earlier.
+* Every prompt of a block is a register. The next block's prompts are formed at the issue from
+  the last prompt, where the low halves of the sums do not wait for the advance, which enters the
+  six chip bits only. The end advance, the wrap marks and the chip count of the next block
+  therefore start at flops and no 38-bit adder lies before them.
+* The restore stage takes the measurement epoch of the job's band into flops and forms its offset
+  from the job start a clock later, so ``meas_epoch_i`` meets no arithmetic. The carrier product
+  of a capture in a slewed span is gone, because such a capture has no phases.
+
+The issue enable of the phase stage (about 2,600 flops of the block register, the prompts and the
+bases) and the pop of the fetch unit's head register still come from one net each. Their sources
+include the code unit's ready and the head word's tag in the same clock, so a copy per group
+would also need copies of the fetch head's valid and tag.
+
+The code unit was changed so that the start bit of ``lane_req_i`` only selects, at the flop,
+between the short-distance flags computed for the loaded context and for the running one, and no
+longer masks the step count, which the lane holds at zero in a start clock. This has not been
+synthesized either.
+
 The cs row holds four code engines and two code SRAMs of 6,144 words. It was measured on the code
 unit with the registered ownership check of a host write, and it misses the budget of 240,000
 cells (60,000 per lane) by 44,637 cells. Of its cells, 152,645 are buffers that ABC inserts and
