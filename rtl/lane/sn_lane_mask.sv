@@ -292,7 +292,7 @@ module sn_lane_mask
 
     // A capture in a slewed span has no phases and carries its epoch count
     if (meas_next.chip == '1) begin
-      end_d.meas.code_epoch = EPOCH_W'(meas_next.code_frac);
+      end_d.meas.code_epoch = meas_next.code_frac;
       end_d.meas.code_frac  = '0;
     end
     if (!meas_next.valid) begin

@@ -58,6 +58,9 @@ module sn_lane_nco
   logic           [            5:0]                  prev_chip_q;
   logic           [   CODE_X_W-1:0]                  hold_q;
   logic           [CODE_CHIP_W-1:0]                  chip_q;
+  logic           [   CODE_X_W-1:0]                  start_code_step_q;
+  logic           [CARR_STEP_W-1:0]                  start_carr_step_q;
+  logic           [   CODE_X_W-1:0]                  start_x_q;
 
   sn_lane_blk_a_t                                    blk_a_q;
   sn_lane_blk_a_t                                    blk_a_d;
@@ -286,9 +289,6 @@ module sn_lane_nco
   // Sequencer and bases
   // ---------------------------------------------------------------------------
   logic [            3:0] start_offset;
-  logic [   CODE_X_W-1:0] start_code_step_q;
-  logic [CARR_STEP_W-1:0] start_carr_step_q;
-  logic [   CODE_X_W-1:0] start_x_q;
   logic [   CODE_X_W-1:0] start_code_step;
   logic [CARR_STEP_W-1:0] start_carr_step;
 

@@ -409,6 +409,7 @@ module sn_lane_restore
   logic              epoch_newer;
   logic              missed_before;
   logic [      15:0] late_seq;
+  logic [      15:0] late_gap;
   sn_lane_meas_t     slew_meas;
   sn_lane_meas_t     late_meas;
 
@@ -424,6 +425,7 @@ module sn_lane_restore
   assign missed_before = epoch_newer && !epoch_before &&
       (seen_valid ? (offset_seq_q - seen_seq >= 16'd2) : (offset_seq_q != '0));
   assign late_seq      = epoch_before ? offset_seq_q : offset_seq_q - 16'd1;
+  assign late_gap      = late_seq - seen_seq;
 
   always_comb begin
     slew_meas              = '0;
@@ -439,7 +441,7 @@ module sn_lane_restore
       late_meas.valid     = 1'b1;
       late_meas.seq       = late_seq;
       late_meas.chip      = '1;
-      late_meas.code_frac = seen_valid ? 32'(16'(late_seq - seen_seq)) + 32'(seen_captured) :
+      late_meas.code_frac = seen_valid ? 32'(late_gap) + 32'(seen_captured) :
           32'(late_seq) + 32'd1;
       late_meas.carr      = '0;
     end
