@@ -181,3 +181,32 @@ A second review of the plan produced the following cases.
        ``meas_no_phase``.
      - ``cluster_slew_epochs`` (every epoch of the channel counted exactly once from its dumps,
        against the lane model), ``cluster_slew``, ``lane_commands``
+   * - 20
+     - The fetch unit keeps ring samples in slots written in arrival order and moves only the
+       tag, fault flag, word index and slot through its queue and head. With three words held
+       (head and two queued), an arrival would be written into the head's slot while the lane
+       still reads it.
+     - High
+     - A ring read issues only while the words held and the read outstanding stay within the
+       depth of three, so the slot after the newest word is always free when its word arrives.
+       The fetch unit asserts that an arrival never writes the slot of a held head.
+     - ``lane_rate`` (words at full rate with the buffer full), ``lane_overrun`` (faulty words
+       that stop a job), ``lane_engine``, every ``cluster_`` test
+   * - 21
+     - The issue enable of each group of the phase stage comes from its own flop copies. A block
+       that fires without a new issue frees the block register, and a copy of the free flag that
+       missed that clock would hold its group while the others take the next block, so the
+       block register would mix two blocks.
+     - High
+     - Each copy takes the same next state as the flag it copies, and the phase stage asserts in
+       every clock that all copies and all group enables agree with the shared issue.
+     - every ``lane_`` and ``cluster_`` test, with assertions on
+   * - 22
+     - The correlator writes a job's partial accumulators one clock after the activation. If the
+       restore stage replaced the taken job in that clock, the slot would take the next job's
+       accumulators.
+     - Medium
+     - The restore stage accepts a job header no earlier than the clock after the take and its
+       first beat a clock later, so the taken record is held for that clock. The correlator
+       asserts that the record is unchanged when the slot is written.
+     - ``lane_reset``, ``lane_engine``, ``cluster_throughput`` (jobs back to back)

@@ -197,7 +197,7 @@ flag and period counters, so the mask stage's decision no longer drives the issu
 2,000 flops. About half of the cells of each of these runs are buffers, most of them single buffers on
 nets of one load, so the cell count follows the logic and none of these changes reduced it.
 
-The lane was then changed as listed below, and these changes have not been synthesized.
+The lane was then changed as listed below.
 
 * The fill flags of the phase stage come from flop copies set from the start a clock ahead, one
   copy per step-table entry (both rates and the prompt of that entry) and one for the bases and
@@ -212,11 +212,21 @@ The lane was then changed as listed below, and these changes have not been synth
 * The restore stage takes the measurement epoch of the job's band into flops and forms its offset
   from the job start a clock later, so ``meas_epoch_i`` meets no arithmetic. The carrier product
   of a capture in a slewed span is gone, because such a capture has no phases.
+* The issue enable of the phase stage (about 2,600 flops of the block register, the prompts and
+  the bases) is formed per group, one group per phase, one for the bases and counters and one for
+  the rest of the block register. Each group has flop copies of the running and phantom flags, of
+  the block register's free flag and of the fetch head's valid flag and tag, all with the keep
+  attribute, so only the code unit's ready is shared, by 38 gates.
+* The fetch unit keeps the samples of a ring word in one of three slots, written once from the
+  arrival register in arrival order. Only the tag, fault flag, word index and slot pass through
+  the queue and the head, so the correlator's pop enables about 30 flops instead of about 1,700,
+  and the head's samples are read through its one-hot slot.
+* The correlator writes a job's partial accumulators into their slot in the clock after the
+  activation, from a flop copy of the activation per tap and one for the count. The restore
+  stage holds the taken job for that clock.
 
-The issue enable of the phase stage (about 2,600 flops of the block register, the prompts and the
-bases) and the pop of the fetch unit's head register still come from one net each. Their sources
-include the code unit's ready and the head word's tag in the same clock, so a copy per group
-would also need copies of the fetch head's valid and tag.
+None of these changes has been synthesized, and ``lane_rate`` gives the same 16.00 samples per
+clock and 8.13 clocks of overhead per job with them.
 
 The code unit was changed so that the start bit of ``lane_req_i`` only selects, at the flop,
 between the short-distance flags computed for the loaded context and for the running one, and no

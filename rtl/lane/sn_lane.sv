@@ -75,12 +75,15 @@ module sn_lane
   // ---------------------------------------------------------------------------
   logic                      word_valid;
   sn_lane_word_t             word;
+  logic [ISSUE_GROUPS-1:0]            head_valid;
+  logic [ISSUE_GROUPS-1:0][TAG_W-1:0] head_tag;
   logic                      word_pop;
   logic                      kill;
   logic          [TAG_W-1:0] kill_tag;
 
   sn_lane_fetch #(
-      .DEPTH(FETCH_DEPTH)
+      .DEPTH (FETCH_DEPTH),
+      .COPIES(ISSUE_GROUPS)
   ) u_fetch (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -94,6 +97,8 @@ module sn_lane
       .ring_rsp_i  (ring_rsp_i),
       .word_valid_o(word_valid),
       .word_o      (word),
+      .head_valid_o(head_valid),
+      .head_tag_o  (head_tag),
       .word_pop_i  (word_pop)
   );
 
@@ -128,6 +133,8 @@ module sn_lane
       .restoring_i         (restoring),
       .word_valid_i        (word_valid),
       .word_i              (word),
+      .head_valid_i        (head_valid),
+      .head_tag_i          (head_tag),
       .word_pop_o          (word_pop),
       .cs_ready_i          (cs_rsp_i.ready),
       .cs_start_o          (cs_start),

@@ -176,19 +176,44 @@ module sn_lane_corr
   // ---------------------------------------------------------------------------
   // Partial accumulators restored per job, two slots by job parity
   // ---------------------------------------------------------------------------
+  // A slot is written in the clock after the activation, from a flop copy of the
+  // activation per tap and one for the count. The restore stage holds the taken
+  // job for that clock, and the job's first block reaches the accumulators
+  // several clocks later.
+  localparam int unsigned ACC_GROUPS = NUM_TAPS + 1;
+  localparam int unsigned COUNT_GROUP = NUM_TAPS;
+
   logic [1:0][NUM_TAPS-1:0][2*ACC_W-1:0] partial_acc_q;
   logic [1:0]                            partial_sat_q;
   logic [1:0][SCOUNT_W-1:0]              partial_count_q;
+  logic [ACC_GROUPS-1:0]                 capture_q;
+
+  for (genvar c = 0; c < ACC_GROUPS; c++) begin : g_capture_copy
+    (* keep *)
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        capture_q[c] <= 1'b0;
+      end else begin
+        capture_q[c] <= activate_i;
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       partial_acc_q   <= '0;
       partial_sat_q   <= '0;
       partial_count_q <= '0;
-    end else if (activate_i) begin
-      partial_acc_q[activate_slot_i]   <= activate_acc_i;
-      partial_sat_q[activate_slot_i]   <= activate_saturated_i;
-      partial_count_q[activate_slot_i] <= activate_count_i;
+    end else begin
+      for (int unsigned t = 0; t < NUM_TAPS; t++) begin
+        if (capture_q[t]) begin
+          partial_acc_q[activate_slot_i][t] <= activate_acc_i[t];
+        end
+      end
+      if (capture_q[COUNT_GROUP]) begin
+        partial_sat_q[activate_slot_i]   <= activate_saturated_i;
+        partial_count_q[activate_slot_i] <= activate_count_i;
+      end
     end
   end
 
@@ -241,9 +266,6 @@ module sn_lane_corr
   // Each tap's accumulator, and the count with the flags, has its own flop copy
   // of the preload and block flags, taken a stage earlier, so neither flag
   // drives the whole accumulator bank. The copies must not be merged.
-  localparam int unsigned ACC_GROUPS = NUM_TAPS + 1;
-  localparam int unsigned COUNT_GROUP = NUM_TAPS;
-
   logic [ACC_GROUPS-1:0] preload_q;
   logic [ACC_GROUPS-1:0] block_q;
   logic [ACC_GROUPS-1:0] slot_q;
@@ -326,6 +348,10 @@ module sn_lane_corr
   `SN_ASSERT(a_preload_copies, preload_q == {ACC_GROUPS{preload}})
   `SN_ASSERT(a_block_copies, block_q == {ACC_GROUPS{flags_g_q.valid}})
   `SN_ASSERT(a_slot_copies, slot_q == {ACC_GROUPS{flags_e_q.slot}})
+  `SN_ASSERT(a_capture_copies, capture_q == {ACC_GROUPS{$past(activate_i)}})
+  `SN_ASSERT(a_capture_held, capture_q[0] |-> $stable(activate_slot_i) && $stable(activate_acc_i)
+                             && $stable(activate_saturated_i) && $stable(activate_count_i))
+  `SN_ASSERT(a_capture_before_preload, capture_q[0] |-> !preload_q[0] && !preload)
   `SN_COVER(c_saturated, flags_g_q.valid && (overflow != '0) && !saturated)
 
 endmodule

@@ -8,7 +8,8 @@ module sn_lane_fetch
   import sn_pkg::*;
   import sn_lane_pkg::*;
 #(
-    parameter int unsigned DEPTH = 3
+    parameter int unsigned DEPTH  = 3,
+    parameter int unsigned COPIES = 1
 ) (
     input  logic                            clk_i,
     input  logic                            rst_ni,
@@ -22,6 +23,8 @@ module sn_lane_fetch
     input  sn_ring_rd_rsp_t [NUM_BANDS-1:0] ring_rsp_i,
     output logic                            word_valid_o,
     output sn_lane_word_t                   word_o,
+    output logic            [   COPIES-1:0] head_valid_o,
+    output logic            [   COPIES-1:0][TAG_W-1:0] head_tag_o,
     input  logic                            word_pop_i
 );
 
@@ -101,15 +104,36 @@ module sn_lane_fetch
   // Word buffer: arrival register, queue and head
   // ---------------------------------------------------------------------------
   // A word spends one clock in the arrival register before it joins the queue or
-  // the head, so no ring response reaches the wide write enables.
+  // the head, so no ring response reaches the wide write enables. Only the tag,
+  // fault flag, word index and slot pass through the queue and the head. The
+  // samples are written once, from the arrival register into a slot of their
+  // own, and read from there through the head's slot, so the correlator's pop
+  // moves no sample register.
+  typedef struct packed {
+    logic [TAG_W-1:0]       tag;
+    logic                   faulty;
+    logic [RING_WIDX_W-1:0] word;
+    logic [DEPTH-1:0]       slot;
+  } head_t;
+
+  typedef struct packed {
+    logic [RING_BLANK_W-1:0] blank;
+    logic [RING_WORD_W-1:0]  data;
+  } payload_t;
+
   sn_lane_word_t                            arrive_q;
   logic                                     arrive_valid_q;
-  sn_lane_word_t [QUEUE-1:0]                queue_q;
+  logic          [ DEPTH-1:0]               arrive_slot_q;
+  payload_t      [ DEPTH-1:0]               payload_q;
+  head_t         [QUEUE-1:0]                queue_q;
   logic          [ QPTR_W-1:0]              write_ptr_q;
   logic          [ QPTR_W-1:0]              read_ptr_q;
   logic          [ FILL_W-1:0]              queued_q;
-  sn_lane_word_t                            head_q;
+  head_t                                    head_q;
   logic                                     head_valid_q;
+  head_t                                    arrive_head;
+  head_t                                    head_d;
+  logic                                     head_valid_d;
 
   logic                                     store;
   logic                                     head_take;
@@ -128,6 +152,24 @@ module sn_lane_fetch
   assign from_arrival = head_take && (queued_q == '0) && arrive_valid_q;
   assign enqueue      = arrive_valid_q && !from_arrival;
   assign held         = FILL_W'(head_valid_q) + queued_q + FILL_W'(arrive_valid_q);
+
+  assign arrive_head.tag    = arrive_q.tag;
+  assign arrive_head.faulty = arrive_q.faulty;
+  assign arrive_head.word   = arrive_q.word;
+  assign arrive_head.slot   = arrive_slot_q;
+
+  always_comb begin
+    head_valid_d = head_valid_q;
+    head_d       = head_q;
+    if (from_queue) begin
+      head_d = queue_q[read_ptr_q];
+    end else if (from_arrival) begin
+      head_d = arrive_head;
+    end
+    if (head_take) begin
+      head_valid_d = from_queue || from_arrival;
+    end
+  end
 
   // The next read issues in the clock after the response, and a faulty word
   // stops its job from the arrival register, so no ring response reaches the
@@ -149,10 +191,12 @@ module sn_lane_fetch
       out_tag_q      <= '0;
       out_drop_q     <= 1'b0;
       arrive_valid_q <= 1'b0;
+      arrive_slot_q  <= DEPTH'(1);
       write_ptr_q    <= '0;
       read_ptr_q     <= '0;
       queued_q       <= '0;
       head_valid_q   <= 1'b0;
+      head_q         <= '0;
     end else begin
       // Jobs still to read
       if (issue && !job_done) begin
@@ -196,35 +240,76 @@ module sn_lane_fetch
 
       // Buffer occupancy
       arrive_valid_q <= store;
+      if (arrive_valid_q) begin
+        arrive_slot_q <= {arrive_slot_q[DEPTH-2:0], arrive_slot_q[DEPTH-1]};
+      end
       if (enqueue) begin
         write_ptr_q <= (32'(write_ptr_q) == QUEUE - 1) ? '0 : write_ptr_q + QPTR_W'(1);
       end
       if (from_queue) begin
         read_ptr_q <= (32'(read_ptr_q) == QUEUE - 1) ? '0 : read_ptr_q + QPTR_W'(1);
       end
-      queued_q <= queued_q + FILL_W'(enqueue) - FILL_W'(from_queue);
-      if (head_take) begin
-        head_valid_q <= from_queue || from_arrival;
+      queued_q     <= queued_q + FILL_W'(enqueue) - FILL_W'(from_queue);
+      head_valid_q <= head_valid_d;
+      head_q       <= head_d;
+    end
+  end
+
+  // Queue entries and payloads need no reset, the valid flags and the fill
+  // qualify them. The arrival register loads every clock.
+  always_ff @(posedge clk_i) begin
+    arrive_q <= arriving;
+    if (enqueue) begin
+      queue_q[write_ptr_q] <= arrive_head;
+    end
+    for (int unsigned d = 0; d < DEPTH; d++) begin
+      if (arrive_valid_q && arrive_slot_q[d]) begin
+        payload_q[d].blank <= arrive_q.blank;
+        payload_q[d].data  <= arrive_q.data;
       end
     end
   end
 
-  // Word payloads need no reset, the valid flags and the fill qualify them.
-  // The arrival register loads every clock.
-  always_ff @(posedge clk_i) begin
-    arrive_q <= arriving;
-    if (enqueue) begin
-      queue_q[write_ptr_q] <= arrive_q;
-    end
-    if (from_queue) begin
-      head_q <= queue_q[read_ptr_q];
-    end else if (from_arrival) begin
-      head_q <= arrive_q;
+  // ---------------------------------------------------------------------------
+  // Head towards the correlator
+  // ---------------------------------------------------------------------------
+  payload_t head_payload;
+
+  always_comb begin
+    head_payload = '0;
+    for (int unsigned d = 0; d < DEPTH; d++) begin
+      head_payload = head_payload | (payload_q[d] & {$bits(payload_t){head_q.slot[d]}});
     end
   end
 
-  assign word_valid_o = head_valid_q;
-  assign word_o       = head_q;
+  assign word_valid_o  = head_valid_q;
+  assign word_o.tag    = head_q.tag;
+  assign word_o.faulty = head_q.faulty;
+  assign word_o.word   = head_q.word;
+  assign word_o.blank  = head_payload.blank;
+  assign word_o.data   = head_payload.data;
+
+  // Head valid flag and tag, one flop copy per issue group of the phase stage,
+  // so that the issue enable of each group starts at flops of its own. The keep
+  // attribute stops synthesis from merging the copies.
+  logic [COPIES-1:0]            head_valid_copy_q;
+  logic [COPIES-1:0][TAG_W-1:0] head_tag_copy_q;
+
+  for (genvar c = 0; c < COPIES; c++) begin : g_head_copy
+    (* keep *)
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        head_valid_copy_q[c] <= 1'b0;
+        head_tag_copy_q[c]   <= '0;
+      end else begin
+        head_valid_copy_q[c] <= head_valid_d;
+        head_tag_copy_q[c]   <= head_d.tag;
+      end
+    end
+  end
+
+  assign head_valid_o = head_valid_copy_q;
+  assign head_tag_o   = head_tag_copy_q;
 
   // ---------------------------------------------------------------------------
   // Checks
@@ -237,6 +322,12 @@ module sn_lane_fetch
   `SN_ASSERT(a_request_band, out_valid_q |-> out_band_q != '0)
   `SN_ASSERT(a_request_held, out_valid_q && !rsp_hit |=> out_valid_q && $stable(out_word_q)
                              && $stable(out_band_q))
+  `SN_ASSERT(a_arrive_slot_onehot, $onehot(arrive_slot_q))
+  `SN_ASSERT(a_head_slot, head_valid_q |-> $onehot(head_q.slot))
+  `SN_ASSERT(a_slot_free, arrive_valid_q && head_valid_q && !head_take |->
+                          ((arrive_slot_q & head_q.slot) == '0))
+  `SN_ASSERT(a_head_copies, (head_valid_copy_q == {COPIES{head_valid_q}}) &&
+                            (head_tag_copy_q == {COPIES{head_q.tag}}))
   `SN_ASSERT_KNOWN(a_fill_known, queued_q)
   `SN_ASSERT_KNOWN(a_request_known, out_valid_q)
 

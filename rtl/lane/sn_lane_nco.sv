@@ -16,6 +16,8 @@ module sn_lane_nco
     input  logic                                           restoring_i,
     input  logic                                           word_valid_i,
     input  sn_lane_word_t                                  word_i,
+    input  logic           [ISSUE_GROUPS-1:0]              head_valid_i,
+    input  logic           [ISSUE_GROUPS-1:0][  TAG_W-1:0] head_tag_i,
     output logic                                           word_pop_o,
     input  logic                                           cs_ready_i,
     output logic                                           cs_start_o,
@@ -141,6 +143,55 @@ module sn_lane_nco
   assign issue = running && !phantom_q && word_own && cs_ready_i && a_free;
   assign word_pop_o = (issue && block_last_in_word) || (word_stale && !issue);
 
+  // ---------------------------------------------------------------------------
+  // Issue enables per group
+  // ---------------------------------------------------------------------------
+  // The block register, the prompts and the bases take about 2,600 enables. Each
+  // phase, the bases and the rest of the block register form a group whose
+  // enable is formed from flop copies of its own (running, phantom, slot free,
+  // and the fetch head's valid flag and tag), so only the code unit's ready is
+  // shared. The keep attribute stops synthesis from merging the copies.
+  localparam int unsigned GROUP_BASES = PHASES;
+  localparam int unsigned GROUP_BLOCK = PHASES + 1;
+
+  logic                    phantom_start;
+  logic                    running_d;
+  logic                    phantom_d;
+  logic                    free_d;
+  logic [ISSUE_GROUPS-1:0] running_copy_q;
+  logic [ISSUE_GROUPS-1:0] phantom_copy_q;
+  logic [ISSUE_GROUPS-1:0] free_copy_q;
+  logic [ISSUE_GROUPS-1:0] issue_group;
+  logic [ISSUE_GROUPS-1:0] load_group;
+
+  assign phantom_start = (act_q.kind != KIND_RUN) || (act_q.pre_advance != '0);
+  assign running_d     = (state_q == SEQ_FILL_BASE) || (running && !(fire && end_here));
+  assign phantom_d     = (state_q == SEQ_FILL_BASE) ? phantom_start : (phantom_q && !issue_phantom);
+  assign free_d        = (issue || issue_phantom) ? !may_end : (fire || a_free);
+
+  for (genvar g = 0; g < ISSUE_GROUPS; g++) begin : g_issue_copy
+    logic own;
+
+    (* keep *)
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        running_copy_q[g] <= 1'b0;
+        phantom_copy_q[g] <= 1'b0;
+        free_copy_q[g]    <= 1'b1;
+      end else begin
+        running_copy_q[g] <= running_d;
+        phantom_copy_q[g] <= phantom_d;
+        free_copy_q[g]    <= free_d;
+      end
+    end
+
+    assign own = head_valid_i[g] && (head_tag_i[g] == act_q.tag);
+    assign issue_group[g] = cs_ready_i && free_copy_q[g] && running_copy_q[g] &&
+        !phantom_copy_q[g] && own;
+    assign load_group[g] = cs_ready_i && free_copy_q[g] && running_copy_q[g] &&
+        (phantom_copy_q[g] || own);
+  end
+
   // Phases of one block from the registered bases
   logic [  ADVANCE_W-1:0] advance;
   logic [CODE_CHIP_W-1:0] chip_to_period;
@@ -217,6 +268,42 @@ module sn_lane_nco
     // Advance so the earliest tap of the next block starts in window chip 0
     advance         = blk_a_d.end_advance[LANE_BLOCK];
     blk_a_d.advance = phantom_q ? act_q.pre_advance : advance;
+  end
+
+  // Block register, each group of fields under its own enable
+  sn_lane_blk_a_t blk_a_next;
+
+  always_comb begin
+    blk_a_next = load_group[GROUP_BLOCK] ? blk_a_d : blk_a_q;
+    for (int unsigned k = 0; k < PHASES; k++) begin
+      if (load_group[k]) begin
+        blk_a_next.prompt[k]      = blk_a_d.prompt[k];
+        blk_a_next.end_advance[k] = blk_a_d.end_advance[k];
+      end else begin
+        blk_a_next.prompt[k]      = blk_a_q.prompt[k];
+        blk_a_next.end_advance[k] = blk_a_q.end_advance[k];
+      end
+    end
+    for (int unsigned k = 0; k < LANE_BLOCK; k++) begin
+      if (load_group[k]) begin
+        blk_a_next.samples[k]  = blk_a_d.samples[k];
+        blk_a_next.in_job[k]   = blk_a_d.in_job[k];
+        blk_a_next.held[k]     = blk_a_d.held[k];
+        blk_a_next.carr_low[k] = blk_a_d.carr_low[k];
+      end else begin
+        blk_a_next.samples[k]  = blk_a_q.samples[k];
+        blk_a_next.in_job[k]   = blk_a_q.in_job[k];
+        blk_a_next.held[k]     = blk_a_q.held[k];
+        blk_a_next.carr_low[k] = blk_a_q.carr_low[k];
+      end
+    end
+    if (issue || issue_phantom) begin
+      blk_a_next.valid = 1'b1;
+    end else if (fire) begin
+      blk_a_next.valid = 1'b0;
+    end else begin
+      blk_a_next.valid = blk_a_q.valid;
+    end
   end
 
   // Chip count of the next block. Both sums start from registers while the
@@ -465,7 +552,7 @@ module sn_lane_nco
         chip_q      <= act_q.ctx.chip;
         block_q     <= act_q.start[6:4];
         first_q     <= 1'b1;
-        phantom_q   <= (act_q.kind != KIND_RUN) || (act_q.pre_advance != '0);
+        phantom_q   <= phantom_start;
       end
 
       // Next block
@@ -475,11 +562,17 @@ module sn_lane_nco
       end
       if (issue) begin
         first_q <= 1'b0;
-        block_q <= block_last_in_word ? 3'd0 : block_q + 3'd1;
+      end
+      for (int unsigned k = 0; k < PHASES; k++) begin
+        if (issue_group[k]) begin
+          prompt_q[k] <= next_prompt[k];
+        end
+      end
+      if (issue_group[GROUP_BASES]) begin
+        block_q     <= block_last_in_word ? 3'd0 : block_q + 3'd1;
         carr_base_q <= carr_base_q + CARR_W'(signed'(carr_step_q[LANE_BLOCK]));
-        prompt_q    <= next_prompt;
         prev_chip_q <= prompt_q[LANE_BLOCK-1][CODE_X_W-1:32] - 6'(advance);
-        hold_q <= (hold_q > code_step_q[LANE_BLOCK]) ? hold_q - code_step_q[LANE_BLOCK] : '0;
+        hold_q      <= (hold_q > code_step_q[LANE_BLOCK]) ? hold_q - code_step_q[LANE_BLOCK] : '0;
         chip_q      <= chip_next;
       end
 
@@ -488,7 +581,7 @@ module sn_lane_nco
         dump_count_q <= act_q.ctx.dump_count;
         sec_index_q  <= act_q.ctx.sec_index;
         sec_held_q   <= (act_q.ctx.sec_index == SEC_HELD);
-      end else if (issue) begin
+      end else if (issue_group[GROUP_BASES]) begin
         armed_q <= armed_d;
         if (wrap_seen) begin
           dump_count_q <= dump ? '0 : dump_count_q + PERIODS_W'(1);
@@ -498,11 +591,9 @@ module sn_lane_nco
         end
       end
 
+      blk_a_q <= blk_a_next;
       if (issue || issue_phantom) begin
-        blk_a_q   <= blk_a_d;
         may_end_q <= may_end;
-      end else if (fire) begin
-        blk_a_q.valid <= 1'b0;
       end
     end
   end
@@ -517,6 +608,11 @@ module sn_lane_nco
   `SN_ASSERT(a_issue_after_fire, (issue || issue_phantom) && blk_a_q.valid |-> fire)
   `SN_ASSERT(a_tables_copies, tables_q == {FILL_COPIES{state_q == SEQ_FILL_TABLES}})
   `SN_ASSERT(a_bases_copies, bases_q == {FILL_COPIES{state_q == SEQ_FILL_BASE}})
+  `SN_ASSERT(a_issue_copies, (running_copy_q == {ISSUE_GROUPS{running}}) &&
+                             (phantom_copy_q == {ISSUE_GROUPS{phantom_q}}) &&
+                             (free_copy_q == {ISSUE_GROUPS{a_free}}))
+  `SN_ASSERT(a_issue_groups, (issue_group == {ISSUE_GROUPS{issue}}) &&
+                             (load_group == {ISSUE_GROUPS{issue || issue_phantom}}))
   `SN_ASSERT_KNOWN(a_state_known, state_q)
 
 endmodule

@@ -14,6 +14,8 @@ package sn_lane_pkg;
   localparam int unsigned PILOT_TAPS = 5;
   localparam int unsigned PHASES = LANE_BLOCK + 1;
   localparam int unsigned LOAD_COPIES = 2;
+  // Issue groups of the phase stage, one per phase and two for the rest
+  localparam int unsigned ISSUE_GROUPS = PHASES + 2;
   localparam int unsigned CODE_X_W = 38;
   localparam int unsigned CARR_W = 64;
   localparam int unsigned CARR_STEP_W = 37;
