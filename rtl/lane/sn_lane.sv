@@ -42,14 +42,14 @@ module sn_lane
   // ---------------------------------------------------------------------------
   // Restore and preparation
   // ---------------------------------------------------------------------------
-  logic         restoring;
-  logic         fetch_push;
-  logic         next_valid;
-  sn_lane_job_t next_job;
-  logic         sec_load;
-  logic [GENS-1:0][SEC_W-1:0] sec_place;
-  logic         take;
-  sn_ctx_beat_t cs_restore;
+  logic                               restoring;
+  logic                               fetch_push;
+  logic                               next_valid;
+  sn_lane_job_t                       next_job;
+  logic                               sec_load;
+  logic         [GENS-1:0][SEC_W-1:0] sec_place;
+  logic                               take;
+  sn_ctx_beat_t                       cs_restore;
 
   sn_lane_restore u_restore (
       .clk_i           (clk_i),
@@ -73,13 +73,13 @@ module sn_lane
   // ---------------------------------------------------------------------------
   // Ring reads
   // ---------------------------------------------------------------------------
-  logic                      word_valid;
-  sn_lane_word_t             word;
-  logic [ISSUE_GROUPS-1:0]            head_valid;
-  logic [ISSUE_GROUPS-1:0][TAG_W-1:0] head_tag;
-  logic                      word_pop;
-  logic                      kill;
-  logic          [TAG_W-1:0] kill_tag;
+  logic                                        word_valid;
+  sn_lane_word_t                               word;
+  logic          [ISSUE_GROUPS-1:0]            head_valid;
+  logic          [ISSUE_GROUPS-1:0][TAG_W-1:0] head_tag;
+  logic                                        word_pop;
+  logic                                        kill;
+  logic          [       TAG_W-1:0]            kill_tag;
 
   sn_lane_fetch #(
       .DEPTH (FETCH_DEPTH),
@@ -105,24 +105,24 @@ module sn_lane
   // ---------------------------------------------------------------------------
   // Sequencing, phases and masks
   // ---------------------------------------------------------------------------
-  logic                                            cs_start;
-  logic           [ADVANCE_W-1:0]                  cs_advance;
-  logic                                            retire_free;
-  logic                                            dump_free;
-  logic                                            activate;
-  logic                                            activate_slot;
-  logic           [ NUM_TAPS-1:0][    2*ACC_W-1:0] activate_acc;
-  logic                                            activate_saturated;
-  logic           [ SCOUNT_W-1:0]                  activate_count;
-  logic                                            end_valid;
-  sn_lane_end_t                                    end_state;
-  sn_lane_blk_c_t                                  blk_c;
-  logic           [LOAD_COPIES-1:0]                load;
-  sn_lane_job_t                                    act;
-  logic           [   PHASES-1:0][CARR_STEP_W-1:0] carr_step;
-  sn_lane_blk_a_t                                  blk_a;
-  logic                                            fire;
-  logic                                            end_here;
+  logic                                              cs_start;
+  logic           [  ADVANCE_W-1:0]                  cs_advance;
+  logic                                              retire_free;
+  logic                                              dump_free;
+  logic                                              activate;
+  logic                                              activate_slot;
+  logic           [   NUM_TAPS-1:0][    2*ACC_W-1:0] activate_acc;
+  logic                                              activate_saturated;
+  logic           [   SCOUNT_W-1:0]                  activate_count;
+  logic                                              end_valid;
+  sn_lane_end_t                                      end_state;
+  sn_lane_blk_c_t                                    blk_c;
+  logic           [LOAD_COPIES-1:0]                  load;
+  sn_lane_job_t                                      act;
+  logic           [     PHASES-1:0][CARR_STEP_W-1:0] carr_step;
+  sn_lane_blk_a_t                                    blk_a;
+  logic                                              fire;
+  logic                                              end_here;
 
   sn_lane_nco u_nco (
       .clk_i               (clk_i),
@@ -173,10 +173,10 @@ module sn_lane
   );
 
   always_comb begin
-    cs_req_o         = '0;
-    cs_req_o.advance = cs_advance;
-    cs_req_o.start   = cs_start;
-    cs_req_o.restore = cs_restore;
+    cs_req_o           = '0;
+    cs_req_o.advance   = cs_advance;
+    cs_req_o.start     = cs_start;
+    cs_req_o.restore   = cs_restore;
     cs_req_o.sec_hold  = (next_job.ctx.sec_index == SEC_HELD);
     cs_req_o.sec_load  = sec_load;
     cs_req_o.sec_index = sec_place;
@@ -185,13 +185,13 @@ module sn_lane
   // ---------------------------------------------------------------------------
   // Replicas and correlation
   // ---------------------------------------------------------------------------
-  sn_lane_flags_t                                                 flags_e;
-  logic           [LANE_BLOCK-1:0]                                integ_e;
-  logic           [LANE_BLOCK-1:0][    WIPE_W-1:0]                wipe_i_e;
-  logic           [LANE_BLOCK-1:0][    WIPE_W-1:0]                wipe_q_e;
-  sn_lane_rep_t   [  NUM_TAPS-1:0][LANE_BLOCK-1:0]                replica_i_e;
-  sn_lane_rep_t   [  NUM_TAPS-1:0][LANE_BLOCK-1:0]                replica_q_e;
-  sn_lane_weight_e[  NUM_TAPS-1:0]                                weight_e;
+  sn_lane_flags_t                                   flags_e;
+  logic            [LANE_BLOCK-1:0]                 integ_e;
+  logic            [LANE_BLOCK-1:0][    WIPE_W-1:0] wipe_i_e;
+  logic            [LANE_BLOCK-1:0][    WIPE_W-1:0] wipe_q_e;
+  sn_lane_rep_t    [  NUM_TAPS-1:0][LANE_BLOCK-1:0] replica_i_e;
+  sn_lane_rep_t    [  NUM_TAPS-1:0][LANE_BLOCK-1:0] replica_q_e;
+  sn_lane_weight_e [  NUM_TAPS-1:0]                 weight_e;
 
   sn_lane_replica u_replica (
       .clk_i      (clk_i),

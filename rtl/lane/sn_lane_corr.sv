@@ -8,25 +8,25 @@ module sn_lane_corr
   import sn_pkg::*;
   import sn_lane_pkg::*;
 (
-    input  logic                                                           clk_i,
-    input  logic                                                           rst_ni,
-    input  sn_lane_flags_t                                                 flags_i,
-    input  logic           [LANE_BLOCK-1:0]                                integ_i,
-    input  logic           [LANE_BLOCK-1:0][    WIPE_W-1:0]                wipe_i_i,
-    input  logic           [LANE_BLOCK-1:0][    WIPE_W-1:0]                wipe_q_i,
-    input  sn_lane_rep_t   [  NUM_TAPS-1:0][LANE_BLOCK-1:0]                replica_i_i,
-    input  sn_lane_rep_t   [  NUM_TAPS-1:0][LANE_BLOCK-1:0]                replica_q_i,
-    input  sn_lane_weight_e[  NUM_TAPS-1:0]                                weight_i,
-    input  logic                                                           activate_i,
-    input  logic                                                           activate_slot_i,
-    input  logic           [  NUM_TAPS-1:0][   2*ACC_W-1:0]                activate_acc_i,
-    input  logic                                                           activate_saturated_i,
-    input  logic           [  SCOUNT_W-1:0]                                activate_count_i,
-    output logic                                                           result_valid_o,
-    output logic                                                           result_dump_o,
-    output logic           [  NUM_TAPS-1:0][   2*ACC_W-1:0]                result_acc_o,
-    output logic                                                           result_saturated_o,
-    output logic           [  SCOUNT_W-1:0]                                result_count_o
+    input  logic                                             clk_i,
+    input  logic                                             rst_ni,
+    input  sn_lane_flags_t                                   flags_i,
+    input  logic            [LANE_BLOCK-1:0]                 integ_i,
+    input  logic            [LANE_BLOCK-1:0][    WIPE_W-1:0] wipe_i_i,
+    input  logic            [LANE_BLOCK-1:0][    WIPE_W-1:0] wipe_q_i,
+    input  sn_lane_rep_t    [  NUM_TAPS-1:0][LANE_BLOCK-1:0] replica_i_i,
+    input  sn_lane_rep_t    [  NUM_TAPS-1:0][LANE_BLOCK-1:0] replica_q_i,
+    input  sn_lane_weight_e [  NUM_TAPS-1:0]                 weight_i,
+    input  logic                                             activate_i,
+    input  logic                                             activate_slot_i,
+    input  logic            [  NUM_TAPS-1:0][   2*ACC_W-1:0] activate_acc_i,
+    input  logic                                             activate_saturated_i,
+    input  logic            [  SCOUNT_W-1:0]                 activate_count_i,
+    output logic                                             result_valid_o,
+    output logic                                             result_dump_o,
+    output logic            [  NUM_TAPS-1:0][   2*ACC_W-1:0] result_acc_o,
+    output logic                                             result_saturated_o,
+    output logic            [  SCOUNT_W-1:0]                 result_count_o
 );
 
   localparam int unsigned SUM_W = ACC_W + 1;
@@ -61,14 +61,14 @@ module sn_lane_corr
 
   function automatic term_t term(input logic [WIPE_W-1:0] wipe_a, input sn_lane_rep_t rep_a,
                                  input logic negate_a, input logic [WIPE_W-1:0] wipe_b,
-                                 input sn_lane_rep_t rep_b, input logic negate_b,
-                                 input logic low, input logic integ);
-    term_t             result;
-    logic [WIPE_W-1:0] wipe;
-    logic              twice;
-    logic              negative;
-    logic              used;
-    logic [TERM_W-1:0] value;
+                                 input sn_lane_rep_t rep_b, input logic negate_b, input logic low,
+                                 input logic integ);
+    term_t              result;
+    logic  [WIPE_W-1:0] wipe;
+    logic               twice;
+    logic               negative;
+    logic               used;
+    logic  [TERM_W-1:0] value;
     if (rep_a.active && (rep_a.low == low)) begin
       wipe     = wipe_a;
       twice    = rep_a.twice;
@@ -183,10 +183,10 @@ module sn_lane_corr
   localparam int unsigned ACC_GROUPS = NUM_TAPS + 1;
   localparam int unsigned COUNT_GROUP = NUM_TAPS;
 
-  logic [1:0][NUM_TAPS-1:0][2*ACC_W-1:0] partial_acc_q;
-  logic [1:0]                            partial_sat_q;
-  logic [1:0][SCOUNT_W-1:0]              partial_count_q;
-  logic [ACC_GROUPS-1:0]                 capture_q;
+  logic [           1:0][NUM_TAPS-1:0][2*ACC_W-1:0] partial_acc_q;
+  logic [           1:0]                            partial_sat_q;
+  logic [           1:0][SCOUNT_W-1:0]              partial_count_q;
+  logic [ACC_GROUPS-1:0]                            capture_q;
 
   for (genvar c = 0; c < ACC_GROUPS; c++) begin : g_capture_copy
     (* keep *)
@@ -320,7 +320,7 @@ module sn_lane_corr
   // The slot is taken one stage earlier, by the load
   logic unused_slot;
 
-  assign unused_slot = flags_g_q.slot;
+  assign unused_slot        = flags_g_q.slot;
 
   // The result is read in the clock after the job's last block, before the
   // next job's accumulators are loaded

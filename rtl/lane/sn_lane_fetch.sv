@@ -11,21 +11,21 @@ module sn_lane_fetch
     parameter int unsigned DEPTH  = 3,
     parameter int unsigned COPIES = 1
 ) (
-    input  logic                            clk_i,
-    input  logic                            rst_ni,
-    input  logic                            push_i,
-    input  logic            [    TAG_W-1:0] push_tag_i,
-    input  logic            [   BAND_W-1:0] push_band_i,
-    input  logic            [   SIDX_W-1:0] push_start_i,
-    input  logic                            kill_i,
-    input  logic            [    TAG_W-1:0] kill_tag_i,
-    output sn_ring_rd_req_t [NUM_BANDS-1:0] ring_req_o,
-    input  sn_ring_rd_rsp_t [NUM_BANDS-1:0] ring_rsp_i,
-    output logic                            word_valid_o,
-    output sn_lane_word_t                   word_o,
-    output logic            [   COPIES-1:0] head_valid_o,
+    input  logic                                       clk_i,
+    input  logic                                       rst_ni,
+    input  logic                                       push_i,
+    input  logic            [    TAG_W-1:0]            push_tag_i,
+    input  logic            [   BAND_W-1:0]            push_band_i,
+    input  logic            [   SIDX_W-1:0]            push_start_i,
+    input  logic                                       kill_i,
+    input  logic            [    TAG_W-1:0]            kill_tag_i,
+    output sn_ring_rd_req_t [NUM_BANDS-1:0]            ring_req_o,
+    input  sn_ring_rd_rsp_t [NUM_BANDS-1:0]            ring_rsp_i,
+    output logic                                       word_valid_o,
+    output sn_lane_word_t                              word_o,
+    output logic            [   COPIES-1:0]            head_valid_o,
     output logic            [   COPIES-1:0][TAG_W-1:0] head_tag_o,
-    input  logic                            word_pop_i
+    input  logic                                       word_pop_i
 );
 
   `SN_STATIC_ASSERT(g_depth, DEPTH >= 2)
@@ -66,16 +66,16 @@ module sn_lane_fetch
   // ---------------------------------------------------------------------------
   // The band is held one-hot, so the response select is an AND-OR of each band
   // with no decode between the band register and its few hundred loads.
-  logic                              out_valid_q;
-  logic            [  NUM_BANDS-1:0] out_band_q;
-  logic            [RING_WIDX_W-1:0] out_word_q;
-  logic            [      TAG_W-1:0] out_tag_q;
-  logic                              out_drop_q;
-  logic            [  NUM_BANDS-1:0] band_hit;
-  logic            [  NUM_BANDS-1:0] issue_band;
-  logic                              rsp_hit;
-  logic                              rsp_faulty;
-  sn_lane_word_t                     arriving;
+  logic                            out_valid_q;
+  logic          [  NUM_BANDS-1:0] out_band_q;
+  logic          [RING_WIDX_W-1:0] out_word_q;
+  logic          [      TAG_W-1:0] out_tag_q;
+  logic                            out_drop_q;
+  logic          [  NUM_BANDS-1:0] band_hit;
+  logic          [  NUM_BANDS-1:0] issue_band;
+  logic                            rsp_hit;
+  logic                            rsp_faulty;
+  sn_lane_word_t                   arriving;
 
   always_comb begin
     issue_band = '0;
@@ -83,13 +83,11 @@ module sn_lane_fetch
     rsp_faulty = 1'b0;
     arriving   = '0;
     for (int unsigned b = 0; b < NUM_BANDS; b++) begin
-      issue_band[b]       = (job.band == BAND_W'(b));
+      issue_band[b] = (job.band == BAND_W'(b));
       ring_req_o[b].valid = out_valid_q && out_band_q[b];
-      ring_req_o[b].word  = out_word_q;
-      band_hit[b]         = out_band_q[b] && ring_rsp_i[b].valid &&
-          (ring_rsp_i[b].word == out_word_q);
-      rsp_faulty = rsp_faulty || (out_band_q[b] && (ring_rsp_i[b].overrun ||
-          ring_rsp_i[b].error));
+      ring_req_o[b].word = out_word_q;
+      band_hit[b] = out_band_q[b] && ring_rsp_i[b].valid && (ring_rsp_i[b].word == out_word_q);
+      rsp_faulty = rsp_faulty || (out_band_q[b] && (ring_rsp_i[b].overrun || ring_rsp_i[b].error));
       arriving.blank = arriving.blank | (ring_rsp_i[b].blank & {RING_BLANK_W{out_band_q[b]}});
       arriving.data = arriving.data | (ring_rsp_i[b].data & {RING_WORD_W{out_band_q[b]}});
     end
@@ -121,37 +119,37 @@ module sn_lane_fetch
     logic [RING_WORD_W-1:0]  data;
   } payload_t;
 
-  sn_lane_word_t                            arrive_q;
-  logic                                     arrive_valid_q;
-  logic          [ DEPTH-1:0]               arrive_slot_q;
-  payload_t      [ DEPTH-1:0]               payload_q;
-  head_t         [QUEUE-1:0]                queue_q;
-  logic          [ QPTR_W-1:0]              write_ptr_q;
-  logic          [ QPTR_W-1:0]              read_ptr_q;
-  logic          [ FILL_W-1:0]              queued_q;
-  head_t                                    head_q;
-  logic                                     head_valid_q;
-  head_t                                    arrive_head;
-  head_t                                    head_d;
-  logic                                     head_valid_d;
+  sn_lane_word_t              arrive_q;
+  logic                       arrive_valid_q;
+  logic          [ DEPTH-1:0] arrive_slot_q;
+  payload_t      [ DEPTH-1:0] payload_q;
+  head_t         [ QUEUE-1:0] queue_q;
+  logic          [QPTR_W-1:0] write_ptr_q;
+  logic          [QPTR_W-1:0] read_ptr_q;
+  logic          [FILL_W-1:0] queued_q;
+  head_t                      head_q;
+  logic                       head_valid_q;
+  head_t                      arrive_head;
+  head_t                      head_d;
+  logic                       head_valid_d;
 
-  logic                                     store;
-  logic                                     head_take;
-  logic                                     from_queue;
-  logic                                     from_arrival;
-  logic                                     enqueue;
-  logic          [ FILL_W-1:0]              held;
-  logic                                     issue;
-  logic                                     job_kill;
-  logic                                     job_faulty;
-  logic                                     job_done;
+  logic                       store;
+  logic                       head_take;
+  logic                       from_queue;
+  logic                       from_arrival;
+  logic                       enqueue;
+  logic          [FILL_W-1:0] held;
+  logic                       issue;
+  logic                       job_kill;
+  logic                       job_faulty;
+  logic                       job_done;
 
-  assign store        = rsp_hit && !out_drop_q;
-  assign head_take    = !head_valid_q || word_pop_i;
-  assign from_queue   = head_take && (queued_q != '0);
-  assign from_arrival = head_take && (queued_q == '0) && arrive_valid_q;
-  assign enqueue      = arrive_valid_q && !from_arrival;
-  assign held         = FILL_W'(head_valid_q) + queued_q + FILL_W'(arrive_valid_q);
+  assign store              = rsp_hit && !out_drop_q;
+  assign head_take          = !head_valid_q || word_pop_i;
+  assign from_queue         = head_take && (queued_q != '0);
+  assign from_arrival       = head_take && (queued_q == '0) && arrive_valid_q;
+  assign enqueue            = arrive_valid_q && !from_arrival;
+  assign held               = FILL_W'(head_valid_q) + queued_q + FILL_W'(arrive_valid_q);
 
   assign arrive_head.tag    = arrive_q.tag;
   assign arrive_head.faulty = arrive_q.faulty;
@@ -278,7 +276,7 @@ module sn_lane_fetch
   always_comb begin
     head_payload = '0;
     for (int unsigned d = 0; d < DEPTH; d++) begin
-      head_payload = head_payload | (payload_q[d] & {$bits(payload_t){head_q.slot[d]}});
+      head_payload = head_payload | (payload_q[d] & {$bits(payload_t) {head_q.slot[d]}});
     end
   end
 
@@ -324,10 +322,11 @@ module sn_lane_fetch
                              && $stable(out_band_q))
   `SN_ASSERT(a_arrive_slot_onehot, $onehot(arrive_slot_q))
   `SN_ASSERT(a_head_slot, head_valid_q |-> $onehot(head_q.slot))
-  `SN_ASSERT(a_slot_free, arrive_valid_q && head_valid_q && !head_take |->
-                          ((arrive_slot_q & head_q.slot) == '0))
-  `SN_ASSERT(a_head_copies, (head_valid_copy_q == {COPIES{head_valid_q}}) &&
-                            (head_tag_copy_q == {COPIES{head_q.tag}}))
+  `SN_ASSERT(a_slot_free,
+             arrive_valid_q && head_valid_q && !head_take |-> ((arrive_slot_q & head_q.slot) == '0))
+  `SN_ASSERT(
+      a_head_copies,
+      (head_valid_copy_q == {COPIES{head_valid_q}}) && (head_tag_copy_q == {COPIES{head_q.tag}}))
   `SN_ASSERT_KNOWN(a_fill_known, queued_q)
   `SN_ASSERT_KNOWN(a_request_known, out_valid_q)
 

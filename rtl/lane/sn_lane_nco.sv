@@ -8,30 +8,30 @@ module sn_lane_nco
   import sn_pkg::*;
   import sn_lane_pkg::*;
 (
-    input  logic                                           clk_i,
-    input  logic                                           rst_ni,
-    input  logic                                           next_valid_i,
-    input  sn_lane_job_t                                   next_i,
-    output logic                                           take_o,
-    input  logic                                           restoring_i,
-    input  logic                                           word_valid_i,
-    input  sn_lane_word_t                                  word_i,
-    input  logic           [ISSUE_GROUPS-1:0]              head_valid_i,
-    input  logic           [ISSUE_GROUPS-1:0][  TAG_W-1:0] head_tag_i,
-    output logic                                           word_pop_o,
-    input  logic                                           cs_ready_i,
-    output logic                                           cs_start_o,
-    output logic                                           activate_o,
-    output logic                                           activate_slot_o,
-    output logic           [NUM_TAPS-1:0][    2*ACC_W-1:0] activate_acc_o,
-    output logic                                           activate_saturated_o,
-    output logic           [SCOUNT_W-1:0]                  activate_count_o,
-    output logic           [LOAD_COPIES-1:0]               load_o,
-    output sn_lane_job_t                                   act_o,
-    output logic           [  PHASES-1:0][CARR_STEP_W-1:0] carr_step_o,
-    output sn_lane_blk_a_t                                 blk_a_o,
-    input  logic                                           fire_i,
-    input  logic                                           end_here_i
+    input  logic                                               clk_i,
+    input  logic                                               rst_ni,
+    input  logic                                               next_valid_i,
+    input  sn_lane_job_t                                       next_i,
+    output logic                                               take_o,
+    input  logic                                               restoring_i,
+    input  logic                                               word_valid_i,
+    input  sn_lane_word_t                                      word_i,
+    input  logic           [ISSUE_GROUPS-1:0]                  head_valid_i,
+    input  logic           [ISSUE_GROUPS-1:0][      TAG_W-1:0] head_tag_i,
+    output logic                                               word_pop_o,
+    input  logic                                               cs_ready_i,
+    output logic                                               cs_start_o,
+    output logic                                               activate_o,
+    output logic                                               activate_slot_o,
+    output logic           [    NUM_TAPS-1:0][    2*ACC_W-1:0] activate_acc_o,
+    output logic                                               activate_saturated_o,
+    output logic           [    SCOUNT_W-1:0]                  activate_count_o,
+    output logic           [ LOAD_COPIES-1:0]                  load_o,
+    output sn_lane_job_t                                       act_o,
+    output logic           [      PHASES-1:0][CARR_STEP_W-1:0] carr_step_o,
+    output sn_lane_blk_a_t                                     blk_a_o,
+    input  logic                                               fire_i,
+    input  logic                                               end_here_i
 );
 
   typedef enum logic [2:0] {
@@ -62,7 +62,6 @@ module sn_lane_nco
   logic           [CODE_CHIP_W-1:0]                  chip_q;
   logic           [   CODE_X_W-1:0]                  start_code_step_q;
   logic           [CARR_STEP_W-1:0]                  start_carr_step_q;
-  logic           [   CODE_X_W-1:0]                  start_x_q;
 
   sn_lane_blk_a_t                                    blk_a_q;
   sn_lane_blk_a_t                                    blk_a_d;
@@ -108,9 +107,9 @@ module sn_lane_nco
   // ---------------------------------------------------------------------------
   // Block issue, one per clock into the phase stage
   // ---------------------------------------------------------------------------
-  logic              a_free;
-  logic              may_end_q;
-  logic              may_end;
+  logic                 a_free;
+  logic                 may_end_q;
+  logic                 may_end;
 
   // Issue-stage copies of the mask stage's arming flag and period counters
   logic                 armed_q;
@@ -122,7 +121,7 @@ module sn_lane_nco
   logic                 wrap_seen;
   logic                 sec_edge;
   logic                 dump;
-  logic [SIDX_W-1:0] expected_block_q;
+  logic [   SIDX_W-1:0] expected_block_q;
 
   // Sample index of the next block of the job, for the order check
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -225,7 +224,7 @@ module sn_lane_nco
     // and its lower 16 bits are zero, so only a borrow reaches the chip count.
     for (int unsigned k = 0; k < PHASES; k++) begin
       logic [CODE_X_W-33:0] end_chips;
-      blk_a_d.prompt[k]      = prompt_q[k];
+      blk_a_d.prompt[k] = prompt_q[k];
       end_chips              = blk_a_d.prompt[k][CODE_X_W-1:32] -
           (CODE_X_W - 32)'(blk_a_d.prompt[k][31:16] < act_q.cfg.lead);
       blk_a_d.end_advance[k] = end_chips[CODE_X_W-33] ? '0 : ADVANCE_W'(end_chips);
@@ -241,8 +240,8 @@ module sn_lane_nco
 
     // End decision of the block, the same as the mask stage will take, from the
     // issue stage's own copies of the arming flag and the period counters
-    wrap_seen = 1'b0;
-    seen      = armed_q;
+    wrap_seen                = 1'b0;
+    seen                     = armed_q;
     for (int unsigned k = 0; k < LANE_BLOCK; k++) begin
       logic [5:0] chip;
       logic [5:0] prev_chip;
@@ -262,11 +261,10 @@ module sn_lane_nco
         ({1'b0, sec_index_q} + (SEC_W + 1)'(1) >= {1'b0, act_q.cfg.sec_length}));
     dump = wrap_seen && (({1'b0, dump_count_q} + (PERIODS_W + 1)'(1) >=
         {1'b0, act_q.cfg.dump_periods}) || (act_q.cfg.sec_align && sec_edge));
-    may_end = phantom_q ? (act_q.kind != KIND_RUN) :
-        (dump || word_i.faulty || block_last_limit);
+    may_end = phantom_q ? (act_q.kind != KIND_RUN) : (dump || word_i.faulty || block_last_limit);
 
     // Advance so the earliest tap of the next block starts in window chip 0
-    advance         = blk_a_d.end_advance[LANE_BLOCK];
+    advance = blk_a_d.end_advance[LANE_BLOCK];
     blk_a_d.advance = phantom_q ? act_q.pre_advance : advance;
   end
 
@@ -310,44 +308,21 @@ module sn_lane_nco
   // advance settles, and the wrap compares the advance with the chips left in
   // the period, so the advance meets only a short add and a select.
   assign chip_to_period = period - chip_q;
-  assign chip_over      = chip_q - period;
+  assign chip_over = chip_q - period;
   assign chip_wraps     = (chip_q >= period) ||
       ((chip_to_period[CODE_CHIP_W-1:ADVANCE_W] == '0) &&
        (chip_to_period[ADVANCE_W-1:0] <= advance));
-  assign chip_next      = (chip_wraps ? chip_over : chip_q) + CODE_CHIP_W'(advance);
-
-  // ---------------------------------------------------------------------------
-  // Prompts of the next block
-  // ---------------------------------------------------------------------------
-  // Every prompt of a block comes from a register, so the end advance and the
-  // wrap marks start at a flop. The sums of the low halves do not wait for the
-  // advance, which only enters the six chip bits.
-  logic [PHASES-1:0][CODE_X_W-1:0] first_prompt;
-  logic [PHASES-1:0][CODE_X_W-1:0] next_prompt;
-  logic [  CODE_X_W-1:0]           first_x;
-  logic [           5:0]           first_prev_chip;
-
-  always_comb begin
-    first_x         = start_x_q - start_code_step_q;
-    first_prev_chip = 6'((first_x - code_step_q[1]) >> 32);
-    for (int unsigned k = 0; k < PHASES; k++) begin
-      logic [32:0] low;
-      first_prompt[k] = first_x + code_step_q[k];
-      low             = {1'b0, prompt_q[LANE_BLOCK][31:0]} + {1'b0, code_step_q[k][31:0]};
-      next_prompt[k]  = {prompt_q[LANE_BLOCK][CODE_X_W-1:32] + code_step_q[k][CODE_X_W-1:32] +
-                         6'(low[32]) - 6'(advance), low[31:0]};
-    end
-  end
+  assign chip_next = (chip_wraps ? chip_over : chip_q) + CODE_CHIP_W'(advance);
 
   // ---------------------------------------------------------------------------
   // Step tables
   // ---------------------------------------------------------------------------
   // Multiples of the rates by doubling, and odd multiples one addition or
   // subtraction away from an even one, so no multiple is more than two adders deep
-  logic [PHASES-1:0][   CODE_X_W-1:0] code_table;
-  logic [PHASES-1:0][CARR_STEP_W-1:0] carr_table;
-  logic [   CODE_X_W-1:0]             code_rate;
-  logic [CARR_STEP_W-1:0]             carr_rate;
+  logic [     PHASES-1:0][   CODE_X_W-1:0] code_table;
+  logic [     PHASES-1:0][CARR_STEP_W-1:0] carr_table;
+  logic [   CODE_X_W-1:0]                  code_rate;
+  logic [CARR_STEP_W-1:0]                  carr_rate;
 
   assign code_rate = CODE_X_W'(act_q.ctx.code_rate);
   assign carr_rate = CARR_STEP_W'(signed'(act_q.ctx.carr_rate));
@@ -384,8 +359,9 @@ module sn_lane_nco
   // behind its select. Sums wrap at the width, like the table's.
   `SN_STATIC_ASSERT(g_step_width, CARR_STEP_W <= CODE_X_W)
 
-  function automatic logic [CODE_X_W-1:0] times_offset(input logic [CODE_X_W-1:0] rate,
-                                                       input logic [3:0] offset);
+  // Rate times offset in carry-save form, sum first
+  function automatic logic [1:0][CODE_X_W-1:0] offset_terms(input logic [CODE_X_W-1:0] rate,
+                                                            input logic [3:0] offset);
     logic [CODE_X_W-1:0] term_0;
     logic [CODE_X_W-1:0] term_1;
     logic [CODE_X_W-1:0] term_2;
@@ -402,8 +378,43 @@ module sn_lane_nco
     carry_a = ((term_0 & term_1) | (term_0 & term_2) | (term_1 & term_2)) << 1;
     sum_b   = sum_a ^ carry_a ^ term_3;
     carry_b = ((sum_a & carry_a) | (sum_a & term_3) | (carry_a & term_3)) << 1;
-    return sum_b + carry_b;
+    return {sum_b, carry_b};
   endfunction
+
+  function automatic logic [CODE_X_W-1:0] times_offset(input logic [CODE_X_W-1:0] rate,
+                                                       input logic [3:0] offset);
+    logic [1:0][CODE_X_W-1:0] terms;
+    terms = offset_terms(rate, offset);
+    return terms[1] + terms[0];
+  endfunction
+
+  // Code phase before the job's first block, x - hold - rate * offset, with the
+  // three subtrahends inverted into two more carry-save levels, so that one
+  // adder follows the step's own carry-save levels. Each inversion takes its
+  // one back in the constant 3.
+  logic [         1:0][CODE_X_W-1:0] first_terms;
+  logic [CODE_X_W-1:0]               first_sum_a;
+  logic [CODE_X_W-1:0]               first_carry_a;
+  logic [CODE_X_W-1:0]               first_sum_b;
+  logic [CODE_X_W-1:0]               first_carry_b;
+  logic [CODE_X_W-1:0]               first_x;
+
+  always_comb begin
+    logic [CODE_X_W-1:0] hold_inv;
+    logic [CODE_X_W-1:0] sum_inv;
+    logic [CODE_X_W-1:0] carry_inv;
+    first_terms = offset_terms(code_rate, start_offset);
+    hold_inv = ~act_q.hold;
+    sum_inv = ~first_terms[1];
+    carry_inv = ~first_terms[0];
+    first_sum_a = act_q.code_x ^ hold_inv ^ sum_inv;
+    first_carry_a = ((act_q.code_x & hold_inv) | (act_q.code_x & sum_inv) |
+                     (hold_inv & sum_inv)) << 1;
+    first_sum_b = first_sum_a ^ first_carry_a ^ carry_inv;
+    first_carry_b = ((first_sum_a & first_carry_a) | (first_sum_a & carry_inv) |
+                     (first_carry_a & carry_inv)) << 1;
+    first_x = first_sum_b + first_carry_b + CODE_X_W'(3);
+  end
 
   assign start_code_step = times_offset(code_rate, start_offset);
   assign start_carr_step = CARR_STEP_W'(times_offset(CODE_X_W'(carr_rate), start_offset));
@@ -433,7 +444,7 @@ module sn_lane_nco
 
   logic [FILL_COPIES-1:0] tables_q;
   logic [FILL_COPIES-1:0] bases_q;
-  logic [ LOAD_COPIES-1:0] load_q;
+  logic [LOAD_COPIES-1:0] load_q;
 
   for (genvar c = 0; c < FILL_COPIES; c++) begin : g_fill_copy
     (* keep *)
@@ -456,6 +467,31 @@ module sn_lane_nco
       end else begin
         load_q[c] <= start_activate;
       end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Prompts of the next block
+  // ---------------------------------------------------------------------------
+  // Every prompt of a block comes from a register, so the end advance and the
+  // wrap marks start at a flop. The sums of the low halves do not wait for the
+  // advance, which only enters the six chip bits. The same adders form the
+  // first block's prompts, from the code phase before the job's first block,
+  // which the last prompt register takes while the tables are filled.
+  logic [PHASES-1:0][CODE_X_W-1:0] next_prompt;
+  logic [       5:0]               first_prev_chip;
+
+  always_comb begin
+    first_prev_chip = 6'((prompt_q[LANE_BLOCK] - code_step_q[1]) >> 32);
+    for (int unsigned k = 0; k < PHASES; k++) begin
+      logic [32:0] low;
+      logic [ 5:0] shift;
+      shift = bases_q[k] ? '0 : 6'(advance);
+      low = {1'b0, prompt_q[LANE_BLOCK][31:0]} + {1'b0, code_step_q[k][31:0]};
+      next_prompt[k] = {
+        prompt_q[LANE_BLOCK][CODE_X_W-1:32] + code_step_q[k][CODE_X_W-1:32] + 6'(low[32]) - shift,
+        low[31:0]
+      };
     end
   end
 
@@ -482,7 +518,6 @@ module sn_lane_nco
       chip_q            <= '0;
       start_code_step_q <= '0;
       start_carr_step_q <= '0;
-      start_x_q         <= '0;
       blk_a_q           <= '0;
       may_end_q         <= 1'b0;
       armed_q           <= 1'b0;
@@ -536,13 +571,15 @@ module sn_lane_nco
       if (tables_q[FILL_REST]) begin
         start_code_step_q <= start_code_step;
         start_carr_step_q <= start_carr_step;
-        start_x_q         <= act_q.code_x - act_q.hold;
+      end
+      if (tables_q[LANE_BLOCK]) begin
+        prompt_q[LANE_BLOCK] <= first_x;
       end
 
       // Bases of the job's first block, which starts before b by the offset
       for (int unsigned k = 0; k < PHASES; k++) begin
         if (bases_q[k]) begin
-          prompt_q[k] <= first_prompt[k];
+          prompt_q[k] <= next_prompt[k];
         end
       end
       if (bases_q[FILL_REST]) begin
@@ -608,11 +645,12 @@ module sn_lane_nco
   `SN_ASSERT(a_issue_after_fire, (issue || issue_phantom) && blk_a_q.valid |-> fire)
   `SN_ASSERT(a_tables_copies, tables_q == {FILL_COPIES{state_q == SEQ_FILL_TABLES}})
   `SN_ASSERT(a_bases_copies, bases_q == {FILL_COPIES{state_q == SEQ_FILL_BASE}})
-  `SN_ASSERT(a_issue_copies, (running_copy_q == {ISSUE_GROUPS{running}}) &&
-                             (phantom_copy_q == {ISSUE_GROUPS{phantom_q}}) &&
-                             (free_copy_q == {ISSUE_GROUPS{a_free}}))
-  `SN_ASSERT(a_issue_groups, (issue_group == {ISSUE_GROUPS{issue}}) &&
-                             (load_group == {ISSUE_GROUPS{issue || issue_phantom}}))
+  `SN_ASSERT(
+      a_issue_copies,
+      (running_copy_q == {ISSUE_GROUPS{running}}) && (phantom_copy_q == {ISSUE_GROUPS{phantom_q}}) && (free_copy_q == {ISSUE_GROUPS{a_free}}))
+  `SN_ASSERT(
+      a_issue_groups,
+      (issue_group == {ISSUE_GROUPS{issue}}) && (load_group == {ISSUE_GROUPS{issue || issue_phantom}}))
   `SN_ASSERT_KNOWN(a_state_known, state_q)
 
 endmodule

@@ -219,20 +219,20 @@ package sn_lane_pkg;
   // Block after masks, noise signs and tap phases
   // ---------------------------------------------------------------------------
   typedef struct packed {
-    sn_lane_flags_t                              flags;
-    logic [LANE_BLOCK-1:0]                       integ;
-    logic [LANE_BLOCK-1:0]                       noise_sign;
-    logic [LANE_BLOCK-1:0][3:0]                  samples;
-    logic [LANE_BLOCK-1:0][3:0]                  cos;
-    logic [LANE_BLOCK-1:0][3:0]                  sin;
-    logic [PILOT_TAPS-1:0][LANE_BLOCK-1:0][3:0]  tap_chip;
-    logic [PILOT_TAPS-1:0][LANE_BLOCK-1:0]       tap_half;
-    logic [PILOT_TAPS-1:0][LANE_BLOCK-1:0][3:0]  tap_twelfth;
-    logic                                        parity;
-    sn_lane_mod_e                                pilot_mod;
-    sn_lane_mod_e                                data_mod;
-    logic [1:0]                                  pilot_gen;
-    logic [1:0]                                  data_gen;
+    sn_lane_flags_t                             flags;
+    logic [LANE_BLOCK-1:0]                      integ;
+    logic [LANE_BLOCK-1:0]                      noise_sign;
+    logic [LANE_BLOCK-1:0][3:0]                 samples;
+    logic [LANE_BLOCK-1:0][3:0]                 cos;
+    logic [LANE_BLOCK-1:0][3:0]                 sin;
+    logic [PILOT_TAPS-1:0][LANE_BLOCK-1:0][3:0] tap_chip;
+    logic [PILOT_TAPS-1:0][LANE_BLOCK-1:0]      tap_half;
+    logic [PILOT_TAPS-1:0][LANE_BLOCK-1:0][3:0] tap_twelfth;
+    logic                                       parity;
+    sn_lane_mod_e                               pilot_mod;
+    sn_lane_mod_e                               data_mod;
+    logic [1:0]                                 pilot_gen;
+    logic [1:0]                                 data_gen;
   } sn_lane_blk_c_t;
 
   // ---------------------------------------------------------------------------

@@ -64,6 +64,17 @@ module sn_lane_retire
   assign header_take = wb_o.valid && wb_ready_i;
   assign beat_take   = wb_beat_o.valid && wb_beat_ready_i;
 
+  // The accumulators, their flag and count always come with the job's result,
+  // so the end record's copies of them are not taken.
+  sn_lane_ctx_t end_ctx;
+
+  always_comb begin
+    end_ctx              = end_i.ctx;
+    end_ctx.acc          = ctx_q.acc;
+    end_ctx.saturated    = ctx_q.saturated;
+    end_ctx.sample_count = ctx_q.sample_count;
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q         <= RET_IDLE;
@@ -82,7 +93,7 @@ module sn_lane_retire
       if (end_valid_i) begin
         state_q       <= RET_COLLECT;
         end_q         <= end_i;
-        ctx_q         <= end_i.ctx;
+        ctx_q         <= end_ctx;
         have_result_q <= 1'b0;
         wait_start_q  <= 1'b1;
         have_save_q   <= 1'b0;
