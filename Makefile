@@ -188,5 +188,15 @@ breakdown-%:
 	  yosys -q -l $(SYNTH_DIR)/$*/breakdown.log -c syn/breakdown.tcl
 	awk -f syn/breakdown.awk $(SYNTH_DIR)/$*/breakdown.txt | tee $(SYNTH_DIR)/$*/breakdown_table.txt
 
+# Standard cells per module with the hierarchy kept, mapped for area with no
+# delay target, so that the counts hold no buffers
+breakdown-gates-%:
+	@mkdir -p $(SYNTH_DIR)/$*
+	SYNTH_TOP=$(call synth_top,$*) SYNTH_OUT=$(SYNTH_DIR)/$* \
+	  SYNTH_SOURCES="$(or $(SYNTH_SOURCES_$*),$(call synth_sources,$*))" \
+	  yosys -q -l $(SYNTH_DIR)/$*/breakdown_gates.log -c syn/breakdown_gates.tcl
+	awk -f syn/breakdown_gates.awk $(SYNTH_DIR)/$*/breakdown_gates.txt | \
+	  tee $(SYNTH_DIR)/$*/breakdown_gates_table.txt
+
 clean:
 	rm -rf build

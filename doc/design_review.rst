@@ -210,3 +210,20 @@ A second review of the plan produced the following cases.
        first beat a clock later, so the taken record is held for that clock. The correlator
        asserts that the record is unchanged when the slot is written.
      - ``lane_reset``, ``lane_engine``, ``cluster_throughput`` (jobs back to back)
+   * - 23
+     - The phase stage forms a job's first prompts with the adders of every later block. The last
+       block of the previous job leaves its advance of up to 8 chips in the block register, and
+       that advance would move every first prompt of the next job by as many chips.
+     - High
+     - The advance is held at zero in the sums while the bases are filled, and the code phase
+       before the first block is formed in carry-save form and checked against the plain
+       difference by an assertion.
+     - every ``lane_`` and ``cluster_`` test, bit-exact against the lane model
+   * - 24
+     - The write-back unit no longer takes the accumulators, saturation flag and sample count
+       from the job end. A write-back header sent before the correlator's result would carry
+       the previous job's accumulators.
+     - Medium
+     - The header waits for the result of its own job, and every job, a phantom job of a slew or
+       stop included, delivers one from its last block.
+     - ``lane_commands`` (slews and stops), ``lane_reset``, ``cluster_slew``, ``cluster_switch``

@@ -224,6 +224,13 @@ The lane was then changed as listed below.
 * The correlator writes a job's partial accumulators into their slot in the clock after the
   activation, from a flop copy of the activation per tap and one for the count. The restore
   stage holds the taken job for that clock.
+* The prompts of a job's first block are formed by the same 17 adders as those of every later
+  block. The last prompt register takes the code phase before the first block while the tables
+  are filled, and the advance is held at zero for that sum, so the 17 adders of 38 bits that
+  formed the first prompts are gone.
+* The write-back unit takes a job's accumulators, saturation flag and sample count only from the
+  correlator's result, which every job delivers before its write-back, so the copies of them in
+  the active job register have no load and are removed.
 
 None of these changes has been synthesized, and ``lane_rate`` gives the same 16.00 samples per
 clock and 8.13 clocks of overhead per job with them.
@@ -313,21 +320,48 @@ table.
 Module                    Cells   Flop bits   Arithmetic   Select bits
                                                     bits
 ======================  =======  ==========  ===========  ============
-``sn_lane_corr``          5,677       1,649       11,378        11,215
+``sn_lane_corr``          5,762       1,678       11,379        16,927
 ``sn_lane_replica``       5,750       2,777        1,056         2,372
-``sn_lane_mask``          1,740       1,512        5,833         3,709
-``sn_lane_nco``             778       4,048        3,472         1,485
-``sn_lane_restore``         254       1,880          692         5,187
-``sn_lane_retire``          129       2,262            3         3,649
-``sn_lane_fetch``           158       2,581          101         2,075
-``sn_lane_mul`` (two)        19         166           70           396
+``sn_lane_mask``          1,749       1,513        5,808         3,773
+``sn_lane_nco``           1,221       4,844        3,642         2,828
+``sn_lane_restore``         375       2,064          842         5,714
+``sn_lane_retire``          130       2,263            3         3,290
+``sn_lane_fetch``           207       2,647          101           453
+``sn_lane_mul``              19         166           70           396
 ======================  =======  ==========  ===========  ============
 
-The correlator is the largest contributor by arithmetic and select bits, most of them in its
-carry-save trees and their term selection. The mask stage with the tap phases comes next,
-followed by the phase stage (``sn_lane_nco``) with the per-sample code and carrier phases. The replica stage has
-the most word-level cells, but they are single-bit sign and class terms. Most flop bits of the
-fetch unit are its four word registers (arrival, two queue words and head).
+Select bits include the enable of every register with an enable, so the per-tap writes of the
+correlator's partial accumulators count there, while the fetch unit's head and queue no longer
+select between words. The standard cells of each module were measured by
+``make breakdown-gates-lane``, which maps the same hierarchy onto the SG13G2 cells with the adders
+of ``make synth`` and ABC's default script with no delay target (``syn/breakdown_gates.tcl``,
+summarized by ``syn/breakdown_gates.awk``), so its counts hold no buffers. They are given in the
+following table, before and after the changes listed in section `Results`_ that removed logic
+(the first prompts formed by the block adders, the accumulators taken only from the result, and
+the fetch unit's sample slots).
+
+======================  ==============  =============  ============
+Module                    Cells before    Cells after   Flops after
+======================  ==============  =============  ============
+``sn_lane_corr``                44,304         43,956         1,678
+``sn_lane_nco``                 35,103         30,163         4,809
+``sn_lane_mask``                15,818         15,936         1,512
+``sn_lane_replica``             12,064         12,020         2,777
+``sn_lane_restore``             10,183         10,279         2,060
+``sn_lane_fetch``                9,633          9,141         2,647
+``sn_lane_retire``               7,145          6,061         2,264
+``sn_lane_mul``                  1,219          1,219           166
+Total                          135,472        128,778        17,913
+======================  ==============  =============  ============
+
+A register that drives a module output is kept in this count even where no other module reads
+it. The accumulators, flag and count of the active job register (721 flops of the phase stage)
+therefore still appear here, while the flat run of ``make synth-lane`` removes them.
+
+The budget of 200,000 cells per lane is counted in the stock flow's netlist after its floorplan
+step. The lane row of the earlier scripts counts the buffers of ABC's speed script (147,062 of
+its 277,605 cells), and ``make breakdown-gates-lane`` counts none and maps for area, so neither is
+the budget's figure.
 
 The correlator multiplies no sample. Each replica value is encoded as a sign, a weight class and
 a doubling, without arithmetic, from the chip signs and subcarrier signs. Each tap and output then
@@ -338,7 +372,12 @@ opposite classes), so each class takes the term of whichever replica is in it. T
 block. The replica stage selects the code windows of the pilot and data taps once per block and
 looks up the chips of every tap and sample in them. The mask stage derives the chip, half-chip
 and twelfth-chip indexes of every tap from three times the upper half of its fraction, and the
-phase stage fills its step tables by doubling, with one adder for each odd multiple.
+phase stage fills its step tables by doubling, with one adder for each odd multiple. The phase
+stage's cells are mostly its per-block adders (17 prompt sums and 16 carrier sums of 32 bits
+and more) and the block register with its enables. The three block registers between the mask
+stage and the replicas (about 900 bits each) hold the tap indexes of every sample, and carrying
+the prompt fraction instead, with the taps formed after the delay, would save about 600 flops.
+This has not been done.
 
 The breakdown of ``sn_cs`` was measured by ``make breakdown-cs`` and is given in the following
 table for the large build, per instance.
@@ -347,13 +386,13 @@ table for the large build, per instance.
 Module                                Instances   Cells   Flop bits   Arithmetic   Select bits
                                                                             bits
 ====================================  =========  ======  ==========  ===========  ============
-``sn_cs_engine``                              4     250       4,046           20         1,150
-``sn_cs_generator`` (memory codes)            8     438         257          514           884
-``sn_cs_generator`` (LFSR only)               8     327         249          213           845
+``sn_cs_engine``                              4     252       4,047           20         1,166
+``sn_cs_generator`` (memory codes)            8     466         257          574           810
+``sn_cs_generator`` (LFSR only)               8     354         249          249           771
 ``sn_cs_block``                              32      56           0            0           864
 ``sn_cs_fetch``                               8     130         558           66           549
 ``sn_ram_sp`` (code SRAM)                     2      27         198            0             0
-``sn_cs_code_ram``                            2      54          12           78           157
+``sn_cs_code_ram``                            2      59          14           78           157
 ``sn_cs``                                     1      16           5            3           138
 ====================================  =========  ======  ==========  ===========  ============
 
@@ -367,6 +406,28 @@ window select from the current and next code words. The engine is mostly flops: 
 configuration words (about 1,100 bits each), the restored and the saved state. The fetch buffers
 hold four code words for the active and four for the next context. The code SRAM wrapper holds the
 bank flops of the registered read data.
+
+The standard cells of ``sn_cs`` were measured by ``make breakdown-gates-cs`` and are given in the
+following table, per instance and per lane.
+
+====================================  =========  ===========  ==========
+Module                                Instances   Cells each    Per lane
+====================================  =========  ===========  ==========
+``sn_cs_block``                              32        1,701      13,608
+``sn_cs_engine``                              4        7,309       7,309
+``sn_cs_generator`` (memory codes)            8        2,701       5,402
+``sn_cs_generator`` (LFSR only)               8        2,144       4,288
+``sn_cs_fetch``                               8        2,159       4,318
+``sn_cs_code_ram`` with ``sn_ram_sp``         2          655
+``sn_cs``                                     1           83
+Total                                                141,035      34,925
+====================================  =========  ===========  ==========
+
+The register chains are the largest part, about 39% of each lane's cells. The far chain of each
+generator keeps all its bits in this count, and the flat run removes its unused high bits. The
+unit holds 21,257 flops. At 141,035 cells without buffers it lies below the budget of 240,000
+cells, but, as for the lane, only the stock flow gives the budget's figure. No logic of the code
+unit was removed in this round.
 
 The breakdown of ``sn_ctx`` was measured by ``make breakdown-ctx`` on the store with its channel
 decodes in flops and is given in the following table for the large build, per instance. The
