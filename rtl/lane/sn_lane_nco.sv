@@ -496,7 +496,18 @@ module sn_lane_nco
   end
 
   assign load_o = load_q;
-  assign act_o = act_q;
+  // The write-back takes the accumulators, their flag and count from the
+  // correlator's result, so the active job register does not pass them on
+  logic unused_act;
+
+  always_comb begin
+    act_o                  = act_q;
+    act_o.ctx.acc          = '0;
+    act_o.ctx.saturated    = 1'b0;
+    act_o.ctx.sample_count = '0;
+  end
+
+  assign unused_act = ^{act_q.ctx.acc, act_q.ctx.saturated, act_q.ctx.sample_count};
   assign carr_step_o = carr_step_q;
   assign blk_a_o = blk_a_q;
 
