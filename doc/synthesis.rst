@@ -437,20 +437,21 @@ the fetch unit's sample slots).
 ======================  ==============  =============  ============
 Module                    Cells before    Cells after   Flops after
 ======================  ==============  =============  ============
-``sn_lane_corr``                44,304         43,956         1,678
-``sn_lane_nco``                 35,103         30,163         4,809
-``sn_lane_mask``                15,818         15,936         1,512
-``sn_lane_replica``             12,064         12,020         2,777
-``sn_lane_restore``             10,183         10,279         2,060
-``sn_lane_fetch``                9,633          9,141         2,647
+``sn_lane_corr``                44,304         44,236         1,678
+``sn_lane_nco``                 35,103         29,825         4,448
+``sn_lane_mask``                15,818         16,079         1,512
+``sn_lane_replica``             12,064         12,032         2,777
+``sn_lane_restore``             10,183         10,275         2,060
+``sn_lane_fetch``                9,633          9,132         2,647
 ``sn_lane_retire``               7,145          6,061         2,264
 ``sn_lane_mul``                  1,219          1,219           166
-Total                          135,472        128,778        17,913
+Total                          135,472        128,862        17,552
 ======================  ==============  =============  ============
 
-A register that drives a module output is kept in this count even where no other module reads
-it. The accumulators, flag and count of the active job register (721 flops of the phase stage)
-therefore still appear here, while the flat run of ``make synth-lane`` removes them.
+The phase stage no longer passes the active job's accumulators, flag and count to the mask
+stage, so its 361 flops of them are removed with the hierarchy kept as well. ABC's result for an
+unchanged module varies by a few hundred cells between runs, which is the size of the changes of
+the correlator, mask stage and restore stage in the table.
 
 The budget of 200,000 cells per lane is counted in the stock flow's netlist after its floorplan
 step. The lane row of the earlier scripts counts the buffers of ABC's speed script (147,062 of
