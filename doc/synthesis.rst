@@ -414,10 +414,10 @@ table.
 Module                    Cells   Flop bits   Arithmetic   Select bits
                                                     bits
 ======================  =======  ==========  ===========  ============
-``sn_lane_corr``          5,762       1,678       11,379        16,927
+``sn_lane_corr``          5,762       1,678       11,385        16,927
 ``sn_lane_replica``       5,750       2,777        1,056         2,372
 ``sn_lane_mask``          1,749       1,513        5,808         3,773
-``sn_lane_nco``           1,221       4,844        3,642         2,828
+``sn_lane_nco``           1,229       4,483        3,642         2,828
 ``sn_lane_restore``         375       2,064          842         5,714
 ``sn_lane_retire``          130       2,263            3         3,290
 ``sn_lane_fetch``           207       2,647          101           453
