@@ -166,6 +166,64 @@ A second review of the plan produced the following cases.
      - The measurement sample falls inside a slew, which no job processes, so the channel's next
        dump carries no capture or an old one.
      - Medium
-     - For a measurement sample inside a slew, the next dump carries the held code phase and epoch
-       count and the carrier phase advanced from the slew start at the carrier rate.
+     - A measurement sample inside a slew is captured without phases, and the next dump carries
+       that capture (the fix of row 19, which replaced a capture of the held code phase and the
+       advanced carrier phase).
      - ``lane_commands`` (capture inside a slew), ``cluster_slew``
+   * - 19
+     - A slew longer than a measurement interval covers two epochs. The second is published after
+       the slew job has retired, and the next job starts past its sample, so no job captures it,
+       and a capture in the span would claim phases that the channel does not have.
+     - Medium
+     - An epoch whose sample lies in a slewed span is captured without phases, by the slew job or
+       by the job that follows it from the epochs published while it waited. The capture names
+       the latest epoch of the span and counts all of them, and the record flags it with
+       ``meas_no_phase``.
+     - ``cluster_slew_epochs`` (every epoch of the channel counted exactly once from its dumps,
+       against the lane model), ``cluster_slew``, ``lane_commands``
+   * - 20
+     - The fetch unit keeps ring samples in slots written in arrival order and moves only the
+       tag, fault flag, word index and slot through its queue and head. With three words held
+       (head and two queued), an arrival would be written into the head's slot while the lane
+       still reads it.
+     - High
+     - A ring read issues only while the words held and the read outstanding stay within the
+       depth of three, so the slot after the newest word is always free when its word arrives.
+       The fetch unit asserts that an arrival never writes the slot of a held head.
+     - ``lane_rate`` (words at full rate with the buffer full), ``lane_overrun`` (faulty words
+       that stop a job), ``lane_engine``, every ``cluster_`` test
+   * - 21
+     - The issue enable of each group of the phase stage comes from its own flop copies. A block
+       that fires without a new issue frees the block register, and a copy of the free flag that
+       missed that clock would hold its group while the others take the next block, so the
+       block register would mix two blocks.
+     - High
+     - Each copy takes the same next state as the flag it copies, and the phase stage asserts in
+       every clock that all copies and all group enables agree with the shared issue.
+     - every ``lane_`` and ``cluster_`` test, with assertions on
+   * - 22
+     - The correlator writes a job's partial accumulators one clock after the activation. If the
+       restore stage replaced the taken job in that clock, the slot would take the next job's
+       accumulators.
+     - Medium
+     - The restore stage accepts a job header no earlier than the clock after the take and its
+       first beat a clock later, so the taken record is held for that clock. The correlator
+       asserts that the record is unchanged when the slot is written.
+     - ``lane_reset``, ``lane_engine``, ``cluster_throughput`` (jobs back to back)
+   * - 23
+     - The phase stage forms a job's first prompts with the adders of every later block. The last
+       block of the previous job leaves its advance of up to 8 chips in the block register, and
+       that advance would move every first prompt of the next job by as many chips.
+     - High
+     - The advance is held at zero in the sums while the bases are filled, and the code phase
+       before the first block is formed in carry-save form and checked against the plain
+       difference by an assertion.
+     - every ``lane_`` and ``cluster_`` test, bit-exact against the lane model
+   * - 24
+     - The write-back unit no longer takes the accumulators, saturation flag and sample count
+       from the job end. A write-back header sent before the correlator's result would carry
+       the previous job's accumulators.
+     - Medium
+     - The header waits for the result of its own job, and every job, a phantom job of a slew or
+       stop included, delivers one from its last block.
+     - ``lane_commands`` (slews and stops), ``lane_reset``, ``cluster_slew``, ``cluster_switch``

@@ -8,25 +8,25 @@ module sn_lane_corr
   import sn_pkg::*;
   import sn_lane_pkg::*;
 (
-    input  logic                                                           clk_i,
-    input  logic                                                           rst_ni,
-    input  sn_lane_flags_t                                                 flags_i,
-    input  logic           [LANE_BLOCK-1:0]                                integ_i,
-    input  logic           [LANE_BLOCK-1:0][    WIPE_W-1:0]                wipe_i_i,
-    input  logic           [LANE_BLOCK-1:0][    WIPE_W-1:0]                wipe_q_i,
-    input  sn_lane_rep_t   [  NUM_TAPS-1:0][LANE_BLOCK-1:0]                replica_i_i,
-    input  sn_lane_rep_t   [  NUM_TAPS-1:0][LANE_BLOCK-1:0]                replica_q_i,
-    input  sn_lane_weight_e[  NUM_TAPS-1:0]                                weight_i,
-    input  logic                                                           activate_i,
-    input  logic                                                           activate_slot_i,
-    input  logic           [  NUM_TAPS-1:0][   2*ACC_W-1:0]                activate_acc_i,
-    input  logic                                                           activate_saturated_i,
-    input  logic           [  SCOUNT_W-1:0]                                activate_count_i,
-    output logic                                                           result_valid_o,
-    output logic                                                           result_dump_o,
-    output logic           [  NUM_TAPS-1:0][   2*ACC_W-1:0]                result_acc_o,
-    output logic                                                           result_saturated_o,
-    output logic           [  SCOUNT_W-1:0]                                result_count_o
+    input  logic                                             clk_i,
+    input  logic                                             rst_ni,
+    input  sn_lane_flags_t                                   flags_i,
+    input  logic            [LANE_BLOCK-1:0]                 integ_i,
+    input  logic            [LANE_BLOCK-1:0][    WIPE_W-1:0] wipe_i_i,
+    input  logic            [LANE_BLOCK-1:0][    WIPE_W-1:0] wipe_q_i,
+    input  sn_lane_rep_t    [  NUM_TAPS-1:0][LANE_BLOCK-1:0] replica_i_i,
+    input  sn_lane_rep_t    [  NUM_TAPS-1:0][LANE_BLOCK-1:0] replica_q_i,
+    input  sn_lane_weight_e [  NUM_TAPS-1:0]                 weight_i,
+    input  logic                                             activate_i,
+    input  logic                                             activate_slot_i,
+    input  logic            [  NUM_TAPS-1:0][   2*ACC_W-1:0] activate_acc_i,
+    input  logic                                             activate_saturated_i,
+    input  logic            [  SCOUNT_W-1:0]                 activate_count_i,
+    output logic                                             result_valid_o,
+    output logic                                             result_dump_o,
+    output logic            [  NUM_TAPS-1:0][   2*ACC_W-1:0] result_acc_o,
+    output logic                                             result_saturated_o,
+    output logic            [  SCOUNT_W-1:0]                 result_count_o
 );
 
   localparam int unsigned SUM_W = ACC_W + 1;
@@ -61,14 +61,14 @@ module sn_lane_corr
 
   function automatic term_t term(input logic [WIPE_W-1:0] wipe_a, input sn_lane_rep_t rep_a,
                                  input logic negate_a, input logic [WIPE_W-1:0] wipe_b,
-                                 input sn_lane_rep_t rep_b, input logic negate_b,
-                                 input logic low, input logic integ);
-    term_t             result;
-    logic [WIPE_W-1:0] wipe;
-    logic              twice;
-    logic              negative;
-    logic              used;
-    logic [TERM_W-1:0] value;
+                                 input sn_lane_rep_t rep_b, input logic negate_b, input logic low,
+                                 input logic integ);
+    term_t              result;
+    logic  [WIPE_W-1:0] wipe;
+    logic               twice;
+    logic               negative;
+    logic               used;
+    logic  [TERM_W-1:0] value;
     if (rep_a.active && (rep_a.low == low)) begin
       wipe     = wipe_a;
       twice    = rep_a.twice;
@@ -176,19 +176,44 @@ module sn_lane_corr
   // ---------------------------------------------------------------------------
   // Partial accumulators restored per job, two slots by job parity
   // ---------------------------------------------------------------------------
-  logic [1:0][NUM_TAPS-1:0][2*ACC_W-1:0] partial_acc_q;
-  logic [1:0]                            partial_sat_q;
-  logic [1:0][SCOUNT_W-1:0]              partial_count_q;
+  // A slot is written in the clock after the activation, from a flop copy of the
+  // activation per tap and one for the count. The restore stage holds the taken
+  // job for that clock, and the job's first block reaches the accumulators
+  // several clocks later.
+  localparam int unsigned ACC_GROUPS = NUM_TAPS + 1;
+  localparam int unsigned COUNT_GROUP = NUM_TAPS;
+
+  logic [           1:0][NUM_TAPS-1:0][2*ACC_W-1:0] partial_acc_q;
+  logic [           1:0]                            partial_sat_q;
+  logic [           1:0][SCOUNT_W-1:0]              partial_count_q;
+  logic [ACC_GROUPS-1:0]                            capture_q;
+
+  for (genvar c = 0; c < ACC_GROUPS; c++) begin : g_capture_copy
+    (* keep *)
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        capture_q[c] <= 1'b0;
+      end else begin
+        capture_q[c] <= activate_i;
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       partial_acc_q   <= '0;
       partial_sat_q   <= '0;
       partial_count_q <= '0;
-    end else if (activate_i) begin
-      partial_acc_q[activate_slot_i]   <= activate_acc_i;
-      partial_sat_q[activate_slot_i]   <= activate_saturated_i;
-      partial_count_q[activate_slot_i] <= activate_count_i;
+    end else begin
+      for (int unsigned t = 0; t < NUM_TAPS; t++) begin
+        if (capture_q[t]) begin
+          partial_acc_q[activate_slot_i][t] <= activate_acc_i[t];
+        end
+      end
+      if (capture_q[COUNT_GROUP]) begin
+        partial_sat_q[activate_slot_i]   <= activate_saturated_i;
+        partial_count_q[activate_slot_i] <= activate_count_i;
+      end
     end
   end
 
@@ -238,6 +263,28 @@ module sn_lane_corr
     count_next = count_sum[SCOUNT_W] ? '1 : count_sum[SCOUNT_W-1:0];
   end
 
+  // Each tap's accumulator, and the count with the flags, has its own flop copy
+  // of the preload and block flags, taken a stage earlier, so neither flag
+  // drives the whole accumulator bank. The copies must not be merged.
+  logic [ACC_GROUPS-1:0] preload_q;
+  logic [ACC_GROUPS-1:0] block_q;
+  logic [ACC_GROUPS-1:0] slot_q;
+
+  for (genvar c = 0; c < ACC_GROUPS; c++) begin : g_acc_flags
+    (* keep *)
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        preload_q[c] <= 1'b0;
+        block_q[c]   <= 1'b0;
+        slot_q[c]    <= 1'b0;
+      end else begin
+        preload_q[c] <= flags_i.valid && flags_i.first;
+        block_q[c]   <= flags_e_q.valid;
+        slot_q[c]    <= flags_i.slot;
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       acc_q          <= '0;
@@ -248,15 +295,20 @@ module sn_lane_corr
       result_dump_o  <= 1'b0;
     end else begin
       result_valid_o <= flags_g_q.valid && flags_g_q.last;
-      if (preload) begin
-        acc_q        <= partial_acc_q[flags_e_q.slot];
-        sat_before_q <= partial_sat_q[flags_e_q.slot];
-        overflow_q   <= '0;
-        count_q      <= partial_count_q[flags_e_q.slot];
-      end else if (flags_g_q.valid) begin
-        acc_q        <= acc_next;
+      for (int unsigned t = 0; t < NUM_TAPS; t++) begin
+        if (preload_q[t]) begin
+          acc_q[t]      <= partial_acc_q[slot_q[t]][t];
+          overflow_q[t] <= '0;
+        end else if (block_q[t]) begin
+          acc_q[t]      <= acc_next[t];
+          overflow_q[t] <= overflow[t];
+        end
+      end
+      if (preload_q[COUNT_GROUP]) begin
+        sat_before_q <= partial_sat_q[slot_q[COUNT_GROUP]];
+        count_q      <= partial_count_q[slot_q[COUNT_GROUP]];
+      end else if (block_q[COUNT_GROUP]) begin
         sat_before_q <= saturated;
-        overflow_q   <= overflow;
         count_q      <= count_next;
       end
       if (flags_g_q.valid && flags_g_q.last) begin
@@ -268,7 +320,7 @@ module sn_lane_corr
   // The slot is taken one stage earlier, by the load
   logic unused_slot;
 
-  assign unused_slot = flags_g_q.slot;
+  assign unused_slot        = flags_g_q.slot;
 
   // The result is read in the clock after the job's last block, before the
   // next job's accumulators are loaded
@@ -293,6 +345,13 @@ module sn_lane_corr
   `SN_ASSERT(a_first_opens_job, flags_g_q.valid |-> (flags_g_q.first == !in_job_q))
   `SN_ASSERT_KNOWN(a_result_known, result_valid_o)
   `SN_ASSERT(a_gap_before_first, preload |-> !flags_g_q.valid)
+  `SN_ASSERT(a_preload_copies, preload_q == {ACC_GROUPS{preload}})
+  `SN_ASSERT(a_block_copies, block_q == {ACC_GROUPS{flags_g_q.valid}})
+  `SN_ASSERT(a_slot_copies, slot_q == {ACC_GROUPS{flags_e_q.slot}})
+  `SN_ASSERT(a_capture_copies, capture_q == {ACC_GROUPS{$past(activate_i)}})
+  `SN_ASSERT(a_capture_held, capture_q[0] |-> $stable(activate_slot_i) && $stable(activate_acc_i)
+                             && $stable(activate_saturated_i) && $stable(activate_count_i))
+  `SN_ASSERT(a_capture_before_preload, capture_q[0] |-> !preload_q[0] && !preload)
   `SN_COVER(c_saturated, flags_g_q.valid && (overflow != '0) && !saturated)
 
 endmodule

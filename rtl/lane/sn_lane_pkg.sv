@@ -13,6 +13,9 @@ package sn_lane_pkg;
   localparam int unsigned WINDOW = 16;
   localparam int unsigned PILOT_TAPS = 5;
   localparam int unsigned PHASES = LANE_BLOCK + 1;
+  localparam int unsigned LOAD_COPIES = 2;
+  // Issue groups of the phase stage, one per phase and two for the rest
+  localparam int unsigned ISSUE_GROUPS = PHASES + 2;
   localparam int unsigned CODE_X_W = 38;
   localparam int unsigned CARR_W = 64;
   localparam int unsigned CARR_STEP_W = 37;
@@ -216,20 +219,20 @@ package sn_lane_pkg;
   // Block after masks, noise signs and tap phases
   // ---------------------------------------------------------------------------
   typedef struct packed {
-    sn_lane_flags_t                              flags;
-    logic [LANE_BLOCK-1:0]                       integ;
-    logic [LANE_BLOCK-1:0]                       noise_sign;
-    logic [LANE_BLOCK-1:0][3:0]                  samples;
-    logic [LANE_BLOCK-1:0][3:0]                  cos;
-    logic [LANE_BLOCK-1:0][3:0]                  sin;
-    logic [PILOT_TAPS-1:0][LANE_BLOCK-1:0][3:0]  tap_chip;
-    logic [PILOT_TAPS-1:0][LANE_BLOCK-1:0]       tap_half;
-    logic [PILOT_TAPS-1:0][LANE_BLOCK-1:0][3:0]  tap_twelfth;
-    logic                                        parity;
-    sn_lane_mod_e                                pilot_mod;
-    sn_lane_mod_e                                data_mod;
-    logic [1:0]                                  pilot_gen;
-    logic [1:0]                                  data_gen;
+    sn_lane_flags_t                             flags;
+    logic [LANE_BLOCK-1:0]                      integ;
+    logic [LANE_BLOCK-1:0]                      noise_sign;
+    logic [LANE_BLOCK-1:0][3:0]                 samples;
+    logic [LANE_BLOCK-1:0][3:0]                 cos;
+    logic [LANE_BLOCK-1:0][3:0]                 sin;
+    logic [PILOT_TAPS-1:0][LANE_BLOCK-1:0][3:0] tap_chip;
+    logic [PILOT_TAPS-1:0][LANE_BLOCK-1:0]      tap_half;
+    logic [PILOT_TAPS-1:0][LANE_BLOCK-1:0][3:0] tap_twelfth;
+    logic                                       parity;
+    sn_lane_mod_e                               pilot_mod;
+    sn_lane_mod_e                               data_mod;
+    logic [1:0]                                 pilot_gen;
+    logic [1:0]                                 data_gen;
   } sn_lane_blk_c_t;
 
   // ---------------------------------------------------------------------------
