@@ -10,4 +10,6 @@ rtl/acq/sn_acq_mixer.sv
 rtl/acq/sn_acq_replica.sv
 rtl/acq/sn_acq_spectrum.sv
 rtl/acq/sn_acq_power.sv
+rtl/acq/sn_acq_queue.sv
+rtl/acq/sn_acq_record.sv
 rtl/acq/sn_acq.sv

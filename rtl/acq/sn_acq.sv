@@ -62,130 +62,59 @@ module sn_acq
   state_e state_d;
 
   // ---------------------------------------------------------------------------
-  // Submission checks
-  // ---------------------------------------------------------------------------
-  function automatic sn_acq_refuse_e check(input sn_acq_job_t job, input logic full,
-                                           input sn_part_e part,
-                                           input logic [CODE_ADDR_W-1:0] split);
-    sn_acq_job_t unused_job;
-    unused_job = job;
-    if (full) return REFUSE_FULL;
-    if (32'(job.log2_points) < FFT_LOG2_MIN || 32'(job.log2_points) > FFT_LOG2_MAX) begin
-      return REFUSE_SIZE;
-    end
-    if (job.coherent == '0 || 32'(job.coherent) > ACQ_BLOCKS_MAX || job.noncoherent == '0 ||
-        (32'(job.noncoherent) << job.log2_points) > FFT_POINTS) begin
-      return REFUSE_BLOCKS;
-    end
-    if (job.resample_rate[31:ACQ_RATE_MIN_MSB] == '0 || job.code_rate > 32'h8000_0000) begin
-      return REFUSE_RATE;
-    end
-    if (job.doppler_bins == '0 || job.code_length == '0) return REFUSE_BINS;
-    if (!sn_cs_region_ok(job.code_addr, CS_CHIP_W'(job.code_length), part, split)) begin
-      return REFUSE_REGION;
-    end
-    return REFUSE_NONE;
-  endfunction
-
-  // ---------------------------------------------------------------------------
   // Job queues
   // ---------------------------------------------------------------------------
-  sn_acq_job_t [1:0][ACQ_QUEUE_DEPTH-1:0] queue_q;
-  logic        [1:0][        QUEUE_W-1:0] head_q;
-  logic        [1:0][        QUEUE_W-1:0] tail_q;
-  logic        [1:0][          QUEUE_W:0] count_q;
-  logic        [1:0]                      pop;
-  logic        [1:0][ ACQ_BINS_W-1:0]     next_bin_q;
-  logic        [1:0]                      started_q;
-  logic        [1:0][             31:0]   bins_served_q;
-  logic        [1:0][             31:0]   jobs_done_q;
-  logic        [1:0]                      has_work;
-  sn_acq_job_t [1:0]                      head_job;
-  logic                                   queue_settled_q;
-  logic        [1:0]                      accepted;
+  logic        [1:0][        QUEUE_W:0] count;
+  logic        [1:0]                    pop;
+  logic        [1:0]                    accepted;
+  logic        [1:0]                    has_work;
+  sn_acq_job_t [1:0]                    head_job;
+  logic        [1:0][ACQ_DEFICIT_W-1:0] cost;
+  logic        [1:0][  FFT_INDEX_W+5:0] head_points;
 
   for (genvar p = 0; p < 2; p++) begin : g_queue
-    sn_acq_refuse_e         verdict;
-    logic [CODE_ADDR_W-1:0] split;
-
-    assign split       = job_i[p].code_pilot ? lock_i.code_split_pilot : lock_i.code_split_data;
-    assign verdict     = check(job_i[p], 32'(count_q[p]) == ACQ_QUEUE_DEPTH, sn_part_e'(p), split);
-    assign accepted[p] = job_valid_i[p] && (verdict == REFUSE_NONE) && !soft_reset_i[p] &&
-                         !soft_reset_q[p];
-    assign has_work[p] = (count_q[p] != '0) && !soft_reset_q[p];
-
-    // The head job and its bin cost are registered, and a queue that changed
-    // in the last clock is not served, so the turn decision sees no job
-    // multiplexer.
-    always_ff @(posedge clk_i) begin
-      head_job[p] <= queue_q[p][head_q[p]];
-    end
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        head_q[p]        <= '0;
-        tail_q[p]        <= '0;
-        count_q[p]       <= '0;
-        job_accept_o[p]  <= 1'b0;
-        job_refuse_o[p]  <= 1'b0;
-        refuse_code_o[p] <= REFUSE_NONE;
-      end else if (soft_reset_q[p] || soft_reset_i[p]) begin
-        head_q[p]        <= '0;
-        tail_q[p]        <= '0;
-        count_q[p]       <= '0;
-        job_accept_o[p]  <= 1'b0;
-        job_refuse_o[p]  <= 1'b0;
-      end else begin
-        job_accept_o[p] <= job_valid_i[p] && (verdict == REFUSE_NONE);
-        job_refuse_o[p] <= job_valid_i[p] && (verdict != REFUSE_NONE);
-        if (job_valid_i[p]) begin
-          refuse_code_o[p] <= verdict;
-        end
-        if (job_valid_i[p] && verdict == REFUSE_NONE) begin
-          tail_q[p] <= tail_q[p] + QUEUE_W'(1);
-        end
-        if (pop[p]) begin
-          head_q[p] <= head_q[p] + QUEUE_W'(1);
-        end
-        count_q[p] <= count_q[p] + (QUEUE_W + 1)'(job_valid_i[p] && verdict == REFUSE_NONE) -
-                      (QUEUE_W + 1)'(pop[p]);
-      end
-    end
-
-    // The free tail slot takes every submission, so the wide write enable
-    // does not wait for the checks. Only an accepted job moves the tail.
-    always_ff @(posedge clk_i) begin
-      if (job_valid_i[p] && (32'(count_q[p]) != ACQ_QUEUE_DEPTH)) begin
-        queue_q[p][tail_q[p]] <= job_i[p];
-      end
-    end
+    sn_acq_queue #(
+        .PART(sn_part_e'(p))
+    ) u_queue (
+        .clk_i               (clk_i),
+        .rst_ni              (rst_ni),
+        .split_data_i        (lock_i.code_split_data),
+        .split_pilot_i       (lock_i.code_split_pilot),
+        .soft_reset_i        (soft_reset_i[p]),
+        .soft_reset_sampled_i(soft_reset_q[p]),
+        .job_valid_i         (job_valid_i[p]),
+        .job_i               (job_i[p]),
+        .job_accept_o        (job_accept_o[p]),
+        .job_refuse_o        (job_refuse_o[p]),
+        .refuse_code_o       (refuse_code_o[p]),
+        .pop_i               (pop[p]),
+        .accepted_o          (accepted[p]),
+        .has_work_o          (has_work[p]),
+        .count_o             (count[p]),
+        .head_job_o          (head_job[p]),
+        .cost_o              (cost[p]),
+        .points_o            (head_points[p])
+    );
   end
 
   // ---------------------------------------------------------------------------
   // Weighted deficit round robin
   // ---------------------------------------------------------------------------
-  // A Doppler bin costs its transform points in units of 1,024. A turn adds
-  // 16 units times the partition weight, and weight 0 counts as 1.
-  sn_part_e                         turn_q;
+  // A turn adds 16 units times the partition weight, and weight 0 counts as 1
+  sn_part_e                          turn_q;
+  sn_part_e                          other;
   logic     [1:0][ACQ_DEFICIT_W-1:0] deficit_q;
-  logic     [1:0][ACQ_DEFICIT_W-1:0] cost;
   logic     [1:0][ACQ_DEFICIT_W-1:0] quantum;
-  sn_part_e                         other;
-
-  logic [1:0][FFT_INDEX_W+5:0] head_points;
+  logic     [1:0][   ACQ_BINS_W-1:0] next_bin_q;
+  logic     [1:0]                    started_q;
+  logic     [1:0][             31:0] bins_served_q;
+  logic     [1:0][             31:0] jobs_done_q;
+  logic                              queue_settled_q;
 
   for (genvar p = 0; p < 2; p++) begin : g_weight
     logic [3:0] weight;
     assign weight     = (lock_i.acq_weight[p] == '0) ? 4'd1 : lock_i.acq_weight[p];
     assign quantum[p] = ACQ_DEFICIT_W'(ACQ_QUANTUM) * ACQ_DEFICIT_W'(weight);
-
-    always_ff @(posedge clk_i) begin
-      cost[p]        <= ACQ_DEFICIT_W'(32'(head_job[p].noncoherent) <<
-                                       (32'(head_job[p].log2_points) - FFT_LOG2_MIN));
-      head_points[p] <= (FFT_INDEX_W + 6)'(32'(head_job[p].coherent) *
-                                           32'(head_job[p].noncoherent))
-                        << head_job[p].log2_points;
-    end
   end
 
   // Queues and their registered heads settle two clocks after a change
@@ -428,7 +357,7 @@ module sn_acq
   logic     bins_left;
   logic     next_bin_ok;
   logic     short_q;
-  logic     record_ready_q;
+  logic     record_ready;
   sn_part_e other_part;
   logic drained;
   logic launch_q;
@@ -515,7 +444,7 @@ module sn_acq
       ST_RECORD: begin
         if (soft_reset_q[part_q]) begin
           state_d = ST_IDLE;
-        end else if (record_ready_q && peak_ready_i[part_q]) begin
+        end else if (record_ready && peak_ready_i[part_q]) begin
           pop[part_q] = 1'b1;
           state_d     = ST_IDLE;
         end
@@ -689,74 +618,30 @@ module sn_acq
   // ---------------------------------------------------------------------------
   // Peak record
   // ---------------------------------------------------------------------------
-  logic [RECORD_BEATS-1:0][63:0] words;
-  sn_acq_peaks_t                 result;
-  logic [2:0]                    passing;
+  sn_acq_record u_record (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .part_i            (part_q),
+      .job_i             (job_q),
+      .status_i          (status_q),
+      .peaks_i           (peaks),
+      .saturated_i       (saturated),
+      .clipped_i         (clipped),
+      .next_bin_i        (next_bin_q[part_q]),
+      .forward_exponent_i(forward_exponent_q),
+      .inverse_exponent_i(inverse_exponent_q),
+      .product_shift_i   (product_shift_q),
+      .record_state_i    (state_q == ST_RECORD),
+      .staying_i         ((state_q == ST_RECORD) && (state_d == ST_RECORD)),
+      .soft_reset_i      (soft_reset_q),
+      .peak_o            (peak_o),
+      .ready_o           (record_ready)
+  );
 
-  always_ff @(posedge clk_i) begin
-    result <= peaks[part_q];
-  end
-
-  always_comb begin
-    words   = '0;
-    passing = '0;
-    for (int unsigned i = 0; i < ACQ_PEAKS; i++) begin
-      if (result.valid[i] && result.peak[i].value >= job_q.threshold &&
-          status_q == ACQ_DONE) begin
-        passing = passing + 3'd1;
-        words[3+i][31:0]  = result.peak[i].value;
-        words[3+i][45:32] = result.peak[i].delay;
-        words[3+i][63:48] = 16'(job_q.doppler_first) +
-                            16'(result.peak[i].bin) * 16'(job_q.doppler_step);
-      end
-    end
-    words[0][3:0]   = REC_PEAK;
-    words[0][15]    = part_q;
-    words[0][31:16] = job_q.tag;
-    words[0][34:32] = status_q;
-    words[0][35]    = saturated;
-    words[0][39]    = clipped;
-    words[0][38:36] = passing;
-    words[0][43:40] = job_q.log2_points;
-    if (status_q == ACQ_DONE) begin
-      words[1][ACQ_NOISE_W-1:0] = result.noise;
-    end
-    words[2][31:0]  = 32'(next_bin_q[part_q]) << job_q.log2_points;
-    words[2][41:32] = next_bin_q[part_q];
-    words[2][47:44] = forward_exponent_q;
-    words[2][51:48] = inverse_exponent_q;
-    words[2][56:52] = product_shift_q;
-  end
-
-  // The peak list and the record are registered, and the record is offered
-  // from the third clock of the record state, when both have settled.
-  logic [RECORD_W-1:0] record_q;
-  logic                record_settling_q;
-
-  always_ff @(posedge clk_i) begin
-    record_q <= words;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      record_settling_q <= 1'b0;
-      record_ready_q    <= 1'b0;
-    end else begin
-      record_settling_q <= (state_q == ST_RECORD) && (state_d == ST_RECORD);
-      record_ready_q    <= record_settling_q && (state_q == ST_RECORD) && (state_d == ST_RECORD);
-    end
-  end
-
-  for (genvar p = 0; p < 2; p++) begin : g_record
-    always_comb begin
-      peak_o[p]       = '0;
-      peak_o[p].valid = (state_q == ST_RECORD) && record_ready_q && (part_q == sn_part_e'(p)) &&
-                        !soft_reset_q[p];
-      peak_o[p].part  = sn_part_e'(p);
-      peak_o[p].cls   = CLASS_PEAK;
-      peak_o[p].data  = record_q;
-    end
-
+  // ---------------------------------------------------------------------------
+  // Partition outputs
+  // ---------------------------------------------------------------------------
+  for (genvar p = 0; p < 2; p++) begin : g_outputs
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         done_o[p] <= 1'b0;
@@ -767,9 +652,9 @@ module sn_acq
 
     assign bin_done_o[p] = bin_done && (part_q == sn_part_e'(p));
     assign soft_reset_idle_o[p] = !((state_q != ST_IDLE) && (part_q == sn_part_e'(p))) &&
-                                  (count_q[p] == '0);
+                                  (count[p] == '0);
 
-    assign status_o[p].queued      = count_q[p];
+    assign status_o[p].queued      = count[p];
     assign status_o[p].active      = (state_q != ST_IDLE) && (part_q == sn_part_e'(p));
     assign status_o[p].bins_served = bins_served_q[p];
     assign status_o[p].jobs_done   = jobs_done_q[p];
@@ -782,8 +667,6 @@ module sn_acq
                           peak_o[0].valid && $stable(peak_o[0].data))
   `SN_ASSERT(RecordHeld1, peak_o[1].valid && !peak_ready_i[1] && !soft_reset_q[1] |=>
                           peak_o[1].valid && $stable(peak_o[1].data))
-  `SN_ASSERT(CountInRange0, 32'(count_q[0]) <= ACQ_QUEUE_DEPTH)
-  `SN_ASSERT(CountInRange1, 32'(count_q[1]) <= ACQ_QUEUE_DEPTH)
   `SN_ASSERT(ProductsOnlyInBins, product_valid |-> (state_q == ST_BINS || state_q == ST_BINS_FLUSH ||
                                                     state_q == ST_ABORT))
   `SN_ASSERT(JobCopiedInIdle, serve_q |-> (state_q == ST_IDLE))

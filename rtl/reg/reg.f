@@ -1,6 +1,8 @@
 rtl/reg/sn_reg_pkg.sv
 rtl/reg/sn_reg_port.sv
 rtl/reg/sn_reg_code.sv
+rtl/reg/sn_reg_irq.sv
+rtl/reg/sn_reg_peek.sv
 rtl/reg/sn_reg_page.sv
 rtl/reg/sn_reg_shared.sv
 rtl/reg/sn_reg_lock.sv

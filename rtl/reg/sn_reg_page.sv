@@ -45,36 +45,30 @@ module sn_reg_page
   localparam int unsigned CHAN_IDX_W = $clog2(NUM_CHANNELS);
   localparam int unsigned BASE_LO_W = 32 - RECORD_SHIFT;
   localparam int unsigned BASE_HI_W = AXI_ADDR_W - 32;
-  localparam int unsigned WORD_HI_W = RING_WIDX_W - 32;
 
   // ---------------------------------------------------------------------------
   // Partition registers
   // ---------------------------------------------------------------------------
-  logic         [       IRQ_W-1:0] irq_status_d;
-  logic         [       IRQ_W-1:0] irq_status_q;
-  logic         [       IRQ_W-1:0] irq_enable_q;
-  logic                            irq_q;
-  logic                            reset_active_q;
-  logic                            reset_armed_q;
-  logic                            reset_done_q;
-  logic         [            31:0] access_errors_q;
-  logic                            tm_enable_q;
-  logic         [   BASE_LO_W-1:0] dump_base_lo_q;
-  logic         [   BASE_HI_W-1:0] dump_base_hi_q;
-  logic         [  RING_IDX_W-1:0] dump_size_q;
-  logic                            dump_enable_q;
-  logic         [  RING_IDX_W-1:0] dump_ridx_q;
-  logic         [            31:0] latch_q;
-  logic         [            31:0] peek_word_lo_q;
-  logic         [   WORD_HI_W-1:0] peek_word_hi_q;
-  logic         [      BAND_W-1:0] peek_band_q;
-  logic                            peek_busy_q;
-  logic                            peek_valid_q;
-  logic                            peek_overrun_q;
-  logic                            peek_error_q;
-  logic         [RING_BLANK_W-1:0] peek_blank_q;
-  logic         [ RING_WORD_W-1:0] peek_data_q;
-  sn_chan_req_t                    chan_req_q;
+  logic             [       IRQ_W-1:0] irq_status;
+  logic             [       IRQ_W-1:0] irq_enable;
+  logic                                reset_active;
+  logic                                reset_armed;
+  logic                                reset_done;
+  logic             [            31:0] access_errors;
+  logic                                tm_enable_q;
+  logic             [   BASE_LO_W-1:0] dump_base_lo_q;
+  logic             [   BASE_HI_W-1:0] dump_base_hi_q;
+  logic             [  RING_IDX_W-1:0] dump_size_q;
+  logic                                dump_enable_q;
+  logic             [  RING_IDX_W-1:0] dump_ridx_q;
+  logic             [            31:0] latch_q;
+  sn_reg_peek_req_t                    peek_req;
+  logic                                peek_valid;
+  logic                                peek_overrun;
+  logic                                peek_error;
+  logic             [RING_BLANK_W-1:0] peek_blank;
+  logic             [ RING_WORD_W-1:0] peek_data;
+  sn_chan_req_t                        chan_req_q;
 
   // ---------------------------------------------------------------------------
   // Address fields
@@ -293,7 +287,7 @@ module sn_reg_page
       end
 
     end else if (in_peek_data) begin
-      rdata = peek_data_q[32*peek_index+:32];
+      rdata = peek_data[32*peek_index+:32];
     end else if (dma_block_i.hit) begin
       mapped = dma_block_i.mapped;
       rdata  = dma_block_i.rdata;
@@ -317,19 +311,19 @@ module sn_reg_page
         end
 
         REG_IRQ_STATUS: begin
-          rdata      = 32'(irq_status_q);
+          rdata      = 32'(irq_status);
           write_kind = WRITE_LOCAL;
         end
         REG_IRQ_ENABLE: begin
-          rdata      = 32'(irq_enable_q);
+          rdata      = 32'(irq_enable);
           write_kind = WRITE_LOCAL;
         end
-        REG_IRQ_PENDING:   rdata = 32'(irq_status_q & irq_enable_q);
+        REG_IRQ_PENDING:   rdata = 32'(irq_status & irq_enable);
         REG_SOFT_RESET: begin
-          rdata      = {30'h0, reset_done_q, 1'b0};
+          rdata      = {30'h0, reset_done, 1'b0};
           write_kind = WRITE_LOCAL;
         end
-        REG_ACCESS_ERRORS: rdata = access_errors_q;
+        REG_ACCESS_ERRORS: rdata = access_errors;
 
         REG_MEAS_CTRL: begin
           rdata      = 32'(meas_cfg.meas_enable);
@@ -422,23 +416,23 @@ module sn_reg_page
         end
 
         REG_PEEK_WORD_LO: begin
-          rdata      = peek_word_lo_q;
+          rdata      = peek_req.word[31:0];
           write_kind = WRITE_LOCAL;
         end
         REG_PEEK_WORD_HI: begin
-          rdata      = 32'(peek_word_hi_q);
+          rdata      = 32'(peek_req.word[RING_WIDX_W-1:32]);
           write_kind = WRITE_LOCAL;
         end
         REG_PEEK_CTRL: begin
-          rdata        = 32'(peek_band_q);
+          rdata        = 32'(peek_req.band);
           write_kind   = WRITE_LOCAL;
           mapped       = !bus_req_i.write || peek_band_exists;
-          peek_refused = peek_busy_q;
+          peek_refused = peek_req.valid;
         end
         REG_PEEK_STATUS: begin
-          rdata = {28'h0000000, peek_error_q, peek_overrun_q, peek_valid_q, peek_busy_q};
+          rdata = {28'h0000000, peek_error, peek_overrun, peek_valid, peek_req.valid};
         end
-        REG_PEEK_BLANK: rdata = peek_blank_q;
+        REG_PEEK_BLANK: rdata = peek_blank;
 
         REG_CODE_ADDR, REG_CODE_DATA_LO, REG_CODE_DATA_HI: begin
           rdata      = code_rdata;
@@ -499,82 +493,40 @@ module sn_reg_page
   assign shared_write_o.wdata = bus_req_i.wdata;
 
   // ---------------------------------------------------------------------------
-  // Local write strobes
+  // Interrupts and soft reset
   // ---------------------------------------------------------------------------
-  logic write_irq_status;
-  logic write_irq_enable;
-  logic reset_start;
-  logic reset_end;
   logic access_error;
 
-  assign write_irq_status = local_write && (addr == REG_IRQ_STATUS);
-  assign write_irq_enable = local_write && (addr == REG_IRQ_ENABLE);
-  assign reset_start      = local_write && (addr == REG_SOFT_RESET) && bus_req_i.wdata[0];
-  assign reset_end        = reset_active_q && reset_armed_q && soft_reset_idle_i;
-  assign access_error     = bus_req_i.valid && error;
+  assign access_error = bus_req_i.valid && error;
+
+  sn_reg_irq u_irq (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .write_status_i   (local_write && (addr == REG_IRQ_STATUS)),
+      .write_enable_i   (local_write && (addr == REG_IRQ_ENABLE)),
+      .wdata_i          (bus_req_i.wdata[IRQ_W-1:0]),
+      .reset_start_i    (local_write && (addr == REG_SOFT_RESET) && bus_req_i.wdata[0]),
+      .soft_reset_idle_i(soft_reset_idle_i),
+      .events_i         (events_i),
+      .access_error_i   (access_error),
+      .time_mark_i      (tm_capture_i && tm_enable_q),
+      .status_o         (irq_status),
+      .enable_o         (irq_enable),
+      .irq_o            (irq_o),
+      .reset_active_o   (reset_active),
+      .reset_armed_o    (reset_armed),
+      .reset_done_o     (reset_done),
+      .access_errors_o  (access_errors)
+  );
 
   // ---------------------------------------------------------------------------
-  // Interrupt status
-  // ---------------------------------------------------------------------------
-  sn_events_t events;
-
-  always_comb begin
-    events                 = events_i;
-    events.access_error    = events_i.access_error || access_error;
-    events.time_mark       = events_i.time_mark || (tm_capture_i && tm_enable_q);
-    events.soft_reset_done = events_i.soft_reset_done || reset_end;
-  end
-
-  // A clear and a new event in the same clock leave the bit set.
-  always_comb begin
-    irq_status_d = irq_status_q;
-    if (write_irq_status) begin
-      irq_status_d = irq_status_d & ~bus_req_i.wdata[IRQ_W-1:0];
-    end
-    irq_status_d = irq_status_d | events;
-    if (reset_active_q && !reset_end) begin
-      irq_status_d = '0;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Control registers
+  // Read latch
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      irq_status_q    <= '0;
-      irq_enable_q    <= '0;
-      irq_q           <= 1'b0;
-      reset_active_q  <= 1'b0;
-      reset_armed_q   <= 1'b0;
-      reset_done_q    <= 1'b0;
-      access_errors_q <= '0;
-      latch_q         <= '0;
-    end else begin
-      irq_status_q <= irq_status_d;
-      irq_q        <= |(irq_status_q & irq_enable_q);
-      if (write_irq_enable) begin
-        irq_enable_q <= bus_req_i.wdata[IRQ_W-1:0];
-      end
-
-      if (reset_start) begin
-        reset_active_q <= 1'b1;
-        reset_done_q   <= 1'b0;
-      end else if (reset_end) begin
-        reset_active_q <= 1'b0;
-        reset_done_q   <= 1'b1;
-      end
-      reset_armed_q <= reset_active_q && !reset_end;
-
-      if (reset_active_q) begin
-        access_errors_q <= '0;
-      end else if (access_error && !(&access_errors_q)) begin
-        access_errors_q <= access_errors_q + 32'd1;
-      end
-
-      if (bus_req_i.valid && !bus_req_i.write && latch_load) begin
-        latch_q <= latch_value;
-      end
+      latch_q <= '0;
+    end else if (bus_req_i.valid && !bus_req_i.write && latch_load) begin
+      latch_q <= latch_value;
     end
   end
 
@@ -589,7 +541,7 @@ module sn_reg_page
       dump_size_q    <= '0;
       dump_enable_q  <= 1'b0;
       dump_ridx_q    <= '0;
-    end else if (reset_active_q) begin
+    end else if (reset_active) begin
       tm_enable_q    <= 1'b0;
       dump_base_lo_q <= '0;
       dump_base_hi_q <= '0;
@@ -612,46 +564,23 @@ module sn_reg_page
   // ---------------------------------------------------------------------------
   // Ring peek
   // ---------------------------------------------------------------------------
-  logic peek_start;
+  sn_reg_peek u_peek (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .write_word_lo_i(local_write && (addr == REG_PEEK_WORD_LO)),
+      .write_word_hi_i(local_write && (addr == REG_PEEK_WORD_HI)),
+      .start_i        (local_write && (addr == REG_PEEK_CTRL)),
+      .wdata_i        (bus_req_i.wdata),
+      .peek_req_o     (peek_req),
+      .peek_rsp_i     (peek_rsp_i),
+      .valid_o        (peek_valid),
+      .overrun_o      (peek_overrun),
+      .error_o        (peek_error),
+      .blank_o        (peek_blank),
+      .data_o         (peek_data)
+  );
 
-  assign peek_start = local_write && (addr == REG_PEEK_CTRL);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      peek_word_lo_q <= '0;
-      peek_word_hi_q <= '0;
-      peek_band_q    <= '0;
-      peek_busy_q    <= 1'b0;
-      peek_valid_q   <= 1'b0;
-      peek_overrun_q <= 1'b0;
-      peek_error_q   <= 1'b0;
-      peek_blank_q   <= '0;
-      peek_data_q    <= '0;
-    end else begin
-      if (local_write && (addr == REG_PEEK_WORD_LO)) begin
-        peek_word_lo_q <= bus_req_i.wdata;
-      end
-      if (local_write && (addr == REG_PEEK_WORD_HI)) begin
-        peek_word_hi_q <= bus_req_i.wdata[WORD_HI_W-1:0];
-      end
-      if (peek_start) begin
-        peek_band_q  <= bus_req_i.wdata[BAND_W-1:0];
-        peek_busy_q  <= 1'b1;
-        peek_valid_q <= 1'b0;
-      end else if (peek_rsp_i.valid) begin
-        peek_busy_q    <= 1'b0;
-        peek_valid_q   <= 1'b1;
-        peek_overrun_q <= peek_rsp_i.overrun;
-        peek_error_q   <= peek_rsp_i.error;
-        peek_blank_q   <= peek_rsp_i.blank;
-        peek_data_q    <= peek_rsp_i.data;
-      end
-    end
-  end
-
-  assign peek_req_o.valid = peek_busy_q;
-  assign peek_req_o.band  = peek_band_q;
-  assign peek_req_o.word  = {peek_word_hi_q, peek_word_lo_q};
+  assign peek_req_o = peek_req;
 
   // ---------------------------------------------------------------------------
   // Channel block forwarding
@@ -693,18 +622,17 @@ module sn_reg_page
       .code_rsp_i   (code_rsp_i)
   );
 
-  // Only the lock fields that a page checks are read here, the ring word
-  // echo is matched by the arbiter, and the time-mark valid bit is not shown.
+  // Only the lock fields that a page checks are read here, and the time-mark
+  // valid bit is not shown.
   logic unused_fields;
 
-  assign unused_fields        = ^{lock_cfg_i, peek_rsp_i.word, tm.valid};
+  assign unused_fields        = ^{lock_cfg_i, tm.valid};
 
   // ---------------------------------------------------------------------------
   // Outputs
   // ---------------------------------------------------------------------------
-  assign hold_o               = reset_active_q;
-  assign soft_reset_o         = reset_active_q;
-  assign irq_o                = irq_q;
+  assign hold_o               = reset_active;
+  assign soft_reset_o         = reset_active;
   assign tm_enable_o          = tm_enable_q;
 
   assign dma_cfg_o.enable     = dump_enable_q;
@@ -717,13 +645,11 @@ module sn_reg_page
   // ---------------------------------------------------------------------------
   `SN_ASSERT(ChanResponseOnlyWhenPending, chan_rsp_i.valid |-> chan_req_q.valid)
   `SN_ASSERT(NoRequestWhileForwarding, chan_req_q.valid |-> !bus_req_i.valid)
-  `SN_ASSERT(PeekResponseOnlyWhenBusy, peek_rsp_i.valid |-> peek_busy_q)
   `SN_ASSERT(OneResponsePerRequest, !(bus_req_i.valid && !forward && chan_rsp_i.valid))
   `SN_ASSERT(NoRequestWhileWriting, code_req_o.valid |-> !bus_req_i.valid)
   `SN_ASSERT(OneForwardedResponse, !(chan_rsp_i.valid && code_rsp_i.valid))
-  `SN_ASSERT(NoCodeWriteInSoftReset, reset_active_q |-> !code_req_o.valid)
-  `SN_ASSERT(NoAccessInSoftReset, reset_armed_q |-> !bus_req_i.valid)
+  `SN_ASSERT(NoCodeWriteInSoftReset, reset_active |-> !code_req_o.valid)
+  `SN_ASSERT(NoAccessInSoftReset, reset_armed |-> !bus_req_i.valid)
   `SN_ASSERT_KNOWN(IrqKnown, irq_o)
-  `SN_COVER(ClearMeetsEvent, write_irq_status && |(events & bus_req_i.wdata[IRQ_W-1:0]))
 
 endmodule
