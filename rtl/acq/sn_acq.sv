@@ -663,9 +663,10 @@ module sn_acq
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
-  `SN_ASSERT(RecordHeld0, peak_o[0].valid && !peak_ready_i[0] && !soft_reset_q[0] |=>
+  // A soft reset withdraws an offered record from its second clock on
+  `SN_ASSERT(RecordHeld0, peak_o[0].valid && !peak_ready_i[0] && !soft_reset_i[0] |=>
                           peak_o[0].valid && $stable(peak_o[0].data))
-  `SN_ASSERT(RecordHeld1, peak_o[1].valid && !peak_ready_i[1] && !soft_reset_q[1] |=>
+  `SN_ASSERT(RecordHeld1, peak_o[1].valid && !peak_ready_i[1] && !soft_reset_i[1] |=>
                           peak_o[1].valid && $stable(peak_o[1].data))
   `SN_ASSERT(ProductsOnlyInBins, product_valid |-> (state_q == ST_BINS || state_q == ST_BINS_FLUSH ||
                                                     state_q == ST_ABORT))

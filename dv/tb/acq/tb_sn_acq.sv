@@ -253,8 +253,11 @@ module tb_sn_acq;
   longint unsigned bin_cycle[2][$];
   int unsigned     bins_seen[2];
 
+  // B's records can be held back, so that a record of B waits
+  logic hold_records_b = 1'b0;
+
   always @(posedge clk) begin
-    peak_ready <= {2{rst_n}} & {($urandom_range(999) < record_permille),
+    peak_ready <= {2{rst_n}} & {($urandom_range(999) < record_permille) && !hold_records_b,
                                 ($urandom_range(999) < record_permille)};
   end
 
@@ -329,18 +332,38 @@ module tb_sn_acq;
     end
   endtask
 
-  // B is soft reset while its first job is in its bins, or in the signal
-  // part of its prologue, and its second waits. B then gets one more job, and
-  // A's error jobs follow.
+  // B is soft reset while its first job is in its bins, in the replica or
+  // signal part of its prologue, in the flush after its prologue or after a
+  // turn of bins, or while its record waits, and its second job waits. B then
+  // gets one more job, and A's error jobs follow.
   string reset_in;
 
+  function automatic logic b_in(string state);
+    return status[1].active && u_dut.part_q == PART_B && u_dut.state_q.name() == state;
+  endfunction
+
   task automatic submit_reset();
+    hold_records_b <= (reset_in == "record");
     jobs_to_submit = '{0, 1, 2};
     submit_some();
     if (reset_in == "prologue") begin
       while (!(status[1].active && status[1].bins_served == 0 && u_dut.signal_phase_q)) begin
         @(posedge clk);
       end
+    end else if (reset_in == "replica") begin
+      int unsigned points;
+      points = 0;
+      while (points < 256) begin
+        @(posedge clk);
+        if (b_in("ST_PROLOGUE") && !u_dut.signal_phase_q && u_dut.fft_valid) points++;
+      end
+    end else if (reset_in == "prologue_flush") begin
+      while (!b_in("ST_PROLOGUE_FLUSH")) @(posedge clk);
+    end else if (reset_in == "turn_end") begin
+      while (!(b_in("ST_BINS_FLUSH") && status[1].bins_served >= 5)) @(posedge clk);
+    end else if (reset_in == "record") begin
+      while (!(b_in("ST_RECORD") && peak[1].valid)) @(posedge clk);
+      repeat (8) @(posedge clk);
     end else begin
       while (!(status[1].active && status[1].bins_served >= 5)) @(posedge clk);
     end
@@ -348,7 +371,8 @@ module tb_sn_acq;
              status[1].bins_served);
     soft_reset[1] <= 1'b1;
     repeat (16) @(posedge clk);
-    soft_reset[1] <= 1'b0;
+    soft_reset[1]  <= 1'b0;
+    hold_records_b <= 1'b0;
     @(posedge clk);
     while (!soft_reset_idle[1]) @(posedge clk);
     jobs_to_submit = '{3, 4, 5};
