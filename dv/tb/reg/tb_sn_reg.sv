@@ -75,9 +75,11 @@ module tb_sn_reg;
   logic                   [1:0][31:0]            stale_drops = '0;
   sn_regulator_t          [1:0][NUM_CLASSES-1:0] regulator;
 
-  // No acquisition engine here, so no submission is ever answered
+  // Acquisition engine stand-in, answered by the engine model below
   logic                                  [1:0] acq_job_valid;
   sn_acq_pkg::sn_acq_job_t               [1:0] acq_job;
+  logic                                  [1:0] acq_accept = '0;
+  logic                                  [1:0] acq_refuse = '0;
   sn_acq_pkg::sn_acq_refuse_e            [1:0] acq_refuse_code = '{2{sn_acq_pkg::REFUSE_NONE}};
   sn_acq_pkg::sn_acq_part_status_t       [1:0] acq_status = '0;
 
@@ -119,8 +121,8 @@ module tb_sn_reg;
       .regulator_o      (regulator),
       .acq_job_valid_o  (acq_job_valid),
       .acq_job_o        (acq_job),
-      .acq_job_accept_i (2'b00),
-      .acq_job_refuse_i (2'b00),
+      .acq_job_accept_i (acq_accept),
+      .acq_job_refuse_i (acq_refuse),
       .acq_refuse_code_i(acq_refuse_code),
       .acq_status_i     (acq_status)
   );
@@ -247,6 +249,37 @@ module tb_sn_reg;
         end
         @(posedge clk);
         chan_rsp <= '0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Acquisition engine model
+  // ---------------------------------------------------------------------------
+  // Answers every offered job once, acq_delay clocks after the clock in which
+  // the engine would answer, and keeps the code of the last refusal.
+  bit                         [1:0] acq_refusing = '0;
+  sn_acq_pkg::sn_acq_refuse_e [1:0] acq_answer_code = '{2{sn_acq_pkg::REFUSE_NONE}};
+  int unsigned                      acq_delay      [2] = '{0, 0};
+  int unsigned                      acq_offers     [2] = '{0, 0};
+  sn_acq_pkg::sn_acq_job_t          acq_offered    [2];
+
+  for (genvar p = 0; p < 2; p++) begin : g_acq_engine
+    initial begin
+      forever begin
+        @(posedge clk);
+        acq_accept[p] <= 1'b0;
+        acq_refuse[p] <= 1'b0;
+        if (rst_n && acq_job_valid[p]) begin
+          acq_offers[p]++;
+          acq_offered[p] = acq_job[p];
+          repeat (acq_delay[p]) @(posedge clk);
+          acq_accept[p] <= !acq_refusing[p];
+          acq_refuse[p] <= acq_refusing[p];
+          if (acq_refusing[p]) begin
+            acq_refuse_code[p] <= acq_answer_code[p];
+          end
+        end
       end
     end
   end
@@ -509,6 +542,25 @@ module tb_sn_reg;
     add("CAPTURE_STATUS", 0, 'h650, ACCESS_RO, 0, 0);
     add("CAPTURE_COUNT", 0, 'h654, ACCESS_RO, 0, 0);
     add("DMA_STALE", 0, 'h660, ACCESS_RO, 0, 0);
+    add("ACQ_TAG", 0, 'h700, ACCESS_RW, 0, 'hFFFF);
+    add("ACQ_SNAPSHOT_LO", 0, 'h704, ACCESS_RW, 0, 'hFFFF_FFF8);
+    add("ACQ_SNAPSHOT_HI", 0, 'h708, ACCESS_RW, 0, 'hFF);
+    add("ACQ_SNAPSHOT_BEATS", 0, 'h70C, ACCESS_RW, 0, 'hFF_FFFF);
+    add("ACQ_CODE", 0, 'h710, ACCESS_RW, 0, 'h8000_1FFF);
+    add("ACQ_CODE_LENGTH", 0, 'h714, ACCESS_RW, 0, 'h3FFF);
+    add("ACQ_MODE", 0, 'h718, ACCESS_RW, 0, 'h001F_1FF3);
+    add("ACQ_CARRIER_RATE", 0, 'h71C, ACCESS_RW, 0, '1);
+    add("ACQ_RESAMPLE_RATE", 0, 'h720, ACCESS_RW, 0, '1);
+    add("ACQ_CODE_RATE", 0, 'h724, ACCESS_RW, 0, '1);
+    add("ACQ_DOPPLER", 0, 'h728, ACCESS_RW, 0, 'h00FF_3FFF);
+    add("ACQ_BINS", 0, 'h72C, ACCESS_RW, 0, 'h3FF);
+    add("ACQ_THRESHOLD", 0, 'h730, ACCESS_RW, 0, '1);
+    add("ACQ_SUBMIT", 0, 'h740, ACCESS_SPECIAL, 0, 0);
+    add("ACQ_STATUS", 0, 'h744, ACCESS_RO, 0, 0);
+    add("ACQ_ACCEPTED", 0, 'h748, ACCESS_RO, 0, 0);
+    add("ACQ_REFUSED", 0, 'h74C, ACCESS_RO, 0, 0);
+    add("ACQ_BINS_SERVED", 0, 'h750, ACCESS_RO, 0, 0);
+    add("ACQ_JOBS_DONE", 0, 'h754, ACCESS_RO, 0, 0);
     add("CODE_ADDR", 0, 'h500, ACCESS_RW, 0, 'h8000_1FFF);
     add("CODE_DATA_LO", 0, 'h504, ACCESS_RW, 0, '1);
     add("CODE_DATA_HI", 0, 'h508, ACCESS_SPECIAL, 0, 0);
@@ -1070,6 +1122,37 @@ module tb_sn_reg;
     $display("ring peek: done");
   endtask
 
+  // Peeks of both pages at the same time are served one after the other
+  task automatic ring_peek_both_pages();
+    logic [RING_WIDX_W-1:0] word [2];
+    for (int round = 0; round < 4; round++) begin
+      for (int p = 0; p < 2; p++) begin
+        word[p] = {9'(round + 2 * p + 1), 32'($urandom)};
+        write_expect(p, 'h400, word[p][31:0], RESP_OKAY);
+        write_expect(p, 'h404, 32'(word[p][40:32]), RESP_OKAY);
+      end
+      fork
+        write_expect(PORT_A, 'h408, 32'(round % NUM_BANDS), RESP_OKAY);
+        write_expect(PORT_B, 'h408, 32'((round + 1) % NUM_BANDS), RESP_OKAY);
+      join
+      for (int p = 0; p < 2; p++) begin
+        logic [           31:0] status;
+        logic [RING_WORD_W-1:0] data;
+        data = ring_data((round + p) % NUM_BANDS, word[p]);
+        do begin
+          read_value(p, 'h40C, status);
+        end while (status[0]);
+        check(status[3:1] == {word[p][1], word[p][0], 1'b1}, $sformatf(
+              "page %0d peek status 0x%08x for word 0x%011x", p, status, word[p]));
+        for (int k = 0; k < 16; k++) begin
+          read_expect(p, 18'('h440 + 4 * k), data[32*k+:32]);
+        end
+        write_expect(p, 'h100, '1, RESP_OKAY);
+      end
+    end
+    $display("ring peek from both pages: done");
+  endtask
+
   // DMA ring registers drive the DMA settings and show its status
   task automatic dma_registers();
     write_expect(PORT_B, 'h300, 32'h1234_5FFF, RESP_OKAY);
@@ -1167,6 +1250,122 @@ module tb_sn_reg;
     write_expect(PORT_LOCK, 'h054, 32'h1000_0008, RESP_OKAY);
     write_expect(PORT_LOCK, 'h068, 32'h1000_0008, RESP_OKAY);
     $display("DMA class registers: done");
+  endtask
+
+  // Acquisition job fields, submission, answer and soft reset
+  task automatic acquisition_jobs(int port);
+    int                              other;
+    logic                     [31:0] fields      [13];
+    logic                     [31:0] status;
+    logic                     [31:0] accepted;
+    logic                     [31:0] refused;
+    int unsigned                     offers;
+    int unsigned                     other_offers;
+    sn_acq_pkg::sn_acq_job_t         want;
+    other = 1 - port;
+
+    // Job fields as the register table of the specification places them
+    for (int k = 0; k < 13; k++) begin
+      fields[k] = $urandom;
+      write_expect(port, 18'('h700 + 4 * k), fields[k], RESP_OKAY);
+    end
+    want               = '0;
+    want.tag           = fields[0][15:0];
+    want.snapshot_addr = {fields[2][7:0], fields[1][31:3], 3'b000};
+    want.snapshot_beats = fields[3][23:0];
+    want.code_pilot    = fields[4][31];
+    want.code_addr     = fields[4][12:0];
+    want.code_length   = fields[5][13:0];
+    want.signal        = sn_acq_pkg::sn_acq_signal_e'(fields[6][1:0]);
+    want.log2_points   = fields[6][7:4];
+    want.coherent      = fields[6][12:8];
+    want.noncoherent   = fields[6][20:16];
+    want.carrier_rate  = fields[7];
+    want.resample_rate = fields[8];
+    want.code_rate     = fields[9];
+    want.doppler_first = fields[10][13:0];
+    want.doppler_step  = fields[10][23:16];
+    want.doppler_bins  = fields[11][9:0];
+    want.threshold     = fields[12];
+
+    // Engine status words
+    acq_status[port].queued      = 3'($urandom_range(1, 4));
+    acq_status[port].active      = 1'b1;
+    acq_status[port].bins_served = $urandom;
+    acq_status[port].jobs_done   = $urandom;
+    read_value(port, 'h748, accepted);
+    read_value(port, 'h74C, refused);
+    read_expect(port, 'h750, acq_status[port].bins_served);
+    read_expect(port, 'h754, acq_status[port].jobs_done);
+    read_value(port, 'h744, status);
+    check(status[2:0] == acq_status[port].queued && status[4] && status[10:8] == 3'b000,
+          $sformatf("page %0d ACQ_STATUS 0x%08x before a submission", port, status));
+
+    // A write without bit 0 offers nothing
+    offers       = acq_offers[port];
+    other_offers = acq_offers[other];
+    write_expect(port, 'h740, 32'hFFFF_FFFE, RESP_OKAY);
+    repeat (8) @(posedge clk);
+    check(acq_offers[port] == offers, $sformatf("page %0d offered a job without bit 0", port));
+
+    // Accepted job
+    acq_refusing[port] = 1'b0;
+    acq_delay[port]    = 0;
+    write_expect(port, 'h740, 32'h1, RESP_OKAY);
+    read_value(port, 'h744, status);
+    check(acq_offers[port] == offers + 1, $sformatf(
+          "page %0d made %0d offers for one submission", port, acq_offers[port] - offers));
+    check(acq_offered[port] == want, $sformatf(
+          "page %0d offered job %h, expected %h", port, acq_offered[port], want));
+    check(status[10:8] == 3'b010, $sformatf(
+          "page %0d ACQ_STATUS 0x%08x after an accepted job", port, status));
+    read_expect(port, 'h748, accepted + 1);
+    read_expect(port, 'h74C, refused);
+
+    // Refused job, with the reason in ACQ_STATUS
+    acq_refusing[port]    = 1'b1;
+    acq_answer_code[port] = sn_acq_pkg::REFUSE_BINS;
+    write_expect(port, 'h740, 32'h1, RESP_OKAY);
+    read_value(port, 'h744, status);
+    check(status[10:8] == 3'b100 && status[14:12] == 3'(sn_acq_pkg::REFUSE_BINS), $sformatf(
+          "page %0d ACQ_STATUS 0x%08x after a job refused with BINS", port, status));
+    read_expect(port, 'h748, accepted + 1);
+    read_expect(port, 'h74C, refused + 1);
+
+    // A late answer leaves the submission pending until it comes
+    acq_refusing[port] = 1'b0;
+    acq_delay[port]    = 40;
+    write_expect(port, 'h740, 32'h1, RESP_OKAY);
+    read_value(port, 'h744, status);
+    check(status[10:8] == 3'b001 && status[14:12] == 3'(sn_acq_pkg::REFUSE_BINS), $sformatf(
+          "page %0d ACQ_STATUS 0x%08x while the answer is pending", port, status));
+    repeat (50) @(posedge clk);
+    read_value(port, 'h744, status);
+    check(status[10:8] == 3'b010, $sformatf(
+          "page %0d ACQ_STATUS 0x%08x after the late answer", port, status));
+    read_expect(port, 'h748, accepted + 2);
+    acq_delay[port] = 0;
+    check(acq_offers[port] == offers + 3 && acq_offers[other] == other_offers, $sformatf(
+          "offers of pages %0d and %0d changed by %0d and %0d, expected 3 and 0", port, other,
+          acq_offers[port] - offers, acq_offers[other] - other_offers));
+
+    // The fields survive a submission and are cleared by a soft reset
+    read_expect(port, 'h700, 32'(want.tag));
+    read_expect(port, 'h718, fields[6] & 32'h001F_1FF3);
+    write_expect(port, 'h110, 32'h1, RESP_OKAY);
+    repeat (2) @(posedge clk);
+    wait (!soft_reset[port]);
+    for (int k = 0; k < 13; k++) begin
+      read_expect(port, 18'('h700 + 4 * k), 0);
+    end
+    read_expect(port, 'h748, 0);
+    read_expect(port, 'h74C, 0);
+    read_value(port, 'h744, status);
+    check(status[10:8] == 3'b000, $sformatf(
+          "page %0d ACQ_STATUS 0x%08x after the soft reset", port, status));
+    acq_status[port] = '0;
+    write_expect(port, 'h100, '1, RESP_OKAY);
+    $display("acquisition jobs of port %0d: done", port);
   endtask
 
   // Soft reset of one partition: its page is closed, the others keep working
@@ -1624,8 +1823,11 @@ module tb_sn_reg;
     cadence_routing();
     time_marks();
     ring_peek();
+    ring_peek_both_pages();
     dma_registers();
     dma_class_registers();
+    acquisition_jobs(PORT_A);
+    acquisition_jobs(PORT_B);
     soft_reset_gating(PORT_A);
     soft_reset_gating(PORT_B);
     core_reset();
