@@ -20,6 +20,7 @@ module tb_sn_fe;
   int unsigned                                fault_per_mille;
   int unsigned                                command_per_mille;
   bit                                         agc_mode;
+  bit                                         agc_limits;
   int unsigned                                agc_target;
   int unsigned                                agc_shift;
   int unsigned                                window_log2_setting;
@@ -106,6 +107,8 @@ module tb_sn_fe;
   int unsigned                                 cadence_errors_seen;
   int unsigned                                 publications_seen;
   int unsigned                                 gain_steps_seen;
+  int unsigned                                 clamps_low;
+  int unsigned                                 clamps_high;
   logic            [NUM_BANDS-1:0][GAIN_W-1:0] gain_before;
 
   function automatic int clamp_log2(int value);
@@ -196,8 +199,14 @@ module tb_sn_fe;
       error   = longint'(scaled_fraction(outer, log2)) - longint'(cfg[b].agc_target);
       step    = error >>> cfg[b].agc_shift;
       stepped = longint'(model[b].gain) - step;
-      if (stepped < 0) stepped = 0;
-      if (stepped > 255) stepped = 255;
+      if (stepped < 0) begin
+        stepped = 0;
+        clamps_low++;
+      end
+      if (stepped > 255) begin
+        stepped = 255;
+        clamps_high++;
+      end
       model[b].pending       = int'(stepped);
       model[b].pending_valid = 1;
     end
@@ -361,28 +370,33 @@ module tb_sn_fe;
     seed = seed_from_plusargs("fe_cadence");
     void'($urandom(seed));
     if (!$value$plusargs("mode=%s", mode)) mode = "cadence";
-    agc_mode            = (mode == "agc");
-    cycles              = agc_mode ? 160_000 : 60_000;
+    // The limits mode drives even bands to gain 0 and odd bands to 255. Its
+    // signals are strong enough to reach the outer bins at gain 128.
+    agc_limits          = (mode == "agc_limits");
+    agc_mode            = (mode == "agc") || agc_limits;
+    cycles              = agc_limits ? 40_000 : agc_mode ? 160_000 : 60_000;
     resets              = agc_mode ? 0 : 3;
     fault_per_mille     = agc_mode ? 0 : 20;
     command_per_mille   = agc_mode ? 0 : 3;
     agc_target          = 4096;
-    agc_shift           = 9;
+    agc_shift           = agc_limits ? 2 : 9;
     window_log2_setting = agc_mode ? 7 : $urandom_range(6);
     $display("mode %s, window log2 setting %0d", mode, window_log2_setting);
 
     checks              = 0;
     errors              = 0;
     cadence_errors_seen = 0;
+    clamps_low          = 0;
+    clamps_high         = 0;
     band_owner          = NUM_BANDS'($urandom);
     for (int b = 0; b < NUM_BANDS; b++) begin
       cfg[b]                  = '0;
       cfg[b].hist_window_log2 = 5'(window_log2_setting);
       cfg[b].agc_enable       = agc_mode;
-      cfg[b].agc_target       = 16'(agc_target);
+      cfg[b].agc_target       = agc_limits ? ((b % 2 == 0) ? 16'h0000 : 16'hFFFF) : 16'(agc_target);
       cfg[b].agc_shift        = 4'(agc_shift);
       cfg[b].agc_gain_manual  = 8'd128;
-      model[b].sigma          = 1.0 + 0.5 * real'(b);
+      model[b].sigma          = (agc_limits ? 3.0 : 1.0) + 0.5 * real'(b);
       model[b].next_strobe    = $urandom_range(BAND_RATE_DIV[b] - 1);
       model[b].windows        = 0;
       model[b].outer_late     = 0;
@@ -434,8 +448,18 @@ module tb_sn_fe;
       model_cycle();
     end
 
+    // Both limits of the gain word reached
+    if (agc_limits) begin
+      $display("gain steps clamped at 0: %0d, at 255: %0d", clamps_low, clamps_high);
+      check(clamps_low > 0 && clamps_high > 0, "gain steps clamped at both limits");
+      for (int b = 0; b < NUM_BANDS; b++) begin
+        check(gain[b] == ((b % 2 == 0) ? 8'd0 : 8'd255), $sformatf(
+              "band %0d final gain %0d at the limit of its target", b, gain[b]));
+      end
+    end
+
     // Closed-loop settling of the gain loop
-    if (agc_mode) begin
+    if (agc_mode && !agc_limits) begin
       for (int b = 0; b < NUM_BANDS; b++) begin
         real occupancy;
         occupancy = real'(model[b].outer_late) / real'(model[b].total_late);
