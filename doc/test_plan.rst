@@ -22,7 +22,8 @@ The tests in the suite are grouped as listed in the following table.
 Prefix             Scope
 =================  ==========================================================================
 ``common_``        RAM wrapper, behavioural and on the SRAM macro models
-``fe_``            Index, cadence, histograms, AGC loop closed through a front-end model
+``fe_``            Index, cadence, histograms, AGC loop closed through a front-end model and
+                   driven to both limits of the gain word
 ``im_``            Blanker, both notches and requantizer bit-exact at both sample rates, CW
                    jammers at several frequencies, a frequency step, two jammers at once
 ``ring_``          Slot frame, flags, wrap, the chain from band port to ring
@@ -43,12 +44,15 @@ Prefix             Scope
                    partition's held record output beside the other partition on one lane, with
                    and without the scheduler's hold, channel busy bits against the dumps held
 ``acq_``           FFT bit-exact at every size, E1 CBOC acquisition, weighted sharing,
-                   detection and false-alarm rates, code regions and code read errors
+                   detection and false-alarm rates, code regions and code read errors, soft
+                   reset in every part of a job
 ``dma_``           Dump, peak and snapshot rings, dumps first, token buckets per class and
                    partition, window-checked reads, snapshot capture with overrun, channel
                    release by generation under a halted ring, soft reset fencing writes and
                    reads, channel busy from the clock after its record is taken
-``reg_``           Register map, ownership, code window, C header against the RTL package
+``reg_``           Register map, ownership, code window, ring peeks of both pages at once,
+                   acquisition job registers against an engine model, C header against the RTL
+                   package
 ``top_``           Sample path, registers, resets and isolation through ``sn_top``
 ``e2e_``           Channels from band port to memory, records bit-exact within 2.0 ms, pulse
                    pairs with the blanker, a CW jammer with the notch on and off
@@ -419,6 +423,11 @@ Test                      Case and check
                           records must carry status 1 and 2 with no peaks.
 ``acq_reset_prologue``    The same with the soft reset of B in the signal part of its first
                           prologue, while snapshot bursts are outstanding.
+``acq_reset_replica``,    The same with the soft reset of B while the code replica of its first
+``acq_reset_flush``,      job is transformed, in the flush that follows its first prologue, in the
+``acq_reset_turn_end``,   flush at the end of a turn of bins after at least five bins, and while the
+``acq_reset_record``      record of its first job is offered and held back by B's peak ring for
+                          eight clocks.
 ``acq_rate``              50 seeded E1 CBOC pilot trials at 48 dB-Hz. Every record is compared with
                           the job model, and the detection rate must lie within five points of the
                           float model's rate (section 3.1).
@@ -751,9 +760,6 @@ The following tests wait for features that are not built or for runs that are no
        record is compared with the sample-path model's ring words, flags and sample indices. A
        second capture with the memory model stalled for longer than the ring's 5.3 ms must end
        with a truncated record, ``CAPTURE_STATUS.truncated`` and one ``snapshot_done`` interrupt.
-   * - Acquisition soft reset in the remaining states
-     - A partition soft reset in the replica part of the prologue, in a flush and while a
-       record waits, beyond the two cases of ``acq_reset`` and ``acq_reset_prologue``.
    * - Acquisition under load through ``sn_top``
      - Jobs of both partitions while channels are tracked, and a read refused by the memory
        window. ``top_acq_share`` and ``top_acq_reset`` run the engine with no channel tracked.
