@@ -438,10 +438,12 @@ Test                      Case and check
 ``acq_region``            Nine submissions of A and B against the code regions: inside, one word
                           past the split, below B's split, past the end of the SRAM, exactly up to
                           the split and in the pilot SRAM with its own split. Refusal codes come
-                          from the job model's submission check. After a job of A is accepted, the
-                          data split is moved below its code, so its reads fail and its record must
-                          carry status 3 with no peaks, while B's job on the same words runs. The
-                          code SRAM model answers with ``error`` as ``sn_cs`` does.
+                          from the job model's submission check, and every accepted job, in this
+                          and the other engine tests, must leave the code of its partition's last
+                          refusal in place. After a job of A is accepted, the data split is moved
+                          below its code, so its reads fail and its record must carry status 3 with
+                          no peaks, while B's job on the same words runs. The code SRAM model
+                          answers with ``error`` as ``sn_cs`` does.
 ``top_acq_large``,        Through ``sn_top``: a GPS L1 C/A signal at 48 or 50 dB-Hz is played into
 ``top_acq_small``         the L1/E1 port, 193 ring words are captured into partition A's snapshot
                           ring and every record header is checked against the request. The sample

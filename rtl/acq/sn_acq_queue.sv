@@ -98,7 +98,7 @@ module sn_acq_queue
     end else begin
       job_accept_o <= job_valid_i && (verdict == REFUSE_NONE);
       job_refuse_o <= job_valid_i && (verdict != REFUSE_NONE);
-      if (job_valid_i) begin
+      if (job_valid_i && verdict != REFUSE_NONE) begin
         refuse_code_o <= verdict;
       end
       if (job_valid_i && verdict == REFUSE_NONE) begin

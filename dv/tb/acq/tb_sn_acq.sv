@@ -295,6 +295,9 @@ module tb_sn_acq;
   int          split_job;
   int unsigned split_after;
 
+  // Reason of the last refusal of each partition, which an acceptance keeps
+  sn_acq_refuse_e last_refusal[2] = '{REFUSE_NONE, REFUSE_NONE};
+
   task automatic submit_some();
     foreach (jobs_to_submit[i]) begin
       int p;
@@ -308,13 +311,22 @@ module tb_sn_acq;
         job_valid[p] <= 1'b0;
         @(posedge clk);
         if (expected_status[j] >= REFUSED) break;
-        if (job_accept[p]) break;
+        if (job_accept[p]) begin
+          if (refuse_code[p] != last_refusal[p]) begin
+            errors++;
+            $error("job %0d accepted with refusal code %0d, the last refusal had code %0d", j,
+                   refuse_code[p], last_refusal[p]);
+          end
+          break;
+        end
         if (!job_refuse[p] || refuse_code[p] != REFUSE_FULL) begin
           $fatal(1, "job %0d refused with code %0d", j, refuse_code[p]);
         end
+        last_refusal[p] = REFUSE_FULL;
         repeat (100) @(posedge clk);
       end
       if (expected_status[j] >= REFUSED) begin
+        last_refusal[p] = sn_acq_refuse_e'(expected_status[j] - REFUSED);
         if (!job_refuse[p] || job_accept[p] || 32'(refuse_code[p]) != expected_status[j] - REFUSED) begin
           errors++;
           $error("job %0d: accept %0d refuse %0d code %0d, model refuses with code %0d", j,
