@@ -112,7 +112,11 @@ Results
 
 The following table was measured by ``make synth-<unit>`` in the stock flow, at the slow corner
 after the floorplan step. Yosys cells and buffers are those of the synthesized netlist. Cells are
-the standard cells after the floorplan step, macros excluded, and area includes the macros. Worst
+the standard cells after the floorplan step, macros excluded, and area includes the macros. The
+cell budgets of the lane (200,000), the scheduler (40,000) and the code unit (240,000) are
+compared with these cells less the buffers that remain after the floorplan step, because the
+budget counts the netlist without the mapper's buffers. ``syn/flow_report.py`` prints that count
+in its logic column and fails a unit over its budget. Worst
 slack and failing endpoints are those of the setup check at the slow corner. Run time is the sum
 of the flow's step times on four cores, so it leaves out any wait for the lock.
 

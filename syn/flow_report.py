@@ -9,6 +9,9 @@ from pathlib import Path
 PLATFORM = "ihp-sg13g2"
 CORNERS = ("slow", "fast")
 
+# Cell budgets of the architecture, counted without the mapper's buffers
+BUDGETS = {"lane": 200_000, "sched": 40_000, "cs": 240_000}
+
 
 class ReportError(Exception):
     pass
@@ -90,6 +93,7 @@ def synth_row(unit_dir, unit):
         "yosys_cells": yosys_cells,
         "yosys_buffers": yosys_buffers,
         "cells": int(need(values, "cells", summary)),
+        "logic": int(need(values, "cells", summary) - need(values, "buffers", summary)),
         "area_mm2": (need(values, "cell_area_um2", summary)
                      + need(values, "macro_area_um2", summary)) / 1e6,
         "macros": int(need(values, "macros", summary)),
@@ -100,8 +104,8 @@ def synth_row(unit_dir, unit):
 
 
 def synth(build, units):
-    print(f"{'unit':<9} {'yosys':>8} {'buffers':>8} {'cells':>8} {'area_mm2':>9} {'macros':>6} "
-          f"{'slack_ns':>9} {'failing':>8} {'minutes':>8}")
+    print(f"{'unit':<9} {'yosys':>8} {'buffers':>8} {'cells':>8} {'logic':>8} {'budget':>8} "
+          f"{'area_mm2':>9} {'macros':>6} {'slack_ns':>9} {'failing':>8} {'minutes':>8}")
     failed = 0
     for unit in units:
         try:
@@ -110,13 +114,14 @@ def synth(build, units):
             print(f"{unit:<9} not reported: {error}")
             failed += 1
             continue
+        budget = BUDGETS.get(unit)
         print(f"{unit:<9} {row['yosys_cells']:>8,} {row['yosys_buffers']:>8,} {row['cells']:>8,} "
-              f"{row['area_mm2']:>9.3f} "
+              f"{row['logic']:>8,} {budget or 0:>8,} {row['area_mm2']:>9.3f} "
               f"{row['macros']:>6} {row['slack']:>9.3f} {row['failing']:>8,} {row['minutes']:>8.1f}")
-        if row["failing"] > 0 or row["slack"] < 0:
+        if row["failing"] > 0 or row["slack"] < 0 or (budget and row["logic"] > budget):
             failed += 1
-    print(f"synth: {failed} of {len(units)} units missing or with negative setup slack "
-          f"at the slow corner")
+    print(f"synth: {failed} of {len(units)} units missing, with negative setup slack "
+          f"at the slow corner or over their cell budget")
     return failed == 0
 
 
