@@ -169,3 +169,19 @@ A second review of the plan produced the following cases.
      - For a measurement sample inside a slew, the next dump carries the held code phase and epoch
        count and the carrier phase advanced from the slew start at the carrier rate.
      - ``lane_commands`` (capture inside a slew), ``cluster_slew``
+   * - 19
+     - 64 channels share a lane at 80% with write-backs six cycles apart. The scheduler finds
+       released, late and stale jobs by reading its record table one slot at a time in cycles the
+       table is free, and ranks keys by a pass over a key table, so a job released by the ring
+       waits 64 scan reads plus every record write, decision and miss read in between (more than
+       100 clocks, with no bound under load), and a job past its stale threshold is ranked by its
+       wrapped key until the scan reaches it. Both are searches of a RAM.
+     - High
+     - Every slot's deadline key, release word and released, late and stale flags are kept in
+       flops and evaluated in every cycle, with a fixed latency per flag. A binary comparator
+       tree over all 64 slots, registered every second level, presents a winner three cycles
+       after the candidates it ranked, and only the winner's record is read.
+     - ``sched_flags`` (records written at, one below and one above the late and stale
+       thresholds, every flag and job checked cycle by cycle against the bench's model),
+       ``sched_churn`` (full table, random churn, soft resets, a lane stall and long holds, with
+       a busy record port)

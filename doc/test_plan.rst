@@ -31,7 +31,8 @@ Prefix             Scope
 ``lane_``          Lane against its testbench model: every modulation, masks, commands, rate
 ``cluster_``       Code unit and lanes against the reference model for every signal type
 ``sched_``         Admission, EDF order, deadline key wrap and late ranks, hold, resume, churn,
-                   control register forced to an ALLOC in reset
+                   control register forced to an ALLOC in reset, and the scheduler alone
+                   against a cycle model of its flags and jobs
 ``ctx_``           Commit race, start checks, null entries, free and reallocate, lock change,
                    loop words staged on a running channel and applied by a command, a staged
                    dump interval refused with INTERVAL at the commit, deadline misses counted
@@ -830,3 +831,31 @@ Test                       Quantity                                             
                                                                                           1 dB
 ``e2e_cw_open_small``      Prompt to noise loss with the notches off, must exceed 1 dB    1 dB
 =========================  =============================================================  =======
+
+Scheduler Bench
+===============
+
+The scheduler bench (``dv/tb/sched/tb_sn_sched.sv``) drives one lane's ``sn_sched`` with
+``sn_sched_busy`` from models of the store, the lane, the rings and the tracking processor. Its
+model of the scheduler is written from the scheduling section of the channel specification with
+full-width values (the 48-bit start and ring index and the 64-bit deadline), and it checks in
+every cycle the flags of every allocated slot, every job, claim and deadline miss, so each flag
+and decision is checked at its stated latency. The model also checks that the bench stays where
+the specification states the narrow compares to be exact. The tests are listed in the following
+table.
+
+=================  ==========================================================================
+Test               Case and check
+=================  ==========================================================================
+``sched_flags``    64 slots on all four bands. Write-backs are placed so that the next record
+                   is written exactly at, one tick below and one tick above the late and the
+                   stale thresholds, then the lane stalls for 20,000 cycles so that waiting
+                   jobs cross both thresholds.
+``sched_churn``    64 slots with random STOP, FREE, ALLOC and START, soft resets of either
+                   partition, random stops by write-back, update entries delayed up to 40,000
+                   cycles, a 30,000-cycle lane stall and a phase of 6 to 20-cycle jobs that
+                   keeps write-backs six cycles apart. The run must issue stale jobs, resume
+                   held channels, report misses, drop tree winners, block winner reads by
+                   record writes and park a START behind a write-back.
+=================  ==========================================================================
+

@@ -389,11 +389,11 @@ writes to the settings bank share its slots on the configuration bank.
 Scheduling
 ----------
 
-Each lane's scheduler holds a slot table of 64 entries. The flags that decide whether a slot is a
-candidate are kept in flops. The start sample, epoch, deadline and channel of each slot's next
-job are kept in a record table of 64 words, and the slot's rank key in a key table of 16 rows of
-four keys. Both tables are single-port RAMs behind ``sn_ram_sp``. The fields of a slot are listed
-in the following table.
+Each lane's scheduler holds a slot table of 64 entries. Everything that decides whether a slot is
+a candidate and how it ranks is kept in flops, and every slot is evaluated in every cycle. The
+start sample, epoch and deadline of each slot's next job are kept in a record table of 64 words, a
+single-port RAM behind ``sn_ram_sp``, which is read only for the winner of the comparator tree. The
+fields of a slot are listed in the following table.
 
 ==============  ======  =======  ==================================================================
 Field           Bits    Storage  Meaning
@@ -402,9 +402,9 @@ valid           1       flops    Slot allocated
 run             1       flops    Channel RUNNING as seen by the scheduler
 busy            1       flops    A job of the slot is in flight
 pending         1       flops    Record not yet written after ALLOC, START or a write-back
-released        1       flops    Job released, kept until the start sample changes
-late            1       flops    t is above D
-stale           1       flops    t is above D + 2^14
+released        1       flops    Job released, kept until the record is written again
+late            1       flops    t above D seen, kept until the record is written again
+stale           1       flops    t above D + 2^14 seen, kept until the record is written again
 resuming        1       flops    Rank below every job that is not resuming
 epoch_start     1       flops    The next job starts an epoch
 parity          1       flops    Epoch of the next job, bit 0
@@ -412,12 +412,11 @@ present         2       flops    Present bits of the update entries, by parity
 part            1       flops    Owner partition
 chan            7       flops    Channel number, matched against write-backs and update entries
 band            2       flops    Band
+release word    24      flops    r = ceil((s + 2,048) / 128) mod 2^24
+deadline key    16      flops    D mod 2^16
 start           48      record   s
 epoch           32      record   Epoch of the next job
 deadline        64      record   D
-chan            7       record   Channel number
-deadline key    16      key      D mod 2^16
-chan            7       key      Channel number
 ==============  ======  =======  ==================================================================
 
 The scheduler registers ``ctl_i``, ``update_i`` and ``wb_i``. A change that the store drives in
@@ -436,29 +435,66 @@ B(b) + R(b) n is the tick at which the ring's write index passes sample n. A job
 
 the tick at which its last sample reaches the ring (its release tick) plus 2,048 R(b) ticks.
 
-A job is released when W(b) is at least s + 2,048, which is checked as (W(b) - s - 2,048) mod 2^48
-below 2^47, with the registered W(b) of the previous cycle. A job is late when t is above D and
-stale when t is above D + 2^14. Released, late and stale are evaluated from the full values when a
-record is written and again by the scan below. The scan only sets them, and all three keep their
-value until the record is written again, except that released is cleared when the start sample
-changes.
+With w(b) the registered ring word W(b) / 128, a job is released when (w(b) - r) mod 2^24 is below
+2^23. This is W(b) at least s + 2,048 while the release word lies at most 2^23 words (2^30
+samples, 43.7 s at 24.552 Msps and 21.9 s at 49.104 Msps) above w(b). A start or slew that places
+the next job further ahead is taken as released at once, and the lane's first read of it is then
+refused by the ring as a read ahead of the write index, which stops the channel with overrun
+status.
+
+Late and stale are set when the record is written if t of that cycle is above D, or above
+D + 2^14. After that, in every cycle in which the slot is allocated, not pending and released,
+the scheduler forms (t - 1 - D) mod 2^16 from the deadline key and sets late when it is below
+2^15 and stale when it lies from 2^14 to 2^15 - 1. The three flags are only set by this
+evaluation. Each keeps its value until the record is written again, and released is also cleared
+when the scheduler applies a write-back that is not dropped, START or ALLOC.
+
+The narrow compare is exact because the tick advances by one in every cycle and a released job's
+deadline lies at most 2,048 R(b) ticks (8,192 at most) after t while B(b) does not change, so
+(t - 1 - D) mod 2^16 passes each threshold in the cycle that the full values do and the flags
+hold it from then on. B(b) stays constant while the band keeps its sample cadence. When it moves
+between the record write and the release (a START before the band's first ring word, or a gap in
+the band's strobe), the key no longer matches the tick base of the release, and late and stale
+are set from the key as above without a further check of the full deadline.
+
+Flag latencies
+~~~~~~~~~~~~~~
+
+Every flag has a fixed latency from the cycle in which its cause is seen at the scheduler's ports.
+The latencies are listed in the following table, where cycle c is the first cycle in which the
+cause holds.
+
+=====================================  ==========================================  ===========
+Flag change                            Cause seen in cycle c                       Flag from
+=====================================  ==========================================  ===========
+released set                           ``ring_widx_i`` of the band at least        c + 2
+                                       s + 2,048
+late set                               ``tick_i`` above D                          c + 1
+stale set                              ``tick_i`` above D + 2^14                   c + 1
+present set, hold ended                ``update_i`` for the channel                c + 2
+busy cleared, pending set              ``wb_i`` for the channel                    c + 2
+record flags loaded, pending cleared   ``wb_i`` not dropped                        c + 4
+valid, run, pending, present           ``ctl_i`` ALLOC, START, STOP or FREE        c + 2
+record flags loaded after START        ``ctl_i`` START                             c + 4
+run cleared                            ``part_stop_i``                             c + 1
+busy set, present of E cleared         ``job_o`` valid                             c + 1
+=====================================  ==========================================  ===========
+
+A START that the scheduler applies in the same cycle as a write-back that is not dropped waits
+one cycle, so its record flags are loaded from c + 5. Two STARTs are never applied in consecutive
+cycles. The rows for released, late and stale hold for a slot that is released in a band at its
+cadence, and late and stale are set at the record write when their cause already holds then.
+
+Record pipeline
+~~~~~~~~~~~~~~~
 
 A START or a write-back that is not dropped enters a record pipeline in the cycle a in which the
-scheduler applies it. D is computed in cycle a + 1 with B(b) of that cycle. In cycle a + 2 the
-record is written to the record table and the key to the key table, and released, late and stale
-are evaluated. In cycle a + 3 the slot takes them, with epoch_start and parity, and pending is
-cleared. The slot is not a candidate while pending. A START that the scheduler applies in the
-same cycle as a write-back waits one cycle, and two STARTs are never applied in consecutive
-cycles. An ALLOC or START of the slot in the cycle of an evaluation drops the evaluation.
-
-The record table is scanned for jobs that become released, late or stale while they wait. In every
-cycle in which the record table is not written, not read for a decision or a deadline miss, and
-not written in the next cycle, the scheduler reads the record of one slot in turn (slot 0, 1, ...,
-63, 0). It evaluates the record in the next cycle, and the cycle after that the slot's released,
-late and stale flags are set where the evaluation is true, unless the slot is then pending or the
-evaluation was dropped as above. A slot is therefore checked at least once in every 64 scan
-reads, and a scan of the table takes 64 cycles plus the cycles in which the table serves the
-record pipeline, decisions and deadline misses.
+scheduler applies it, and the slot is pending from then. D and the release word are computed in
+cycle a + 1 with B(b) of that cycle. In cycle a + 2 the record is written to the record table,
+and the slot takes the deadline key, the release word, released (with w(b) of that cycle), late,
+stale, epoch_start and parity, and pending is cleared. An ALLOC, START or FREE of a slot cancels
+every record of that slot still in the pipeline, including one that would be written in the same
+cycle, so an older record never replaces a newer one.
 
 Candidates and rank
 ~~~~~~~~~~~~~~~~~~~
@@ -474,30 +510,38 @@ first:
 * a tie, and any pair of stale jobs, goes to the lower channel number.
 
 The modulo compare gives the deadline order exactly. A released job's deadline lies at most
-2,048 R(b) ticks (8,192 at most) above t, and a job that is not marked stale has a deadline less
-than 2^14 ticks plus one scan of the table below t, so the deadlines that are compared lie within
-2^15 ticks of each other. A job that is late ranks by its deadline ahead of every job on time. The
-order among stale jobs ignores their deadlines.
+8,192 ticks above t, and a job that is not stale has a deadline at most 2^14 ticks below t, so
+the deadlines that are compared lie within 2^15 ticks of each other. A job that is late ranks by
+its deadline ahead of every job on time. The order among stale jobs ignores their deadlines.
 
-The comparator tree is shared in time. In every cycle in which the key table is not written, it
-reads one row of four keys (rows 0 to 15 in turn), and in the next cycle it takes the candidate,
-resuming and stale flags of those four slots and compares them in two pairs. The cycle after, the
-row's winner is compared with the best of the pass so far. After row 15 the winner of the pass
-becomes the tree's result and replaces any result not yet taken. A pass therefore takes 16 cycles
-plus one for each key write, and it ranks each slot as it was when its row was read.
+Comparator tree and decision
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-In a cycle d0 in which the tree holds a result, the result's slot is still a candidate, both
-job ready inputs are high, no job is being decided or issued, and the record table is not written
-or read for a deadline miss, the scheduler reads the winner's record and takes the result. In
-cycle d = d0 + 1 it decides for the winner when the slot is still a candidate, the record's
-channel and deadline key equal those the tree ranked, the store shows the channel RUNNING, both
-ready inputs are high and no job is being issued. The job is issued in cycle d + 1 for exactly
-one cycle, with the generation of cycle d and the start, epoch and deadline of the record, and
-``claim_o`` carries its channel in the same cycle. The slot's busy flag is set at the end of
-d + 1, and for an epoch-start job the slot's present bit of parity E mod 2 is cleared. The
-channel's ``busy`` bit shows from d + 1. Both ready inputs must stay high from d until the job is
-issued. A result that fails a check at d0 or d is dropped, and the next pass gives a new one. A
-decision is therefore made while the lane runs its current job, once per job.
+The comparator tree is a binary tree over all 64 slots, six levels deep and registered after
+levels 2, 4 and 6. It takes the candidate, resuming and stale flags, deadline keys and channels of
+cycle c and presents the winner of cycle c in cycle c + 3, in every cycle. A tie between equal
+keys cannot occur, because a lane holds each channel in at most one slot.
+
+In a cycle d0 in which the tree presents a winner, the winner's slot is still a candidate, both
+job ready inputs are high, no record was read for a decision in d0 - 1, no job is issued in d0
+and no record is written, the scheduler reads the winner's record. In cycle d = d0 + 1 it decides
+for the winner when the slot is still a candidate, the store shows the channel RUNNING, both ready
+inputs are high and no job is issued in d. The job is issued in cycle d + 1 for exactly one cycle,
+with the generation of cycle d and the start, epoch and deadline of the record, and ``claim_o``
+carries its channel in the same cycle. Both ready inputs must stay high from d until the job is
+issued. A decision is therefore made four cycles after the cycle whose candidates ranked the job
+first, and the job is issued five cycles after it, while the lane runs its current job.
+
+The tree ranks every slot as it was in cycle c. A winner that stops being a candidate in c + 1 to
+c + 4 (issued, written back, stopped, freed, held again or made pending) is not issued. When it is
+no longer a candidate in d0 its record is not read, and when it is no longer a candidate in d the
+decision is refused. The scheduler then takes the tree's next result, which ranks the candidates
+of the following cycle, so a refused winner costs one or two cycles and never a pass. A slot's
+deadline key only changes while the slot is pending, so a winner that is still a candidate in d
+carries the key that the tree ranked. A slot that becomes a candidate, or changes rank, after
+cycle c competes from the next cycle's ranking on, so a decision may pass it over for at most
+four cycles after the change. A record write takes the table ahead of a winner's read, and the
+winner of that cycle is dropped in the same way.
 
 Resume from a hold
 ~~~~~~~~~~~~~~~~~~
@@ -507,22 +551,23 @@ have passed, and earliest-deadline-first would run all of them before the on-tim
 other channels. Such a channel is ranked as resuming. A slot becomes resuming when the scheduler
 applies the entry write that ends its hold in a cycle in which its job is released and late is
 set. It stays resuming until the record write of a write-back leaves it with a next job that is
-not yet released (W(b) below s + 2,048), which means the channel has caught up with the ring.
-START and ALLOC clear it.
+not yet released (the release compare false at the write), which means the channel has caught up
+with the ring. START and ALLOC clear it.
 
 Deadline misses
 ~~~~~~~~~~~~~~~
 
-A job misses its deadline when its write-back header is taken at a tick above D. In the cycle in
-which the scheduler applies a write-back that is not dropped, or in the next cycle when a record
-write takes the table, it reads the slot's record, which still holds the finished job. It
-compares the header tick with the record's D in the cycle after the read and reports a miss on
-``miss_o`` in the cycle after that. The store registers the miss and, in the cycle after it
-takes it, sets ``FLAGS`` bit 1, increments the partition's miss counter and raises
-``deadline_miss``. A dropped write-back is not checked. The
-job carries D, and the lane sets ``deadline_miss`` in a dump that it offers at a tick above D, so
-a job whose dump leaves before D and whose header follows after D is counted without a flag in
-the dump.
+A job misses its deadline when its write-back header is taken at a tick h above D. In the cycle in
+which the scheduler applies a write-back that is not dropped, the slot still holds the finished
+job's deadline key and flags. A miss is found when the slot is stale, or when (h - D) mod 2^16,
+formed from the key, is from 1 to 2^15 - 1, and it is reported on ``miss_o`` in the next cycle.
+This is exact because the store passes the header to the scheduler fewer than 2^14 ticks after it
+takes it, so the header tick of a job that is not stale lies within 2^15 ticks of its deadline.
+The store registers the miss and, in the cycle after it takes it, sets ``FLAGS`` bit 1,
+increments the partition's miss counter and raises ``deadline_miss``. A dropped write-back is
+not checked. The job carries D, and the lane sets ``deadline_miss`` in a dump that it offers at a
+tick above D, so a job whose dump leaves before D and whose header follows after D is counted
+without a flag in the dump.
 
 Concurrent Requests
 -------------------
@@ -540,8 +585,8 @@ The outcome of requests that meet on one channel is fixed as follows.
   job not yet decided is never issued, and the channel comes up FREE and stopped for its new
   owner. Releasing the lane loads and slots of changed channels takes one cycle each, and no
   host write is performed until they are all released. Until its slot is released, a changed
-  channel can still win a lane's comparator tree and be refused at the decision, so the lane may
-  wait up to one pass of the tree per changed channel.
+  channel can still win a lane's comparator tree and be refused at the decision, so decisions on
+  that lane wait until the changed channels' slots are released.
 * Free with a job, a dump and a record in flight. The FREE is accepted. The write-back is
   dropped and counted by the store, the dump and the record by the tracking processor and the DMA
   engine. The channel can be allocated again at once, on any lane, but START answers BUSY until

@@ -32,7 +32,7 @@ module sn_sched
   localparam int unsigned K = KEY_DEADLINE_W;
 
   // ---------------------------------------------------------------------------
-  // Slot flags
+  // Slot state
   // ---------------------------------------------------------------------------
   logic [S-1:0]                 valid_q;
   logic [S-1:0]                 run_q;
@@ -48,6 +48,8 @@ module sn_sched
   logic [S-1:0]                 part_q;
   logic [S-1:0][  CHAN_W-1:0]   chan_q;
   logic [S-1:0][  BAND_W-1:0]   band_q;
+  logic [S-1:0][       K-1:0]   key_q;
+  logic [S-1:0][RELEASE_W-1:0]  release_q;
 
   // ---------------------------------------------------------------------------
   // Input registers
@@ -114,32 +116,28 @@ module sn_sched
   // Candidates and comparator tree
   // ---------------------------------------------------------------------------
   logic            [S-1:0]      candidate;
+  sn_sched_order_t [S-1:0]      order;
   logic                         tree_valid;
   logic            [SLOT_W-1:0] tree_slot;
-  sn_sched_order_t              tree_order;
-  logic                         key_write;
-  logic            [SLOT_W-1:0] key_write_slot;
-  sn_sched_order_t              key_write_order;
-  logic                         read_ok;
+  logic            [CHAN_W-1:0] tree_chan;
 
   for (genvar s = 0; s < S; s++) begin : g_candidate
     assign candidate[s] = valid_q[s] && run_q[s] && released_q[s] && !pending_q[s] &&
         !busy_q[s] && !(epoch_start_q[s] && !present_q[s][parity_q[s]]);
+    assign order[s].deadline = key_q[s];
+    assign order[s].chan     = chan_q[s];
   end
 
   sn_sched_tree u_tree (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .write_i      (key_write),
-      .write_slot_i (key_write_slot),
-      .write_order_i(key_write_order),
-      .candidate_i  (candidate),
-      .resuming_i   (resuming_q),
-      .stale_i      (stale_q),
-      .take_i       (read_ok),
-      .valid_o      (tree_valid),
-      .slot_o       (tree_slot),
-      .order_o      (tree_order)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .candidate_i(candidate),
+      .resuming_i (resuming_q),
+      .stale_i    (stale_q),
+      .order_i    (order),
+      .valid_o    (tree_valid),
+      .slot_o     (tree_slot),
+      .chan_o     (tree_chan)
   );
 
   // ---------------------------------------------------------------------------
@@ -167,45 +165,44 @@ module sn_sched
   // ---------------------------------------------------------------------------
   // Winner read and decision
   // ---------------------------------------------------------------------------
+  // A record write takes the table first. The winner of that cycle is then
+  // dropped, and the tree's next result is read one cycle later.
   logic                read_q;
   logic   [SLOT_W-1:0] read_slot_q;
-  sn_sched_order_t     read_order_q;
+  logic   [CHAN_W-1:0] read_chan_q;
   logic   [SLOT_W-1:0] issue_slot_q;
+  logic                read_ok;
   logic                decide;
   logic                job_valid_q;
   sn_job_t             job_data_q;
   sn_job_t             job_d;
   logic                write_now;
-  logic                miss_read;
 
   assign read_ok = tree_valid && candidate[tree_slot] && lane_ready_i && ctx_ready_i &&
-      !job_valid_q && !read_q && !write_now && !miss_read;
+      !job_valid_q && !read_q && !write_now;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       read_q       <= 1'b0;
       read_slot_q  <= '0;
-      read_order_q <= '0;
+      read_chan_q  <= '0;
       issue_slot_q <= '0;
     end else begin
       read_q       <= read_ok;
       read_slot_q  <= tree_slot;
-      read_order_q <= tree_order;
+      read_chan_q  <= tree_chan;
       issue_slot_q <= read_slot_q;
     end
   end
 
-  // The record read back must still carry the key the tree ranked
   assign decide = read_q && candidate[read_slot_q] &&
-      (table_rdata.deadline[K-1:0] == read_order_q.deadline) &&
-      (table_rdata.chan == read_order_q.chan) &&
-      chan_run_i[read_order_q.chan[CHAN_IDX_W-1:0]] && lane_ready_i && ctx_ready_i && !job_valid_q;
+      chan_run_i[read_chan_q[CHAN_IDX_W-1:0]] && lane_ready_i && ctx_ready_i && !job_valid_q;
 
   always_comb begin
     job_d             = '0;
     job_d.valid       = decide;
-    job_d.chan        = read_order_q.chan;
-    job_d.gen         = chan_gen_i[read_order_q.chan[CHAN_IDX_W-1:0]];
+    job_d.chan        = read_chan_q;
+    job_d.gen         = chan_gen_i[read_chan_q[CHAN_IDX_W-1:0]];
     job_d.part        = sn_part_e'(part_q[read_slot_q]);
     job_d.band        = band_q[read_slot_q];
     job_d.start       = table_rdata.start;
@@ -225,6 +222,7 @@ module sn_sched
   logic [     S-1:0] update_match;
   logic [SLOT_W-1:0] wb_slot;
   logic [BAND_W-1:0] wb_band;
+  logic [     K-1:0] wb_key;
   logic              wb_take;
   logic              alloc_busy;
   logic [     S-1:0] present_parity_set;
@@ -239,9 +237,11 @@ module sn_sched
   always_comb begin
     wb_slot = '0;
     wb_band = '0;
+    wb_key  = '0;
     for (int s = 0; s < S; s++) begin
       wb_slot |= wb_match[s] ? SLOT_W'(s) : '0;
       wb_band |= wb_match[s] ? band_q[s] : '0;
+      wb_key  |= wb_match[s] ? key_q[s] : '0;
     end
   end
 
@@ -253,34 +253,22 @@ module sn_sched
   // ---------------------------------------------------------------------------
   // Deadline miss
   // ---------------------------------------------------------------------------
-  // The slot's record still holds the finished job until the write-back's own
-  // record is written, and that write is at least two cycles later.
-  logic                miss_pending_q;
-  logic                miss_check_q;
-  logic [SLOT_W-1:0]   miss_slot_q;
-  logic [CHAN_W-1:0]   miss_chan_q;
-  logic [TICK_W-1:0]   miss_tick_q;
+  // The slot still holds the finished job's key and flags. The header was taken
+  // fewer than 2^14 ticks ago, so a job that is not stale has its deadline
+  // within 2^15 ticks of the header tick.
+  logic [K-1:0] header_lead;
+  logic         miss_now;
 
-  assign miss_read = (wb_take || miss_pending_q) && !write_now;
+  assign header_lead = wb_q.tick[K-1:0] - wb_key;
+  assign miss_now    = wb_take &&
+      ((|(wb_match & stale_q)) || ((header_lead != '0) && !header_lead[K-1]));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      miss_pending_q <= 1'b0;
-      miss_check_q   <= 1'b0;
-      miss_slot_q    <= '0;
-      miss_chan_q    <= '0;
-      miss_tick_q    <= '0;
-      miss_o         <= '0;
+      miss_o <= '0;
     end else begin
-      miss_pending_q <= (wb_take || miss_pending_q) && !miss_read;
-      if (wb_take) begin
-        miss_slot_q    <= wb_slot;
-        miss_chan_q    <= wb_q.chan;
-        miss_tick_q    <= wb_q.tick;
-      end
-      miss_check_q <= miss_read;
-      miss_o.valid <= miss_check_q && (table_rdata.deadline < miss_tick_q);
-      miss_o.chan  <= miss_chan_q;
+      miss_o.valid <= miss_now;
+      miss_o.chan  <= wb_q.chan;
     end
   end
 
@@ -292,26 +280,41 @@ module sn_sched
     logic                from_start;
     logic [SLOT_W-1:0]   slot;
     logic [BAND_W-1:0]   band;
-    logic [CHAN_W-1:0]   chan;
     logic [SIDX_W-1:0]   start;
     logic                epoch_start;
     logic [EPOCH_W-1:0]  epoch;
   } sn_sched_entry_t;
 
-  sn_sched_entry_t                 park_q;
-  sn_sched_entry_t                 park_d;
-  sn_sched_entry_t                 ctl_entry;
-  sn_sched_entry_t                 wb_entry;
-  sn_sched_entry_t                 sum_q;
-  sn_sched_entry_t                 sum_d;
-  sn_sched_entry_t                 write_q;
-  logic            [  TICK_W-1:0]  write_deadline_q;
-  logic                            start_now;
+  sn_sched_entry_t                  park_q;
+  sn_sched_entry_t                  park_d;
+  sn_sched_entry_t                  ctl_entry;
+  sn_sched_entry_t                  wb_entry;
+  sn_sched_entry_t                  sum_q;
+  sn_sched_entry_t                  sum_d;
+  sn_sched_entry_t                  write_q;
+  logic            [  TICK_W-1:0]   write_deadline_q;
+  logic            [RELEASE_W-1:0]  write_release_q;
+  logic                             start_now;
   logic            [BAND_IDX_W-1:0] sum_band;
-  logic            [  TICK_W-1:0]  sum_span;
-  logic            [  TICK_W-1:0]  sum_deadline;
+  logic            [  TICK_W-1:0]   sum_span;
+  logic            [  TICK_W-1:0]   sum_deadline;
+  logic            [RELEASE_W-1:0]  sum_release;
 
   assign start_now = ctl_hit && (ctl_q.op == SCHED_OP_START);
+
+  // An ALLOC, START or FREE of a slot cancels the records of that slot still in
+  // the pipeline, so an older record never lands after a newer START.
+  logic clear_now;
+  logic park_cancel;
+  logic wb_cancel;
+  logic sum_cancel;
+  logic load_cancel;
+
+  assign clear_now   = ctl_hit && (ctl_q.op != SCHED_OP_STOP);
+  assign park_cancel = clear_now && (ctl_q.slot == park_q.slot);
+  assign wb_cancel   = clear_now && (ctl_q.slot == wb_slot);
+  assign sum_cancel  = clear_now && (ctl_q.slot == sum_q.slot);
+  assign load_cancel = clear_now && (ctl_q.slot == write_q.slot);
 
   always_comb begin
     ctl_entry             = '0;
@@ -319,15 +322,13 @@ module sn_sched
     ctl_entry.from_start  = 1'b1;
     ctl_entry.slot        = ctl_q.slot;
     ctl_entry.band        = band_q[ctl_q.slot];
-    ctl_entry.chan        = ctl_q.chan;
     ctl_entry.start       = ctl_q.start;
     ctl_entry.epoch_start = 1'b1;
 
-    wb_entry.valid        = 1'b1;
+    wb_entry.valid        = !wb_cancel;
     wb_entry.from_start   = 1'b0;
     wb_entry.slot         = wb_slot;
     wb_entry.band         = wb_band;
-    wb_entry.chan         = wb_q.chan;
     wb_entry.start        = wb_q.next_start;
     wb_entry.epoch_start  = wb_q.next_epoch_start;
     wb_entry.epoch        = wb_q.next_epoch;
@@ -338,13 +339,16 @@ module sn_sched
   always_comb begin
     sum_d  = '0;
     park_d = park_q;
+    if (park_cancel) begin
+      park_d = '0;
+    end
     if (wb_take) begin
       sum_d = wb_entry;
       if (start_now) begin
         park_d = ctl_entry;
       end
-    end else if (park_q.valid) begin
-      sum_d  = park_q;
+    end else if (park_d.valid) begin
+      sum_d  = park_d;
       park_d = '0;
     end else if (start_now) begin
       sum_d = ctl_entry;
@@ -358,145 +362,98 @@ module sn_sched
   assign sum_deadline = step_tick_q[sum_band] +
       ((BAND_RATE_DIV[sum_band] == 2) ? (sum_span << 1) : (sum_span << 2));
 
+  // Release word ceil((s + 2048) / 128)
+  assign sum_release  = RELEASE_W'((sum_q.start + SIDX_W'(JOB_MAX_SAMPLES) +
+      SIDX_W'(RING_WORD_SAMPLES - 1)) >> WORD_SHIFT);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       park_q  <= '0;
       sum_q   <= '0;
       write_q <= '0;
     end else begin
-      park_q  <= park_d;
-      sum_q   <= sum_d;
-      write_q <= sum_q;
+      park_q        <= park_d;
+      sum_q         <= sum_d;
+      write_q       <= sum_q;
+      write_q.valid <= sum_q.valid && !sum_cancel;
     end
   end
 
   always_ff @(posedge clk_i) begin
     write_deadline_q <= sum_deadline;
+    write_release_q  <= sum_release;
   end
 
   assign write_now            = write_q.valid;
   assign table_wdata.start    = write_q.start;
   assign table_wdata.epoch    = write_q.epoch;
   assign table_wdata.deadline = write_deadline_q;
-  assign table_wdata.chan     = write_q.chan;
-
-  assign key_write                = write_now;
-  assign key_write_slot           = write_q.slot;
-  assign key_write_order.deadline = write_deadline_q[K-1:0];
-  assign key_write_order.chan     = write_q.chan;
 
   // ---------------------------------------------------------------------------
-  // Release scan
+  // Evaluation at the record write
   // ---------------------------------------------------------------------------
-  // Records are read one slot at a time in cycles the table is otherwise free
-  // and no record write follows, so the evaluation below serves either a
-  // record write or a scan read in any one cycle.
-  logic [SLOT_W-1:0] scan_ptr_q;
-  logic              scan_read;
-  logic              scan_q;
-  logic [SLOT_W-1:0] scan_slot_q;
+  // Late and stale come from the full deadline, released from the same narrow
+  // release compare that every slot makes in every later cycle.
+  logic                  load_released;
+  logic                  load_late;
+  logic                  load_stale;
+  logic [RELEASE_W-1:0]  load_distance;
+  logic [BAND_IDX_W-1:0] load_band;
 
-  assign scan_read = !write_now && !miss_read && !read_ok && !sum_q.valid;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      scan_ptr_q  <= '0;
-      scan_q      <= 1'b0;
-      scan_slot_q <= '0;
-    end else begin
-      if (scan_read) begin
-        scan_ptr_q <= scan_ptr_q + 1'b1;
-      end
-      scan_q      <= scan_read;
-      scan_slot_q <= scan_ptr_q;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Release and deadline evaluation
-  // ---------------------------------------------------------------------------
-  typedef struct packed {
-    logic                valid;
-    logic                write;
-    logic                from_start;
-    logic [SLOT_W-1:0]   slot;
-    logic                released;
-    logic                late;
-    logic                stale;
-    logic                epoch_start;
-    logic                parity;
-  } sn_sched_eval_t;
-
-  sn_sched_eval_t              eval_q;
-  sn_sched_eval_t              eval_d;
-  logic                        eval_cancel;
-  logic [       SLOT_W-1:0]    eval_slot;
-  logic [       SIDX_W-1:0]    eval_start;
-  logic [       TICK_W-1:0]    eval_deadline;
-  logic [   BAND_IDX_W-1:0]    eval_band;
-  logic [       SIDX_W-1:0]    eval_limit;
-  logic [       SIDX_W-1:0]    eval_distance;
-
-  assign eval_slot     = write_now ? write_q.slot : scan_slot_q;
-  assign eval_start    = write_now ? write_q.start : table_rdata.start;
-  assign eval_deadline = write_now ? write_deadline_q : table_rdata.deadline;
-  assign eval_band     = write_now ? write_q.band[BAND_IDX_W-1:0] : band_q[scan_slot_q][BAND_IDX_W-1:0];
-
-  // Released when W(b) >= s + 2048, late when t > D and stale when
-  // t > D + 2^14. The record read arrives late in the cycle, so everything
-  // that does not depend on it is formed first.
-  assign eval_limit    = (SIDX_W'(word_q[eval_band]) << WORD_SHIFT) - SIDX_W'(JOB_MAX_SAMPLES);
-  assign eval_distance = eval_limit - eval_start;
-
-  // An ALLOC or START of the slot in this cycle starts a new record, so the
-  // evaluation of the old one is dropped.
-  assign eval_cancel = ctl_hit && (ctl_q.slot == eval_slot) &&
-      ((ctl_q.op == SCHED_OP_ALLOC) || (ctl_q.op == SCHED_OP_START));
-
-  always_comb begin
-    eval_d             = '0;
-    eval_d.valid       = (write_now || scan_q) && !eval_cancel;
-    eval_d.write       = write_now;
-    eval_d.from_start  = write_q.from_start;
-    eval_d.slot        = eval_slot;
-    eval_d.released    = !eval_distance[SIDX_W-1];
-    eval_d.late        = tick_q >= eval_deadline;
-    eval_d.stale       = stale_armed_q && (stale_tick_q >= eval_deadline);
-    eval_d.epoch_start = write_q.epoch_start;
-    eval_d.parity      = write_q.epoch[0];
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      eval_q <= '0;
-    end else begin
-      eval_q <= eval_d;
-    end
-  end
+  assign load_band     = write_q.band[BAND_IDX_W-1:0];
+  assign load_distance = word_q[load_band][RELEASE_W-1:0] - write_release_q;
+  assign load_released = !load_distance[RELEASE_W-1];
+  assign load_late     = tick_q >= write_deadline_q;
+  assign load_stale    = stale_armed_q && (stale_tick_q >= write_deadline_q);
 
   // ---------------------------------------------------------------------------
   // Table port
   // ---------------------------------------------------------------------------
   always_comb begin
-    table_req  = write_now || miss_read || read_ok || scan_read;
+    table_req  = write_now || read_ok;
     table_we   = write_now;
-    table_addr = write_now ? write_q.slot : (miss_read && !miss_pending_q) ? wb_slot :
-        miss_read ? miss_slot_q : read_ok ? tree_slot : scan_ptr_q;
+    table_addr = write_now ? write_q.slot : tree_slot;
   end
 
   // ---------------------------------------------------------------------------
   // Slot next state
   // ---------------------------------------------------------------------------
-  // Changes apply in this order, so a store control change wins over a
-  // write-back or update of the same slot in the same cycle.
-  for (genvar s = 0; s < S; s++) begin : g_slot
-    logic ctl_sel;
-    logic eval_sel;
-    logic issue_sel;
+  // Every slot compares its release word with its band's ring word and its
+  // deadline key with the tick in every cycle. Changes apply in the order
+  // below, so a store control change wins over everything else in its cycle.
+  logic [S-1:0] release_rise;
 
+  for (genvar s = 0; s < S; s++) begin : g_slot
+    logic                 ctl_sel;
+    logic                 load_sel;
+    logic                 issue_sel;
+    logic                 watch;
+    logic [RELEASE_W-1:0] ring_word;
+    logic                 overdue_top;
+    logic                 overdue_next;
+    logic                 release_now;
+    logic                 late_now;
+    logic                 stale_now;
+
+    assign release_rise[s] = watch && release_now && !released_q[s];
     assign ctl_sel   = ctl_hit && (ctl_q.slot == SLOT_W'(s));
-    assign eval_sel  = eval_q.valid && (eval_q.slot == SLOT_W'(s));
+    assign load_sel  = write_now && (write_q.slot == SLOT_W'(s));
     assign issue_sel = job_valid_q && (issue_slot_q == SLOT_W'(s));
+    assign watch     = valid_q[s] && !pending_q[s];
+
+    // Released when (w(b) - r) mod 2^24 < 2^23
+    assign ring_word   = word_q[band_q[s][BAND_IDX_W-1:0]][RELEASE_W-1:0];
+    assign release_now = !wraps_below(ring_word[RELEASE_W-1], release_q[s][RELEASE_W-1],
+                                      below(32'(ring_word[RELEASE_W-2:0]),
+                                            32'(release_q[s][RELEASE_W-2:0])));
+
+    // Overdue by (t - 1 - D) mod 2^16: late below 2^15, stale from 2^14 on
+    assign overdue_top  = wraps_below(tick_q[K-1], key_q[s][K-1],
+                                      below(32'(tick_q[K-2:0]), 32'(key_q[s][K-2:0])));
+    assign overdue_next = wraps_below(tick_q[K-2], key_q[s][K-2],
+                                      below(32'(tick_q[K-3:0]), 32'(key_q[s][K-3:0])));
+    assign late_now     = !overdue_top;
+    assign stale_now    = !overdue_top && overdue_next;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -514,23 +471,34 @@ module sn_sched
         part_q[s]        <= 1'b0;
         chan_q[s]        <= '0;
         band_q[s]        <= '0;
+        key_q[s]         <= '0;
+        release_q[s]     <= '0;
       end else begin
-        // Record written, or a scan of a settled record
-        if (eval_sel) begin
-          if (eval_q.write) begin
-            pending_q[s]     <= 1'b0;
-            released_q[s]    <= eval_q.released;
-            late_q[s]        <= eval_q.late;
-            stale_q[s]       <= eval_q.stale;
-            epoch_start_q[s] <= eval_q.epoch_start;
-            parity_q[s]      <= eval_q.parity;
-            if (!eval_q.from_start && !eval_q.released) begin
-              resuming_q[s] <= 1'b0;
-            end
-          end else if (!pending_q[s]) begin
-            released_q[s] <= released_q[s] || eval_q.released;
-            late_q[s]     <= late_q[s] || eval_q.late;
-            stale_q[s]    <= stale_q[s] || eval_q.stale;
+        // Parallel release, late and stale
+        if (watch) begin
+          if (release_now) begin
+            released_q[s] <= 1'b1;
+          end
+          if (released_q[s] && late_now) begin
+            late_q[s] <= 1'b1;
+          end
+          if (released_q[s] && stale_now) begin
+            stale_q[s] <= 1'b1;
+          end
+        end
+
+        // Record written
+        if (load_sel && !load_cancel) begin
+          pending_q[s]     <= 1'b0;
+          key_q[s]         <= write_deadline_q[K-1:0];
+          release_q[s]     <= write_release_q;
+          released_q[s]    <= load_released;
+          late_q[s]        <= load_late;
+          stale_q[s]       <= load_stale;
+          epoch_start_q[s] <= write_q.epoch_start;
+          parity_q[s]      <= write_q.epoch[0];
+          if (!write_q.from_start && !load_released) begin
+            resuming_q[s] <= 1'b0;
           end
         end
 
@@ -636,7 +604,8 @@ module sn_sched
   `SN_ASSERT_KNOWN(JobKnown, job_o.valid ? job_o : '0)
   `SN_ASSERT_ONEHOT0(OneWriteBackSlot, wb_match)
   `SN_ASSERT_ONEHOT0(OneUpdateSlot, update_match)
-  `SN_ASSERT(DecideNeverBusy, decide |-> !busy_i[read_order_q.chan[CHAN_IDX_W-1:0]])
+  `SN_ASSERT(DecideNeverBusy, decide |-> !busy_i[read_chan_q[CHAN_IDX_W-1:0]])
+  `SN_ASSERT(DecideOwnChannel, decide |-> chan_q[read_slot_q] == read_chan_q)
   `SN_ASSERT(AllocFreeSlot, ctl_hit && (ctl_q.op == SCHED_OP_ALLOC) |-> !valid_q[ctl_q.slot])
   `SN_ASSERT(
       ControlOwnSlot,
@@ -649,15 +618,14 @@ module sn_sched
   `SN_ASSERT(StartsApart, start_now |=> !start_now)
   `SN_ASSERT(TickSteps, (tick_i != '0) |-> (tick_i == $past(tick_i) + TICK_W'(1)))
   `SN_ASSERT(IssueWithRecord, decide |-> !pending_q[read_slot_q])
-  `SN_ASSERT(MissReadFirst, write_now && (write_q.slot == miss_slot_q) |-> !miss_pending_q)
-  `SN_ASSERT(ScanNotOnWrite, scan_q |-> !write_now)
+  `SN_ASSERT(RecordOnPending, write_now && !load_cancel |-> pending_q[write_q.slot])
   `SN_COVER(ResumingIssued, decide && resuming_q[read_slot_q])
   `SN_COVER(LateIssued, decide && late_q[read_slot_q] && !stale_q[read_slot_q])
   `SN_COVER(StaleIssued, decide && stale_q[read_slot_q])
-  `SN_COVER(ScanReleased, eval_q.valid && !eval_q.write && eval_q.released &&
-            !released_q[eval_q.slot] && !pending_q[eval_q.slot])
+  `SN_COVER(ReleasedWaiting, |release_rise)
   `SN_COVER(StartParked, start_now && wb_take)
-  `SN_COVER(WinnerRefused, read_q && !decide)
+  `SN_COVER(WinnerDropped, tree_valid && !candidate[tree_slot])
+  `SN_COVER(WinnerReadBlocked, tree_valid && candidate[tree_slot] && write_now)
   `SN_COVER(MissReported, miss_o.valid)
 
 endmodule

@@ -15,13 +15,15 @@ package sn_sched_pkg;
   localparam int unsigned SCHED_SLOTS    = 64;
   localparam int unsigned SLOT_W         = $clog2(SCHED_SLOTS);
 
-  // Key table rows and ring words
-  localparam int unsigned KEYS_PER_ROW   = 4;
-  localparam int unsigned KEY_ROWS       = SCHED_SLOTS / KEYS_PER_ROW;
+  // Ring words, narrow release word and deadline key
   localparam int unsigned WORD_SHIFT     = $clog2(RING_WORD_SAMPLES);
   localparam int unsigned WORD_INDEX_W   = SIDX_W - WORD_SHIFT;
+  localparam int unsigned RELEASE_W      = 24;
   localparam int unsigned KEY_DEADLINE_W = 16;
   localparam int unsigned STALE_TICKS    = 1 << (KEY_DEADLINE_W - 2);
+
+  // Comparator tree: binary, registered after every second level
+  localparam int unsigned TREE_LEVELS    = SLOT_W;
 
   // Index widths of the build's channel, band and lane arrays
   localparam int unsigned CHAN_IDX_W    = $clog2(NUM_CHANNELS);
@@ -59,19 +61,45 @@ package sn_sched_pkg;
   } sn_sched_key_t;
 
   typedef struct packed {
-    logic [CHAN_W-1:0]          chan;
     logic [TICK_W-1:0]          deadline;
     logic [EPOCH_W-1:0]         epoch;
     logic [SIDX_W-1:0]          start;
   } sn_sched_record_t;
 
+  // Unsigned a < b, formed as a tree of less and equal pairs. Every slot and
+  // tree node has its own compare, and a subtract would be mapped to a full
+  // carry tree of several times the cells.
+  function automatic logic below(input logic [31:0] a, input logic [31:0] b);
+    logic [31:0] less;
+    logic [31:0] equal;
+    less  = ~a & b;
+    equal = ~(a ^ b);
+    for (int span = 1; span < 32; span = span * 2) begin
+      for (int i = 0; i + span < 32; i = i + 2 * span) begin
+        less[i]  = less[i+span] | (equal[i+span] & less[i]);
+        equal[i] = equal[i+span] & equal[i];
+      end
+    end
+    return less[0];
+  endfunction
+
+  // Sign of (a - b) modulo 2^w for w-bit values, given as their top bits and
+  // the unsigned compare of the bits below
+  function automatic logic wraps_below(input logic a_top, input logic b_top, input logic low_below);
+    return a_top ^ b_top ^ low_below;
+  endfunction
+
   // Deadlines of jobs that are not stale are compared modulo 2^16, which is
-  // exact while they lie within 2^15 ticks of each other.
+  // exact while they lie within 2^15 ticks of each other. The channel is the
+  // low part of the order, so it breaks ties.
+  localparam int unsigned ORDER_W = $bits(sn_sched_order_t);
+
   function automatic logic key_before(input sn_sched_key_t a, input sn_sched_key_t b);
     if (a.resuming != b.resuming) return b.resuming;
     if (a.stale != b.stale) return a.stale;
-    if (a.stale) return a.order.chan < b.order.chan;
-    return |((a.order - b.order) >> ($bits(sn_sched_order_t) - 1));
+    if (a.stale) return below(32'(a.order.chan), 32'(b.order.chan));
+    return wraps_below(a.order[ORDER_W-1], b.order[ORDER_W-1],
+                       below(32'(a.order[ORDER_W-2:0]), 32'(b.order[ORDER_W-2:0])));
   endfunction
 
   // ---------------------------------------------------------------------------

@@ -1,0 +1,1068 @@
+// =============================================================================
+// tb_sn_sched.sv : scheduler bench with a cycle model of its flags and jobs
+// =============================================================================
+`include "sn_assert.svh"
+
+module tb_sn_sched;
+
+  import sn_build_pkg::*;
+  import sn_pkg::*;
+  import sn_sched_pkg::*;
+  import sn_tb_pkg::*;
+
+  localparam int S  = SCHED_SLOTS;
+  localparam int C  = NUM_CHANNELS;
+  localparam int NB = NUM_BANDS;
+
+  localparam longint unsigned STALE_SPAN = 64'd16384;
+
+  // ---------------------------------------------------------------------------
+  // Clock, reset and checks
+  // ---------------------------------------------------------------------------
+  logic            clk;
+  logic            rst_n;
+  longint unsigned tick;
+  longint unsigned watchdog;
+  string           test_name;
+  int              checks;
+  int              failures;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tick <= 0;
+    end else begin
+      tick <= tick + 1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (tick > watchdog) begin
+      $fatal(1, "watchdog: %s still running at tick %0d", test_name, tick);
+    end
+  end
+
+  function automatic void check(bit ok, string what);
+    checks++;
+    if (!ok) begin
+      failures++;
+      if (failures < 40) $display("[%0d] CHECK FAILED: %s", tick, what);
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Rings: band b steps by one word in ticks phase(b) + 128 R k, so B(b) = phase(b)
+  // ---------------------------------------------------------------------------
+  logic [NB-1:0][SIDX_W-1:0] widx;
+
+  function automatic longint unsigned rate(int b);
+    return longint'(BAND_RATE_DIV[b]);
+  endfunction
+
+  function automatic longint unsigned phase(int b);
+    return 64'd53 * longint'(b + 1);
+  endfunction
+
+  function automatic longint unsigned widx_at(int b, longint unsigned t);
+    longint unsigned period;
+    period = 128 * rate(b);
+    if (t < phase(b) + period) return 0;
+    return ((t - phase(b)) / period) * 128;
+  endfunction
+
+  always_comb begin
+    for (int b = 0; b < NB; b++) begin
+      widx[b] = SIDX_W'(widx_at(b, tick));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Device under test and busy bits
+  // ---------------------------------------------------------------------------
+  sn_sched_ctl_t                                 ctl;
+  sn_sched_update_t                              update;
+  sn_sched_wb_t                                  wb;
+  logic             [          1:0]              part_stop;
+  logic             [        C-1:0]              busy;
+  logic             [        C-1:0][GEN_W-1:0]   chan_gen;
+  logic             [        C-1:0]              chan_run;
+  logic                                          lane_ready;
+  logic                                          ctx_ready;
+  sn_job_t                                       job;
+  sn_sched_claim_t                               claim;
+  sn_sched_miss_t                                miss;
+  sn_sched_claim_t  [NUM_LANES-1:0]              claims;
+
+  sn_sched #(
+      .LANE(0)
+  ) u_sched (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .tick_i      (tick),
+      .ring_widx_i (widx),
+      .ctl_i       (ctl),
+      .update_i    (update),
+      .wb_i        (wb),
+      .part_stop_i (part_stop),
+      .busy_i      (busy),
+      .chan_gen_i  (chan_gen),
+      .chan_run_i  (chan_run),
+      .lane_ready_i(lane_ready),
+      .ctx_ready_i (ctx_ready),
+      .job_o       (job),
+      .claim_o     (claim),
+      .miss_o      (miss)
+  );
+
+  always_comb begin
+    claims    = '0;
+    claims[0] = claim;
+  end
+
+  sn_sched_busy u_busy (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .claim_i     (claims),
+      .done_valid_i(wb.valid),
+      .done_chan_i (wb.chan),
+      .busy_o      (busy)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Model of the scheduler, from its specification
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    bit              valid;
+    bit              from_start;
+    int              slot;
+    int              band;
+    longint unsigned start;
+    bit              epoch_start;
+    int unsigned     epoch;
+    longint unsigned deadline;
+  } entry_t;
+
+  typedef struct {
+    bit valid;
+    int slot;
+    int chan;
+  } winner_t;
+
+  bit              m_valid      [S];
+  bit              m_run        [S];
+  bit              m_busy       [S];
+  bit              m_pending    [S];
+  bit              m_released   [S];
+  bit              m_late       [S];
+  bit              m_stale      [S];
+  bit              m_resuming   [S];
+  bit              m_epoch_start[S];
+  bit              m_parity     [S];
+  bit        [1:0] m_present    [S];
+  bit              m_part       [S];
+  int              m_chan       [S];
+  int              m_band       [S];
+  longint unsigned m_start      [S];
+  int unsigned     m_epoch      [S];
+  longint unsigned m_deadline   [S];
+
+  sn_sched_ctl_t    m_ctl;
+  sn_sched_update_t m_update;
+  sn_sched_wb_t     m_wb;
+  longint unsigned  m_word      [NB];
+  longint unsigned  m_step      [NB];
+  entry_t           m_park;
+  entry_t           m_sum;
+  entry_t           m_write;
+  winner_t          m_tree      [3];
+  bit               m_read;
+  int               m_read_slot;
+  int               m_read_chan;
+  longint unsigned  m_read_start;
+  int unsigned      m_read_epoch;
+  longint unsigned  m_read_deadline;
+  bit               m_job;
+  sn_job_t          m_job_data;
+  int               m_issue_slot;
+  bit               m_miss;
+  int               m_miss_chan;
+
+  // Coverage of the cases the tests aim at
+  int               seen_stale_load;
+  int               seen_stale_edge;
+  int               seen_late_load;
+  int               seen_dropped_winner;
+  int               seen_blocked_read;
+  int               seen_resume;
+  int               seen_stale_issue;
+  int               seen_miss;
+  int               seen_parked;
+  int               jobs_issued;
+
+  function automatic void model_reset();
+    for (int s = 0; s < S; s++) begin
+      m_valid[s]       = 0;
+      m_run[s]         = 0;
+      m_busy[s]        = 0;
+      m_pending[s]     = 0;
+      m_released[s]    = 0;
+      m_late[s]        = 0;
+      m_stale[s]       = 0;
+      m_resuming[s]    = 0;
+      m_epoch_start[s] = 0;
+      m_parity[s]      = 0;
+      m_present[s]     = 0;
+      m_part[s]        = 0;
+      m_chan[s]        = 0;
+      m_band[s]        = 0;
+      m_start[s]       = 0;
+      m_epoch[s]       = 0;
+      m_deadline[s]    = 0;
+    end
+    m_ctl    = '0;
+    m_update = '0;
+    m_wb     = '0;
+    for (int b = 0; b < NB; b++) begin
+      m_word[b] = 0;
+      m_step[b] = 0;
+    end
+    m_park  = '{default: 0};
+    m_sum   = '{default: 0};
+    m_write = '{default: 0};
+    for (int i = 0; i < 3; i++) m_tree[i] = '{default: 0};
+    m_read     = 0;
+    m_job      = 0;
+    m_job_data = '0;
+    m_miss     = 0;
+  endfunction
+
+  // Rank: resuming last, stale first by channel, then deadline and channel
+  function automatic bit ranks_before(int a, int b);
+    if (m_resuming[a] != m_resuming[b]) return m_resuming[b];
+    if (m_stale[a] != m_stale[b]) return m_stale[a];
+    if (!m_stale[a] && (m_deadline[a] != m_deadline[b])) return m_deadline[a] < m_deadline[b];
+    return m_chan[a] < m_chan[b];
+  endfunction
+
+  function automatic bit is_candidate(int s);
+    return m_valid[s] && m_run[s] && m_released[s] && !m_pending[s] && !m_busy[s] &&
+        !(m_epoch_start[s] && !m_present[s][m_parity[s]]);
+  endfunction
+
+  function automatic bit released_at(int s, longint unsigned word_index, longint unsigned start);
+    longint unsigned need;
+    need = (start + 2048 + 127) / 128;
+    // The narrow release word is exact within 2^23 words of the ring
+    if (need > word_index) begin
+      check(need - word_index <= (64'd1 << 23),
+            $sformatf("slot %0d: release word beyond the stated horizon", s));
+    end
+    return word_index >= need;
+  endfunction
+
+  // One cycle: compare the device with the model, then step the model
+  function automatic void model_cycle();
+    bit              cand      [S];
+    winner_t         best;
+    winner_t         tree_out;
+    bit              read_ok;
+    bit              decide;
+    bit              clear_now;
+    bit              start_now;
+    bit              wb_take;
+    int              wb_slot;
+    int              update_slot;
+    longint unsigned t;
+    entry_t          park_next;
+    entry_t          sum_next;
+    entry_t          write_next;
+    entry_t          ctl_entry;
+    bit              n_released[S];
+    bit              n_late    [S];
+    bit              n_stale   [S];
+    bit              resume_now;
+    bit              issue_parity;
+    bit              issue_epoch_start;
+    sn_job_t         job_next;
+
+    t = tick;
+
+    // Flags of every allocated slot
+    for (int s = 0; s < S; s++) begin
+      check(u_sched.valid_q[s] == m_valid[s], $sformatf("slot %0d valid", s));
+      if (m_valid[s]) begin
+        check(u_sched.run_q[s] == m_run[s], $sformatf("slot %0d run", s));
+        check(u_sched.busy_q[s] == m_busy[s], $sformatf("slot %0d busy", s));
+        check(u_sched.pending_q[s] == m_pending[s], $sformatf("slot %0d pending", s));
+        check(u_sched.resuming_q[s] == m_resuming[s], $sformatf("slot %0d resuming", s));
+        check(u_sched.present_q[s] == m_present[s], $sformatf("slot %0d present", s));
+        if (!m_pending[s]) begin
+          check(u_sched.released_q[s] == m_released[s],
+                $sformatf("slot %0d released %0b, model %0b", s, u_sched.released_q[s],
+                          m_released[s]));
+          check(u_sched.late_q[s] == m_late[s],
+                $sformatf("slot %0d late %0b, model %0b (t %0d, D %0d)", s, u_sched.late_q[s],
+                          m_late[s], t, m_deadline[s]));
+          check(u_sched.stale_q[s] == m_stale[s],
+                $sformatf("slot %0d stale %0b, model %0b (t %0d, D %0d)", s, u_sched.stale_q[s],
+                          m_stale[s], t, m_deadline[s]));
+          check(u_sched.epoch_start_q[s] == m_epoch_start[s], $sformatf("slot %0d epoch_start", s));
+          check(u_sched.parity_q[s] == m_parity[s], $sformatf("slot %0d parity", s));
+        end
+      end
+    end
+
+    // Jobs, claims and misses
+    check(job.valid == m_job, $sformatf("job valid %0b, model %0b", job.valid, m_job));
+    if (job.valid && m_job) begin
+      check(job == m_job_data,
+            $sformatf("job of channel %0d start %0d deadline %0d, model channel %0d start %0d deadline %0d",
+                      job.chan, job.start, job.deadline, m_job_data.chan, m_job_data.start,
+                      m_job_data.deadline));
+    end
+    check(claim.valid == m_job, "claim valid");
+    check(!claim.valid || (claim.chan == job.chan), "claim channel");
+    check(miss.valid == m_miss, $sformatf("miss valid %0b, model %0b", miss.valid, m_miss));
+    if (miss.valid && m_miss) check(int'(miss.chan) == m_miss_chan, "miss channel");
+
+    // Candidates and the tree result of three cycles ago
+    best = '{default: 0};
+    for (int s = 0; s < S; s++) begin
+      cand[s] = is_candidate(s);
+      if (cand[s] && (!best.valid || ranks_before(s, best.slot))) begin
+        best.valid = 1;
+        best.slot  = s;
+        best.chan  = m_chan[s];
+      end
+    end
+    tree_out = m_tree[2];
+
+    // Winner read and decision
+    read_ok = tree_out.valid && cand[tree_out.slot] && lane_ready && ctx_ready && !m_job &&
+        !m_read && !m_write.valid;
+    decide = m_read && cand[m_read_slot] && chan_run[m_read_chan] && lane_ready && ctx_ready &&
+        !m_job;
+    if (tree_out.valid && !cand[tree_out.slot]) seen_dropped_winner++;
+    if (tree_out.valid && cand[tree_out.slot] && m_write.valid) seen_blocked_read++;
+
+    job_next = '0;
+    if (decide) begin
+      job_next.valid       = 1'b1;
+      job_next.chan        = CHAN_W'(m_read_chan);
+      job_next.gen         = chan_gen[m_read_chan];
+      job_next.part        = sn_part_e'(m_part[m_read_slot]);
+      job_next.band        = BAND_W'(m_band[m_read_slot]);
+      job_next.start       = SIDX_W'(m_read_start);
+      job_next.deadline    = m_read_deadline;
+      job_next.epoch_start = m_epoch_start[m_read_slot];
+      job_next.epoch       = m_read_epoch;
+      if (m_stale[m_read_slot]) seen_stale_issue++;
+    end
+
+    // Write-back and update matches
+    wb_slot     = -1;
+    update_slot = -1;
+    for (int s = 0; s < S; s++) begin
+      if (m_wb.valid && m_valid[s] && (m_chan[s] == int'(m_wb.chan))) wb_slot = s;
+      if (m_update.valid && m_valid[s] && (m_chan[s] == int'(m_update.chan))) update_slot = s;
+    end
+    wb_take = (wb_slot >= 0) && !m_wb.dropped;
+
+    // Miss: header tick above D
+    m_miss      = wb_take && (m_wb.tick > m_deadline[wb_slot]);
+    m_miss_chan = int'(m_wb.chan);
+    if (m_miss) seen_miss++;
+
+    // The entry that ends a hold of a late, released job makes it resume
+    resume_now = 0;
+    if (update_slot >= 0) begin
+      int s;
+      s = update_slot;
+      resume_now = m_run[s] && m_released[s] && !m_pending[s] && m_epoch_start[s] && !m_busy[s] &&
+          (m_parity[s] == m_update.parity) && !m_present[s][m_update.parity] && m_late[s];
+    end
+    issue_parity = m_parity[m_issue_slot];
+    issue_epoch_start = m_epoch_start[m_issue_slot];
+
+    // Slot flags evaluated in parallel
+    for (int s = 0; s < S; s++) begin
+      n_released[s] = m_released[s];
+      n_late[s]     = m_late[s];
+      n_stale[s]    = m_stale[s];
+      if (m_valid[s] && !m_pending[s]) begin
+        if (released_at(s, m_word[m_band[s]] / 128, m_start[s])) n_released[s] = 1;
+        if (m_released[s]) begin
+          check((t + STALE_SPAN >= m_deadline[s]) || m_stale[s],
+                $sformatf("slot %0d: released deadline beyond the key window", s));
+          if (t > m_deadline[s]) n_late[s] = 1;
+          if (t > m_deadline[s] + STALE_SPAN) n_stale[s] = 1;
+        end
+      end
+    end
+
+    // Store control of this cycle cancels older records of its slot
+    clear_now = m_ctl.valid && (m_ctl.lane == 0) && (m_ctl.op != SCHED_OP_STOP);
+    start_now = m_ctl.valid && (m_ctl.lane == 0) && (m_ctl.op == SCHED_OP_START);
+
+    // Record write
+    if (m_write.valid && !(clear_now && (int'(m_ctl.slot) == m_write.slot))) begin
+      int s;
+      bit now_released;
+      s = m_write.slot;
+      now_released     = released_at(s, m_word[m_write.band] / 128, m_write.start);
+      m_pending[s]     = 0;
+      m_start[s]       = m_write.start;
+      m_epoch[s]       = m_write.epoch;
+      m_deadline[s]    = m_write.deadline;
+      n_released[s]    = now_released;
+      n_late[s]        = t > m_write.deadline;
+      n_stale[s]       = t > m_write.deadline + STALE_SPAN;
+      m_epoch_start[s] = m_write.epoch_start;
+      m_parity[s]      = m_write.epoch[0];
+      if (!m_write.from_start && !now_released) m_resuming[s] = 0;
+      if (t == m_write.deadline + STALE_SPAN) seen_stale_edge++;
+      if (n_stale[s]) seen_stale_load++;
+      if (n_late[s]) seen_late_load++;
+    end
+    for (int s = 0; s < S; s++) begin
+      m_released[s] = n_released[s];
+      m_late[s]     = n_late[s];
+      m_stale[s]    = n_stale[s];
+    end
+
+    // Issue
+    if (m_job) begin
+      m_busy[m_issue_slot] = 1;
+      if (issue_epoch_start) m_present[m_issue_slot][issue_parity] = 0;
+    end
+
+    // Update entry
+    if (update_slot >= 0) begin
+      if (resume_now) begin
+        m_resuming[update_slot] = 1;
+        seen_resume++;
+      end
+      m_present[update_slot][m_update.parity] = 1;
+    end
+
+    // Write-back done
+    if (wb_slot >= 0) begin
+      m_busy[wb_slot] = 0;
+      if (!m_wb.dropped) begin
+        m_pending[wb_slot]  = 1;
+        m_released[wb_slot] = 0;
+        if (m_wb.stopped || m_wb.overrun) m_run[wb_slot] = 0;
+      end
+    end
+
+    // Partition stop
+    for (int s = 0; s < S; s++) begin
+      if (part_stop[m_part[s]]) m_run[s] = 0;
+    end
+
+    // Store control
+    ctl_entry = '{default: 0};
+    if (m_ctl.valid && (m_ctl.lane == 0)) begin
+      int s;
+      s = int'(m_ctl.slot);
+      ctl_entry.valid       = 1;
+      ctl_entry.from_start  = 1;
+      ctl_entry.slot        = s;
+      ctl_entry.band        = m_band[s];
+      ctl_entry.start       = m_ctl.start;
+      ctl_entry.epoch_start = 1;
+      ctl_entry.epoch       = 0;
+      case (m_ctl.op)
+        SCHED_OP_ALLOC: begin
+          m_valid[s]    = 1;
+          m_run[s]      = 0;
+          m_busy[s]     = busy[m_ctl.chan] && !(wb.valid && (wb.chan == m_ctl.chan));
+          m_resuming[s] = 0;
+          m_released[s] = 0;
+          m_pending[s]  = 1;
+          m_present[s]  = 0;
+          m_part[s]     = m_ctl.part;
+          m_chan[s]     = int'(m_ctl.chan);
+          m_band[s]     = int'(m_ctl.band);
+        end
+        SCHED_OP_START: begin
+          m_run[s]      = 1;
+          m_resuming[s] = 0;
+          m_released[s] = 0;
+          m_pending[s]  = 1;
+          m_present[s]  = 2'b11;
+        end
+        SCHED_OP_STOP: begin
+          m_run[s] = 0;
+        end
+        default: begin
+          m_valid[s]    = 0;
+          m_run[s]      = 0;
+          m_busy[s]     = 0;
+          m_resuming[s] = 0;
+          m_released[s] = 0;
+        end
+      endcase
+    end
+
+    // Record pipeline: D = B(b) + R(b) (s + 4096) with B(b) of the cycle after the apply
+    park_next = m_park;
+    if (m_park.valid && clear_now && (int'(m_ctl.slot) == m_park.slot)) park_next = '{default: 0};
+    sum_next = '{default: 0};
+    if (wb_take) begin
+      sum_next.valid       = !(clear_now && (int'(m_ctl.slot) == wb_slot));
+      sum_next.slot        = wb_slot;
+      sum_next.band        = m_band[wb_slot];
+      sum_next.start       = m_wb.next_start;
+      sum_next.epoch_start = m_wb.next_epoch_start;
+      sum_next.epoch       = m_wb.next_epoch;
+      if (start_now) begin
+        park_next = ctl_entry;
+        seen_parked++;
+      end
+    end else if (park_next.valid) begin
+      sum_next  = park_next;
+      park_next = '{default: 0};
+    end else if (start_now) begin
+      sum_next = ctl_entry;
+    end
+    write_next = m_sum;
+    if (m_sum.valid) begin
+      int b;
+      b = m_sum.band;
+      write_next.valid    = !(clear_now && (int'(m_ctl.slot) == m_sum.slot));
+      write_next.deadline = m_step[b] - rate(b) * m_word[b] + rate(b) * (m_sum.start + 4096);
+    end
+    m_park  = park_next;
+    m_sum   = sum_next;
+    m_write = write_next;
+
+    // Tree, read and job registers
+    m_tree[2] = m_tree[1];
+    m_tree[1] = m_tree[0];
+    m_tree[0] = best;
+    if (m_job) m_job = 0;
+    if (decide) begin
+      m_job        = 1;
+      m_job_data   = job_next;
+      m_issue_slot = m_read_slot;
+      jobs_issued++;
+    end
+    m_read = read_ok;
+    if (read_ok) begin
+      m_read_slot     = tree_out.slot;
+      m_read_chan     = tree_out.chan;
+      m_read_start    = m_start[tree_out.slot];
+      m_read_epoch    = m_epoch[tree_out.slot];
+      m_read_deadline = m_deadline[tree_out.slot];
+    end
+
+    // Band tick base and registered inputs
+    for (int b = 0; b < NB; b++) begin
+      if (longint'(widx[b]) != m_word[b]) m_step[b] = t;
+      m_word[b] = widx[b];
+    end
+    m_ctl    = ctl;
+    m_update = update;
+    m_wb     = wb;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Store, lane and tracking processor
+  // ---------------------------------------------------------------------------
+  typedef enum int {
+    CH_FREE,
+    CH_STOPPED,
+    CH_RUNNING
+  } chan_state_e;
+
+  typedef struct {
+    int              chan;
+    int              gen;
+    longint unsigned start;
+    int unsigned     epoch;
+    longint unsigned end_tick;
+  } lane_job_t;
+
+  typedef struct {
+    int              chan;
+    int              gen;
+    longint unsigned start;
+    longint unsigned header;
+    longint unsigned due;
+  } wb_req_t;
+
+  typedef struct {
+    int              chan;
+    int              gen;
+    bit              parity;
+    longint unsigned due;
+  } update_req_t;
+
+  chan_state_e     st_state    [C];
+  int              st_gen      [C];
+  int              st_slot     [C];
+  int              st_band     [C];
+  bit              st_part     [C];
+  int              st_next_job [C];
+  int              st_epoch_len[C];
+  int              st_updates  [C];
+  bit              st_inflight [C];
+  bit              slot_used   [S];
+
+  lane_job_t       lane_q[$];
+  wb_req_t         wb_q[$];
+  update_req_t     update_q[$];
+  longint unsigned last_wb;
+  longint unsigned last_start;
+  bit              lane_stall;
+  int              job_min;
+  int              job_max;
+  int              hold_per_mille;
+  int              stop_per_mille;
+
+  // Next write-back of a channel placed so that its record write lands at tick
+  // D + offset, -1 for none
+  longint          craft_offset[C];
+  int              crafted;
+  bit        [1:0] stop_request;
+  bit              job_last;
+
+  // Lane view of issued jobs and retirement
+  always @(posedge clk) begin
+    if (rst_n) begin
+      model_cycle();
+      job_last = job.valid;
+      if (job.valid) begin
+        lane_job_t j;
+        j.chan     = int'(job.chan);
+        j.gen      = int'(job.gen);
+        j.start    = job.start;
+        j.epoch    = job.epoch;
+        j.end_tick = 0;
+        lane_q.push_back(j);
+        st_inflight[j.chan] = 1;
+      end
+      if ((lane_q.size() > 0) && (lane_q[0].end_tick == 0)) begin
+        lane_q[0].end_tick = tick + longint'($urandom_range(job_max, job_min));
+      end
+      if ((lane_q.size() > 0) && (tick >= lane_q[0].end_tick)) begin
+        wb_req_t r;
+        r.chan   = lane_q[0].chan;
+        r.gen    = lane_q[0].gen;
+        r.start  = lane_q[0].start;
+        r.header = tick;
+        r.due    = tick + 7;
+        wb_q.push_back(r);
+        void'(lane_q.pop_front());
+      end
+    end
+  end
+
+  function automatic int free_slot();
+    for (int s = 0; s < S; s++) if (!slot_used[s]) return s;
+    return -1;
+  endfunction
+
+  // Inputs of the next cycle, driven just after the clock edge
+  task automatic drive_cycle(input sn_sched_ctl_t op);
+    sn_sched_wb_t     w;
+    sn_sched_update_t u;
+
+    // Write-back, at least six cycles apart
+    w = '0;
+    if ((wb_q.size() > 0) && (tick >= wb_q[0].due) && (tick >= last_wb + 6) &&
+        ((craft_offset[wb_q[0].chan] < 0) ||
+         ((tick + 3 - longint'(craft_offset[wb_q[0].chan]) - phase(st_band[wb_q[0].chan])) %
+          rate(st_band[wb_q[0].chan]) == 0))) begin
+      wb_req_t r;
+      int      c;
+      int      job_index;
+      r         = wb_q.pop_front();
+      c         = r.chan;
+      w.valid   = 1'b1;
+      w.chan    = CHAN_W'(c);
+      w.tick    = r.header;
+      w.dropped = (r.gen != st_gen[c]) || (st_state[c] == CH_FREE);
+      st_inflight[c] = 0;
+      if (!w.dropped) begin
+        job_index          = st_next_job[c] + 1;
+        st_next_job[c]     = job_index;
+        w.next_start       = SIDX_W'(r.start + 2048);
+        w.next_epoch_start = (job_index % st_epoch_len[c]) == 0;
+        w.next_epoch       = EPOCH_W'(job_index / st_epoch_len[c]);
+        // The record is written three cycles later, at tick D + offset
+        if (craft_offset[c] >= 0) begin
+          w.next_start = SIDX_W'((tick + 3 - longint'(craft_offset[c]) - phase(st_band[c])) /
+                                 rate(st_band[c]) - 4096);
+          craft_offset[c] = -1;
+          crafted++;
+        end
+        if ((st_state[c] == CH_RUNNING) && ($urandom_range(999) < stop_per_mille)) begin
+          w.stopped   = 1'b1;
+          st_state[c] = CH_STOPPED;
+        end
+        // Dump of the epoch that ends here, with its update entry later
+        if (w.next_epoch_start) begin
+          update_req_t q;
+          q.chan   = c;
+          q.gen    = st_gen[c];
+          q.parity = 1'((job_index / st_epoch_len[c]) - 1);
+          q.due    = tick + (($urandom_range(999) < hold_per_mille) ?
+              longint'($urandom_range(40000, 12000)) : longint'($urandom_range(3000, 50)));
+          update_q.push_back(q);
+          st_updates[c]++;
+        end
+      end
+      last_wb = tick;
+    end
+
+    // Update entries, one per cycle, dropped by the store when the generation changed
+    u = '0;
+    foreach (update_q[i]) begin
+      if (tick >= update_q[i].due) begin
+        update_req_t q;
+        q = update_q[i];
+        update_q.delete(i);
+        st_updates[q.chan]--;
+        if ((q.gen == st_gen[q.chan]) && (st_state[q.chan] != CH_FREE)) begin
+          u.valid  = 1'b1;
+          u.chan   = CHAN_W'(q.chan);
+          u.parity = q.parity;
+        end
+        break;
+      end
+    end
+
+    ctl          = op;
+    wb           = w;
+    update       = u;
+    part_stop    = stop_request;
+    stop_request = '0;
+
+    // Ready inputs stay high from a decision until its job is issued, and the
+    // store takes a job in the cycle after it is issued
+    ctx_ready  = m_read || m_job || (!job_last && ($urandom_range(99) < 97));
+    lane_ready = (m_read || m_job) || ((lane_q.size() < 2) && !lane_stall);
+    for (int c = 0; c < C; c++) begin
+      chan_run[c] = st_state[c] == CH_RUNNING;
+      chan_gen[c] = GEN_W'(st_gen[c]);
+    end
+  endtask
+
+  task automatic step(input sn_sched_ctl_t op = '0);
+    @(posedge clk);
+    #1;
+    drive_cycle(op);
+  endtask
+
+  task automatic idle(int cycles);
+    repeat (cycles) step();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Host operations
+  // ---------------------------------------------------------------------------
+  task automatic host_alloc(int c, int b, bit p);
+    sn_sched_ctl_t op;
+    int            s;
+    s = free_slot();
+    if (s < 0) return;
+    slot_used[s]    = 1;
+    st_state[c]     = CH_STOPPED;
+    st_gen[c]       = (st_gen[c] + 1) % 256;
+    st_slot[c]      = s;
+    st_band[c]      = b;
+    st_part[c]      = p;
+    op              = '0;
+    op.valid        = 1'b1;
+    op.op           = SCHED_OP_ALLOC;
+    op.slot         = SLOT_W'(s);
+    op.chan         = CHAN_W'(c);
+    op.part         = sn_part_e'(p);
+    op.band         = BAND_W'(b);
+    step(op);
+  endtask
+
+  task automatic host_start(int c, longint unsigned s);
+    sn_sched_ctl_t op;
+    if (tick < last_start + 2) step();
+    st_state[c]     = CH_RUNNING;
+    st_next_job[c]  = 0;
+    st_epoch_len[c] = 1 + $urandom_range(2);
+    op              = '0;
+    op.valid        = 1'b1;
+    op.op           = SCHED_OP_START;
+    op.slot         = SLOT_W'(st_slot[c]);
+    op.chan         = CHAN_W'(c);
+    op.part         = sn_part_e'(st_part[c]);
+    op.band         = BAND_W'(st_band[c]);
+    op.start        = SIDX_W'(s);
+    last_start      = tick + 1;
+    step(op);
+  endtask
+
+  task automatic host_simple(int c, sn_sched_op_e kind);
+    sn_sched_ctl_t op;
+    op       = '0;
+    op.valid = 1'b1;
+    op.op    = kind;
+    op.slot  = SLOT_W'(st_slot[c]);
+    op.chan  = CHAN_W'(c);
+    op.part  = sn_part_e'(st_part[c]);
+    op.band  = BAND_W'(st_band[c]);
+    if (kind == SCHED_OP_STOP) begin
+      st_state[c] = CH_STOPPED;
+    end else begin
+      st_state[c]         = CH_FREE;
+      st_gen[c]           = (st_gen[c] + 1) % 256;
+      slot_used[st_slot[c]] = 0;
+    end
+    step(op);
+  endtask
+
+  // Partition soft reset: new generations, running channels stopped
+  task automatic soft_reset(bit p);
+    for (int c = 0; c < C; c++) begin
+      if ((st_state[c] != CH_FREE) && (st_part[c] == p)) begin
+        st_gen[c] = (st_gen[c] + 1) % 256;
+        if (st_state[c] == CH_RUNNING) st_state[c] = CH_STOPPED;
+      end
+    end
+    stop_request[p] = 1'b1;
+    step();
+  endtask
+
+  function automatic bit can_start(int c);
+    return (st_state[c] == CH_STOPPED) && !busy[c] && !st_inflight[c] && (st_updates[c] == 0);
+  endfunction
+
+  function automatic longint unsigned ring_now(int b);
+    return longint'(widx[b]);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Scenarios
+  // ---------------------------------------------------------------------------
+  int chans[$];
+
+  // Every slot allocated, on all bands and both partitions
+  task automatic fill_table();
+    chans.delete();
+    for (int c = 0; c < C; c++) chans.push_back(c);
+    chans.shuffle();
+    while (chans.size() > S) void'(chans.pop_back());
+    foreach (chans[i]) host_alloc(chans[i], i % NB, 1'(i % 2));
+    foreach (chans[i]) begin
+      int b;
+      b = st_band[chans[i]];
+      host_start(chans[i], ring_now(b) + longint'($urandom_range(6000)));
+    end
+  endtask
+
+  // A random channel in a state, -1 when there is none
+  function automatic int pick_channel(chan_state_e state, bit startable);
+    int found[$];
+    for (int c = 0; c < C; c++) begin
+      if ((st_state[c] == state) && (!startable || can_start(c))) found.push_back(c);
+    end
+    if (found.size() == 0) return -1;
+    return found[$urandom_range(found.size() - 1)];
+  endfunction
+
+  task automatic churn_op();
+    int c;
+    int pick;
+    pick = $urandom_range(99);
+    if (pick == 0) begin
+      soft_reset(1'($urandom_range(1)));
+      return;
+    end
+    if (pick < 25) begin
+      c = pick_channel(CH_RUNNING, 0);
+      if (c >= 0) begin
+        host_simple(c, SCHED_OP_STOP);
+        return;
+      end
+    end else if (pick < 35) begin
+      c = pick_channel(($urandom_range(1) == 0) ? CH_RUNNING : CH_STOPPED, 0);
+      if (c >= 0) begin
+        host_simple(c, SCHED_OP_FREE);
+        return;
+      end
+    end else if (pick < 60) begin
+      c = pick_channel(CH_FREE, 0);
+      if ((c >= 0) && (free_slot() >= 0)) begin
+        host_alloc(c, $urandom_range(NB - 1), 1'($urandom_range(1)));
+        return;
+      end
+    end else begin
+      c = pick_channel(CH_STOPPED, 1);
+      if (c >= 0) begin
+        host_start(c, ring_now(st_band[c]) + longint'($urandom_range(5000)));
+        return;
+      end
+    end
+    step();
+  endtask
+
+  task automatic run_churn(int cycles, int per_mille);
+    repeat (cycles) begin
+      if ($urandom_range(999) < per_mille) churn_op();
+      else step();
+    end
+  endtask
+
+  // Random churn on a full table, a lane stall that makes jobs late and stale,
+  // and long tracking delays that hold channels and make them resume
+  task automatic test_churn();
+    job_min        = 40;
+    job_max        = 130;
+    hold_per_mille = 60;
+    stop_per_mille = 4;
+    fill_table();
+    run_churn(120000, 4);
+    lane_stall = 1;
+    run_churn(30000, 0);
+    lane_stall = 0;
+    run_churn(60000, 4);
+    job_min = 6;
+    job_max = 20;
+    run_churn(40000, 20);
+    check(jobs_issued > 2000, $sformatf("only %0d jobs issued", jobs_issued));
+    check(seen_stale_issue > 0, "no stale job issued");
+    check(seen_resume > 0, "no channel resumed after a hold");
+    check(seen_miss > 0, "no deadline miss reported");
+    check(seen_dropped_winner > 0, "no tree winner dropped");
+    check(seen_blocked_read > 0, "no winner read blocked by a record write");
+    check(seen_parked > 0, "no START waited behind a write-back");
+  endtask
+
+  // A record write at each side of the late and stale thresholds
+  task automatic place_at(int c, longint offset);
+    int placed;
+    placed          = crafted;
+    craft_offset[c] = offset;
+    while ((crafted == placed) && (st_state[c] == CH_RUNNING)) step();
+    craft_offset[c] = -1;
+  endtask
+
+  task automatic test_flags();
+    int              c;
+    longint          offsets[$];
+    job_min        = 40;
+    job_max        = 60;
+    hold_per_mille = 0;
+    stop_per_mille = 0;
+    fill_table();
+    run_churn(30000, 0);
+
+    // Exactly at, one below and one above the stale and the late threshold
+    offsets = '{STALE_SPAN, STALE_SPAN - 1, STALE_SPAN + 1, 0, 1};
+    foreach (offsets[i]) begin
+      repeat (3) begin
+        c = chans[$urandom_range(chans.size() - 1)];
+        if (st_state[c] == CH_RUNNING) place_at(c, offsets[i]);
+        idle(20);
+      end
+    end
+    check(seen_stale_edge > 0, "no record written exactly at the stale threshold");
+    check(seen_stale_load > 0, "no record written stale");
+    check(seen_late_load > 0, "no record written late");
+
+    // Jobs that wait through both thresholds while the lane stalls
+    lane_stall = 1;
+    run_churn(20000, 0);
+    lane_stall = 0;
+    run_churn(20000, 0);
+    check(seen_stale_issue > 0, "no stale job issued");
+  endtask
+
+  task automatic run_test(string name);
+    case (name)
+      "churn": test_churn();
+      "flags": test_flags();
+      default: check(0, $sformatf("unknown test %s", name));
+    endcase
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Main
+  // ---------------------------------------------------------------------------
+  initial begin
+    int unsigned seed;
+    seed = seed_from_plusargs("sched_default");
+    void'($urandom(seed));
+    if (!$value$plusargs("test=%s", test_name)) test_name = "none";
+    watchdog            = 64'd2_000_000;
+    checks              = 0;
+    failures            = 0;
+    seen_stale_load     = 0;
+    seen_stale_edge     = 0;
+    seen_late_load      = 0;
+    seen_dropped_winner = 0;
+    seen_blocked_read   = 0;
+    seen_resume         = 0;
+    seen_stale_issue    = 0;
+    seen_miss           = 0;
+    seen_parked         = 0;
+    jobs_issued         = 0;
+    crafted             = 0;
+    stop_request        = '0;
+    job_last            = 0;
+    last_wb             = 0;
+    last_start          = 0;
+    lane_stall          = 0;
+    job_min             = 40;
+    job_max             = 130;
+    hold_per_mille      = 0;
+    stop_per_mille      = 0;
+    for (int c = 0; c < C; c++) begin
+      st_state[c]     = CH_FREE;
+      st_gen[c]       = 0;
+      st_slot[c]      = 0;
+      st_band[c]      = 0;
+      st_part[c]      = 0;
+      st_next_job[c]  = 0;
+      st_epoch_len[c] = 1;
+      st_updates[c]   = 0;
+      st_inflight[c]  = 0;
+      craft_offset[c] = -1;
+    end
+    for (int s = 0; s < S; s++) slot_used[s] = 0;
+    model_reset();
+    ctl        = '0;
+    update     = '0;
+    wb         = '0;
+    part_stop  = '0;
+    chan_gen   = '0;
+    chan_run   = '0;
+    lane_ready = 1'b0;
+    ctx_ready  = 1'b0;
+
+    rst_n = 1'b0;
+    repeat (4) @(posedge clk);
+    #1 rst_n = 1'b1;
+    idle(4);
+
+    // Every band's tick base is set once its write index has moved
+    while (tick < phase(NB - 1) + 128 * 4 + 8) step();
+    run_test(test_name);
+    idle(200);
+
+    $display("jobs %0d, stale issues %0d, resumes %0d, misses %0d, dropped winners %0d, blocked reads %0d, parked starts %0d, stale edges %0d",
+             jobs_issued, seen_stale_issue, seen_resume, seen_miss, seen_dropped_winner,
+             seen_blocked_read, seen_parked, seen_stale_edge);
+    if ((failures == 0) && (checks > 0)) begin
+      $display("TEST PASSED %s: %0d checks", test_name, checks);
+      $finish;
+    end else begin
+      $fatal(1, "TEST FAILED %s: %0d of %0d checks failed", test_name, failures, checks);
+    end
+  end
+
+endmodule
