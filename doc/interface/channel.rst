@@ -412,7 +412,7 @@ present         2       flops    Present bits of the update entries, by parity
 part            1       flops    Owner partition
 chan            7       flops    Channel number, matched against write-backs and update entries
 band            2       flops    Band
-release word    24      flops    r = ceil((s + 2,048) / 128) mod 2^24
+release word    20      flops    r = ceil((s + 2,048) / 128) mod 2^20
 deadline key    16      flops    D mod 2^16
 start           48      record   s
 epoch           32      record   Epoch of the next job
@@ -428,19 +428,21 @@ Release and deadline
 The scheduler registers W(b) and keeps a step tick T(b) per band. In every cycle in which bit 7 of
 W(b) differs from its value in the previous cycle, T(b) takes t of that cycle. W(b) must advance
 by one ring word (128 samples) at a time, so T(b) is the tick at which W(b) last changed. The tick
-base is B(b) = T(b) - R(b) W(b), which is 0 from core reset until W(b) first changes, so
-B(b) + R(b) n is the tick at which the ring's write index passes sample n. A job's deadline is
+base is B(b) = T(b) - R(b) W(b), formed in a register from T(b) and W(b) of the previous cycle.
+It is 0 from core reset until W(b) first changes, and B(b) + R(b) n is the tick at which the
+ring's write index passes sample n. A job's deadline is
 
     D = B(b) + R(b) (s + 4,096),
 
 the tick at which its last sample reaches the ring (its release tick) plus 2,048 R(b) ticks.
 
-With w(b) the registered ring word W(b) / 128, a job is released when (w(b) - r) mod 2^24 is below
-2^23. This is W(b) at least s + 2,048 while the release word lies at most 2^23 words (2^30
-samples, 43.7 s at 24.552 Msps and 21.9 s at 49.104 Msps) above w(b). A start or slew that places
-the next job further ahead is taken as released at once, and the lane's first read of it is then
-refused by the ring as a read ahead of the write index, which stops the channel with overrun
-status.
+With w(b) the registered ring word W(b) / 128, a job is released at its record write when
+(w(b) - r) mod 2^20 is below 2^19, and after the record write in the cycle after w(b) equals r.
+Because w(b) steps by one word at a time, this is W(b) at least s + 2,048 while the release word
+lies at most 2^19 words (2^26 samples, 2.73 s at 24.552 Msps and 1.37 s at 49.104 Msps) above
+w(b) at the record write. A start or slew that places the next job further ahead is taken as
+released at once, and the lane's first read of it is then refused by the ring as a read ahead of
+the write index, which stops the channel with overrun status.
 
 Late and stale are set when the record is written if t of that cycle is above D, or above
 D + 2^14. After that, in every cycle in which the slot is allocated, not pending and released,
@@ -490,7 +492,7 @@ Record pipeline
 
 A START or a write-back that is not dropped enters a record pipeline in the cycle a in which the
 scheduler applies it, and the slot is pending from then. D and the release word are computed in
-cycle a + 1 with B(b) of that cycle. In cycle a + 2 the record is written to the record table,
+cycle a + 1 with the register B(b) of that cycle, which holds the tick base of cycle a. In cycle a + 2 the record is written to the record table,
 and the slot takes the deadline key, the release word, released (with w(b) of that cycle), late,
 stale, epoch_start and parity, and pending is cleared. An ALLOC, START or FREE of a slot cancels
 every record of that slot still in the pipeline, including one that would be written in the same

@@ -83,17 +83,24 @@ module sn_sched
   logic                                 stale_armed_q;
   logic [NUM_BANDS-1:0][WORD_INDEX_W-1:0] word_q;
   logic [NUM_BANDS-1:0][      TICK_W-1:0] step_tick_q;
+  logic [NUM_BANDS-1:0][      TICK_W-1:0] base_q;
 
+  // B(b) = T(b) - R(b) W(b) is registered one cycle behind T(b) and W(b), so
+  // a deadline needs one add after the band select.
   for (genvar b = 0; b < NUM_BANDS; b++) begin : g_band
+    localparam int unsigned RATE_SHIFT = (BAND_RATE_DIV[b] == 2) ? 1 : 2;
+
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         word_q[b]      <= '0;
         step_tick_q[b] <= '0;
+        base_q[b]      <= '0;
       end else begin
         word_q[b] <= ring_widx_i[b][SIDX_W-1:WORD_SHIFT];
         if (ring_widx_i[b][WORD_SHIFT] != word_q[b][0]) begin
           step_tick_q[b] <= tick_i;
         end
+        base_q[b] <= step_tick_q[b] - (TICK_W'(word_q[b]) << (WORD_SHIFT + RATE_SHIFT));
       end
     end
   end
@@ -355,11 +362,10 @@ module sn_sched
     end
   end
 
-  // D = B(b) + R(b) (s + 4096), with B(b) the step tick less R(b) W(b)
+  // D = B(b) + R(b) (s + 4096)
   assign sum_band     = sum_q.band[BAND_IDX_W-1:0];
-  assign sum_span     = TICK_W'(sum_q.start) + TICK_W'(2 * JOB_MAX_SAMPLES) -
-      (TICK_W'(word_q[sum_band]) << WORD_SHIFT);
-  assign sum_deadline = step_tick_q[sum_band] +
+  assign sum_span     = TICK_W'(sum_q.start) + TICK_W'(2 * JOB_MAX_SAMPLES);
+  assign sum_deadline = base_q[sum_band] +
       ((BAND_RATE_DIV[sum_band] == 2) ? (sum_span << 1) : (sum_span << 2));
 
   // Release word ceil((s + 2048) / 128)
@@ -441,11 +447,9 @@ module sn_sched
     assign issue_sel = job_valid_q && (issue_slot_q == SLOT_W'(s));
     assign watch     = valid_q[s] && !pending_q[s];
 
-    // Released when (w(b) - r) mod 2^24 < 2^23
+    // The ring word steps by one, so after the record write it meets r exactly
     assign ring_word   = word_q[band_q[s][BAND_IDX_W-1:0]][RELEASE_W-1:0];
-    assign release_now = !wraps_below(ring_word[RELEASE_W-1], release_q[s][RELEASE_W-1],
-                                      below(32'(ring_word[RELEASE_W-2:0]),
-                                            32'(release_q[s][RELEASE_W-2:0])));
+    assign release_now = ring_word == release_q[s];
 
     // Overdue by (t - 1 - D) mod 2^16: late below 2^15, stale from 2^14 on
     assign overdue_top  = wraps_below(tick_q[K-1], key_q[s][K-1],

@@ -18,7 +18,7 @@ package sn_sched_pkg;
   // Ring words, narrow release word and deadline key
   localparam int unsigned WORD_SHIFT     = $clog2(RING_WORD_SAMPLES);
   localparam int unsigned WORD_INDEX_W   = SIDX_W - WORD_SHIFT;
-  localparam int unsigned RELEASE_W      = 24;
+  localparam int unsigned RELEASE_W      = 20;
   localparam int unsigned KEY_DEADLINE_W = 16;
   localparam int unsigned STALE_TICKS    = 1 << (KEY_DEADLINE_W - 2);
 

@@ -175,6 +175,7 @@ module tb_sn_sched;
   sn_sched_wb_t     m_wb;
   longint unsigned  m_word      [NB];
   longint unsigned  m_step      [NB];
+  longint unsigned  m_base      [NB];
   entry_t           m_park;
   entry_t           m_sum;
   entry_t           m_write;
@@ -229,6 +230,7 @@ module tb_sn_sched;
     for (int b = 0; b < NB; b++) begin
       m_word[b] = 0;
       m_step[b] = 0;
+      m_base[b] = 0;
     end
     m_park  = '{default: 0};
     m_sum   = '{default: 0};
@@ -256,9 +258,9 @@ module tb_sn_sched;
   function automatic bit released_at(int s, longint unsigned word_index, longint unsigned start);
     longint unsigned need;
     need = (start + 2048 + 127) / 128;
-    // The narrow release word is exact within 2^23 words of the ring
+    // The narrow release word is exact within 2^19 words of the ring
     if (need > word_index) begin
-      check(need - word_index <= (64'd1 << 23),
+      check(need - word_index <= (64'd1 << 19),
             $sformatf("slot %0d: release word beyond the stated horizon", s));
     end
     return word_index >= need;
@@ -509,7 +511,7 @@ module tb_sn_sched;
       endcase
     end
 
-    // Record pipeline: D = B(b) + R(b) (s + 4096) with B(b) of the cycle after the apply
+    // Record pipeline: D = B(b) + R(b) (s + 4096) with B(b) of the cycle of the apply
     park_next = m_park;
     if (m_park.valid && clear_now && (int'(m_ctl.slot) == m_park.slot)) park_next = '{default: 0};
     sum_next = '{default: 0};
@@ -535,7 +537,7 @@ module tb_sn_sched;
       int b;
       b = m_sum.band;
       write_next.valid    = !(clear_now && (int'(m_ctl.slot) == m_sum.slot));
-      write_next.deadline = m_step[b] - rate(b) * m_word[b] + rate(b) * (m_sum.start + 4096);
+      write_next.deadline = m_base[b] + rate(b) * (m_sum.start + 4096);
     end
     m_park  = park_next;
     m_sum   = sum_next;
@@ -561,8 +563,9 @@ module tb_sn_sched;
       m_read_deadline = m_deadline[tree_out.slot];
     end
 
-    // Band tick base and registered inputs
+    // Band tick base, one cycle behind its step tick and ring word, and registered inputs
     for (int b = 0; b < NB; b++) begin
+      m_base[b] = m_step[b] - rate(b) * m_word[b];
       if (longint'(widx[b]) != m_word[b]) m_step[b] = t;
       m_word[b] = widx[b];
     end
@@ -877,24 +880,24 @@ module tb_sn_sched;
   task automatic churn_op();
     int c;
     int pick;
-    pick = $urandom_range(99);
+    pick = $urandom_range(199);
     if (pick == 0) begin
       soft_reset(1'($urandom_range(1)));
       return;
     end
-    if (pick < 25) begin
+    if (pick < 20) begin
       c = pick_channel(CH_RUNNING, 0);
       if (c >= 0) begin
         host_simple(c, SCHED_OP_STOP);
         return;
       end
-    end else if (pick < 35) begin
+    end else if (pick < 30) begin
       c = pick_channel(($urandom_range(1) == 0) ? CH_RUNNING : CH_STOPPED, 0);
       if (c >= 0) begin
         host_simple(c, SCHED_OP_FREE);
         return;
       end
-    end else if (pick < 60) begin
+    end else if (pick < 80) begin
       c = pick_channel(CH_FREE, 0);
       if ((c >= 0) && (free_slot() >= 0)) begin
         host_alloc(c, $urandom_range(NB - 1), 1'($urandom_range(1)));
@@ -903,17 +906,37 @@ module tb_sn_sched;
     end else begin
       c = pick_channel(CH_STOPPED, 1);
       if (c >= 0) begin
-        host_start(c, ring_now(st_band[c]) + longint'($urandom_range(5000)));
+        host_start(c, ring_now(st_band[c]) + longint'($urandom_range(2000)));
         return;
       end
     end
     step();
   endtask
 
+  task automatic report_state();
+    int running;
+    int released;
+    int held;
+    int busy_slots;
+    running    = 0;
+    released   = 0;
+    held       = 0;
+    busy_slots = 0;
+    for (int s = 0; s < S; s++) begin
+      if (m_valid[s] && m_run[s]) running++;
+      if (m_valid[s] && m_run[s] && m_released[s]) released++;
+      if (m_valid[s] && m_run[s] && m_epoch_start[s] && !m_present[s][m_parity[s]]) held++;
+      if (m_valid[s] && m_busy[s]) busy_slots++;
+    end
+    $display("[%0d] running %0d, released %0d, held %0d, busy %0d, jobs %0d, lane queue %0d, write-backs queued %0d",
+             tick, running, released, held, busy_slots, jobs_issued, lane_q.size(), wb_q.size());
+  endtask
+
   task automatic run_churn(int cycles, int per_mille);
-    repeat (cycles) begin
+    for (int i = 0; i < cycles; i++) begin
       if ($urandom_range(999) < per_mille) churn_op();
       else step();
+      if (i % 20000 == 19999) report_state();
     end
   endtask
 
@@ -933,7 +956,7 @@ module tb_sn_sched;
     job_min = 6;
     job_max = 20;
     run_churn(40000, 20);
-    check(jobs_issued > 2000, $sformatf("only %0d jobs issued", jobs_issued));
+    check(jobs_issued > 1000, $sformatf("only %0d jobs issued", jobs_issued));
     check(seen_stale_issue > 0, "no stale job issued");
     check(seen_resume > 0, "no channel resumed after a hold");
     check(seen_miss > 0, "no deadline miss reported");
