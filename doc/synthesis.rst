@@ -90,7 +90,7 @@ reg       full    65,470      0.898       0          0      0.583      0.833  do
 dma       full   135,453      2.837      12          0      0.688      1.463  done
 trk       full   147,652      2.956      11         19     -1.044     -1.044  done
 trk_core  full   111,277      1.379       0          0      0.462      0.462  done
-sched     full    15,995      0.556       5          0      0.458      0.458  done
+sched     full    82,167      1.258       3          3     -0.266     -0.266  done
 lane      full   277,605      3.303       0      2,851    -10.596    -10.596  skipped
 cs        full   284,637      6.300       6          1     -0.197      0.018  done
 ctx       full   199,759      6.497      28      6,403    -34.308    -34.308  skipped
@@ -165,10 +165,24 @@ processor time and was still in the generic synthesis before ABC, so it was stop
 figure. These changes have therefore not been timed, and the ctx row still describes the store
 before them. ``make breakdown-ctx`` was run on the changed store (section `Cell Breakdown`_).
 
-The sched row is one lane's scheduler at full size (64 slots), and it meets its budget of
-40,000 cells and the clock. Of its 15,995 cells, 2,961 are flops, 2,181 are buffers and five are
-SRAM macros. Its worst path runs from the key table's read data through the first pair compare
-of the comparator tree, 25 cells deep.
+The sched row is one lane's scheduler at full size (64 slots), measured by ``make synth-sched``
+on the revision before the last two changes below. Of its 82,167 cells, 44,195 are buffers that
+ABC's speed script inserts, 5,838 are flops and three are SRAM macros (the record table), so
+37,972 cells are left without the buffers, against the budget of 40,000 counted that way. It
+missed the clock by 0.266 ns at three endpoints, all on the deadline of the record pipeline, which
+then subtracted R(b) W(b) from the step tick and added R(b) (s + 4,096) in one clock behind the
+band select (70 cells). The current RTL holds B(b) in a register per band, so the deadline is one
+add behind the select, and it replaces the per-slot 24-bit release compare by an equality of
+20-bit ring words. These two changes have not been synthesized, because ``make synth-sched`` did
+not get the machine's synthesis slot in time.
+
+The size of the current scheduler follows from its structure. Every slot holds 58 flop bits
+(the 22 bits of flags, partition, channel and band, the 16-bit deadline key and the 20-bit release
+word), 3,712 in all, and the comparator tree holds 16, 4 and 1 registered nodes of about 30 bits.
+Each slot has one 20-bit equality with its band's ring word, one 15-bit compare of its key with
+the tick that gives both late and stale, and two 7-bit channel equalities, and the tree has 63
+nodes, each a 22-bit compare and a 30-bit select. The record pipeline, the tick base and the job
+register add single 64-bit adders and compares.
 
 The lane row was measured by ``make synth-lane`` on the current lane. It misses its budget of 200,000 cells by 77,605
 cells, and it is short by more than a clock period, so sizing was skipped. Of its cells, 147,062
@@ -236,8 +250,8 @@ cells) and a worst register path of 1.463 ns (26 cells).
 
 The SRAM macros account for 4.420 mm² of ring (nine 2048x64), 1.120 mm² of dma (twelve),
 0.958 mm² of trk (eleven), 2.950 mm² of cs (six 2048x64), 1.574 mm² of ctx (fourteen),
-8.071 mm² of acq (fifteen 2048x64 and six smaller) and 0.252 mm² of sched (five 64x64, three for
-the record table and two for the key table).
+8.071 mm² of acq (fifteen 2048x64 and six smaller) and 0.151 mm² of sched (three 64x64 for the
+record table).
 
 The acq row was measured with the code region check at submission, the code read error and the
 unshifted noise sum. Its worst path is a twiddle partial product of the FFT (16 x 8 bits, 71
@@ -368,21 +382,20 @@ following table.
 Module                           Cells   Flop bits   Arithmetic   Select bits
                                                           bits
 ==============================  ======  ==========  ===========  ============
-``sn_sched``                     6,863       2,863          588         3,921
-``sn_sched_tree``                  153         135          124           406
+``sn_sched``                    19,442       5,252          718         4,856
+``sn_sched_tree``               13,083         654            0         4,851
 ``sn_ram_sp`` (record table)         6           0            0             0
-``sn_ram_sp`` (key table)            5           0            0             0
 ==============================  ======  ==========  ===========  ============
 
-The slot table is the largest contributor. Its 64 slots hold 1,408 of the flop bits, 22 per slot
-(12 flag bits, the partition, the channel and the band), with their next-state logic and the
+The slot table is the largest contributor. Its 64 slots hold 3,712 of the flop bits, 58 per slot,
+with their next-state logic, the compares of every slot with the ring word and the tick, and the
 compare of each slot's channel with the registered write-back and update entry. The time base of
-the four bands (registered ring word and step tick, 420 bits), the input and record pipeline
-registers and the job register hold most of the other flop bits. The select bits are mostly the
-slot-indexed reads of a few flags each (candidate, band, partition) and the one-hot selects of
-the write-back's slot. The comparator tree is small because it compares one row of four keys per
-cycle, and the start, epoch, deadline and key of every slot are held in the record and key tables,
-which are SRAM macros.
+the four bands (registered ring word, step tick and tick base, 676 bits), the input and record
+pipeline registers and the job register hold most of the other flop bits. The compares of the
+slots and of the tree are written as trees of single-bit less and equal terms, so each counts
+here as many one-bit cells rather than as one arithmetic cell, and the cell counts of the two
+rows are not comparable with rows of other units. The select bits are mostly the tree's node
+selects and the one-hot selects of the write-back's slot.
 
 The breakdown of ``sn_dma`` was measured by ``make breakdown-dma`` and is given in the following
 table for the large build, per instance. Of the queues, the figures are those of a dump queue.

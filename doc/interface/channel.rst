@@ -447,9 +447,10 @@ the write index, which stops the channel with overrun status.
 Late and stale are set when the record is written if t of that cycle is above D, or above
 D + 2^14. After that, in every cycle in which the slot is allocated, not pending and released,
 the scheduler forms (t - 1 - D) mod 2^16 from the deadline key and sets late when it is below
-2^15 and stale when it lies from 2^14 to 2^15 - 1. The three flags are only set by this
-evaluation. Each keeps its value until the record is written again, and released is also cleared
-when the scheduler applies a write-back that is not dropped, START or ALLOC.
+2^15 and stale when it lies from 2^14 to 2^15 - 1. Released, late and stale are set only at the
+record write and by these evaluations. Each keeps its value until the record is written again,
+and released is also cleared when the scheduler applies a write-back that is not dropped, START
+or ALLOC.
 
 The narrow compare is exact because the tick advances by one in every cycle and a released job's
 deadline lies at most 2,048 R(b) ticks (8,192 at most) after t while B(b) does not change, so
