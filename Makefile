@@ -13,9 +13,13 @@ TOP          := sn_top
 TOP_FILE     := rtl/top/sn_top.sv
 JOBS         ?= $(shell nproc)
 TEST_NAMES   := $(sort $(patsubst dv/tests/%.test,%,$(wildcard dv/tests/*.test)))
-# Tests with the longest builds and runs are started first
-TEST_FIRST   := $(filter trk_%_small,$(TEST_NAMES)) $(filter e2e_% loops_% top_acq_%,$(TEST_NAMES))
-TEST_ORDER   := $(TEST_FIRST) $(filter-out $(TEST_FIRST),$(TEST_NAMES))
+# One test of each long build starts first, so that no job slot waits on a
+# build that another slot holds, then the long runs of the shared builds
+TEST_BUILDS  := e2e_e1_pilot_large e2e_e1_pilot_small ctx_commit_race loops_e1_closed trk_records \
+                cluster_signals acq_rate lane_bpsk dma_capture trk_records_small trk_burst_small
+TEST_FIRST   := $(foreach t,$(TEST_BUILDS),$(filter $(t),$(TEST_NAMES)))
+TEST_LONG    := $(filter-out $(TEST_FIRST),$(filter e2e_% rated_% loops_% top_%,$(TEST_NAMES)))
+TEST_ORDER   := $(TEST_FIRST) $(TEST_LONG) $(filter-out $(TEST_FIRST) $(TEST_LONG),$(TEST_NAMES))
 
 .PHONY: ci lint elab test rated coverage coverage-report formal mutants synth synth-top clean top-present \
         loops-long
@@ -61,8 +65,9 @@ elab-%: top-present
 # -----------------------------------------------------------------------------
 test:
 	@rm -f $(foreach t,$(TEST_NAMES),build/tests/$(t)/status)
-	@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix suite-,$(TEST_ORDER)); true
-	@dv/summary.sh $(TEST_NAMES)
+	@start=$$(date +%s); \
+	  $(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix suite-,$(TEST_ORDER)); \
+	  dv/summary.sh --wall $$(($$(date +%s) - start)) $(TEST_NAMES)
 
 suite-%:
 	@dv/run_test.sh dv/tests/$*.test > /dev/null || true

@@ -16,6 +16,9 @@ mkdir -p "$out"
 
 TOP= BUILD=large FLISTS= SRCS= INCDIRS= CSRCS= GEN= ARGS= KNOWN_ISSUE= TIMEOUT=600 VFLAGS=
 BUILD_TIMEOUT=1800
+# Jobs of one build and the optimization of its C++
+BUILD_JOBS=${BUILD_JOBS:-2}
+CXX_OPT=${CXX_OPT:--O1}
 # shellcheck disable=SC1090
 . "$manifest"
 [ -n "$FLISTS" ] || FLISTS=rtl/sn_$BUILD.f
@@ -68,7 +71,7 @@ expand() {
 
 # Tests with identical sources and options share one build
 key=$({
-  printf '%s\n' "$TOP" "$FLISTS" "$SRCS" "$INCDIRS" "$CSRCS" "$VFLAGS"
+  printf '%s\n' "$TOP" "$FLISTS" "$SRCS" "$INCDIRS" "$CSRCS" "$VFLAGS" "$CXX_OPT"
   for f in $FLISTS; do expand "$f"; done | sort -u | xargs cat
   # shellcheck disable=SC2086
   for d in $INCDIRS; do find "$d" -maxdepth 1 -type f | sort | xargs cat; done
@@ -84,7 +87,7 @@ cache=$root/.cache
 obj=$cache/$key
 mkdir -p "$cache"
 
-# shellcheck disable=SC2086
+# The Verilator and C++ phases are timed apart, within one build time limit
 build_start=$(date +%s)
 (
   flock 9
@@ -93,14 +96,24 @@ build_start=$(date +%s)
     echo "build reused from $obj"
   else
     rm -rf "$obj"
-    timeout "$BUILD_TIMEOUT" verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-      --x-assign unique --x-initial unique --timescale 1ns/1ps -O2 -j 2 \
-      -CFLAGS "-O1" --Mdir "$obj" --top-module "$TOP" -o "V$TOP" \
+    start=$(date +%s)
+    # shellcheck disable=SC2086
+    timeout "$BUILD_TIMEOUT" verilator --main --exe --cc --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+      --x-assign unique --x-initial unique --timescale 1ns/1ps -O2 -j "$BUILD_JOBS" \
+      -CFLAGS "$CXX_OPT" --Mdir "$obj" --top-module "$TOP" -o "V$TOP" \
       "${fargs[@]}" "${iargs[@]}" $SRCS $CSRCS $VFLAGS || { rc=$?; rm -rf "$obj"; exit $rc; }
+    middle=$(date +%s)
+    left=$((BUILD_TIMEOUT - (middle - start)))
+    [ $left -gt 0 ] || { rm -rf "$obj"; exit 124; }
+    timeout "$left" make -C "$obj" -f "V$TOP.mk" -j "$BUILD_JOBS" "V$TOP" || { rc=$?; rm -rf "$obj"; exit $rc; }
+    echo "$((middle - start)) $(($(date +%s) - middle))" > "$obj/phases"
+    echo "build: verilator $((middle - start)) s, C++ $(($(date +%s) - middle)) s"
   fi
 ) 9> "$obj.lock" >> "$log" 2>&1
 rc=$?
 build_seconds=$(($(date +%s) - build_start))
+phases="- -"
+grep -q "^build: verilator" "$log" && [ -f "$obj/phases" ] && phases=$(cat "$obj/phases")
 [ $rc -eq 124 ] && fail "build time-out after $BUILD_TIMEOUT s"
 [ $rc -eq 0 ] || fail "build failed"
 binary=$(cd "$obj" && pwd)/V$TOP
@@ -115,7 +128,7 @@ sim_start=$(date +%s)
 (cd "$out" && timeout "$TIMEOUT" "$binary" +verilator+rand+reset+2 +verilator+seed+1 \
   +out=. $ARGS) >> "$log" 2>&1
 rc=$?
-echo "$build_seconds $(($(date +%s) - sim_start))" > "$out/seconds"
+echo "$build_seconds $(($(date +%s) - sim_start)) $phases" > "$out/seconds"
 [ $rc -eq 124 ] && fail "wall-clock time-out"
 [ $rc -eq 0 ] || fail "simulation exit code $rc"
 grep -q "%Error\|%Fatal\|Assertion failed" "$log" && fail "error in log"
