@@ -207,7 +207,9 @@ The scenarios are listed in the following table.
        ``DMA_STALE`` and ``stale_drop`` must stay clear, A's records stay exact and on time, and
        every B channel whose new run has ended two epochs must have delivered a record.
    * - ``e2e_e1_pilot_*``, ``e2e_e5a_large``, ``e2e_l5_small``, ``e2e_two_partitions_large``
-     - One or two channels started a little after the write index, five records each.
+     - One or two channels started a little after the write index, five records each, except
+       three in ``e2e_e1_pilot_large``. Its five-record run is ``e2e_e1_pilot_records_large``
+       under ``make rated``.
    * - ``e2e_pulses_*``, ``e2e_cw_*``
      - One channel with pulse pairs and the blanker, or a CW jammer with notch 0 on or off. The
        blank count and the notch frequency word are read back, and the prompt-to-noise power is
@@ -219,7 +221,8 @@ The scenarios are listed in the following table.
 The long rated-mix runs (``rated_long_large``, ``rated_long_small``) are the same scenario with
 45 ms of traffic, 12 slews and the same churn. Their manifests are in ``dv/tests/rated/`` with those
 of ``e2e_free_in_flight_large``, ``e2e_ring_full_large`` and ``e2e_reset_waiting_large``, which
-configure all 128 channels and take over ten minutes each. ``make test`` does not run them, and
+configure all 128 channels and take over ten minutes each, and of ``e2e_e1_pilot_records_large``.
+``make test`` does not run them, and
 ``make rated`` runs them two at a time and prints the run time of each.
 
 The results of ``make rated`` are listed in the following table. Each run was started by its own
