@@ -112,8 +112,9 @@ coverage-report:
 	done; [ $$missing -eq 0 ]
 	verilator_coverage --write $(COVERAGE_DIR)/merged.dat \
 	  $(foreach t,$(TEST_NAMES),build/tests/$(t)/coverage.dat) > /dev/null
-	verilator_coverage --annotate $(COVERAGE_DIR)/annotated $(COVERAGE_DIR)/merged.dat > /dev/null
-	@dv/coverage/report.py $(COVERAGE_DIR)/annotated --rtl rtl --exclusions dv/coverage/exclusions.txt \
+	verilator_coverage --annotate-all --annotate-min 1 --annotate-points \
+	  --annotate $(COVERAGE_DIR)/annotated $(COVERAGE_DIR)/merged.dat > /dev/null
+	@dv/coverage/report.py $(COVERAGE_DIR)/merged.dat --rtl rtl --exclusions dv/coverage/exclusions.txt \
 	  --uncovered $(COVERAGE_DIR)/uncovered.txt | tee $(COVERAGE_DIR)/summary.txt; rc=$$?; \
 	if [ $$rc -eq 3 ] && [ -s dv/coverage/known_issue.txt ]; then \
 	  echo "coverage: KNOWN, below the goal: $$(cat dv/coverage/known_issue.txt)"; \
