@@ -13,47 +13,95 @@ command -v sby > /dev/null || { echo "formal: sby not found, nothing was proved"
 proofs=${1:-$(cd dv/formal && ls *.sby | sed 's/\.sby$//')}
 [ -n "$proofs" ] || { echo "formal: no proof files in dv/formal"; exit 1; }
 
+jobs=${FORMAL_JOBS:-$(nproc)}
+[[ $jobs =~ ^[1-9][0-9]*$ ]] || { echo "formal: FORMAL_JOBS must be a positive count, not '$jobs'"; exit 1; }
+
 # Tasks that fail today, one line each: proof, task and reason
 known=dv/formal/known_issues.txt
 # Tasks that run for longer than the target allows, run only with FORMAL_LONG=1
 long=dv/formal/long_tasks.txt
 
-failed=0
-printf '%-24s %-8s %-8s %s\n' "proof" "task" "result" "detail"
+# -----------------------------------------------------------------------------
+# One task
+# -----------------------------------------------------------------------------
+# Writes the task's result and detail, tab separated, to its .result file
+run_task() {
+  local proof=$1 task=$2
+  local log=$out/${proof}_$task.log
+  local result detail reason rc child
+
+  # timeout puts sby in a process group of its own, out of reach of an
+  # interrupt at the terminal, so a stop of this script passes on by pid
+  (cd dv/formal && exec timeout "${FORMAL_TIMEOUT:-1200}" sby -f -d "../../$out/${proof}_$task" \
+    "$proof.sby" "$task") > "$log" 2>&1 &
+  child=$!
+  trap 'kill -TERM $child 2> /dev/null; exit 143' TERM
+  wait $child
+  rc=$?
+
+  if grep -q "DONE (PASS" "$log" && [ $rc -eq 0 ]; then
+    result=PASS
+    detail=$(awk '/mode/ {m=$NF} /depth/ {d=$NF}
+      END {
+        if (m == "bmc") print "bounded, depth " d
+        else if (m == "cover") print "covered within depth " d
+        else print "unbounded"
+      }' <(sed -n "/^\[options\]/,/^\[/p" "dv/formal/$proof.sby" | grep -E "^($task: )?(mode|depth)"))
+  elif [ $rc -eq 124 ]; then
+    result=FAIL; detail="time-out, undecided"
+  else
+    result=FAIL; detail=$(grep -m1 -E "Assert failed|ERROR|DONE" "$log" | sed 's/^SBY [0-9:]* //')
+  fi
+  reason=$([ -f "$known" ] && awk -v p="$proof" -v t="$task" \
+    '$1 == p && $2 == t {$1 = ""; $2 = ""; sub(/^ +/, ""); print; exit}' "$known")
+  if [ "$result" != PASS ] && [ -n "$reason" ]; then
+    result=KNOWN; detail="$detail; known issue: $reason"
+  fi
+  printf '%s\t%s\n' "$result" "$detail" > "$out/${proof}_$task.result"
+}
+
+# -----------------------------------------------------------------------------
+# Start the tasks
+# -----------------------------------------------------------------------------
+trap 'kill -TERM $(jobs -pr) 2> /dev/null; wait; echo "formal: stopped"; exit 130' INT TERM
+
+order=()
 for proof in $proofs; do
+  [ -f "dv/formal/$proof.sby" ] || { echo "formal: no proof file dv/formal/$proof.sby"; exit 1; }
   tasks=$(awk '/^\[tasks\]/{on=1; next} /^\[/{on=0} on && NF {print $1}' "dv/formal/$proof.sby")
   for task in $tasks; do
-    log=$out/${proof}_$task.log
+    order+=("$proof $task")
+    rm -f "$out/${proof}_$task.result"
     if [ -z "${FORMAL_LONG:-}" ] && [ -f "$long" ] && awk -v p="$proof" -v t="$task" \
       '$1 == p && $2 == t {found = 1} END {exit !found}' "$long"; then
-      printf '%-24s %-8s %-8s %s\n' "$proof" "$task" "SKIPPED" "long task, FORMAL_LONG=1 runs it"
+      printf 'SKIPPED\t%s\n' "long task, FORMAL_LONG=1 runs it" > "$out/${proof}_$task.result"
       continue
     fi
-    (cd dv/formal && timeout "${FORMAL_TIMEOUT:-1200}" sby -f -d "../../$out/${proof}_$task" \
-      "$proof.sby" "$task") > "$log" 2>&1
-    rc=$?
-    if grep -q "DONE (PASS" "$log" && [ $rc -eq 0 ]; then
-      result=PASS
-      detail=$(awk '/mode/ {m=$NF} /depth/ {d=$NF}
-        END {
-          if (m == "bmc") print "bounded, depth " d
-          else if (m == "cover") print "covered within depth " d
-          else print "unbounded"
-        }' <(sed -n "/^\[options\]/,/^\[/p" "dv/formal/$proof.sby" | grep -E "^($task: )?(mode|depth)"))
-    elif [ $rc -eq 124 ]; then
-      result=FAIL; detail="time-out, undecided"
-    else
-      result=FAIL; detail=$(grep -m1 -E "Assert failed|ERROR|DONE" "$log" | sed 's/^SBY [0-9:]* //')
-    fi
-    reason=$([ -f "$known" ] && awk -v p="$proof" -v t="$task" \
-      '$1 == p && $2 == t {$1 = ""; $2 = ""; sub(/^ +/, ""); print; exit}' "$known")
-    if [ "$result" != PASS ] && [ -n "$reason" ]; then
-      result=KNOWN; detail="$detail; known issue: $reason"
-    elif [ "$result" != PASS ]; then
-      failed=$((failed + 1))
-    fi
-    printf '%-24s %-8s %-8s %s\n' "$proof" "$task" "$result" "$detail"
+    while [ "$(jobs -pr | wc -l)" -ge "$jobs" ]; do
+      wait -n
+    done
+    run_task "$proof" "$task" &
   done
+done
+wait
+
+# -----------------------------------------------------------------------------
+# Table in the order of the proof files
+# -----------------------------------------------------------------------------
+failed=0
+printf '%-24s %-8s %-8s %s\n' "proof" "task" "result" "detail"
+for entry in "${order[@]}"; do
+  read -r proof task <<< "$entry"
+  if [ -f "$out/${proof}_$task.result" ]; then
+    IFS=$'\t' read -r result detail < "$out/${proof}_$task.result"
+  else
+    result=FAIL; detail="no result, the task's runner stopped"
+  fi
+  case $result in
+    PASS | KNOWN | SKIPPED) ;;
+    *) failed=$((failed + 1)) ;;
+  esac
+  printf '%-24s %-8s %-8s %s\n' "$proof" "$task" "$result" "$detail"
 done
 echo "formal: $failed failed"
 [ $failed -eq 0 ]
