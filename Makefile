@@ -8,6 +8,12 @@ export TERM      ?= xterm
 export PDK_ROOT  ?= /opt/pdk
 export FLOW_HOME ?= /opt/orfs/flow
 
+# One compiler cache for every build of a run, so that a mutant's copy
+# recompiles only the C++ that its changed line touches
+export CCACHE_DIR     ?= $(CURDIR)/build/ccache
+export CCACHE_BASEDIR ?= $(CURDIR)
+export CCACHE_MAXSIZE ?= 20G
+
 BUILDS       := large small
 TOP          := sn_top
 TOP_FILE     := rtl/top/sn_top.sv

@@ -19,6 +19,8 @@ BUILD_TIMEOUT=1800
 # Jobs of one build and the optimization of its C++
 BUILD_JOBS=${BUILD_JOBS:-2}
 CXX_OPT=${CXX_OPT:--O1}
+# The compiler cache, where installed
+command -v ccache > /dev/null && export OBJCACHE=ccache
 # shellcheck disable=SC1090
 . "$manifest"
 [ -n "$FLISTS" ] || FLISTS=rtl/sn_$BUILD.f

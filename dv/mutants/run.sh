@@ -63,7 +63,9 @@ if [ -z "$rows" ]; then
   echo "mutants: no rows in $table, nothing was run"
   exit 1
 fi
-echo "$rows" | xargs -P "$jobs" -n 3 "$0" --one
+# Mutants of the benches with the longest builds start first
+echo "$rows" | awk '{ print ($2 ~ /^(ctx|sched|trk|cluster|loops)_/ ? 0 : 1), $0 }' | sort -s -k1,1n |
+  cut -d' ' -f2- | xargs -P "$jobs" -n 3 "$0" --one
 
 killed=0
 equivalent=0

@@ -44,10 +44,13 @@ The following units are built and run together in `sn_top` in both builds:
 - Correlator lanes taking one 16-sample block per clock, with a 32-bit carrier NCO, BPSK, BOC(1,1),
   CBOC data and pilot and 8-level AltBOC replicas summed by replica weight class without
   multipliers, seven taps, saturating accumulators, per-sample masks, code jumps, slews and
-  measurement capture, and prefetched contexts.
-- An earliest-deadline scheduler per lane that ranks 16-bit deadline keys from a key table, four
-  slots per clock, and reads the winner's record from a record table, with admission control,
-  busy bits, the hold on update entries and the resume-from-hold rank, and a channel state store
+  measurement capture (one capture per epoch, flagged without phases inside a slewed span), and
+  prefetched contexts.
+- An earliest-deadline scheduler per lane that keeps every slot's deadline key, release word and
+  released, late and stale flags in flops, evaluates all 64 slots in every clock and picks the
+  winner with a comparator tree registered every second level, so every flag and decision has a
+  fixed latency, and reads only the winner's record from a table, with admission control, busy
+  bits, the hold on update entries and the resume-from-hold rank, and a channel state store
   with generations, staged commands and commit, loop settings staged on a running channel, and
   ownership checks.
 - A tracking processor with per-channel mailboxes, alternating partition queues and a sequenced
