@@ -169,3 +169,14 @@ A second review of the plan produced the following cases.
      - For a measurement sample inside a slew, the next dump carries the held code phase and epoch
        count and the carrier phase advanced from the slew start at the carrier rate.
      - ``lane_commands`` (capture inside a slew), ``cluster_slew``
+   * - 19
+     - A channel has started epoch 41, and the host commits a command for epoch 43 in the cycle in
+       which the store takes the job that starts epoch 42. The arbiter marks the command against
+       the started epoch before the take, so the restore of epoch 43 finds it pending but not due
+       and the command is never applied or answered late. Found by reasoning.
+     - High
+     - A commit beside an epoch-start take marks its command for the epoch after the taken one,
+       and a pending command found again by a restore never targets the epoch being started
+       (assertion ``RecheckTargetAhead``).
+     - ``ctx_commit_next_race`` (commits for the next epoch landing from two cycles before the
+       issue of an epoch-start job to two after it, each applied by the job of its target epoch)

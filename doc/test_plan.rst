@@ -35,7 +35,7 @@ Prefix             Scope
 ``ctx_``           Commit race, start checks, null entries, free and reallocate, lock change,
                    loop words staged on a running channel and applied by a command, a staged
                    dump interval refused with INTERVAL at the commit, deadline misses counted
-                   by partition
+                   by partition, commits for the next epoch beside an epoch-start take
 ``trk_``           Records and loop state against the testbench model, stale drops, aligned
                    bursts with every loop enabled, alternate service, reset, directed loop
                    cases (secondary sync, BOC hold-off, loss of lock, reopened loop, switch

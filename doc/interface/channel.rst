@@ -305,9 +305,11 @@ The commit and the epoch-start restore pass one arbiter in the store, which hold
 epoch of every channel in flops. The store takes a job in the cycle after the scheduler issues
 it. When a job that starts epoch E is issued in cycle e and a commit for the same channel is
 performed in cycle e or e + 1, the job is ordered first. The started epoch is then E, the claim
-sees no command, and a commit for E is refused as LATE. A commit performed before cycle e is
-pending when the job is taken, so it is applied. No
-commit is both accepted and lost: it is applied at its epoch, stays pending, or is discarded by a
+sees no command, and a commit for E is refused as LATE. A commit for E + 1 or a later epoch
+performed in cycle e or e + 1 is accepted and stays pending, because the arbiter marks it for the
+epoch after the one being started, and the job that starts its target epoch claims it. A commit
+performed before cycle e is pending when the job is taken, so it is applied. No commit is both
+accepted and lost: it is applied at its epoch, stays pending, or is discarded by a
 STOP, a FREE, an ownership change or a soft reset.
 
 Update Entry Store
@@ -533,8 +535,9 @@ The outcome of requests that meet on one channel is fixed as follows.
   effect in d. A STOP or FREE in cycle e prevents decisions from e + 1 on. A write-back taken in
   cycle e uses the generation of e, so a FREE in e leaves it accepted, and a FREE in an earlier
   cycle makes it stale.
-* Commit and epoch-start restore in one cycle. The job is ordered first and the commit for that
-  epoch is refused as LATE (section `Commit and prefetch`_).
+* Commit and epoch-start restore in one cycle. The job is ordered first, the commit for that
+  epoch is refused as LATE, and a commit for a later epoch is applied at its epoch (section
+  `Commit and prefetch`_).
 * Lock page change and write-back. A change seen in cycle c increments the generation at the end
   of c and moves the channel to FREE. A write-back header taken after c is dropped and counted, a
   job not yet decided is never issued, and the channel comes up FREE and stopped for its new

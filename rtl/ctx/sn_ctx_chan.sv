@@ -131,12 +131,15 @@ module sn_ctx_chan
   // Jobs are taken one cycle after their issue. A commit is late for a job
   // issued in its own cycle or the one before, which has not reached the
   // started epoch yet. Such a job starts the epoch after the started one.
+  // A commit beside an epoch-start take marks its command for the epoch after
+  // the taken one, because the started epoch moves at the end of that cycle.
   logic [   EPOCH_W-1:0] query_started;
   logic [   EPOCH_W-1:0] query_distance;
   logic [   EPOCH_W-1:0] query_next_distance;
   logic                  query_started_late;
   logic                  query_next_late;
   logic                  query_next_zero;
+  logic                  query_next_one;
   logic                  query_taking;
   logic                  query_issued;
 
@@ -157,6 +160,7 @@ module sn_ctx_chan
       (query_distance[EPOCH_W-1] || (query_distance == '0));
   assign query_next_late = query_next_distance[EPOCH_W-1] || (query_next_distance == '0);
   assign query_next_zero = query_next_distance == '0;
+  assign query_next_one  = query_next_distance == EPOCH_W'(1'b1);
 
   always_comb begin
     query_taking = 1'b0;
@@ -439,7 +443,7 @@ module sn_ctx_chan
           end
           OP_COMMIT: begin
             cmd_state_d[c] = CMD_PENDING;
-            cmd_next_d[c]  = query_next_zero;
+            cmd_next_d[c]  = query_taking ? query_next_one : query_next_zero;
             recheck_d[c]   = 1'b0;
           end
           OP_LATE: begin

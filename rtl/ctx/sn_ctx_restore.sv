@@ -276,10 +276,20 @@ module sn_ctx_restore
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
+`ifdef SN_ASSERTIONS_ON
+  logic [EPOCH_W-1:0] recheck_target_distance;
+
+  assign recheck_target_distance = cmd_rdata_i[32*CMD_TARGET+:EPOCH_W] - epoch_q;
+`endif
+
   `SN_ASSERT_HANDSHAKE(RestoreHeld, restore_o.valid, restore_ready_i, restore_o)
   `SN_ASSERT(HitIsJob, job_valid_i |-> job_hit_i[job_chan_i])
   `SN_ASSERT(JobOnlyWhenIdle, job_valid_i |-> job_ready_o)
   `SN_ASSERT(QueueBounded, 32'(count_q) <= DEPTH)
+  // A pending command found again never targets the epoch being started
+  `SN_ASSERT(RecheckTargetAhead,
+             recheck_o.valid |->
+             !recheck_target_distance[EPOCH_W-1] && (recheck_target_distance != '0))
   `SN_ASSERT(NoPushWhenFull, push |-> (32'(count_q) - 32'(pop)) < DEPTH)
   `SN_ASSERT_KNOWN(RestoreValidKnown, restore_o.valid)
   `SN_COVER(RestoreStalled, restore_o.valid && !restore_ready_i)

@@ -1305,6 +1305,132 @@
       "loop_words":   test_loop_words();
       "dump_word":    test_dump_word();
       "power_up":     test_power_up();
+      "commit_next_race": test_commit_next_race();
       default: $fatal(1, "unknown test %s", name);
     endcase
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Commits for the next epoch on every cycle around an epoch-start take
+  // ---------------------------------------------------------------------------
+  // Single-step the lane until its next job starts an epoch, then hold it
+  task automatic step_to_epoch_start(int c, output int unsigned epoch,
+                                     output longint unsigned next_start);
+    credits[0] = 0;
+    forever begin
+      while (inflight_lane[c] != 0) @(posedge clk);
+      if (act_item[0].header.next_epoch_start && (int'(act_item[0].job.chan) == c)) break;
+      credits[0] = 1;
+      while (inflight_lane[c] == 0) @(posedge clk);
+    end
+    epoch      = act_item[0].header.next_epoch;
+    next_start = act_item[0].header.next_start;
+  endtask
+
+  // Issue tick of the epoch-start job of epoch e, taken before a later job overwrites it
+  task automatic wait_epoch_issue(int c, int unsigned e, longint unsigned after,
+                                  output longint unsigned issue);
+    while (!take_tick.exists(key(c, e)) || (take_tick[key(c, e)] <= after)) @(posedge clk);
+    issue = take_tick[key(c, e)];
+  endtask
+
+  task automatic test_commit_next_race();
+    int              c;
+    int              b;
+    int              trials;
+    int              offsets[int];
+    longint unsigned delay;
+    logic [31:0]     v;
+    c      = 9;
+    b      = 0;
+    delay  = 20;
+    trials = 0;
+    watchdog = tick + 64'd6_000_000;
+    set_lane(0, 0, 0, 0);
+    idle(2);
+    alloc(c, 0, b);
+    configure(c, b);
+    start_soon(c, 1'b0, 128);
+    wait_epoch_start(c, 1);
+
+    while (trials < 16) begin
+      int unsigned     epoch;
+      longint unsigned next_start;
+      longint unsigned issue;
+      longint unsigned issue_next;
+      longint unsigned effect;
+      logic [31:0]     marker;
+      bit              error;
+      int              offset;
+      int              aim;
+      bit              all_seen;
+      aim    = (trials % 11) - 5;
+      marker = 32'hB000_0000 | 32'(trials);
+
+      step_to_epoch_start(c, epoch, next_start);
+      while (widx_at(b, tick) < next_start + 2048 + 128) @(posedge clk);
+      idle(16);
+      write_expect(0, c, W_CMD_FLAGS, 32'h1, R_OK, "stage flags");
+      write_expect(0, c, W_CMD_CARR, marker, R_OK, "stage rate");
+
+      // Commit for epoch + 1 while the lane opens about aim cycles after the effect
+      fork
+        access(0, c, W_COMMIT, 1'b1, 32'(epoch + 1), error, v);
+        begin
+          longint unsigned accepted;
+          accepted = last_accept;
+          while (last_accept == accepted) @(posedge clk);
+          while (tick + 2 < last_accept + delay + longint'(aim)) @(negedge clk);
+          @(negedge clk);
+          credits[0] = -1;
+        end
+      join
+      effect = last_effect;
+      if (effect > last_accept) delay = effect - last_accept;
+      wait_epoch_issue(c, epoch, start_tick[c], issue);
+      offset = int'(issue) - int'(effect);
+      offsets[offset] = 1;
+      check(!error, $sformatf("commit for epoch %0d, %0d cycles before the issue of epoch %0d: refused",
+                              epoch + 1, offset, epoch));
+      read(0, c, W_RESULT, v);
+      check(v[15:0] == result_word(R_OK, W_COMMIT)[15:0],
+            $sformatf("commit at offset %0d: RESULT 0x%08x", offset, v));
+
+      // Not applied to the epoch being started
+      while (last_cmd_tick[c] != issue) @(posedge clk);
+      check((last_cmd_epoch[c] == int'(epoch)) && !last_cmd[c].cmd.valid,
+            $sformatf("commit for epoch %0d at offset %0d applied to epoch %0d", epoch + 1, offset,
+                      last_cmd_epoch[c]));
+
+      // Applied by the job that starts the next epoch
+      wait_epoch_issue(c, epoch + 1, issue, issue_next);
+      while (last_cmd_tick[c] != issue_next) @(posedge clk);
+      check(last_cmd_epoch_start[c] && last_cmd[c].cmd.valid && last_cmd[c].cmd.set_carr_rate &&
+            (last_cmd[c].cmd.carr_rate == marker),
+            $sformatf("commit for epoch %0d at offset %0d not applied at its epoch", epoch + 1,
+                      offset));
+      idle(200);
+      read(0, c, W_STATUS, v);
+      check(!v[6] && !v[7], $sformatf("commit at offset %0d still pending or claimed after its epoch",
+                                      offset));
+
+      // A command left behind blocks the next trial, so it is cleared by a restart
+      if (v[6] || v[7]) begin
+        write_expect(0, c, W_STOP, 0, m.stop(0, c), "stop after a lost command");
+        wait_drained(c, 20000);
+        credits[0] = -1;
+        start_soon(c, 1'b0, 128);
+        wait_epoch_start(c, 1);
+      end
+      trials++;
+      all_seen = 1'b1;
+      for (int o = -2; o <= 2; o++) all_seen &= offsets.exists(o);
+      if (all_seen && (trials >= 8)) break;
+    end
+    for (int o = -2; o <= 2; o++) begin
+      check(offsets.exists(o), $sformatf("no commit landed %0d cycles before the issue", o));
+    end
+    credits[0] = -1;
+    free_all();
+    idle(4000);
   endtask
