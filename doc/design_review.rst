@@ -180,3 +180,13 @@ A second review of the plan produced the following cases.
        (assertion ``RecheckTargetAhead``).
      - ``ctx_commit_next_race`` (commits for the next epoch landing from two cycles before the
        issue of an epoch-start job to two after it, each applied by the job of its target epoch)
+   * - 20
+     - A pilot channel is started with ``sec_wait`` set and a 25-chip secondary code while the
+       tracking processor syncs on 20 chips, or with a second generator of another primary
+       length, with CM/CL interleave, or with two periods per dump. The switch then places the
+       codes at a wrong index and the loop loses the pilot without any report.
+     - Medium
+     - START refuses such a setup with CODE and code check status SWITCH, and a commit that stages
+       a sync length that a secondary length does not divide is refused in the same way. The
+       store cannot see the switch itself, so a longer dump staged before it is not refused.
+     - ``ctx_switch_setup`` (each rule broken alone and kept, at START and at the commit)

@@ -35,7 +35,8 @@ Prefix             Scope
 ``ctx_``           Commit race, start checks, null entries, free and reallocate, lock change,
                    loop words staged on a running channel and applied by a command, a staged
                    dump interval refused with INTERVAL at the commit, deadline misses counted
-                   by partition, commits for the next epoch beside an epoch-start take
+                   by partition, commits for the next epoch beside an epoch-start take,
+                   secondary-code switch setups refused at START and commit
 ``trk_``           Records and loop state against the testbench model, stale drops, aligned
                    bursts with every loop enabled, alternate service, reset, directed loop
                    cases (secondary sync, BOC hold-off, loss of lock, reopened loop, switch
@@ -376,6 +377,15 @@ Test                      Case and check
                           entry's epoch is open loop, so the new state has no sync and ``pure``
                           stays 0. All records and entries are also bit-exact against the
                           testbench model.
+``ctx_switch_setup``      Switch setups refused at START with CODE and code check status SWITCH:
+                          a secondary code on a generator of another primary length, CM/CL
+                          interleave, a 25-chip code under a sync length of 20 or 0, and two
+                          periods per dump. The same channel is accepted with each rule kept,
+                          without ``sec_wait``, with four codes of 20, 100, 4 and 100 chips under
+                          100, and with a code on a generator that is off. On the running
+                          channel a staged sync length of 20 is refused at the commit, 50 is
+                          accepted and reaches word 8, and a staged word 6 of three periods is
+                          accepted. Expected results come from the model's rules.
 ========================  ==========================================================================
 
 The testbench model of ``trk_sec`` (``dv/tb/trk/sn_trk_model_pkg.sv``) was extended for

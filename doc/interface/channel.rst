@@ -161,7 +161,10 @@ Code   Name          Cause
 =====  ============  ===========================================================================
 
 Each operation checks its causes in the order given in its section and reports the first that
-applies.
+applies. With CODE, ``RESULT`` 18:16 holds the status of ``sn_cs_check`` (code section,
+Refusal Rules), MODE for the CM/CL rule of section `Start`_, or SWITCH (7), which ``sn_cs_check``
+never returns, for the rules of section `Secondary-Code Switch Setup`_. It is 0 with any other
+code.
 
 Configuration Writes
 --------------------
@@ -229,6 +232,8 @@ made in cycle e in this order:
    the lock page's code splits.
 #. CODE with code check status MODE when ``interleave`` is set and ``epoch_gen`` is 1, because
    the lane takes CM/CL epochs from generator 0 only.
+#. CODE with code check status SWITCH (7) when ``sec_wait`` is set and the setup breaks a rule
+   of section `Secondary-Code Switch Setup`_.
 #. RATE unless ``sn_cs_rate_ok`` accepts the code rate word.
 
 The interval check reads the lane's words 0, 3 and 6 and the code engine's decode of words 16 to
@@ -249,6 +254,33 @@ epochs -2 and -1 as null updates (section `Update Entry Store`_), clears the sta
 the channel to RUNNING with its first job at S, which starts epoch 0. When bit 16 is set, the job
 that starts epoch 0 also sets closed loop, as section `Restore`_ describes. A pending command is
 kept, so the host's initial NCO words can be committed for epoch 0 before the start.
+
+Secondary-Code Switch Setup
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A channel whose word 0 has ``sec_wait`` (bit 17) set runs with its secondary codes held until the
+tracking processor switches them on (lane section, Secondary Code Switch). The switch places every
+generator by the epoch generator's period and assumes one primary period per dump until it has
+happened, so such a setup must follow the rules of the following table. S is a generator's
+secondary length, M is ``sec_length`` of loop word 8 (bits 14:8), and generators in mode 0 are
+not checked.
+
+=====================  ==========================================================================
+Rule                   Refused when
+=====================  ==========================================================================
+Equal lengths          A generator with S above 1 has a primary length other than the epoch
+                       generator's
+No CM/CL pair          ``interleave`` is set
+Sync length            A generator has S above 1 and M is 0 or not a multiple of S
+One period per dump    ``dump_periods`` (word 6 bits 11:0) is above 1
+=====================  ==========================================================================
+
+The sync length rule is evaluated by a shift-and-subtract remainder in the steps of the interval
+check, so it adds no cycle to a START. A commit on a channel with ``sec_wait`` set that stages
+word 8 is checked against the sync length rule with the staged M (section `Commands`_). The store
+does not see when the switch has happened, so a commit that stages a longer dump interval is not
+checked against the last rule, and the host must wait until a record reports ``sec_on``
+(tracking section, Integration Across Primary Periods).
 
 Stop and Free
 -------------
@@ -284,6 +316,8 @@ order:
 #. INTERVAL if word 6 is staged and the staged ``dump_periods`` fails the interval check of
    section `Start`_, made with the staged word 6 and the stored words 0, 3 and 16 to 63.
 #. CODE unless ``sn_cs_check`` of configuration words 16 to 63 returns OK.
+#. CODE with code check status SWITCH when ``sec_wait`` is set, word 8 is staged and the staged
+   M breaks the sync length rule of section `Secondary-Code Switch Setup`_.
 
 A LATE refusal also sets ``FLAGS`` bit 0, increments the partition's late counter and raises
 ``command_late``. An accepted commit makes the command pending with target T. The store keeps T

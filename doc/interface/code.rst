@@ -242,7 +242,8 @@ Code    Status     Refused when
 The context store also refuses a START with CODE and status MODE when ``interleave`` is set and
 the channel's ``epoch_gen`` is 1, because the lane takes the epochs of a CM/CL pair from
 generator 0 only. ``sn_cs_check`` does not see ``epoch_gen``, so this rule is checked by the store
-alone.
+alone. The store refuses a secondary-code switch setup that the lane cannot place with
+status 7 (SWITCH) in the same way (channel section, Secondary-Code Switch Setup).
 
 Partition A owns the words below the lock page's split (``code_split_data`` for the data code
 SRAM, ``code_split_pilot`` for the pilot code SRAM) and partition B owns the words from the split

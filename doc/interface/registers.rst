@@ -400,7 +400,9 @@ forwarded to the channel state store as an ``sn_chan_req_t`` with ``part`` set t
 partition, ``chan`` = c and ``addr`` = offset bits 9:2. The request is held until the store raises
 ``ready``, and the page returns the store's ``error`` (as SLVERR) and ``rdata`` when it raises
 ``valid``. The two pages share one request port. Only one request is outstanding at a time, and
-when both pages wait, they are served in turn, partition A first after core reset.
+when both pages wait, they are served in turn, partition A first after core reset. The C header
+also gives the fields of the channel's ``RESULT`` word, its result codes (``SN_RESULT_*``) and its
+code check statuses (``SN_CODE_CHECK_*``).
 
 Unit ports
 ----------

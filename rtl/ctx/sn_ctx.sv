@@ -26,10 +26,7 @@ module sn_ctx
     output logic               [   NUM_LANES-1:0]             wb_ready_o,
     input  sn_ctx_beat_t       [   NUM_LANES-1:0]             wb_beat_i,
     output logic               [   NUM_LANES-1:0]             wb_beat_ready_o,
-    // Entries are applied by parity, so the epoch above bit 0 is not stored.
-    // verilator lint_off UNUSEDSIGNAL
     input  sn_ctx_update_req_t                                update_i,
-    // verilator lint_on UNUSEDSIGNAL
     output logic                                              update_ready_o,
     input  sn_ctx_loop_req_t                                  loop_req_i,
     output logic                                              loop_ready_o,
@@ -126,11 +123,6 @@ module sn_ctx
   // ---------------------------------------------------------------------------
   // Channel registers
   // ---------------------------------------------------------------------------
-  sn_ctx_update_req_t                             update_q;
-  // The write flag of the held loop write is implied by its valid bit.
-  // verilator lint_off UNUSEDSIGNAL
-  sn_ctx_loop_req_t                               loop_wr_q;
-  // verilator lint_on UNUSEDSIGNAL
   sn_ctx_op_t                                     op;
   logic                [ CHAN_W-1:0]              query_chan;
   logic                [EPOCH_W-1:0]              query_epoch;
@@ -143,13 +135,14 @@ module sn_ctx
   logic                                           wb_epoch_start;
   sn_ctx_update_take_t                            update_take;
   logic                                           loop_stale;
+  sn_part_e                                       loop_part;
   sn_ctx_chan_event_t                             release_ack;
   logic                [      C-1:0]              release_hit;
   logic                [      C-1:0]              host_hit;
   logic                [      N-1:0][      C-1:0] restore_hit;
   logic                [      N-1:0][      C-1:0] wb_hit;
   logic                [      C-1:0]              done_hit_q;
-  logic                [      C-1:0]              update_hit_q;
+  logic                [      C-1:0]              update_hit;
   logic                [      C-1:0]              release_pending;
   logic                                           owner_change;
   logic                [        1:0]              soft_rise;
@@ -186,7 +179,7 @@ module sn_ctx
       .restore_hit_i    (restore_hit),
       .wb_hit_i         (wb_hit),
       .done_hit_i       (done_hit_q),
-      .update_hit_i     (update_hit_q),
+      .update_hit_i     (update_hit),
       .host_hit_i       (host_hit),
       .take_o           (take),
       .cmd_read_i       (cmd_read),
@@ -196,7 +189,7 @@ module sn_ctx
       .wb_epoch_start_o (wb_epoch_start),
       .update_i         (update_take),
       .loop_stale_i     (loop_stale),
-      .loop_part_i      (loop_wr_q.part),
+      .loop_part_i      (loop_part),
       .miss_i           (miss_i),
       .release_ack_i    (release_ack),
       .release_hit_i    (release_hit),
@@ -391,323 +384,71 @@ module sn_ctx
   end
 
   // ---------------------------------------------------------------------------
-  // Configuration, settings, command and update banks
+  // Banks
   // ---------------------------------------------------------------------------
-  logic                     lane_cfg_use;
-  logic                     cfg_req;
-  logic                     cfg_we;
-  logic [   CFG_ADDR_W-1:0] cfg_addr;
-  logic [   CTX_BEAT_W-1:0] cfg_wdata;
-  logic [   CTX_BEAT_W-1:0] cfg_wmask;
-  logic                     set_req;
-  logic                     set_we;
-  logic [   CMD_ADDR_W-1:0] set_addr;
-  logic                     set_read_q;
-  logic [        SET_W-1:0] set_hold_q;
-  logic                     cmd_req;
-  logic                     cmd_we;
-  logic [   CMD_ADDR_W-1:0] cmd_addr;
-  logic                     update_req;
-  logic [UPDATE_ADDR_W-1:0] update_addr;
-
-  // A lane's requests are raised only in its own slots, so at most one is set
-  always_comb begin
-    lane_cfg_use = 1'b0;
-    cfg_addr     = host_cfg_addr;
-    cfg_we       = host_cfg_we;
-    cfg_wdata    = host_cfg_wdata;
-    cfg_wmask    = host_cfg_wmask;
-    set_addr     = host_cfg_addr[CFG_ADDR_W-1:3];
-    set_we       = host_set_we;
-    cmd_addr     = host_cfg_addr[CFG_ADDR_W-1:3];
-    update_addr  = {update_q.chan[CHAN_IDX_W-1:0], update_q.update.epoch[0]};
-    update_req   = 1'b0;
-    for (int l = 0; l < N; l++) begin
-      if (rs_cfg_req[l] || rs_set_req[l] || rs_cmd_req[l] || rs_update_req[l]) begin
-        lane_cfg_use = 1'b1;
-      end
-      if (rs_cfg_req[l]) begin
-        cfg_addr  = rs_cfg_addr[l];
-        cfg_we    = rs_cfg_we[l];
-        cfg_wdata = set_beat_data(set_hold_q, rs_cfg_addr[l][0]);
-        cfg_wmask = set_beat_mask(set_hold_q, rs_cfg_addr[l][0]);
-      end
-      if (rs_set_req[l]) begin
-        set_addr = rs_set_addr[l];
-        set_we   = 1'b0;
-      end
-      if (rs_cmd_req[l]) begin
-        cmd_addr = rs_cmd_addr[l];
-      end
-      if (rs_update_req[l]) begin
-        update_addr = rs_update_addr[l];
-        update_req  = 1'b1;
-      end
-    end
-  end
-
-  assign host_bank_gnt = host_bank_req && !lane_cfg_use;
-  assign cfg_req       = (|rs_cfg_req) || host_cfg_req;
-  assign set_req       = (|rs_set_req) || host_set_req;
-  assign cmd_req       = (|rs_cmd_req) || host_cmd_req;
-  assign cmd_we        = !(|rs_cmd_req) && host_cmd_we;
-
-  sn_ram_sp #(
-      .WORDS(CFG_BANK_WORDS),
-      .WIDTH(CTX_BEAT_W)
-  ) u_cfg_bank (
-      .clk_i  (clk_i),
-      .req_i  (cfg_req),
-      .we_i   (cfg_we),
-      .addr_i (cfg_addr),
-      .wdata_i(cfg_wdata),
-      .wmask_i(cfg_wmask),
-      .rdata_o(cfg_rdata)
-  );
-
-  // Staged loop words and their staged bits
-  sn_ram_sp #(
-      .WORDS(NUM_CHANNELS),
-      .WIDTH(SET_W)
-  ) u_set_bank (
-      .clk_i  (clk_i),
-      .req_i  (set_req),
-      .we_i   (set_we),
-      .addr_i (set_addr),
-      .wdata_i(host_set_wdata),
-      .wmask_i(host_set_wmask),
-      .rdata_o(set_rdata)
-  );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      set_read_q <= 1'b0;
-    end else begin
-      set_read_q <= |rs_set_req;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (set_read_q) begin
-      set_hold_q <= set_rdata;
-    end
-  end
-
-  sn_ram_sp #(
-      .WORDS(NUM_CHANNELS),
-      .WIDTH(CMD_W)
-  ) u_cmd_bank (
-      .clk_i  (clk_i),
-      .req_i  (cmd_req),
-      .we_i   (cmd_we),
-      .addr_i (cmd_addr),
-      .wdata_i(host_cmd_wdata),
-      .wmask_i(host_cmd_wmask),
-      .rdata_o(cmd_rdata)
+  sn_ctx_banks u_banks (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .host_bank_req_i (host_bank_req),
+      .host_bank_gnt_o (host_bank_gnt),
+      .host_cfg_req_i  (host_cfg_req),
+      .host_cfg_we_i   (host_cfg_we),
+      .host_cfg_addr_i (host_cfg_addr),
+      .host_cfg_wdata_i(host_cfg_wdata),
+      .host_cfg_wmask_i(host_cfg_wmask),
+      .host_cmd_req_i  (host_cmd_req),
+      .host_cmd_we_i   (host_cmd_we),
+      .host_cmd_wdata_i(host_cmd_wdata),
+      .host_cmd_wmask_i(host_cmd_wmask),
+      .host_set_req_i  (host_set_req),
+      .host_set_we_i   (host_set_we),
+      .host_set_wdata_i(host_set_wdata),
+      .host_set_wmask_i(host_set_wmask),
+      .host_lane_req_i (host_lane_req),
+      .host_lane_addr_i(host_lane_addr),
+      .host_lane_gnt_o (host_lane_gnt),
+      .rs_cfg_req_i    (rs_cfg_req),
+      .rs_cfg_we_i     (rs_cfg_we),
+      .rs_cfg_addr_i   (rs_cfg_addr),
+      .rs_set_req_i    (rs_set_req),
+      .rs_set_addr_i   (rs_set_addr),
+      .rs_cmd_req_i    (rs_cmd_req),
+      .rs_cmd_addr_i   (rs_cmd_addr),
+      .rs_update_req_i (rs_update_req),
+      .rs_lane_req_i   (rs_lane_req),
+      .rs_lane_addr_i  (rs_lane_addr),
+      .wb_lane_req_i   (wb_lane_req),
+      .wb_lane_addr_i  (wb_lane_addr),
+      .wb_lane_wdata_i (wb_lane_wdata),
+      .cfg_rdata_o     (cfg_rdata),
+      .set_rdata_o     (set_rdata),
+      .cmd_rdata_o     (cmd_rdata),
+      .lane_rdata_o    (lane_rdata)
   );
 
   // ---------------------------------------------------------------------------
-  // Update entries
+  // Update entries and loop bank
   // ---------------------------------------------------------------------------
-  // An entry is taken in the cycle before the shared slot, where no lane reads
-  // the bank, and written in that slot after its generation check.
-  logic               update_stale;
-  logic               update_we;
-  logic [  GEN_W-1:0] update_gen;
-  sn_ctx_update_t     update_entry;
-
-  assign update_ready_o = update_slot_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      update_q     <= '0;
-      update_hit_q <= '0;
-    end else begin
-      update_q       <= update_i;
-      update_q.valid <= update_i.valid && update_ready_o;
-      for (int c = 0; c < C; c++) begin
-        update_hit_q[c] <= update_i.chan[CHAN_IDX_W-1:0] == CHAN_IDX_W'(c);
-      end
-    end
-  end
-
-  logic [GEN_W-1:0] update_gen_sel;
-  logic             update_bump_sel;
-  logic [GEN_W-1:0] loop_gen_sel;
-  logic             loop_bump_sel;
-  logic [  C-1:0]   loop_hit_q;
-
-  always_comb begin
-    update_gen_sel  = '0;
-    update_bump_sel = 1'b0;
-    loop_gen_sel    = '0;
-    loop_bump_sel   = 1'b0;
-    for (int c = 0; c < C; c++) begin
-      update_gen_sel  = update_gen_sel | (gen[c] & {GEN_W{update_hit_q[c]}});
-      update_bump_sel = update_bump_sel | (bump[c] & update_hit_q[c]);
-      loop_gen_sel    = loop_gen_sel | (gen[c] & {GEN_W{loop_hit_q[c]}});
-      loop_bump_sel   = loop_bump_sel | (bump[c] & loop_hit_q[c]);
-    end
-  end
-
-  assign update_gen = update_gen_sel - GEN_W'(update_bump_sel);
-  assign update_stale = update_q.update.gen != update_gen;
-  assign update_we    = update_q.valid && !update_stale;
-
-  always_comb begin
-    update_entry                 = '0;
-    update_entry.valid           = update_q.update.valid;
-    update_entry.is_null         = update_q.update.is_null;
-    update_entry.gen             = update_q.update.gen;
-    update_entry.carr_rate       = update_q.update.carr_rate;
-    update_entry.code_rate       = update_q.update.code_rate;
-    update_entry.jump_sixteenths = update_q.update.jump_sixteenths;
-    update_entry.sec_set         = update_q.update.sec_set;
-    update_entry.sec_index       = update_q.update.sec_index;
-  end
-
-  sn_ram_sp #(
-      .WORDS(2 * NUM_CHANNELS),
-      .WIDTH(UPDATE_W)
-  ) u_update_bank (
-      .clk_i  (clk_i),
-      .req_i  (update_req || update_we),
-      .we_i   (!update_req),
-      .addr_i (update_addr),
-      .wdata_i(update_entry),
-      .wmask_i('1),
-      .rdata_o(update_rdata)
+  sn_ctx_track u_track (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .gen_i           (gen),
+      .bump_i          (bump),
+      .update_slot_i   (update_slot_q),
+      .update_i        (update_i),
+      .update_ready_o  (update_ready_o),
+      .update_take_o   (update_take),
+      .update_hit_o    (update_hit),
+      .sched_update_o  (sched_update_o),
+      .rs_update_req_i (rs_update_req),
+      .rs_update_addr_i(rs_update_addr),
+      .update_rdata_o  (update_rdata),
+      .loop_req_i      (loop_req_i),
+      .loop_ready_o    (loop_ready_o),
+      .loop_rsp_o      (loop_rsp_o),
+      .loop_stale_o    (loop_stale),
+      .loop_part_o     (loop_part)
   );
-
-  always_comb begin
-    update_take        = '0;
-    update_take.valid  = update_q.valid;
-    update_take.chan   = update_q.chan;
-    update_take.part   = update_q.part;
-    update_take.parity = update_q.update.epoch[0];
-    update_take.stale  = update_stale;
-  end
-
-  // ---------------------------------------------------------------------------
-  // Lane bank
-  // ---------------------------------------------------------------------------
-  logic                   lane_use;
-  logic                   lane_req;
-  logic                   lane_we;
-  logic [LANE_ADDR_W-1:0] lane_addr;
-  logic [ CTX_BEAT_W-1:0] lane_wdata;
-
-  always_comb begin
-    lane_use   = 1'b0;
-    lane_we    = 1'b0;
-    lane_addr  = host_lane_addr;
-    lane_wdata = '0;
-    for (int l = 0; l < N; l++) begin
-      if (rs_lane_req[l]) begin
-        lane_use  = 1'b1;
-        lane_addr = rs_lane_addr[l];
-      end
-      if (wb_lane_req[l]) begin
-        lane_use   = 1'b1;
-        lane_we    = 1'b1;
-        lane_addr  = wb_lane_addr[l];
-        lane_wdata = wb_lane_wdata[l];
-      end
-    end
-    if (!lane_use && host_lane_req) begin
-      lane_we = 1'b1;
-    end
-  end
-
-  assign host_lane_gnt = host_lane_req && !lane_use;
-  assign lane_req      = lane_use || host_lane_req;
-
-  sn_ram_sp #(
-      .WORDS(LANE_BANK_WORDS),
-      .WIDTH(CTX_BEAT_W)
-  ) u_lane_bank (
-      .clk_i  (clk_i),
-      .req_i  (lane_req),
-      .we_i   (lane_we),
-      .addr_i (lane_addr),
-      .wdata_i(lane_wdata),
-      .wmask_i('1),
-      .rdata_o(lane_rdata)
-  );
-
-  // ---------------------------------------------------------------------------
-  // Loop bank
-  // ---------------------------------------------------------------------------
-  // A write is checked and performed in the cycle after it is taken, and the
-  // bank takes no access in that cycle. Reads go to the macros at once.
-  logic             [  GEN_W-1:0]     loop_gen;
-  logic                               loop_write;
-  logic                               loop_read;
-  logic                               loop_read_q;
-  logic             [LOOP_ADDR_W-1:0] loop_addr;
-  logic             [LOOP_PARTS-1:0]  loop_part_q;
-
-  assign loop_ready_o = !loop_wr_q.valid;
-  assign loop_read    = loop_req_i.valid && !loop_req_i.write && loop_ready_o;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      loop_wr_q   <= '0;
-      loop_read_q <= 1'b0;
-      loop_hit_q  <= '0;
-    end else begin
-      loop_wr_q       <= loop_req_i;
-      loop_wr_q.valid <= loop_req_i.valid && loop_req_i.write && loop_ready_o;
-      loop_read_q     <= loop_read;
-      for (int c = 0; c < C; c++) begin
-        loop_hit_q[c] <= loop_req_i.chan[CHAN_IDX_W-1:0] == CHAN_IDX_W'(c);
-      end
-    end
-  end
-
-  assign loop_gen = loop_gen_sel - GEN_W'(loop_bump_sel);
-  assign loop_stale = loop_wr_q.valid && (loop_wr_q.gen != loop_gen);
-  assign loop_write = loop_wr_q.valid && !loop_stale;
-  assign loop_addr  = loop_wr_q.valid ? {loop_wr_q.chan[CHAN_IDX_W-1:0], loop_wr_q.word} :
-      {loop_req_i.chan[CHAN_IDX_W-1:0], loop_req_i.word};
-
-  // Macros of 256 words, whose access time leaves room for the output port
-  logic [LOOP_PARTS-1:0][LOOP_WORD_W-1:0] loop_part_rdata;
-
-  for (genvar k = 0; k < LOOP_PARTS; k++) begin : g_loop_part
-    logic select;
-
-    assign select = (LOOP_PARTS == 1) ||
-        (32'(loop_addr >> LOOP_PART_AW) == k);
-
-    sn_ram_sp #(
-        .WORDS(LOOP_PART_WORDS),
-        .WIDTH(LOOP_WORD_W)
-    ) u_loop_bank (
-        .clk_i  (clk_i),
-        .req_i  (select && (loop_write || loop_read)),
-        .we_i   (loop_write),
-        .addr_i (LOOP_PART_AW'(loop_addr)),
-        .wdata_i(loop_wr_q.wdata),
-        .wmask_i('1),
-        .rdata_o(loop_part_rdata[k])
-    );
-
-    always_ff @(posedge clk_i) begin
-      if (loop_read) begin
-        loop_part_q[k] <= select;
-      end
-    end
-  end
-
-  always_comb begin
-    loop_rsp_o.rdata = '0;
-    for (int k = 0; k < LOOP_PARTS; k++) begin
-      loop_rsp_o.rdata = loop_rsp_o.rdata | (loop_part_rdata[k] & {LOOP_WORD_W{loop_part_q[k]}});
-    end
-  end
-
-  assign loop_rsp_o.valid = loop_read_q;
 
   // ---------------------------------------------------------------------------
   // Write-back done and scheduler events
@@ -758,15 +499,11 @@ module sn_ctx
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sched_wb_o     <= '0;
-      sched_update_o <= '0;
-      part_stop_o    <= '0;
+      sched_wb_o  <= '0;
+      part_stop_o <= '0;
     end else begin
       sched_wb_o                  <= done;
       sched_wb_o.next_epoch_start <= wb_epoch_start;
-      sched_update_o.valid        <= update_we;
-      sched_update_o.chan         <= update_q.chan;
-      sched_update_o.parity       <= update_q.update.epoch[0];
       part_stop_o                 <= soft_rise;
     end
   end
@@ -785,34 +522,15 @@ module sn_ctx
   // Assertions
   // ---------------------------------------------------------------------------
   logic [N-1:0] done_lane;
-  logic [N-1:0] cfg_bank_lane;
-  logic [N-1:0] set_bank_lane;
-  logic [N-1:0] lane_bank_lane;
 
   for (genvar l = 0; l < N; l++) begin : g_check
-    assign done_lane[l]      = wb_lane_done[l].valid;
-    assign cfg_bank_lane[l]  = rs_cfg_req[l] || rs_cmd_req[l] || rs_update_req[l];
-    assign set_bank_lane[l]  = rs_set_req[l];
-    assign lane_bank_lane[l] = rs_lane_req[l] || wb_lane_req[l];
+    assign done_lane[l] = wb_lane_done[l].valid;
     `SN_ASSERT(JobTakenWhenReady, job_i[l].valid |-> job_ready_o[l])
     `SN_ASSERT(DoneFromSlotLane, wb_lane_done[l].valid |-> done == wb_lane_done[l])
     `SN_ASSERT(DoneHitFromSlotLane, wb_lane_done[l].valid |-> done_hit_q == wb_hit[l])
   end
-  `SN_ASSERT_HANDSHAKE(UpdateHeld, update_i.valid, update_ready_o, update_i)
   `SN_ASSERT_ONEHOT0(OneWriteBackDone, done_lane)
-  `SN_ASSERT_ONEHOT0(OneLaneOnConfigBanks, cfg_bank_lane)
-  `SN_ASSERT_ONEHOT0(OneLaneOnSettingsBank, set_bank_lane)
-  `SN_ASSERT(UpdateWriteInSharedSlot, update_we |-> !update_req)
-  `SN_ASSERT(LoopWriteAlone, loop_wr_q.valid |-> !loop_read)
-  `SN_ASSERT_ONEHOT0(OneLaneOnLaneBank, lane_bank_lane)
-  `SN_ASSERT(UpdateHitIsChannel,
-             update_q.valid |-> update_hit_q == (C'(1) << update_q.chan[CHAN_IDX_W-1:0]))
-  `SN_ASSERT(LoopHitIsChannel,
-             loop_wr_q.valid |-> loop_hit_q == (C'(1) << loop_wr_q.chan[CHAN_IDX_W-1:0]))
   `SN_ASSERT(SlotFlagsFollowCount, update_ready_o == (32'(cfg_slot_q) == CFG_FRAME - 2))
-  `SN_ASSERT(HostWaitsForLane, !(host_cfg_req && lane_cfg_use))
   `SN_COVER(StaleWriteBack, |wb_stale)
-  `SN_COVER(UpdateDropped, update_q.valid && update_stale)
-  `SN_COVER(LoopWordsApplied, |rs_cfg_we)
 
 endmodule

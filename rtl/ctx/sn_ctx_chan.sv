@@ -128,99 +128,33 @@ module sn_ctx_chan
   // ---------------------------------------------------------------------------
   // Command arbiter
   // ---------------------------------------------------------------------------
-  // Jobs are taken one cycle after their issue. A commit is late for a job
-  // issued in its own cycle or the one before, which has not reached the
-  // started epoch yet. Such a job starts the epoch after the started one.
-  // A commit beside an epoch-start take marks its command for the epoch after
-  // the taken one, because the started epoch moves at the end of that cycle.
-  logic [   EPOCH_W-1:0] query_started;
-  logic [   EPOCH_W-1:0] query_distance;
-  logic [   EPOCH_W-1:0] query_next_distance;
-  logic                  query_started_late;
-  logic                  query_next_late;
-  logic                  query_next_zero;
-  logic                  query_next_one;
-  logic                  query_taking;
-  logic                  query_issued;
+  logic query_next;
+  logic done_part;
 
-  logic                  query_started_flag;
-
-  always_comb begin
-    query_started      = '0;
-    query_started_flag = 1'b0;
-    for (int c = 0; c < C; c++) begin
-      query_started      = query_started | (started_epoch_q[c] & {EPOCH_W{host_hit_i[c]}});
-      query_started_flag = query_started_flag | (started_q[c] & host_hit_i[c]);
-    end
-  end
-
-  assign query_distance      = query_epoch_i - query_started;
-  assign query_next_distance = query_started_flag ? (query_distance - 1'b1) : query_epoch_i;
-  assign query_started_late  = query_started_flag &&
-      (query_distance[EPOCH_W-1] || (query_distance == '0));
-  assign query_next_late = query_next_distance[EPOCH_W-1] || (query_next_distance == '0);
-  assign query_next_zero = query_next_distance == '0;
-  assign query_next_one  = query_next_distance == EPOCH_W'(1'b1);
-
-  always_comb begin
-    query_taking = 1'b0;
-    query_issued = 1'b0;
-    for (int l = 0; l < NUM_LANES; l++) begin
-      if (take_i[l].valid && take_i[l].epoch_start && (take_i[l].chan == query_chan_i)) begin
-        query_taking = 1'b1;
-      end
-      if (issue_i[l].valid && issue_i[l].epoch_start && (issue_i[l].chan == query_chan_i)) begin
-        query_issued = 1'b1;
-      end
-    end
-  end
-
-  assign query_late_o = query_started_late || ((query_taking || query_issued) && query_next_late);
-
-  // Restore takes
-  for (genvar l = 0; l < NUM_LANES; l++) begin : g_take
-    logic pending;
-    logic next;
-    logic null_entry;
-    logic inject;
-
-    always_comb begin
-      pending    = 1'b0;
-      next       = 1'b0;
-      null_entry = 1'b0;
-      inject     = 1'b0;
-      for (int c = 0; c < C; c++) begin
-        pending    = pending | (take_hit_i[l][c] & (cmd_state_q[c] == CMD_PENDING));
-        next       = next | (take_hit_i[l][c] & cmd_next_q[c]);
-        null_entry = null_entry | (take_hit_i[l][c] & null_q[c][take_i[l].epoch[0]]);
-        inject     = inject | (take_hit_i[l][c] & inject_q[c]);
-      end
-    end
-
-    assign take_o[l].claim       = take_i[l].epoch_start && pending && next;
-    assign take_o[l].recheck     = take_i[l].epoch_start && pending && !next;
-    assign take_o[l].null_entry  = null_entry;
-    assign take_o[l].inject_mode = take_i[l].epoch_start && inject;
-  end
-
-  // Write-back of a job that restarts the epoch it already started
-  logic [EPOCH_W-1:0] done_started_epoch;
-  logic               done_started;
-  logic               done_part;
-
-  always_comb begin
-    done_started_epoch = '0;
-    done_started       = 1'b0;
-    done_part          = 1'b0;
-    for (int c = 0; c < C; c++) begin
-      done_started_epoch = done_started_epoch | (started_epoch_q[c] & {EPOCH_W{done_hit_i[c]}});
-      done_started       = done_started | (started_q[c] & done_hit_i[c]);
-      done_part          = done_part | (part_q[c] & done_hit_i[c]);
-    end
-  end
-
-  assign wb_epoch_start_o = wb_done_i.epoch_start &&
-      !(done_started && (done_started_epoch == wb_done_i.epoch));
+  sn_ctx_arbiter u_arbiter (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .query_chan_i    (query_chan_i),
+      .query_epoch_i   (query_epoch_i),
+      .host_hit_i      (host_hit_i),
+      .query_late_o    (query_late_o),
+      .query_next_o    (query_next),
+      .issue_i         (issue_i),
+      .take_i          (take_i),
+      .take_hit_i      (take_hit_i),
+      .take_o          (take_o),
+      .wb_done_i       (wb_done_i),
+      .done_hit_i      (done_hit_i),
+      .wb_epoch_start_o(wb_epoch_start_o),
+      .done_part_o     (done_part),
+      .part_i          (part_q),
+      .started_i       (started_q),
+      .started_epoch_i (started_epoch_q),
+      .cmd_state_i     (cmd_state_q),
+      .cmd_next_i      (cmd_next_q),
+      .null_i          (null_q),
+      .inject_i        (inject_q)
+  );
 
   // ---------------------------------------------------------------------------
   // Next state
@@ -443,7 +377,7 @@ module sn_ctx_chan
           end
           OP_COMMIT: begin
             cmd_state_d[c] = CMD_PENDING;
-            cmd_next_d[c]  = query_taking ? query_next_one : query_next_zero;
+            cmd_next_d[c]  = query_next;
             recheck_d[c]   = 1'b0;
           end
           OP_LATE: begin
@@ -547,15 +481,7 @@ module sn_ctx_chan
   // ---------------------------------------------------------------------------
   // Partition counters and events
   // ---------------------------------------------------------------------------
-  logic       [1:0][ 3:0] stale_add;
-  logic       [1:0][ 3:0] miss_add;
-  logic       [1:0]       late_add;
-  logic       [1:0]       overrun_event;
-  logic       [1:0][31:0] stale_count_q;
-  logic       [1:0][31:0] late_count_q;
-  logic       [1:0][31:0] miss_count_q;
-  sn_events_t [1:0]       events_q;
-
+  logic [NUM_LANES-1:0] stale_valid;
   logic [NUM_LANES-1:0] stale_part;
   logic [NUM_LANES-1:0] miss_part;
   logic [NUM_LANES-1:0] miss_valid;
@@ -565,6 +491,7 @@ module sn_ctx_chan
     miss_part  = '0;
     miss_valid = '0;
     for (int l = 0; l < NUM_LANES; l++) begin
+      stale_valid[l] = wb_stale_i[l].valid;
       for (int c = 0; c < C; c++) begin
         stale_part[l] = stale_part[l] | (job_part_q[c] & wb_hit_i[l][c]);
         miss_part[l]  = miss_part[l] | (part_q[c] & miss_hit_q[l][c]);
@@ -573,64 +500,27 @@ module sn_ctx_chan
     end
   end
 
-  function automatic logic [31:0] saturating_add(input logic [31:0] count, input logic [3:0] add);
-    logic [32:0] sum;
-    sum = {1'b0, count} + 33'(add);
-    return sum[32] ? '1 : sum[31:0];
-  endfunction
-
-  always_comb begin
-    stale_add     = '0;
-    miss_add      = '0;
-    late_add      = '0;
-    overrun_event = '0;
-    for (int l = 0; l < NUM_LANES; l++) begin
-      if (wb_stale_i[l].valid) begin
-        stale_add[stale_part[l]] += 4'd1;
-      end
-      if (miss_valid[l]) begin
-        miss_add[miss_part[l]] += 4'd1;
-      end
-    end
-    if (update_i.valid && update_i.stale) begin
-      stale_add[update_i.part] += 4'd1;
-    end
-    if (loop_stale_i) begin
-      stale_add[loop_part_i] += 4'd1;
-    end
-    if (op_i.valid && (op_i.op == OP_LATE)) begin
-      late_add[op_i.part] = 1'b1;
-    end
-    if (wb_done_i.valid && !wb_done_i.dropped && wb_done_i.overrun) begin
-      overrun_event[done_part] = 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      stale_count_q <= '0;
-      late_count_q  <= '0;
-      miss_count_q  <= '0;
-      events_q      <= '0;
-    end else begin
-      for (int p = 0; p < 2; p++) begin
-        if (soft_reset_i[p]) begin
-          stale_count_q[p] <= '0;
-          late_count_q[p]  <= '0;
-          miss_count_q[p]  <= '0;
-        end else begin
-          stale_count_q[p] <= saturating_add(stale_count_q[p], stale_add[p]);
-          late_count_q[p]  <= saturating_add(late_count_q[p], {3'd0, late_add[p]});
-          miss_count_q[p]  <= saturating_add(miss_count_q[p], miss_add[p]);
-        end
-        events_q[p]               <= '0;
-        events_q[p].stale_drop    <= stale_add[p] != '0;
-        events_q[p].command_late  <= late_add[p];
-        events_q[p].deadline_miss <= miss_add[p] != '0;
-        events_q[p].ring_overrun  <= overrun_event[p];
-      end
-    end
-  end
+  sn_ctx_count u_count (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .soft_reset_i  (soft_reset_i),
+      .stale_i       (stale_valid),
+      .stale_part_i  (stale_part),
+      .miss_i        (miss_valid),
+      .miss_part_i   (miss_part),
+      .update_stale_i(update_i.valid && update_i.stale),
+      .update_part_i (update_i.part),
+      .loop_stale_i  (loop_stale_i),
+      .loop_part_i   (loop_part_i),
+      .late_i        (op_i.valid && (op_i.op == OP_LATE)),
+      .late_part_i   (op_i.part),
+      .overrun_i     (wb_done_i.valid && !wb_done_i.dropped && wb_done_i.overrun),
+      .overrun_part_i(done_part),
+      .stale_count_o (stale_count_o),
+      .late_count_o  (late_count_o),
+      .miss_count_o  (miss_count_o),
+      .events_o      (events_o)
+  );
 
   // ---------------------------------------------------------------------------
   // Outputs
@@ -652,10 +542,6 @@ module sn_ctx_chan
   assign null_o            = null_q;
   assign closed_o          = closed_q;
   assign flags_o           = flags_q;
-  assign stale_count_o     = stale_count_q;
-  assign late_count_o      = late_count_q;
-  assign miss_count_o      = miss_count_q;
-  assign events_o          = events_q;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -715,12 +601,9 @@ module sn_ctx_chan
                ))
     `SN_ASSERT(OwnerChangeFrees, $past(owner_change[c]) |-> state_q[c] == CHAN_FREE)
   end
-  `SN_ASSERT(DoneHitIsChannel,
-             wb_done_i.valid |-> done_hit_i == (C'(1) << wb_done_i.chan[CHAN_IDX_W-1:0]))
   `SN_ASSERT(UpdateHitIsChannel,
              update_i.valid |-> update_hit_i == (C'(1) << update_i.chan[CHAN_IDX_W-1:0]))
   `SN_ASSERT(OpHitIsChannel, op_i.valid |-> host_hit_i == (C'(1) << op_i.chan[CHAN_IDX_W-1:0]))
-  `SN_ASSERT(QueryHitIsChannel, host_hit_i == (C'(1) << query_chan_i[CHAN_IDX_W-1:0]))
   `SN_ASSERT(AckHitIsChannel,
              release_ack_i.valid |-> release_hit_i == (C'(1) << release_ack_i.chan[CHAN_IDX_W-1:0]))
   `SN_ASSERT(

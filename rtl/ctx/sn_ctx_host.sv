@@ -144,89 +144,20 @@ module sn_ctx_host
   end
 
   // ---------------------------------------------------------------------------
-  // Channel view
+  // Channel of the request
   // ---------------------------------------------------------------------------
+  logic           [         C-1:0] hit_q;
   sn_chan_state_e                  chan_state;
+  sn_cmd_state_e                   chan_cmd_state;
   logic                            owner_ok;
   logic                            inflight;
   logic           [BAND_IDX_W-1:0] chan_band;
   sn_part_e                        part;
   logic                            blocked;
 
-  // Reads of the channel arrays are AND-OR selects by the registered one-hot
-  // of the request's channel, so no channel bit drives a whole mux tree.
-  logic [        C-1:0] hit_q;
-  logic [          1:0] view_state;
-  logic                 view_assigned;
-  logic                 view_owner;
-  logic                 view_busy;
-  logic                 view_trk_busy;
-  logic                 view_dma_busy;
-  logic [   BAND_W-1:0] view_band;
-  logic [   LANE_W-1:0] view_lane;
-  logic [          1:0] view_cmd_state;
-  logic                 view_started;
-  logic [          1:0] view_present;
-  logic [          1:0] view_null;
-  logic                 view_closed;
-  logic [    GEN_W-1:0] view_gen;
-  logic [  EPOCH_W-1:0] view_epoch;
-  logic [  FLAGS_W-1:0] view_flags;
-  logic                 view_result_valid;
-  logic                 view_target_valid;
-  logic [        C-1:0] result_valid_q;
-  logic [        C-1:0] target_valid_q;
-  sn_cmd_state_e        chan_cmd_state;
-
-  always_comb begin
-    view_state        = '0;
-    view_assigned     = 1'b0;
-    view_owner        = 1'b0;
-    view_busy         = 1'b0;
-    view_trk_busy     = 1'b0;
-    view_dma_busy     = 1'b0;
-    view_band         = '0;
-    view_lane         = '0;
-    view_cmd_state    = '0;
-    view_started      = 1'b0;
-    view_present      = '0;
-    view_null         = '0;
-    view_closed       = 1'b0;
-    view_gen          = '0;
-    view_epoch        = '0;
-    view_flags        = '0;
-    view_result_valid = 1'b0;
-    view_target_valid = 1'b0;
-    for (int c = 0; c < C; c++) begin
-      view_state        = view_state | (state_i[c] & {2{hit_q[c]}});
-      view_assigned     = view_assigned | (lock_cfg_i.chan_assigned[c] & hit_q[c]);
-      view_owner        = view_owner | (lock_cfg_i.chan_owner[c] & hit_q[c]);
-      view_busy         = view_busy | (busy_i[c] & hit_q[c]);
-      view_trk_busy     = view_trk_busy | (trk_busy_i[c] & hit_q[c]);
-      view_dma_busy     = view_dma_busy | (dma_busy_i[c] & hit_q[c]);
-      view_band         = view_band | (band_i[c] & {BAND_W{hit_q[c]}});
-      view_lane         = view_lane | (lane_i[c] & {LANE_W{hit_q[c]}});
-      view_cmd_state    = view_cmd_state | (cmd_state_i[c] & {2{hit_q[c]}});
-      view_started      = view_started | (started_i[c] & hit_q[c]);
-      view_present      = view_present | (present_i[c] & {2{hit_q[c]}});
-      view_null         = view_null | (null_i[c] & {2{hit_q[c]}});
-      view_closed       = view_closed | (closed_i[c] & hit_q[c]);
-      view_gen          = view_gen | (gen_i[c] & {GEN_W{hit_q[c]}});
-      view_epoch        = view_epoch | (started_epoch_i[c] & {EPOCH_W{hit_q[c]}});
-      view_flags        = view_flags | (flags_i[c] & {FLAGS_W{hit_q[c]}});
-      view_result_valid = view_result_valid | (result_valid_q[c] & hit_q[c]);
-      view_target_valid = view_target_valid | (target_valid_q[c] & hit_q[c]);
-    end
-  end
-
-  assign chan_state     = sn_chan_state_e'(view_state);
-  assign chan_cmd_state = sn_cmd_state_e'(view_cmd_state);
-  assign part           = req_q.part;
-  assign owner_ok       = view_assigned && (view_owner == part);
-  assign inflight       = view_busy || view_trk_busy || view_dma_busy;
-  assign chan_band      = view_band[BAND_IDX_W-1:0];
-  assign blocked        = owner_change_i || (|soft_rise_i) || (|release_pending_i);
-  assign chan_hit_o     = hit_q;
+  assign part       = req_q.part;
+  assign blocked    = owner_change_i || (|soft_rise_i) || (|release_pending_i);
+  assign chan_hit_o = hit_q;
 
   // ---------------------------------------------------------------------------
   // Admission, lane loads and slot tables
@@ -248,61 +179,22 @@ module sn_ctx_host
   // ---------------------------------------------------------------------------
   // Start and commit checks
   // ---------------------------------------------------------------------------
-  logic          [               1:0][31:0] start_lo_q;
-  logic          [      CS_CFG_W-1:0]       code_words_q;
-  logic          [               1:0]       epoch_gen_q;
-  logic                                     sec_align_q;
-  logic          [              31:0]       code_rate_q;
-  logic          [DUMP_PERIODS_W-1:0]       dump_periods_q;
-  logic                                     dump_staged_q;
-  logic                                     interval_run;
-  logic                                     staged_rate_set_q;
-  logic          [              31:0]       target_q;
-  logic          [              31:0]       staged_rate_q;
-  sn_cs_status_e                            cs_status_q;
-  logic                                     rate_ok_q;
-  logic                                     interval_ok_q;
-  logic                                     pair_gen_q;
-  logic          [   INTERVAL_STEP_W:0]     interval_step_q;
-  logic          [DUMP_PERIODS_W-1:0]       periods_shift_q;
-  logic          [   INTERVAL_CHIPS_W-1:0]  length_shift_q;
-  logic          [   INTERVAL_CHIPS_W-1:0]  chips_sum_q;
-  logic          [              15:0]       samples_shift_q;
-  logic          [   INTERVAL_LIMIT_W-1:0]  rate_shift_q;
-  logic          [   INTERVAL_LIMIT_W-1:0]  limit_sum_q;
-  logic                                     interval_done;
-  logic          [        SIDX_W-1:0]       start_sample;
-  logic          [        SIDX_W-1:0]       chan_widx;
-  logic          [              15:0]       samples_ms;
-  sn_cs_cfg_t                               code_cfg;
-  logic          [               1:0]       epoch_gen;
-  logic          [       CS_CHIP_W:0]       epoch_length;
-  logic          [DUMP_PERIODS_W-1:0]       epoch_periods;
-  logic          [      CS_SEC_W-1:0]       secondary;
-  logic                                     staged_rate_set;
+  logic          [     1:0][31:0] start_lo_q;
+  logic          [SIDX_W-1:0]     start_sample;
+  logic          [SIDX_W-1:0]     chan_widx;
+  sn_cs_status_e                  cs_status;
+  logic                           pair_gen;
+  logic                           rate_ok;
+  logic                           staged_rate_ok;
+  logic                           dump_staged;
+  logic                           interval_ok;
+  logic                           interval_done;
+  logic                           switch_start_ok;
+  logic                           switch_commit_ok;
+  logic                           target_zero;
 
   assign start_sample = {req_q.wdata[15:0], start_lo_q[part]};
-  assign chan_widx = ring_widx_i[chan_band];
-  assign samples_ms = (BAND_RATE_DIV[chan_band] == 2) ? 16'(SAMPLES_MS_R2) : 16'(SAMPLES_MS_R4);
-  assign staged_rate_set = staged_rate_set_q;
-
-  // Shortest epoch: dump periods of the epoch generator, cut by secondary edges when aligned
-  assign code_cfg = sn_cs_decode(code_words_q);
-  assign epoch_gen = epoch_gen_q;
-  assign secondary = code_cfg.gen[epoch_gen].sec_length;
-  assign epoch_length = (code_cfg.interleave && !epoch_gen[1]) ?
-      {code_cfg.gen[epoch_gen].period, 1'b0} : {1'b0, code_cfg.gen[epoch_gen].period};
-
-  always_comb begin
-    epoch_periods = (dump_periods_q == '0) ? DUMP_PERIODS_W'(1) : dump_periods_q;
-    if (sec_align_q) begin
-      if (secondary <= CS_SEC_W'(1)) begin
-        epoch_periods = DUMP_PERIODS_W'(1);
-      end else if (DUMP_PERIODS_W'(secondary) < epoch_periods) begin
-        epoch_periods = DUMP_PERIODS_W'(secondary);
-      end
-    end
-  end
+  assign chan_widx    = ring_widx_i[chan_band];
 
   // ---------------------------------------------------------------------------
   // Sequencer
@@ -369,9 +261,10 @@ module sn_ctx_host
       if (chan_state == CHAN_FREE) result = RESULT_STATE;
       else if (chan_cmd_state != CMD_NONE) result = RESULT_PENDING;
       else if (query_late_i) result = RESULT_LATE;
-      else if (staged_rate_set && !sn_cs_rate_ok(staged_rate_q)) result = RESULT_RATE;
-      else if (dump_staged_q && !interval_ok_q) result = RESULT_INTERVAL;
-      else if (cs_status_q != CS_STATUS_OK) result = RESULT_CODE;
+      else if (!staged_rate_ok) result = RESULT_RATE;
+      else if (dump_staged && !interval_ok) result = RESULT_INTERVAL;
+      else if (cs_status != CS_STATUS_OK) result = RESULT_CODE;
+      else if (!switch_commit_ok) result = RESULT_CODE;
     end else begin
       case (addr)
         REG_ALLOC: begin
@@ -386,10 +279,11 @@ module sn_ctx_host
           if (chan_state != CHAN_STOPPED) result = RESULT_STATE;
           else if (inflight) result = RESULT_BUSY;
           else if (start_sample < chan_widx) result = RESULT_PAST;
-          else if (!interval_ok_q) result = RESULT_INTERVAL;
-          else if (cs_status_q != CS_STATUS_OK) result = RESULT_CODE;
-          else if (pair_gen_q) result = RESULT_CODE;
-          else if (!rate_ok_q) result = RESULT_RATE;
+          else if (!interval_ok) result = RESULT_INTERVAL;
+          else if (cs_status != CS_STATUS_OK) result = RESULT_CODE;
+          else if (pair_gen) result = RESULT_CODE;
+          else if (!switch_start_ok) result = RESULT_CODE;
+          else if (!rate_ok) result = RESULT_RATE;
         end
         REG_STOP, REG_FREE: begin
           if (chan_state == CHAN_FREE) result = RESULT_STATE;
@@ -581,90 +475,56 @@ module sn_ctx_host
   end
 
   always_ff @(posedge clk_i) begin
-    if (capture_q) begin
-      for (int b = 0; b < CHAN_CFG_BEATS; b++) begin
-        if (capture_beat_q == 4'(b)) begin
-          if (b >= CS_CFG_FIRST_BEAT) begin
-            code_words_q[CTX_BEAT_W*(b-CS_CFG_FIRST_BEAT)+:CTX_BEAT_W] <= cfg_rdata_i;
-          end
-          if (b == 0) begin
-            epoch_gen_q    <= cfg_rdata_i[32*LANE_WORD_MODE+12+:2];
-            sec_align_q    <= cfg_rdata_i[32*LANE_WORD_MODE+16];
-            code_rate_q    <= cfg_rdata_i[32*LANE_WORD_CODE_RATE+:32];
-            dump_periods_q <= cfg_rdata_i[32*LANE_WORD_DUMP+:DUMP_PERIODS_W];
-            dump_staged_q  <= is_commit && set_rdata_i[SET_MASK_LSB+SET_DUMP];
-            // A commit checks the staged dump interval in place of the stored one
-            if (is_commit && set_rdata_i[SET_MASK_LSB+SET_DUMP]) begin
-              dump_periods_q <= set_rdata_i[32*SET_DUMP+:DUMP_PERIODS_W];
-            end
-          end
-        end
-      end
-      if (capture_beat_q == 4'(CS_CFG_FIRST_BEAT)) begin
-        staged_rate_set_q <= cmd_rdata_i[1];
-        staged_rate_q     <= cmd_rdata_i[64+:32];
-        target_q          <= cmd_rdata_i[32*CMD_TARGET+:32];
-      end
-    end
     if (state_q == HOST_CHECK) begin
       access_data_q <= is_cfg ? cfg_rdata_i[32*word_in_beat+:32] : cmd_rdata_i[32*cmd_word+:32];
-      cs_status_q <= sn_cs_check(
-          sn_cs_decode(code_words_q), part, lock_cfg_i.code_split_data, lock_cfg_i.code_split_pilot
-      );
-      rate_ok_q <= sn_cs_rate_ok(code_rate_q);
-      pair_gen_q <= code_cfg.interleave && (epoch_gen_q == 2'd1);
     end
   end
 
-  // ---------------------------------------------------------------------------
-  // Interval check
-  // ---------------------------------------------------------------------------
-  // K L and R_p S_ms are formed by shift and add, one multiplier bit per cycle,
-  // over the 16 bits of S_ms, for a START and for a commit with a staged word 6.
-  assign interval_run  = (addr == REG_START) || (is_commit && dump_staged_q);
-  assign interval_done = !interval_run || (interval_step_q == (INTERVAL_STEP_W + 1)'(16));
-
-  always_ff @(posedge clk_i) begin
-    if (state_q == HOST_CHECK) begin
-      interval_step_q <= '0;
-      periods_shift_q <= epoch_periods;
-      length_shift_q  <= INTERVAL_CHIPS_W'(epoch_length);
-      chips_sum_q     <= '0;
-      samples_shift_q <= samples_ms;
-      rate_shift_q    <= INTERVAL_LIMIT_W'(code_rate_q);
-      limit_sum_q     <= '0;
-    end else if ((state_q == HOST_INTERVAL) && !interval_done) begin
-      interval_step_q <= interval_step_q + 1'b1;
-      periods_shift_q <= periods_shift_q >> 1;
-      length_shift_q  <= length_shift_q << 1;
-      samples_shift_q <= samples_shift_q >> 1;
-      rate_shift_q    <= rate_shift_q << 1;
-      if (periods_shift_q[0]) begin
-        chips_sum_q <= chips_sum_q + length_shift_q;
-      end
-      if (samples_shift_q[0]) begin
-        limit_sum_q <= limit_sum_q + rate_shift_q;
-      end
-    end
-    if ((state_q == HOST_INTERVAL) && interval_done) begin
-      interval_ok_q <= {chips_sum_q, 32'd0} >= (INTERVAL_CHIPS_W + 32)'(limit_sum_q);
-    end
-  end
+  sn_ctx_check u_check (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .split_data_i      (lock_cfg_i.code_split_data),
+      .split_pilot_i     (lock_cfg_i.code_split_pilot),
+      .part_i            (part),
+      .start_i           (addr == REG_START),
+      .commit_i          (is_commit),
+      .band_i            (chan_band),
+      .capture_i         (capture_q),
+      .capture_beat_i    (capture_beat_q),
+      .cfg_rdata_i       (cfg_rdata_i),
+      .cmd_rdata_i       (cmd_rdata_i),
+      .set_rdata_i       (set_rdata_i),
+      .check_i           (state_q == HOST_CHECK),
+      .step_i            (state_q == HOST_INTERVAL),
+      .done_o            (interval_done),
+      .cs_status_o       (cs_status),
+      .pair_gen_o        (pair_gen),
+      .rate_ok_o         (rate_ok),
+      .staged_rate_ok_o  (staged_rate_ok),
+      .dump_staged_o     (dump_staged),
+      .interval_ok_o     (interval_ok),
+      .switch_start_ok_o (switch_start_ok),
+      .switch_commit_ok_o(switch_commit_ok),
+      .target_zero_o     (target_zero)
+  );
 
   // ---------------------------------------------------------------------------
   // Operations, results and responses
   // ---------------------------------------------------------------------------
-  localparam int unsigned RESULT_W = 3 + CHAN_REG_W + 8;
-
-  logic [RESULT_W-1:0] result_rdata;
-  logic [         2:0] result_check;
+  logic [2:0] result_check;
 
   // The lane takes CM/CL epochs from generator 0 only, so a pair timed by
   // generator 1 is refused with the MODE code check status.
   always_comb begin
     result_check = CS_STATUS_OK;
     if (result == RESULT_CODE) begin
-      result_check = (cs_status_q != CS_STATUS_OK) ? cs_status_q : CS_STATUS_MODE;
+      if (cs_status != CS_STATUS_OK) begin
+        result_check = cs_status;
+      end else if (pair_gen && !is_commit) begin
+        result_check = CS_STATUS_MODE;
+      end else begin
+        result_check = CODE_CHECK_SWITCH;
+      end
     end
   end
 
@@ -674,44 +534,7 @@ module sn_ctx_host
   logic [31:0] rdata;
   logic        read_error;
 
-  always_comb begin
-    rdata      = '0;
-    read_error = !is_mapped;
-    if (is_cfg || is_cmd) begin
-      rdata = access_data_q;
-    end else if (is_lane_load) begin
-      rdata[LOAD_W-1:0] = load_own;
-      rdata[16+:LOAD_W] = load_total;
-    end else begin
-      case (addr)
-        REG_START_LO:    rdata = start_lo_q[part];
-        REG_STATUS: begin
-          rdata[1:0]   = chan_state;
-          rdata[2]     = (chan_state != CHAN_RUNNING) && inflight;
-          rdata[3]     = view_busy;
-          rdata[4]     = view_trk_busy;
-          rdata[5]     = view_dma_busy;
-          rdata[6]     = chan_cmd_state == CMD_PENDING;
-          rdata[7]     = chan_cmd_state == CMD_CLAIMED;
-          rdata[8]     = view_started;
-          rdata[10:9]  = view_present;
-          rdata[12:11] = view_null;
-          rdata[13]    = view_closed;
-          rdata[17:16] = view_lane;
-          rdata[21:20] = view_band;
-        end
-        REG_RESULT:      rdata = view_result_valid ? 32'(result_rdata) : '0;
-        REG_GEN:         rdata = 32'(view_gen);
-        REG_EPOCH:       rdata = view_epoch;
-        REG_CMD_EPOCH:   rdata = view_target_valid ? access_data_q : '0;
-        REG_FLAGS:       rdata = 32'(view_flags);
-        REG_STALE_COUNT: rdata = stale_count_i[part];
-        REG_LATE_COUNT:  rdata = late_count_i[part];
-        REG_MISS_COUNT:  rdata = miss_count_i[part];
-        default:         ;
-      endcase
-    end
-  end
+  assign read_error = !is_mapped;
 
   // Operation to the channel registers
   always_comb begin
@@ -723,7 +546,7 @@ module sn_ctx_host
     op_o.slot   = alloc_slot;
     op_o.closed = req_q.wdata[16];
     op_o.flags  = req_q.wdata[FLAGS_W-1:0];
-    op_o.target_zero = target_q == '0;
+    op_o.target_zero = target_zero;
     if (effect && req_q.write && owner_ok) begin
       op_o.valid = 1'b1;
       case (addr)
@@ -820,44 +643,54 @@ module sn_ctx_host
   end
 
   // ---------------------------------------------------------------------------
-  // Result words
+  // Channel view, register reads and result words
   // ---------------------------------------------------------------------------
-  // The words are kept in a RAM with a valid bit per channel in flops, so they
-  // read as zero after core reset.
   logic result_write;
   logic result_read;
 
   assign result_write = effect && req_q.write && owner_ok;
   assign result_read  = (state_q == HOST_DECODE) && !req_q.write && (addr == REG_RESULT);
 
-  sn_ram_sp #(
-      .WORDS(NUM_CHANNELS),
-      .WIDTH(RESULT_W)
-  ) u_result (
-      .clk_i  (clk_i),
-      .req_i  (result_write || result_read),
-      .we_i   (result_write),
-      .addr_i (chan),
-      .wdata_i({result_check, addr, 4'd0, result}),
-      .wmask_i('1),
-      .rdata_o(result_rdata)
+  sn_ctx_view u_view (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .lock_cfg_i     (lock_cfg_i),
+      .hit_i          (hit_q),
+      .chan_i         (chan),
+      .part_i         (part),
+      .addr_i         (addr),
+      .state_i        (state_i),
+      .gen_i          (gen_i),
+      .lane_i         (lane_i),
+      .band_i         (band_i),
+      .started_i      (started_i),
+      .started_epoch_i(started_epoch_i),
+      .cmd_state_i    (cmd_state_i),
+      .present_i      (present_i),
+      .null_i         (null_i),
+      .closed_i       (closed_i),
+      .flags_i        (flags_i),
+      .busy_i         (busy_i),
+      .trk_busy_i     (trk_busy_i),
+      .dma_busy_i     (dma_busy_i),
+      .state_o        (chan_state),
+      .cmd_state_o    (chan_cmd_state),
+      .owner_ok_o     (owner_ok),
+      .inflight_o     (inflight),
+      .band_o         (chan_band),
+      .start_lo_i     (start_lo_q[part]),
+      .stale_count_i  (stale_count_i[part]),
+      .late_count_i   (late_count_i[part]),
+      .miss_count_i   (miss_count_i[part]),
+      .load_own_i     (load_own),
+      .load_total_i   (load_total),
+      .access_data_i  (access_data_q),
+      .rdata_o        (rdata),
+      .result_write_i (result_write),
+      .result_read_i  (result_read),
+      .result_wdata_i ({result_check, addr, 4'd0, result}),
+      .target_write_i (cmd_req_o && cmd_we_o && (state_q == HOST_EFFECT))
   );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      result_valid_q <= '0;
-      target_valid_q <= '0;
-    end else begin
-      for (int c = 0; c < C; c++) begin
-        if (result_write && hit_q[c]) begin
-          result_valid_q[c] <= 1'b1;
-        end
-        if (cmd_req_o && cmd_we_o && (state_q == HOST_EFFECT) && hit_q[c]) begin
-          target_valid_q[c] <= 1'b1;
-        end
-      end
-    end
-  end
 
   assign chan_rsp_o.ready = accept;
   assign chan_rsp_o.valid = rsp_valid_q;

@@ -56,7 +56,11 @@ package sn_ctx_pkg;
   localparam int unsigned LANE_WORD_MODE      = 0;
   localparam int unsigned LANE_WORD_CODE_RATE = 3;
   localparam int unsigned LANE_WORD_DUMP      = 6;
+  localparam int unsigned LANE_WORD_LOOP      = 8;
   localparam int unsigned DUMP_PERIODS_W      = 12;
+  localparam int unsigned SEC_WAIT_BIT        = 17;
+  localparam int unsigned SYNC_LENGTH_LSB     = 8;
+  localparam int unsigned SET_LOOP            = 2;
 
   // Samples per millisecond at 24.552 and 49.104 Msps
   localparam int unsigned SAMPLES_MS_R4 = 24552;
@@ -123,6 +127,13 @@ package sn_ctx_pkg;
     RESULT_ADDRESS  = 4'd14,
     RESULT_OWNER    = 4'd15
   } sn_result_e;
+
+  // Result word: code check, word index and result code
+  localparam int unsigned RESULT_W = 3 + CHAN_REG_W + 8;
+
+  // Code check status of a START or commit that breaks the secondary-code
+  // switch rules, a value that sn_cs_check never returns
+  localparam logic [2:0] CODE_CHECK_SWITCH = 3'd7;
 
   // Sticky channel flags
   localparam int unsigned FLAG_LATE    = 0;

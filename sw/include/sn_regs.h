@@ -252,6 +252,36 @@
 #define SN_CODE_ADDR_PILOT          (1u << 31)
 #define SN_CODE_ADDR_WORD           0x00001FFFu
 
+#define SN_CHAN_RESULT_CODE(r)      ((unsigned)(r) & 0xFu)
+#define SN_CHAN_RESULT_WORD(r)      (((unsigned)(r) >> 8) & 0xFFu)
+#define SN_CHAN_RESULT_CHECK(r)     (((unsigned)(r) >> 16) & 0x7u)
+
+#define SN_RESULT_OK                0u
+#define SN_RESULT_STATE             1u
+#define SN_RESULT_BUSY              2u
+#define SN_RESULT_LANE              3u
+#define SN_RESULT_BAND              4u
+#define SN_RESULT_LOAD              5u
+#define SN_RESULT_SHARE             6u
+#define SN_RESULT_SLOTS             7u
+#define SN_RESULT_PAST              8u
+#define SN_RESULT_INTERVAL          9u
+#define SN_RESULT_CODE              10u
+#define SN_RESULT_RATE              11u
+#define SN_RESULT_LATE              12u
+#define SN_RESULT_PENDING           13u
+#define SN_RESULT_ADDRESS           14u
+#define SN_RESULT_OWNER             15u
+
+#define SN_CODE_CHECK_OK            0u
+#define SN_CODE_CHECK_MODE          1u
+#define SN_CODE_CHECK_LENGTH        2u
+#define SN_CODE_CHECK_RESTART       3u
+#define SN_CODE_CHECK_SECONDARY     4u
+#define SN_CODE_CHECK_REGION        5u
+#define SN_CODE_CHECK_RATE          6u
+#define SN_CODE_CHECK_SWITCH        7u
+
 #define SN_CHAN_ASSIGNED            (1u << 0)
 #define SN_CHAN_OWNER_B             (1u << 1)
 

@@ -103,6 +103,44 @@ package sn_chan_model_pkg;
     return started && (distance <= 0);
   endfunction
 
+  // Code check status of a refused secondary-code switch setup
+  localparam int CHECK_SWITCH = 7;
+
+  // Secondary-code switch setup of a channel with sec_wait set: equal primary
+  // lengths where a secondary code is held, no CM/CL pair, every secondary
+  // length dividing the sync length, and one period per dump
+  typedef struct {
+    bit sec_wait;
+    bit interleave;
+    int epoch_gen;
+    int periods;
+    int sync_length;
+    int mode[4];
+    int length[4];
+    int secondary[4];
+  } switch_setup_t;
+
+  function automatic bit switch_divides(switch_setup_t s);
+    for (int g = 0; g < 4; g++) begin
+      if ((s.mode[g] != 0) && (s.secondary[g] > 1)) begin
+        if ((s.sync_length == 0) || ((s.sync_length % s.secondary[g]) != 0)) return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic bit switch_start_ok(switch_setup_t s);
+    if (!s.sec_wait) return 1'b1;
+    if (s.interleave) return 1'b0;
+    if (s.periods > 1) return 1'b0;
+    for (int g = 0; g < 4; g++) begin
+      if ((s.mode[g] != 0) && (s.secondary[g] > 1) && (s.length[g] != s.length[s.epoch_gen])) begin
+        return 1'b0;
+      end
+    end
+    return switch_divides(s);
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Channel and lane bookkeeping
   // ---------------------------------------------------------------------------

@@ -1306,6 +1306,7 @@
       "dump_word":    test_dump_word();
       "power_up":     test_power_up();
       "commit_next_race": test_commit_next_race();
+      "switch_setup": test_switch_setup();
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask
@@ -1431,6 +1432,180 @@
       check(offsets.exists(o), $sformatf("no commit landed %0d cycles before the issue", o));
     end
     credits[0] = -1;
+    free_all();
+    idle(4000);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Secondary-code switch setup refused at START and commit
+  // ---------------------------------------------------------------------------
+  function automatic switch_setup_t switch_base();
+    switch_setup_t s;
+    s.sec_wait    = 1'b1;
+    s.interleave  = 1'b0;
+    s.epoch_gen   = 0;
+    s.periods     = 1;
+    s.sync_length = 25;
+    s.mode        = '{1, 1, 0, 0};
+    s.length      = '{1023, 1023, 1023, 1023};
+    s.secondary   = '{25, 0, 0, 0};
+    return s;
+  endfunction
+
+  task automatic write_switch_setup(int c, switch_setup_t s);
+    int p;
+    p = part_of(c);
+    write_expect(p, c, W_CFG + LW_MODE, (32'(s.epoch_gen) << 12) | (32'(s.sec_wait) << 17), R_OK,
+                 "switch mode word");
+    write_expect(p, c, W_CFG + LW_DUMP, 32'(s.periods), R_OK, "switch dump periods");
+    write_expect(p, c, W_CFG + 8, 32'(s.sync_length) << 8, R_OK, "switch sync length");
+    for (int g = 0; g < 4; g++) begin
+      write_expect(p, c, W_CFG + 16 + 12 * g,
+                   32'(s.mode[g]) | (32'(s.secondary[g]) << 8) | (32'((g == 0) && s.interleave) << 31),
+                   R_OK, "switch generator word");
+      write_expect(p, c, W_CFG + 17 + 12 * g, 32'(s.length[g]), R_OK, "switch generator length");
+    end
+    periods_of[c] = s.periods;
+    length_of[c]  = (s.interleave && (s.epoch_gen < 2)) ? 2 * s.length[s.epoch_gen] :
+        s.length[s.epoch_gen];
+  endtask
+
+  // START against the model, then stopped again when accepted
+  task automatic start_switch(int c, switch_setup_t s, string what);
+    bit              error;
+    logic [31:0]     v;
+    longint unsigned sample;
+    result_e         r;
+    int              p;
+    p      = part_of(c);
+    sample = widx_at(m.band[c], tick) + 512;
+    closed_loop[c] = 1'b0;
+    write_switch_setup(c, s);
+    write_expect(p, c, W_START_LO, 32'(sample), R_OK, "start low word");
+    access(p, c, W_START, 1'b1, 32'(sample >> 32), error, v);
+    r = m.start(p, c, sample, widx_at(m.band[c], last_effect),
+                busy[c] || trk_busy[c] || dma_busy[c] || (inflight_lane[c] != 0),
+                interval_ok(periods_of[c], length_of[c], rate_of[c], m.band[c]),
+                switch_start_ok(s), 1'b1);
+    check(error == (r != R_OK), $sformatf("%s: START response %0d, model %s", what, error, r.name()));
+    read(p, c, W_RESULT, v);
+    check((v[3:0] == 4'(r)) && (v[15:8] == 8'(W_START)) &&
+          (int'(v[18:16]) == ((r == R_CODE) ? CHECK_SWITCH : 0)),
+          $sformatf("%s: RESULT 0x%08x, model %s", what, v, r.name()));
+    if (r == R_OK) begin
+      expected_ctx[c] = '0;
+      start_tick[c]   = tick;
+      start_sample[c] = sample;
+      write_expect(p, c, W_STOP, 0, m.stop(p, c), "stop after an accepted setup");
+      wait_drained(c, 20000);
+    end
+  endtask
+
+  // Loop word staged on the running channel, then a commit two epochs ahead
+  task automatic commit_switch(int c, int word, logic [31:0] value, bit refused, string what);
+    logic [31:0] v;
+    int unsigned target;
+    write_expect(0, c, W_CFG + word, value, R_OK, what);
+    read(0, c, W_EPOCH, v);
+    target = v + 2;
+    write_expect(0, c, W_CMD_FLAGS, 32'h0, R_OK, "stage an empty command");
+    write_expect(0, c, W_COMMIT, target, refused ? R_CODE : R_OK, what);
+    read(0, c, W_RESULT, v);
+    check(int'(v[18:16]) == (refused ? CHECK_SWITCH : 0),
+          $sformatf("%s: code check status %0d", what, v[18:16]));
+    read(0, c, W_STATUS, v);
+    if (refused) begin
+      check(!v[6] && !v[7], $sformatf("%s: refused commit left a command", what));
+    end else begin
+      wait_epoch_start(c, target);
+      idle(400);
+      read(0, c, W_CFG + word, v);
+      check(v == value, $sformatf("%s: word %0d reads 0x%08x after its epoch", what, word, v));
+    end
+  endtask
+
+  task automatic test_switch_setup();
+    int            c;
+    switch_setup_t s;
+    c = 11;
+    watchdog = tick + 64'd4_000_000;
+    set_lane(0, 0, 0, 0);
+    idle(2);
+    alloc(c, 0, 0);
+    configure(c, 0);
+
+    // Without sec_wait none of the rules applies
+    s = switch_base();
+    s.sec_wait   = 1'b0;
+    s.interleave = 1'b1;
+    s.periods    = 2;
+    s.sync_length = 0;
+    s.length[1]  = 511;
+    s.secondary[1] = 5;
+    start_switch(c, s, "rules without sec_wait");
+
+    // A setup the tracking processor can switch, and E5-like lengths 20 and 100 under M = 100
+    start_switch(c, switch_base(), "E1 pilot setup");
+    s = switch_base();
+    s.mode         = '{1, 1, 1, 1};
+    s.secondary    = '{20, 100, 4, 100};
+    s.sync_length  = 100;
+    start_switch(c, s, "four secondary codes dividing 100");
+
+    // Equal primary lengths where a secondary code is held
+    s = switch_base();
+    s.length[1]    = 511;
+    s.secondary[1] = 5;
+    start_switch(c, s, "unequal length with a secondary code");
+    s.secondary[1] = 1;
+    start_switch(c, s, "unequal length without a secondary code");
+    s = switch_base();
+    s.mode[3]      = 1;
+    s.length[3]    = 2046;
+    s.secondary[3] = 25;
+    s.epoch_gen    = 0;
+    start_switch(c, s, "unequal length on generator 3");
+
+    // No CM/CL interleave
+    s = switch_base();
+    s.interleave = 1'b1;
+    start_switch(c, s, "CM/CL pair with sec_wait");
+
+    // Secondary lengths dividing the sync length
+    s = switch_base();
+    s.sync_length = 20;
+    start_switch(c, s, "25 chips under M = 20");
+    s.sync_length = 50;
+    start_switch(c, s, "25 chips under M = 50");
+    s.sync_length = 0;
+    start_switch(c, s, "25 chips without a sync length");
+    s.mode      = '{1, 1, 0, 0};
+    s.secondary = '{0, 1, 0, 0};
+    start_switch(c, s, "no secondary code without a sync length");
+    s = switch_base();
+    s.mode[2]      = 0;
+    s.secondary[2] = 7;
+    start_switch(c, s, "secondary length of a generator that is off");
+
+    // One period per dump
+    s = switch_base();
+    s.periods = 2;
+    start_switch(c, s, "two periods per dump");
+    s.periods = 0;
+    start_switch(c, s, "periods field 0");
+
+    // Sync length staged on the running channel, checked at the commit
+    s = switch_base();
+    write_switch_setup(c, s);
+    start_soon(c, 1'b0, 128);
+    wait_epoch_start(c, 1);
+    commit_switch(c, 8, 32'd20 << 8, 1'b1, "staged M = 20 under 25 chips");
+    commit_switch(c, 8, 32'd50 << 8, 1'b0, "staged M = 50 under 25 chips");
+
+    // The store cannot see the switch, so a longer dump staged later is not refused
+    commit_switch(c, LW_DUMP, 32'd3, 1'b0, "three periods staged after the switch");
+    write_expect(0, c, W_STOP, 0, m.stop(0, c), "stop");
+    wait_drained(c, 4 * MS);
     free_all();
     idle(4000);
   endtask

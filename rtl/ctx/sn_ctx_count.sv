@@ -1,0 +1,116 @@
+// =============================================================================
+// sn_ctx_count.sv : partition counters and events of the store
+// =============================================================================
+`include "sn_assert.svh"
+
+module sn_ctx_count
+  import sn_build_pkg::*;
+  import sn_pkg::*;
+(
+    input  logic                                  clk_i,
+    input  logic                                  rst_ni,
+    input  logic                 [           1:0] soft_reset_i,
+    input  logic                 [NUM_LANES-1:0]  stale_i,
+    input  logic                 [NUM_LANES-1:0]  stale_part_i,
+    input  logic                 [NUM_LANES-1:0]  miss_i,
+    input  logic                 [NUM_LANES-1:0]  miss_part_i,
+    input  logic                                  update_stale_i,
+    input  sn_part_e                              update_part_i,
+    input  logic                                  loop_stale_i,
+    input  sn_part_e                              loop_part_i,
+    input  logic                                  late_i,
+    input  sn_part_e                              late_part_i,
+    input  logic                                  overrun_i,
+    input  logic                                  overrun_part_i,
+    output logic                 [           1:0][31:0] stale_count_o,
+    output logic                 [           1:0][31:0] late_count_o,
+    output logic                 [           1:0][31:0] miss_count_o,
+    output sn_events_t           [           1:0] events_o
+);
+
+  // ---------------------------------------------------------------------------
+  // Events of this cycle per partition
+  // ---------------------------------------------------------------------------
+  logic [1:0][3:0] stale_add;
+  logic [1:0][3:0] miss_add;
+  logic [1:0]      late_add;
+  logic [1:0]      overrun_event;
+
+  always_comb begin
+    stale_add     = '0;
+    miss_add      = '0;
+    late_add      = '0;
+    overrun_event = '0;
+    for (int l = 0; l < NUM_LANES; l++) begin
+      if (stale_i[l]) begin
+        stale_add[stale_part_i[l]] += 4'd1;
+      end
+      if (miss_i[l]) begin
+        miss_add[miss_part_i[l]] += 4'd1;
+      end
+    end
+    if (update_stale_i) begin
+      stale_add[update_part_i] += 4'd1;
+    end
+    if (loop_stale_i) begin
+      stale_add[loop_part_i] += 4'd1;
+    end
+    if (late_i) begin
+      late_add[late_part_i] = 1'b1;
+    end
+    if (overrun_i) begin
+      overrun_event[overrun_part_i] = 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Counters and events
+  // ---------------------------------------------------------------------------
+  logic       [1:0][31:0] stale_count_q;
+  logic       [1:0][31:0] late_count_q;
+  logic       [1:0][31:0] miss_count_q;
+  sn_events_t [1:0]       events_q;
+
+  function automatic logic [31:0] saturating_add(input logic [31:0] count, input logic [3:0] add);
+    logic [32:0] sum;
+    sum = {1'b0, count} + 33'(add);
+    return sum[32] ? '1 : sum[31:0];
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stale_count_q <= '0;
+      late_count_q  <= '0;
+      miss_count_q  <= '0;
+      events_q      <= '0;
+    end else begin
+      for (int p = 0; p < 2; p++) begin
+        if (soft_reset_i[p]) begin
+          stale_count_q[p] <= '0;
+          late_count_q[p]  <= '0;
+          miss_count_q[p]  <= '0;
+        end else begin
+          stale_count_q[p] <= saturating_add(stale_count_q[p], stale_add[p]);
+          late_count_q[p]  <= saturating_add(late_count_q[p], {3'd0, late_add[p]});
+          miss_count_q[p]  <= saturating_add(miss_count_q[p], miss_add[p]);
+        end
+        events_q[p]               <= '0;
+        events_q[p].stale_drop    <= stale_add[p] != '0;
+        events_q[p].command_late  <= late_add[p];
+        events_q[p].deadline_miss <= miss_add[p] != '0;
+        events_q[p].ring_overrun  <= overrun_event[p];
+      end
+    end
+  end
+
+  assign stale_count_o = stale_count_q;
+  assign late_count_o  = late_count_q;
+  assign miss_count_o  = miss_count_q;
+  assign events_o      = events_q;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+  `SN_ASSERT(CountersClearedInSoftReset, soft_reset_i[0] |=> stale_count_q[0] == '0)
+
+endmodule
