@@ -333,33 +333,57 @@ hold four code words for the active and four for the next context. The code SRAM
 bank flops of the registered read data.
 
 The breakdown of ``sn_ctx`` was measured by ``make breakdown-ctx`` on the store with its channel
-decodes in flops and is given in the following table for the large build, per instance. The
-fifteen ``sn_ram_sp`` instances hold only their macros and are left out.
+decodes in flops, split into the modules below, with the secondary-code switch checks and the
+registered started epoch of the host's channel. It is given in the following table for the large
+build, per instance. The fifteen ``sn_ram_sp`` instances hold only their macros and are left out.
 
 ====================  =========  ======  ==========  ===========  ============
 Module                Instances   Cells   Flop bits   Arithmetic   Select bits
                                                             bits
 ====================  =========  ======  ==========  ===========  ============
-``sn_ctx_chan``               1  31,904      10,058        5,414        14,999
-``sn_ctx_host``               1   5,979       2,337        1,390         5,388
-``sn_ctx`` (top)              1   2,863       1,960           23         6,663
+``sn_ctx_chan``               1  25,886       9,858        5,120        13,953
+``sn_ctx_arbiter``            1   6,075          33           64           747
+``sn_ctx_view``               1   5,139         256           57           115
 ``sn_ctx_admit``              1   2,540         413          243         2,798
+``sn_ctx`` (top)              1   1,374       1,177            7         1,295
+``sn_ctx_track``              1   1,367         460           16            47
+``sn_ctx_host``               1     518         322          225         5,005
+``sn_ctx_check``              1     454       1,806        1,270           600
+``sn_ctx_banks``              1     140         364            0         5,321
+``sn_ctx_count``              1      84         200          230           494
 ``sn_ctx_wb``                 4     685         566           37            13
-``sn_ctx_restore``            4     128         734          101         1,966
+``sn_ctx_restore``            4     128         734          101         1,982
 ====================  =========  ======  ==========  ===========  ============
 
 The channel registers (``sn_ctx_chan``) are still the largest contributor by far. Their flops are
 the per-channel state that every lane and the schedulers see at once (state, generation, started
 epoch, command state, entry bits and flags) and the registered deadline misses of each lane, and
-their word-level cells are the next-state logic of 128 channels and the AND-OR selects of the
-takes, the write-back done and the host query. The started epochs (4,096 flops and a 32-bit
-increment per channel) are the largest single field. The one-hot selects count one word-level
-cell per gate, which is why the host block, the admission block and the write-back units have
-many more cells than before the change (770, 503 and 47), while the multiplexers they replace
-were few wide cells. The top level holds the registered one-hot decodes of the jobs, update
-entries and loop bank writes and the copied write-back header, and its select bits are the write
-data of the configuration bank and the loop bank read select. The result words and the committed
-target epochs are kept in RAM, so no whole-array read of them is left.
+their word-level cells are the next-state logic of 128 channels. Of their 5,120 arithmetic bits,
+4,096 are the 32-bit increment of the started epoch and 1,024 the generation increment of each
+channel. The arbiter holds the AND-OR selects of the started epoch for the host's late check and
+for the write-back restart check (two 32-bit selects over 128 channels) and the selects of the
+four lanes' takes. The view holds the host's selects of every per-channel field, of which the
+started epoch for the ``EPOCH`` register is the widest. The one-hot selects count one word-level
+cell per gate, while the multiplexers they replaced were few wide cells.
+
+The per-channel fields that several ports read, or that feed wide reductions, are listed in the
+following table with their readers.
+
+==================  ======  ================================================================
+Field               Bits    Readers
+==================  ======  ================================================================
+started epoch       33      Host late check (selected once per request into flops), host
+                            ``EPOCH`` read, write-back restart check, 32-bit increment
+generation          8       Four write-back checks, update entry and loop write checks, host
+                            view, ``chan_gen_o`` to the schedulers, tracking and DMA
+command state       3       Four lane takes (claim or recheck), host view
+entry bits          5       Four lane takes (null by parity), host view, scheduler hold
+state               2       ``chan_run_o`` and ``chan_live_o`` to every scheduler, host view
+lane, band, slot    10      Admission (release and operation selects), host view
+partition, job      2       Stale and miss counts of four lanes, overrun event
+partition
+release pending     1       128-bit priority pick and OR into the host's blocked flag
+==================  ======  ================================================================
 
 The breakdown of ``sn_sched`` was measured by ``make breakdown-sched`` and is given in the
 following table.

@@ -126,6 +126,8 @@ module sn_ctx
   sn_ctx_op_t                                     op;
   logic                [ CHAN_W-1:0]              query_chan;
   logic                [EPOCH_W-1:0]              query_epoch;
+  logic                                           query_load;
+  logic                                           query_held;
   logic                                           query_late;
   sn_ctx_take_t        [      N-1:0]              take;
   sn_ctx_chan_event_t  [      N-1:0]              cmd_read;
@@ -172,6 +174,8 @@ module sn_ctx
       .op_i             (op),
       .query_chan_i     (query_chan),
       .query_epoch_i    (query_epoch),
+      .query_load_i     (query_load),
+      .query_held_i     (query_held),
       .query_late_o     (query_late),
       .issue_i          (job_i),
       .take_i           (job_q),
@@ -278,6 +282,8 @@ module sn_ctx
       .chan_hit_o       (host_hit),
       .query_chan_o     (query_chan),
       .query_epoch_o    (query_epoch),
+      .query_load_o     (query_load),
+      .query_held_o     (query_held),
       .query_late_i     (query_late),
       .release_ack_o    (release_ack),
       .release_hit_o    (release_hit),

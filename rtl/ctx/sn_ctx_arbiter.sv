@@ -14,6 +14,8 @@ module sn_ctx_arbiter
     input  logic               [      CHAN_W-1:0]                   query_chan_i,
     input  logic               [     EPOCH_W-1:0]                   query_epoch_i,
     input  logic               [NUM_CHANNELS-1:0]                   host_hit_i,
+    input  logic                                                    query_load_i,
+    input  logic                                                    query_held_i,
     output logic                                                    query_late_o,
     output logic                                                    query_next_o,
     // Only the valid, epoch start and channel fields of an issued job are used here.
@@ -51,6 +53,14 @@ module sn_ctx_arbiter
   // started epoch yet. Such a job starts the epoch after the started one.
   // A commit beside an epoch-start take marks its command for the epoch after
   // the taken one, because the started epoch moves at the end of that cycle.
+  //
+  // The started epoch of the request's channel is selected once, in the cycle
+  // after the request is taken, and then follows the channel's epoch-start
+  // takes, so the late check of the effect cycle starts from flops. A host
+  // request reaches its effect cycle at the earliest two cycles after that.
+  logic [EPOCH_W-1:0] select_started;
+  logic               select_started_flag;
+  logic [EPOCH_W-1:0] take_epoch;
   logic [EPOCH_W-1:0] query_started;
   logic               query_started_flag;
   logic [EPOCH_W-1:0] query_distance;
@@ -61,11 +71,11 @@ module sn_ctx_arbiter
   logic               query_issued;
 
   always_comb begin
-    query_started      = '0;
-    query_started_flag = 1'b0;
+    select_started      = '0;
+    select_started_flag = 1'b0;
     for (int c = 0; c < C; c++) begin
-      query_started      = query_started | (started_epoch_i[c] & {EPOCH_W{host_hit_i[c]}});
-      query_started_flag = query_started_flag | (started_i[c] & host_hit_i[c]);
+      select_started      = select_started | (started_epoch_i[c] & {EPOCH_W{host_hit_i[c]}});
+      select_started_flag = select_started_flag | (started_i[c] & host_hit_i[c]);
     end
   end
 
@@ -78,13 +88,30 @@ module sn_ctx_arbiter
   always_comb begin
     query_taking = 1'b0;
     query_issued = 1'b0;
+    take_epoch   = '0;
     for (int l = 0; l < NUM_LANES; l++) begin
       if (take_i[l].valid && take_i[l].epoch_start && (take_i[l].chan == query_chan_i)) begin
         query_taking = 1'b1;
+        take_epoch   = take_i[l].epoch;
       end
       if (issue_i[l].valid && issue_i[l].epoch_start && (issue_i[l].chan == query_chan_i)) begin
         query_issued = 1'b1;
       end
+    end
+  end
+
+  // An epoch-start take starts the epoch after the started one, or epoch 0
+  // after a START (TakeStartsNextEpoch of the channel registers).
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      query_started      <= '0;
+      query_started_flag <= 1'b0;
+    end else if (query_taking) begin
+      query_started      <= take_epoch;
+      query_started_flag <= 1'b1;
+    end else if (query_load_i) begin
+      query_started      <= select_started;
+      query_started_flag <= select_started_flag;
     end
   end
 
@@ -146,6 +173,9 @@ module sn_ctx_arbiter
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
+  `SN_ASSERT(QueryFollowsChannel,
+             query_held_i |->
+             (query_started == select_started) && (query_started_flag == select_started_flag))
   `SN_ASSERT(QueryHitIsChannel, host_hit_i == (C'(1) << query_chan_i[CHAN_IDX_W-1:0]))
   `SN_ASSERT(DoneHitIsChannel,
              wb_done_i.valid |-> done_hit_i == (C'(1) << wb_done_i.chan[CHAN_IDX_W-1:0]))

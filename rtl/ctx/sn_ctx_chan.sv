@@ -19,6 +19,8 @@ module sn_ctx_chan
     input  sn_ctx_op_t                                          op_i,
     input  logic                [      CHAN_W-1:0]              query_chan_i,
     input  logic                [     EPOCH_W-1:0]              query_epoch_i,
+    input  logic                                                query_load_i,
+    input  logic                                                query_held_i,
     output logic                                                query_late_o,
     // Only the valid, epoch start and channel fields of an issued job are used here.
     // verilator lint_off UNUSEDSIGNAL
@@ -137,6 +139,8 @@ module sn_ctx_chan
       .query_chan_i    (query_chan_i),
       .query_epoch_i   (query_epoch_i),
       .host_hit_i      (host_hit_i),
+      .query_load_i    (query_load_i),
+      .query_held_i    (query_held_i),
       .query_late_o    (query_late_o),
       .query_next_o    (query_next),
       .issue_i         (issue_i),

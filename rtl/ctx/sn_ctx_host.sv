@@ -49,6 +49,8 @@ module sn_ctx_host
     output logic               [NUM_CHANNELS-1:0]              chan_hit_o,
     output logic               [      CHAN_W-1:0]              query_chan_o,
     output logic               [     EPOCH_W-1:0]              query_epoch_o,
+    output logic                                               query_load_o,
+    output logic                                               query_held_o,
     input  logic                                               query_late_i,
     output sn_ctx_chan_event_t                                 release_ack_o,
     output logic               [NUM_CHANNELS-1:0]              release_hit_o,
@@ -566,6 +568,8 @@ module sn_ctx_host
 
   assign query_chan_o  = req_q.chan;
   assign query_epoch_o = req_q.wdata;
+  assign query_load_o  = state_q == HOST_DECODE;
+  assign query_held_o  = !idle && (state_q != HOST_DECODE) && (state_q != HOST_ZERO_CFG);
 
   sn_ctx_admit u_admit (
       .clk_i            (clk_i),
