@@ -243,3 +243,24 @@ A second review of the plan produced the following cases.
        thresholds, every flag and job checked cycle by cycle against the bench's model),
        ``sched_churn`` (full table, random churn, soft resets, a lane stall and long holds, with
        a busy record port)
+   * - 26
+     - A channel has started epoch 41, and the host commits a command for epoch 43 in the cycle in
+       which the store takes the job that starts epoch 42. The arbiter marks the command against
+       the started epoch before the take, so the restore of epoch 43 finds it pending but not due
+       and the command is never applied or answered late. Found by reasoning.
+     - High
+     - A commit beside an epoch-start take marks its command for the epoch after the taken one,
+       and a pending command found again by a restore never targets the epoch being started
+       (assertion ``RecheckTargetAhead``).
+     - ``ctx_commit_next_race`` (commits for the next epoch landing from two cycles before the
+       issue of an epoch-start job to two after it, each applied by the job of its target epoch)
+   * - 27
+     - A pilot channel is started with ``sec_wait`` set and a 25-chip secondary code while the
+       tracking processor syncs on 20 chips, or with a second generator of another primary
+       length, with CM/CL interleave, or with two periods per dump. The switch then places the
+       codes at a wrong index and the loop loses the pilot without any report.
+     - Medium
+     - START refuses such a setup with CODE and code check status SWITCH, and a commit that stages
+       a sync length that a secondary length does not divide is refused in the same way. The
+       store cannot see the switch itself, so a longer dump staged before it is not refused.
+     - ``ctx_switch_setup`` (each rule broken alone and kept, at START and at the commit)
