@@ -1,5 +1,5 @@
 // =============================================================================
-// sn_trk_mul.sv : pipelined signed 32 x 32 multiplier
+// sn_trk_mul.sv : pipelined signed 32 x 32 Booth multiplier
 // =============================================================================
 `include "sn_assert.svh"
 
@@ -15,6 +15,44 @@ module sn_trk_mul
     output logic signed [WIDE_W-1:0] product_o
 );
 
+  localparam int unsigned DIGITS = WORD_W / 2;
+  localparam int unsigned PP_W = WORD_W + 2;
+  localparam int unsigned ROWS = DIGITS + 2;
+
+  // Rows left after each level of 3:2 compressors
+  function automatic int unsigned rows_after(int unsigned level);
+    int unsigned rows;
+    rows = ROWS;
+    for (int unsigned l = 0; l < level; l++) begin
+      rows = 2 * (rows / 3) + rows % 3;
+    end
+    return rows;
+  endfunction
+
+  function automatic int unsigned tree_levels();
+    for (int unsigned level = 0; level < ROWS; level++) begin
+      if (rows_after(level) <= 2) begin
+        return level;
+      end
+    end
+    return ROWS;
+  endfunction
+
+  localparam int unsigned LEVELS = tree_levels();
+
+  // Each row's sign is replaced by its inverse and the constant below, so no
+  // row is sign-extended across the product.
+  function automatic logic [WIDE_W-1:0] sign_constant();
+    logic [WIDE_W-1:0] sum;
+    sum = '0;
+    for (int unsigned i = 0; i < DIGITS; i++) begin
+      sum = sum - (WIDE_W'(1) << (2 * i + PP_W - 1));
+    end
+    return sum;
+  endfunction
+
+  localparam logic [WIDE_W-1:0] SIGN_CONSTANT = sign_constant();
+
   // ---------------------------------------------------------------------------
   // Stage 1: operands
   // ---------------------------------------------------------------------------
@@ -29,108 +67,84 @@ module sn_trk_mul
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 2: nibble products
+  // Stage 2: Booth partial products and carry-save tree
   // ---------------------------------------------------------------------------
-  // a is split into an unsigned low half and a signed high half, and b into
-  // nibbles, unsigned except the top one, so each product has five rows.
-  localparam int unsigned BYTES = WORD_W / 8;
-  localparam int unsigned HALF_W = WORD_W / 2;
-  localparam int unsigned LOW_W = HALF_W + 6;
-  localparam int unsigned HIGH_W = HALF_W + 5;
-  localparam int unsigned PART_W = WORD_W + 9;
+  logic [DIGITS-1:0]           digit_one;
+  logic [DIGITS-1:0]           digit_two;
+  logic [DIGITS-1:0]           digit_neg;
+  logic [DIGITS-1:0][PP_W-1:0] partial;
+  logic [  PP_W-1:0]           a_single;
+  logic [  PP_W-1:0]           a_double;
+  logic [  WORD_W:0]           b_padded;
+  logic [WIDE_W-1:0]           neg_row;
 
-  logic signed [BYTES-1:0][1:0][       4:0] nibble;
-  logic signed [ HALF_W:0]                  a_low;
-  logic signed [HALF_W-1:0]                 a_high;
-  logic signed [BYTES-1:0][1:0][ LOW_W-1:0] low_d;
-  logic signed [BYTES-1:0][1:0][ LOW_W-1:0] low_q;
-  logic signed [BYTES-1:0][1:0][HIGH_W-1:0] high_d;
-  logic signed [BYTES-1:0][1:0][HIGH_W-1:0] high_q;
-
-  assign a_low  = {1'b0, a_q[HALF_W-1:0]};
-  assign a_high = a_q[WORD_W-1:HALF_W];
+  assign b_padded = {b_q, 1'b0};
+  assign a_single = {{2{a_q[WORD_W-1]}}, a_q};
+  assign a_double = {a_q[WORD_W-1], a_q, 1'b0};
 
   always_comb begin
-    for (int k = 0; k < BYTES; k++) begin
-      nibble[k][0] = {1'b0, b_q[8*k+:4]};
-      nibble[k][1] = {(k == BYTES - 1) ? b_q[WORD_W-1] : 1'b0, b_q[8*k+4+:4]};
-      for (int n = 0; n < 2; n++) begin
-        low_d[k][n]  = LOW_W'(a_low) * LOW_W'($signed(nibble[k][n]));
-        high_d[k][n] = HIGH_W'(a_high) * HIGH_W'($signed(nibble[k][n]));
-      end
+    neg_row = '0;
+    for (int unsigned i = 0; i < DIGITS; i++) begin
+      digit_one[i] = b_padded[2*i+1] ^ b_padded[2*i];
+      digit_two[i] = (b_padded[2*i+2] & ~b_padded[2*i+1] & ~b_padded[2*i]) |
+          (~b_padded[2*i+2] & b_padded[2*i+1] & b_padded[2*i]);
+      digit_neg[i] = b_padded[2*i+2];
+      partial[i] = (({PP_W{digit_one[i]}} & a_single) | ({PP_W{digit_two[i]}} & a_double)) ^
+          {PP_W{digit_neg[i]}};
+      neg_row[2*i] = digit_neg[i];
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    low_q  <= low_d;
-    high_q <= high_d;
+  // One variable per level, so the simulator sees no loop through the array
+  logic [ROWS-1:0][WIDE_W-1:0] tree[LEVELS+1]  /* verilator split_var */;
+
+  for (genvar i = 0; i < DIGITS; i++) begin : g_row
+    assign tree[0][i] = WIDE_W'({~partial[i][PP_W-1], partial[i][PP_W-2:0]}) << (2 * i);
   end
 
-  // ---------------------------------------------------------------------------
-  // Stage 3: half-by-byte products
-  // ---------------------------------------------------------------------------
-  logic signed [BYTES-1:0][ LOW_W+3:0] low_byte_d;
-  logic signed [BYTES-1:0][ LOW_W+3:0] low_byte_q;
-  logic signed [BYTES-1:0][HIGH_W+3:0] high_byte_d;
-  logic signed [BYTES-1:0][HIGH_W+3:0] high_byte_q;
+  assign tree[0][DIGITS]   = neg_row;
+  assign tree[0][DIGITS+1] = SIGN_CONSTANT;
 
-  always_comb begin
-    for (int k = 0; k < BYTES; k++) begin
-      low_byte_d[k]  = (LOW_W + 4)'($signed(low_q[k][0])) +
-          ((LOW_W + 4)'($signed(low_q[k][1])) <<< 4);
-      high_byte_d[k] = (HIGH_W + 4)'($signed(high_q[k][0])) +
-          ((HIGH_W + 4)'($signed(high_q[k][1])) <<< 4);
+  for (genvar level = 0; level < LEVELS; level++) begin : g_level
+    localparam int unsigned IN_ROWS = rows_after(level);
+    localparam int unsigned GROUPS = IN_ROWS / 3;
+
+    for (genvar g = 0; g < GROUPS; g++) begin : g_group
+      logic [WIDE_W-1:0] x;
+      logic [WIDE_W-1:0] y;
+      logic [WIDE_W-1:0] z;
+
+      assign x = tree[level][3*g];
+      assign y = tree[level][3*g+1];
+      assign z = tree[level][3*g+2];
+      assign tree[level+1][2*g] = x ^ y ^ z;
+      assign tree[level+1][2*g+1] = ((x & y) | (x & z) | (y & z)) << 1;
+    end
+
+    for (genvar r = 3 * GROUPS; r < IN_ROWS; r++) begin : g_pass
+      assign tree[level+1][r-GROUPS] = tree[level][r];
+    end
+
+    for (genvar r = IN_ROWS - GROUPS; r < ROWS; r++) begin : g_unused
+      assign tree[level+1][r] = '0;
     end
   end
 
+  logic [WIDE_W-1:0] sum_q;
+  logic [WIDE_W-1:0] carry_q;
+
   always_ff @(posedge clk_i) begin
-    low_byte_q  <= low_byte_d;
-    high_byte_q <= high_byte_d;
+    sum_q   <= tree[LEVELS][0];
+    carry_q <= tree[LEVELS][1];
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 4: byte products
+  // Stage 3: final add
   // ---------------------------------------------------------------------------
-  logic signed [BYTES-1:0][PART_W-1:0] part_d;
-  logic signed [BYTES-1:0][PART_W-1:0] part_q;
-
-  always_comb begin
-    for (int k = 0; k < BYTES; k++) begin
-      part_d[k] = PART_W'($signed(low_byte_q[k])) +
-          (PART_W'($signed(high_byte_q[k])) <<< HALF_W);
-    end
-  end
+  logic [WIDE_W-1:0] product_q;
 
   always_ff @(posedge clk_i) begin
-    part_q <= part_d;
-  end
-
-  // ---------------------------------------------------------------------------
-  // Stage 5: pair sums
-  // ---------------------------------------------------------------------------
-  logic signed [WIDE_W-1:0] low_pair_d;
-  logic signed [WIDE_W-1:0] high_pair_d;
-  logic signed [WIDE_W-1:0] low_pair_q;
-  logic signed [WIDE_W-1:0] high_pair_q;
-
-  assign low_pair_d  = WIDE_W'($signed(part_q[0])) + (WIDE_W'($signed(part_q[1])) <<< 8);
-  assign high_pair_d = WIDE_W'($signed(part_q[2])) + (WIDE_W'($signed(part_q[3])) <<< 8);
-
-  always_ff @(posedge clk_i) begin
-    low_pair_q  <= low_pair_d;
-    high_pair_q <= high_pair_d;
-  end
-
-  // ---------------------------------------------------------------------------
-  // Stage 6: sum
-  // ---------------------------------------------------------------------------
-  logic signed [WIDE_W-1:0] product_d;
-  logic signed [WIDE_W-1:0] product_q;
-
-  assign product_d = low_pair_q + (high_pair_q <<< 16);
-
-  always_ff @(posedge clk_i) begin
-    product_q <= product_d;
+    product_q <= sum_q + carry_q;
   end
 
   assign product_o = product_q;
@@ -153,7 +167,8 @@ module sn_trk_mul
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
-  `SN_STATIC_ASSERT(LatencyMatchesStages, MUL_LATENCY == 6)
+  `SN_STATIC_ASSERT(LatencyMatchesStages, MUL_LATENCY == 3)
+  `SN_STATIC_ASSERT(TreeEndsInTwoRows, rows_after(LEVELS) == 2)
 
   `SN_ASSERT_KNOWN(ValidKnown, valid_o)
   `SN_ASSERT(OperandsKnown, valid_i |-> !$isunknown({a_i, b_i}))

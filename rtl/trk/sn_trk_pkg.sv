@@ -44,7 +44,7 @@ package sn_trk_pkg;
   localparam int unsigned TEMP_REGS = 16;
   localparam int unsigned TEMP_SEL_W = $clog2(TEMP_REGS);
   localparam int unsigned SHIFT_W = 6;
-  localparam int unsigned MUL_LATENCY = 6;
+  localparam int unsigned MUL_LATENCY = 3;
   localparam int unsigned CORDIC_ITER = 24;
   localparam int unsigned CORDIC_PRESHIFT = 4;
   localparam int unsigned DIV_FRAC_W = 16;
