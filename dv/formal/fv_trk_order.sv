@@ -25,9 +25,9 @@ module fv_trk_order
     input sn_dump_t                               fetch_dump_i
 );
 
-  // Two mailbox entries and the lane's holding register per channel, plus
-  // one slot to see a fourth
-  localparam int unsigned DEPTH = 4;
+  // Two mailbox entries, the lane's waiting and holding registers per channel,
+  // plus one slot to see a fifth
+  localparam int unsigned DEPTH = 5;
   localparam int unsigned AGE_W = 16;
 
   // ---------------------------------------------------------------------------
@@ -81,12 +81,12 @@ module fv_trk_order
       age_q     <= '0;
     end else begin
       if (fetched && count_q != '0) begin
-        pending_q[0] <= pending_q[1];
-        pending_q[1] <= pending_q[2];
-        pending_q[2] <= pending_q[3];
+        for (int i = 0; i < DEPTH - 1; i++) begin
+          pending_q[i] <= pending_q[i+1];
+        end
       end
       if (taken && count_after_fetch < 3'(DEPTH)) begin
-        pending_q[count_after_fetch[1:0]] <= taken_epoch;
+        pending_q[count_after_fetch] <= taken_epoch;
       end
       count_q <= count_after_fetch + 3'(taken && count_after_fetch < 3'(DEPTH));
       if (taken && !started_q) begin
@@ -120,7 +120,7 @@ module fv_trk_order
   // Checks
   // ---------------------------------------------------------------------------
   // A fetched dump of the run is the oldest accepted one not yet fetched, so
-  // dumps leave exactly once and in the order they came. At most three wait
+  // dumps leave exactly once and in the order they came. At most four wait
   // at once, none is fetched before one was accepted, and none waits past the
   // bound.
   logic chk_order;
@@ -129,7 +129,7 @@ module fv_trk_order
   logic chk_age;
 
   assign chk_order   = !fetched || (count_q != '0 && fetch_dump_i.epoch[ORDER_W-1:0] == pending_q[0]);
-  assign chk_depth   = count_q <= 3'd3;
+  assign chk_depth   = count_q <= 3'd4;
   assign chk_phantom = !(fetch_valid_i && (32'(fetch_dump_i.chan) == CHAN) && !started_q
                          && (fetch_dump_i.gen == gen_i[CHAN]));
   assign chk_age     = (AGE_LIMIT == 0) || (age_q < AGE_W'(AGE_LIMIT));

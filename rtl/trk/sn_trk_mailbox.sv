@@ -24,7 +24,11 @@ module sn_trk_mailbox
     output logic     [NUM_CHANNELS-1:0]             occupied_o
 );
 
-  localparam int unsigned LANE_SEL_W = (NUM_LANES > 1) ? $clog2(NUM_LANES) : 1;
+  // Each lane has its holding register and one waiting register per partition
+  localparam int unsigned SLOTS = 3;
+  localparam int unsigned SLOT_HOLD = 0;
+  localparam int unsigned CANDIDATES = SLOTS * NUM_LANES;
+  localparam int unsigned PICK_W = $clog2(CANDIDATES);
 
   typedef enum logic [1:0] {
     FETCH_IDLE,
@@ -55,11 +59,14 @@ module sn_trk_mailbox
   logic     [   NUM_LANES-1:0]             hold_valid_d;
   logic     [   NUM_LANES-1:0]             accept;
   logic     [   NUM_LANES-1:0]             current;
-  logic     [   NUM_LANES-1:0]             picked;
   logic                                    write_valid_q;
-  logic     [   NUM_LANES-1:0]             write_select_q;
+  logic     [  CANDIDATES-1:0]             write_select_q;
   logic     [             1:0][DROP_W-1:0] drop_d;
   logic     [             1:0][DROP_W-1:0] drop_q;
+  sn_dump_t [   NUM_LANES-1:0][       1:0] wait_q;
+  logic     [   NUM_LANES-1:0][       1:0] wait_valid_q;
+  logic     [   NUM_LANES-1:0][       1:0] wait_valid_d;
+  logic     [   NUM_LANES-1:0]             move;
 
   for (genvar l = 0; l < NUM_LANES; l++) begin : g_lane
     logic [CHAN_IDX_W-1:0] chan;
@@ -69,7 +76,7 @@ module sn_trk_mailbox
     // Ready comes from flops alone. It stays low until the held dump has been
     // written, so the holding register is free when the next dump arrives.
     assign dump_ready_o[l] = active_q && !hold_valid_q[l]
-                          && !(write_valid_q && write_select_q[l]);
+                          && !(write_valid_q && write_select_q[SLOTS*l+SLOT_HOLD]);
     assign accept[l] = dump_i[l].valid && dump_ready_o[l];
 
     // Generation and owner at arrival
@@ -89,48 +96,85 @@ module sn_trk_mailbox
   // ---------------------------------------------------------------------------
   // Mailbox writer
   // ---------------------------------------------------------------------------
-  // One clock picks a holding register whose entry is free and marks the entry
-  // occupied. The next clock writes the picked register into the mailbox and
-  // the arrival queue, through a registered one-hot select.
-  fetch_state_e                    fetch_state_d;
-  fetch_state_e                    fetch_state_q;
-  logic                            ram_taken;
-  logic                            write_go;
-  logic                            pick_any;
-  logic                            pick_load;
-  logic         [  LANE_SEL_W-1:0] pick_lane;
-  logic         [  LANE_SEL_W-1:0] rr_next_d;
-  logic         [  LANE_SEL_W-1:0] rr_next_q;
-  logic         [      CHAN_W-1:0] write_chan_q;
-  logic                            write_parity_q;
-  sn_part_e                        write_part_q;
-  sn_dump_t                        write_dump;
+  // One clock picks a holding or waiting register whose entry is free. The
+  // entry is marked occupied from the clock after the pick, which keeps the
+  // channel decode off the pick path. No other register can hold the same
+  // entry, so nothing else is picked for it meanwhile. The picked register is
+  // written into the mailbox and the arrival queue through a registered
+  // one-hot select.
+  fetch_state_e                  fetch_state_d;
+  fetch_state_e                  fetch_state_q;
+  logic                          ram_taken;
+  logic                          write_go;
+  logic                          pick_any;
+  logic                          pick_load;
+  logic         [    PICK_W-1:0] pick_index;
+  logic         [    PICK_W-1:0] rr_next_d;
+  logic         [    PICK_W-1:0] rr_next_q;
+  logic         [    CHAN_W-1:0] write_chan_q;
+  logic                          write_parity_q;
+  sn_part_e                      write_part_q;
+  sn_dump_t                      write_dump;
+  sn_dump_t     [CANDIDATES-1:0] candidate;
+  logic         [CANDIDATES-1:0] candidate_free;
+  logic         [CANDIDATES-1:0] picked;
 
   // Fetch reads use both RAMs, so the write waits during those clocks
   assign ram_taken = (fetch_state_q == FETCH_IDLE && fetch_req_i) || (fetch_state_q == FETCH_QUEUE);
   assign write_go  = write_valid_q && !ram_taken;
 
-  // A held dump can be picked once the entry of its channel and parity is free
-  logic [NUM_LANES-1:0] hold_free;
+  // The entry of the picked dump counts as occupied while it waits for its
+  // write, because its flag is set only from the clock after the pick.
+  function automatic logic entry_taken(logic [CHAN_W-1:0] chan, logic parity);
+    return occupied_q[chan[CHAN_IDX_W-1:0]][parity]
+        || (write_valid_q && write_chan_q == chan && write_parity_q == parity);
+  endfunction
 
-  for (genvar l = 0; l < NUM_LANES; l++) begin : g_hold_free
-    assign hold_free[l] = hold_valid_q[l] &&
-        !occupied_q[hold_q[l].chan[CHAN_IDX_W-1:0]][hold_q[l].epoch[0]];
+  // A held dump whose entry is still occupied moves to its partition's
+  // waiting register of the lane, so the lane can deliver the next dump. A
+  // held dump never passes a waiting dump of its own channel.
+  for (genvar l = 0; l < NUM_LANES; l++) begin : g_slot
+    logic                  hold_blocked;
+    logic                  hold_behind;
+    logic                  wait_writing;
+
+    assign hold_blocked = entry_taken(hold_q[l].chan, hold_q[l].epoch[0]);
+    assign hold_behind  = (wait_valid_q[l][0] && wait_q[l][0].chan == hold_q[l].chan)
+                       || (wait_valid_q[l][1] && wait_q[l][1].chan == hold_q[l].chan);
+    assign wait_writing = write_valid_q && write_select_q[SLOTS*l+1+hold_q[l].part];
+
+    assign move[l] = hold_valid_q[l] && hold_blocked && !wait_valid_q[l][hold_q[l].part]
+                  && !wait_writing;
+
+    assign candidate[SLOTS*l+SLOT_HOLD] = hold_q[l];
+    assign candidate_free[SLOTS*l+SLOT_HOLD] = hold_valid_q[l] && !hold_blocked && !hold_behind;
+
+    for (genvar p = 0; p < 2; p++) begin : g_wait
+      assign candidate[SLOTS*l+1+p] = wait_q[l][p];
+      assign candidate_free[SLOTS*l+1+p] = wait_valid_q[l][p] &&
+          !entry_taken(wait_q[l][p].chan, wait_q[l][p].epoch[0]);
+
+      always_ff @(posedge clk_i) begin
+        if (move[l] && hold_q[l].part == sn_part_e'(p)) begin
+          wait_q[l][p] <= hold_q[l];
+        end
+      end
+    end
   end
 
-  // Round robin over the holding registers
+  // Round robin over the holding and waiting registers
   always_comb begin
-    pick_any  = 1'b0;
-    pick_lane = rr_next_q;
-    for (int k = NUM_LANES - 1; k >= 0; k--) begin
-      int unsigned lane;
-      lane = int'(rr_next_q) + k;
-      if (lane >= NUM_LANES) begin
-        lane = lane - NUM_LANES;
+    pick_any   = 1'b0;
+    pick_index = rr_next_q;
+    for (int k = CANDIDATES - 1; k >= 0; k--) begin
+      int unsigned index;
+      index = int'(rr_next_q) + k;
+      if (index >= CANDIDATES) begin
+        index = index - CANDIDATES;
       end
-      if (hold_free[lane]) begin
-        pick_any  = 1'b1;
-        pick_lane = LANE_SEL_W'(lane);
+      if (candidate_free[index]) begin
+        pick_any   = 1'b1;
+        pick_index = PICK_W'(index);
       end
     end
   end
@@ -140,32 +184,39 @@ module sn_trk_mailbox
   always_comb begin
     picked = '0;
     if (pick_load) begin
-      picked[pick_lane] = 1'b1;
+      picked[pick_index] = 1'b1;
     end
     rr_next_d = rr_next_q;
     if (pick_load) begin
-      rr_next_d = (pick_lane == LANE_SEL_W'(NUM_LANES - 1)) ? '0 : pick_lane + 1'b1;
+      rr_next_d = (pick_index == PICK_W'(CANDIDATES - 1)) ? '0 : pick_index + 1'b1;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (pick_load) begin
-      write_chan_q   <= hold_q[pick_lane].chan;
-      write_parity_q <= hold_q[pick_lane].epoch[0];
-      write_part_q   <= hold_q[pick_lane].part;
+      write_chan_q   <= candidate[pick_index].chan;
+      write_parity_q <= candidate[pick_index].epoch[0];
+      write_part_q   <= candidate[pick_index].part;
     end
   end
 
   always_comb begin
     write_dump = '0;
-    for (int l = 0; l < NUM_LANES; l++) begin
-      write_dump = write_dump | (hold_q[l] & {DUMP_W{write_select_q[l]}});
+    for (int i = 0; i < CANDIDATES; i++) begin
+      write_dump = write_dump | (candidate[i] & {DUMP_W{write_select_q[i]}});
     end
   end
 
   always_comb begin
-    hold_valid_d = (hold_valid_q & ~picked) | (accept & current);
-    drop_d       = '0;
+    for (int l = 0; l < NUM_LANES; l++) begin
+      hold_valid_d[l] = (hold_valid_q[l] && !picked[SLOTS*l+SLOT_HOLD] && !move[l])
+                     || (accept[l] && current[l]);
+      for (int p = 0; p < 2; p++) begin
+        wait_valid_d[l][p] = (wait_valid_q[l][p] && !picked[SLOTS*l+1+p])
+                          || (move[l] && hold_q[l].part == sn_part_e'(p));
+      end
+    end
+    drop_d = '0;
     for (int l = 0; l < NUM_LANES; l++) begin
       if (accept[l] && !current[l]) begin
         drop_d[dump_i[l].part] = drop_d[dump_i[l].part] + 1'b1;
@@ -287,8 +338,8 @@ module sn_trk_mailbox
     if (fetch_state_q == FETCH_MAIL) begin
       occupied_d[release_chan_q][release_parity_q] = 1'b0;
     end
-    if (pick_load) begin
-      occupied_d[hold_q[pick_lane].chan[CHAN_IDX_W-1:0]][hold_q[pick_lane].epoch[0]] = 1'b1;
+    if (write_valid_q) begin
+      occupied_d[write_chan_q[CHAN_IDX_W-1:0]][write_parity_q] = 1'b1;
     end
   end
 
@@ -296,13 +347,18 @@ module sn_trk_mailbox
   assign fetch_dump_o  = mail_rdata;
   assign drop_o        = drop_q;
 
-  // A channel is busy while a dump of it is held or in the mailbox
+  // A channel is busy while a dump of it is held, waiting, picked or in the mailbox
   always_comb begin
     for (int c = 0; c < NUM_CHANNELS; c++) begin
-      occupied_o[c] = |occupied_q[c];
+      occupied_o[c] = |occupied_q[c] || (write_valid_q && write_chan_q == CHAN_W'(c));
       for (int l = 0; l < NUM_LANES; l++) begin
         if (hold_valid_q[l] && hold_q[l].chan == CHAN_W'(c)) begin
           occupied_o[c] = 1'b1;
+        end
+        for (int p = 0; p < 2; p++) begin
+          if (wait_valid_q[l][p] && wait_q[l][p].chan == CHAN_W'(c)) begin
+            occupied_o[c] = 1'b1;
+          end
         end
       end
     end
@@ -315,6 +371,7 @@ module sn_trk_mailbox
     if (!rst_ni) begin
       occupied_q     <= '0;
       hold_valid_q   <= '0;
+      wait_valid_q   <= '0;
       write_valid_q  <= 1'b0;
       write_select_q <= '0;
       rr_next_q      <= '0;
@@ -326,6 +383,7 @@ module sn_trk_mailbox
     end else begin
       occupied_q    <= occupied_d;
       hold_valid_q  <= hold_valid_d;
+      wait_valid_q  <= wait_valid_d;
       rr_next_q     <= rr_next_d;
       head_q        <= head_d;
       tail_q        <= tail_d;
@@ -348,6 +406,11 @@ module sn_trk_mailbox
   `SN_STATIC_ASSERT(QueueHoldsAllEntries, QUEUE_DEPTH >= MAILBOX_WORDS)
 
   for (genvar l = 0; l < NUM_LANES; l++) begin : g_lane_assert
+    for (genvar p = 0; p < 2; p++) begin : g_wait_assert
+      `SN_ASSERT(WaitOfItsPartition, wait_valid_q[l][p] |-> wait_q[l][p].part == sn_part_e'(p))
+      `SN_ASSERT(WaitNotOverwritten,
+                 wait_valid_q[l][p] && !picked[SLOTS*l+1+p] |=> $stable(wait_q[l][p]))
+    end
     `SN_ASSERT_HANDSHAKE(DumpHeld, dump_i[l].valid, dump_ready_o[l], dump_i[l])
     `SN_ASSERT(ChannelInRange, dump_i[l].valid |-> 32'(dump_i[l].chan) < NUM_CHANNELS)
     for (genvar m = l + 1; m < NUM_LANES; m++) begin : g_pair
@@ -364,9 +427,11 @@ module sn_trk_mailbox
       count_q[PART_A] <= QUEUE_COUNT_W'(QUEUE_DEPTH) && count_q[PART_B] <= QUEUE_COUNT_W'(QUEUE_DEPTH))
   `SN_ASSERT(PickFreeEntry,
              pick_load |->
-             !occupied_q[hold_q[pick_lane].chan[CHAN_IDX_W-1:0]][hold_q[pick_lane].epoch[0]])
-  `SN_ASSERT(WriteToPickedEntry,
-             write_valid_q |-> occupied_q[write_chan_q[CHAN_IDX_W-1:0]][write_parity_q])
+             !occupied_q[candidate[pick_index].chan[CHAN_IDX_W-1:0]][candidate[pick_index].epoch[0]])
+  `SN_ASSERT(PickOneSlot, $onehot0(picked))
+  `SN_ASSERT(WriteMarksEntry,
+             write_valid_q |=>
+             occupied_q[$past(write_chan_q[CHAN_IDX_W-1:0])][$past(write_parity_q)])
   `SN_ASSERT(WriteSelectOneHot, write_valid_q |-> $onehot(write_select_q))
   `SN_ASSERT(WriteMatchesSelect,
              write_valid_q |-> write_dump.chan == write_chan_q && write_dump.part == write_part_q)
