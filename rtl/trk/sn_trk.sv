@@ -98,7 +98,6 @@ module sn_trk
       .busy_o         (busy_o)
   );
 
-  assign chan_busy_o = mailbox_occupied | core_chan_busy;
 
   // ---------------------------------------------------------------------------
   // Loop bank port
@@ -114,6 +113,7 @@ module sn_trk
       .job_i          (job_i),
       .restore_i      (restore_i),
       .restore_ready_i(restore_ready_i),
+      .chan_busy_i    (chan_busy_o),
       .req_o          (copy_loop),
       .ready_i        (copy_ready)
   );
@@ -121,6 +121,7 @@ module sn_trk
   // The request is registered before it leaves the unit, and stays in the
   // register until the store takes it.
   sn_trk_loop_req_t loop_q;
+  logic             loop_from_core_q;
   logic             loop_load;
   logic             pick_copy;
 
@@ -131,13 +132,28 @@ module sn_trk
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      loop_q <= '0;
+      loop_q           <= '0;
+      loop_from_core_q <= 1'b0;
     end else if (loop_load) begin
-      loop_q <= pick_copy ? copy_loop : core_loop;
+      loop_q           <= pick_copy ? copy_loop : core_loop;
+      loop_from_core_q <= !pick_copy;
     end
   end
 
   assign loop_o = loop_q;
+
+  // A datapath write that waits in the loop port register keeps its channel
+  // busy, so it always lands before the store accepts a new START.
+  logic [NUM_CHANNELS-1:0] loop_write_busy;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      loop_write_busy[c] = loop_q.valid && loop_q.write && loop_from_core_q
+                        && loop_q.chan == CHAN_W'(c);
+    end
+  end
+
+  assign chan_busy_o = mailbox_occupied | core_chan_busy | loop_write_busy;
 
   // Read data comes one clock after the store takes a read, and only the
   // datapath reads.
