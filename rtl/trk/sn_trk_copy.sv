@@ -8,13 +8,14 @@ module sn_trk_copy
   import sn_build_pkg::*;
   import sn_trk_pkg::*;
 (
-    input  logic                             clk_i,
-    input  logic                             rst_ni,
-    input  sn_job_t          [NUM_LANES-1:0] job_i,
-    input  sn_ctx_beat_t     [NUM_LANES-1:0] restore_i,
-    input  logic             [NUM_LANES-1:0] restore_ready_i,
-    output sn_trk_loop_req_t                 req_o,
-    input  logic                             ready_i
+    input  logic                                clk_i,
+    input  logic                                rst_ni,
+    input  sn_job_t          [   NUM_LANES-1:0] job_i,
+    input  sn_ctx_beat_t     [   NUM_LANES-1:0] restore_i,
+    input  logic             [   NUM_LANES-1:0] restore_ready_i,
+    input  logic             [NUM_CHANNELS-1:0] chan_busy_i,
+    output sn_trk_loop_req_t                    req_o,
+    input  logic                                ready_i
 );
 
   localparam int unsigned LANE_SEL_W = (NUM_LANES > 1) ? $clog2(NUM_LANES) : 1;
@@ -30,6 +31,7 @@ module sn_trk_copy
   logic [NUM_LANES-1:0][COPY_WORDS-1:0]             pending_q;
   logic [NUM_LANES-1:0][COPY_WORDS-1:0]             pending_set;
   logic [NUM_LANES-1:0][COPY_WORDS-1:0]             pending_clear;
+  logic [NUM_LANES-1:0]                             skip_q;
 
   for (genvar l = 0; l < NUM_LANES; l++) begin : g_lane
     logic                  beat_taken;
@@ -48,9 +50,16 @@ module sn_trk_copy
     // Generators 0 and 2 keep their sec_bits in the low half of the beat, 1 and 3 in the high half
     assign sec_half = pilot_gen_q[l][0] ? beat[128+:SEC_W_BITS] : beat[0+:SEC_W_BITS];
 
+    // A restore made while a dump of its channel is still in the processor is
+    // not copied, so that dump is processed with the settings of its own epoch.
+    // A later restore of the epoch copies the words instead.
+    logic skip;
+
+    assign skip = job_i[l].valid ? chan_busy_i[job_i[l].chan[CHAN_IDX_W-1:0]] : skip_q[l];
+
     always_comb begin
       pending_set[l] = '0;
-      if (beat_taken) begin
+      if (beat_taken && !skip) begin
         if (beat_index == 4'd0) begin
           pending_set[l][LW_SEEDS] = 1'b1;
         end
@@ -87,8 +96,10 @@ module sn_trk_copy
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         pending_q[l] <= '0;
+        skip_q[l]    <= 1'b0;
       end else begin
         pending_q[l] <= (pending_q[l] & ~pending_clear[l]) | pending_set[l];
+        skip_q[l]    <= skip;
       end
     end
 

@@ -78,6 +78,29 @@ module tb_sn_trk;
   int unsigned loop_stall_percent;
   int unsigned stale_loop_writes;
   int          force_mode;
+  logic        loop_ready_draw;
+
+  // Directed hold of one loop bank word of one channel at the store
+  int          write_hold_chan;
+  int unsigned write_hold_word;
+  int unsigned write_hold_clocks;
+  int unsigned write_hold_left;
+  int unsigned write_holds;
+  logic        write_held;
+
+  assign write_held = (write_hold_chan >= 0) && (write_hold_left != 0) && loop_req.valid
+                   && loop_req.write && (int'(loop_req.chan) == write_hold_chan)
+                   && (loop_req.word == 4'(write_hold_word));
+  assign loop_ready = loop_ready_draw && !write_held;
+
+  always @(posedge clk) begin
+    if (write_held) begin
+      if (write_hold_left == write_hold_clocks) write_holds++;
+      write_hold_left <= write_hold_left - 1;
+    end else if (!(loop_req.valid && loop_req.write && int'(loop_req.chan) == write_hold_chan)) begin
+      write_hold_left <= write_hold_clocks;
+    end
+  end
 
   always @(posedge clk) begin
     if (loop_req.valid && loop_ready) begin
@@ -91,7 +114,7 @@ module tb_sn_trk;
         loop_rdata <= bank[loop_req.chan][loop_req.word];
       end
     end
-    loop_ready <= ($urandom_range(99) >= loop_stall_percent);
+    loop_ready_draw <= ($urandom_range(99) >= loop_stall_percent);
   end
 
   // Lane readiness changes between edges, so the restore driver sees what the DUT sampled
@@ -114,6 +137,11 @@ module tb_sn_trk;
   // Random settings that still reach every loop step now and then
   task automatic random_settings(int unsigned chan);
     longint unsigned words[7];
+    random_words(words);
+    set_settings(chan, words);
+  endtask
+
+  task automatic random_words(output longint unsigned words[7]);
     longint unsigned ctl;
     ctl = 0;
     ctl[0] = $urandom_range(1);
@@ -134,7 +162,6 @@ module tb_sn_trk;
     words[4] = {32'($urandom), 16'($urandom_range(16'h0180)), 16'($urandom_range(16'h0400))};
     words[5] = random_long();
     words[6] = random_long() & 64'hf_ffff_ffff;
-    set_settings(chan, words);
   endtask
 
   task automatic clear_state();
@@ -388,9 +415,11 @@ module tb_sn_trk;
   // ---------------------------------------------------------------------------
   // Channel busy monitor
   // ---------------------------------------------------------------------------
-  // A channel holds a dump from the lane handshake until both its record and
-  // its update entry have been taken. Handshakes of an edge count after the
-  // check of that edge, because the busy bits come from flops.
+  // A channel holds a dump from the lane handshake until its record, its update
+  // entry and its last loop bank write have been taken. Handshakes of an edge
+  // count after the check of that edge, because the busy bits come from flops.
+  // The scenarios that check busy bits issue no restores, so every loop bank
+  // write at the port is the datapath's.
   int unsigned busy_taken   [NUM_CHANNELS];
   int unsigned busy_recorded[NUM_CHANNELS];
   int unsigned busy_updated [NUM_CHANNELS];
@@ -405,7 +434,8 @@ module tb_sn_trk;
         int unsigned done;
         bit          held;
         done = (busy_recorded[c] < busy_updated[c]) ? busy_recorded[c] : busy_updated[c];
-        held = busy_taken[c] != done;
+        held = (busy_taken[c] != done)
+            || (loop_req.valid && loop_req.write && loop_req.chan == CHAN_W'(c));
         if (held) busy_held_cycles++;
         else if (busy_taken[c] != 0) busy_idle_cycles++;
         if (chan_busy[c] != held) begin
@@ -423,6 +453,17 @@ module tb_sn_trk;
         if (record[p].valid && record_ready[p]) busy_recorded[record[p].chan]++;
       end
       if (update.valid && update_ready) busy_updated[update_chan]++;
+    end
+  end
+
+  // Loop bank writes of a channel taken by the store after its busy bit fell
+  int          late_write_chan;
+  int unsigned late_writes;
+
+  always @(posedge clk) begin
+    if (rst_n && late_write_chan >= 0 && loop_req.valid && loop_ready && loop_req.write
+        && int'(loop_req.chan) == late_write_chan) begin
+      late_writes++;
     end
   end
 
@@ -725,6 +766,49 @@ module tb_sn_trk;
           "B's record held and its two later dumps in the mailbox");
 
     record_stall_percent = '{0, 0};
+    drain();
+    check_bank();
+  endtask
+
+  // The store holds the last loop bank write of each closed-loop dump. The
+  // channel must read busy until that write has been taken, because a STOP
+  // and a START may follow as soon as the bit falls.
+  task automatic scenario_loop_busy();
+    int unsigned chan;
+    int unsigned waited;
+    assign_channels(50);
+    for (int c = 0; c < NUM_CHANNELS; c++) random_settings(c);
+    force_mode = MODE_CLOSED;
+    reset_dut();
+    record_stall_percent = '{0, 0};
+    update_stall_percent = 0;
+    lane_gap             = 1;
+    chan                 = 5;
+    write_hold_chan      = int'(chan);
+    write_hold_word      = 15;
+    write_hold_clocks    = 40;
+
+    for (int n = 0; n < 8; n++) begin
+      send(chan, 100 + n, 0);
+      while (expect_records[chan].size() != 0 || expect_updates[chan].size() != 0) begin
+        @(posedge clk);
+      end
+      waited = 0;
+      while (chan_busy[chan] && waited < 1000) begin
+        @(posedge clk);
+        waited++;
+      end
+      check(!chan_busy[chan], "channel still busy 1,000 clocks after its dump left");
+
+      // Busy has fallen: from here on the channel belongs to a new run
+      late_write_chan = int'(chan);
+      repeat (100) @(posedge clk);
+      late_write_chan = -1;
+    end
+    $display("loop_busy: %0d held writes, %0d written after busy fell", write_holds, late_writes);
+    check(write_holds == 8, $sformatf("%0d of 8 last writes held", write_holds));
+    check(late_writes == 0, $sformatf("%0d loop bank writes after busy fell", late_writes));
+    write_hold_chan = -1;
     drain();
     check_bank();
   endtask
@@ -1182,6 +1266,88 @@ module tb_sn_trk;
     words[6] = {28'd0, config_words[first+3][3:0], config_words[first+2]};
   endfunction
 
+  // Configuration words whose restore copies the given settings, with pilot generator 0
+  function automatic logic [63:0][31:0] config_for(longint unsigned words[7]);
+    logic [63:0][31:0] config_words;
+    for (int w = 0; w < 64; w++) config_words[w] = $urandom;
+    config_words[0][9:8] = 2'd0;
+    config_words[1]      = words[0][31:0];
+    config_words[3]      = words[0][63:32];
+    for (int w = 0; w < 4; w++) begin
+      config_words[8+2*w] = words[1+w][31:0];
+      config_words[9+2*w] = words[1+w][63:32];
+    end
+    config_words[24]      = words[5][31:0];
+    config_words[25]      = words[5][63:32];
+    config_words[26]      = words[6][31:0];
+    config_words[27][3:0] = words[6][35:32];
+    return config_words;
+  endfunction
+
+  // New gains restored at the start of epoch 42 while dump 41 is queued
+  // behind the given number of dumps. Dump 41 must take the settings of its
+  // own epoch and dump 42 the new ones at every queue depth.
+  task automatic settings_at_depth(int unsigned chan, int unsigned depth);
+    longint unsigned   words[7];
+    longint unsigned   expect_words[7];
+    logic [63:0][31:0] config_words;
+    int unsigned       lane;
+    int unsigned       filler;
+    bit                pending;
+    lane   = chan % NUM_LANES;
+    filler = 0;
+    for (int c = 0; c < NUM_CHANNELS && filler < depth; c++) begin
+      if (c % NUM_LANES != lane) begin
+        send(c, 500, 0);
+        filler++;
+      end
+    end
+    send(chan, 41, 0);
+    while (lane_queue[lane].size() != 0 || lane_drive[lane].valid) @(posedge clk);
+    if (depth == 0) begin
+      while (expect_records[chan].size() != 0) @(posedge clk);
+    end
+
+    // New gains and thresholds only, as a dump-interval command brings them
+    random_words(words);
+    for (int w = 0; w < 7; w++) begin
+      if (w < 2 || w > 4) words[w] = model_bank[chan][w];
+    end
+    config_words = config_for(words);
+    pending      = (expect_records[chan].size() != 0);
+    restore_lane(lane, chan, gen[chan], config_words);
+    while (expect_records[chan].size() != 0) @(posedge clk);
+    restore_lane(lane, chan, gen[chan], config_words);
+    repeat (4 * 7 * NUM_LANES + 10) @(posedge clk);
+
+    expected_copy(config_words, expect_words);
+    for (int w = 0; w < 7; w++) begin
+      check(expect_words[w] == words[w], "settings of the test restore");
+      check(bank[chan][w] == words[w], $sformatf(
+            "depth %0d channel %0d settings word %0d not copied by the later restore", depth, chan,
+            w));
+      model_bank[chan][w] = words[w];
+    end
+    send(chan, 42, 0);
+    drain();
+    $display("settings_queue: depth %0d, dump 41 %0s at the first restore", depth,
+             pending ? "waiting" : "done");
+    if (depth != 0) check(pending, "dump 41 left before the restore of epoch 42");
+  endtask
+
+  task automatic scenario_settings_queue();
+    assign_channels(0);
+    for (int c = 0; c < NUM_CHANNELS; c++) random_settings(c);
+    force_mode = MODE_CLOSED;
+    reset_dut();
+    record_stall_percent = '{0, 0};
+    update_stall_percent = 0;
+    lane_gap             = 1;
+    settings_at_depth(1, 0);
+    settings_at_depth(5, 96);
+    check_bank();
+  endtask
+
   task automatic scenario_copy();
     int unsigned     copies;
     assign_channels(50);
@@ -1257,6 +1423,11 @@ module tb_sn_trk;
     force_mode     = -1;
     loop_stall_percent = 0;
     stale_loop_writes  = 0;
+    write_hold_chan    = -1;
+    write_hold_clocks  = 0;
+    write_holds        = 0;
+    late_write_chan    = -1;
+    late_writes        = 0;
     clear_state();
 
     case (scenario)
@@ -1271,6 +1442,8 @@ module tb_sn_trk;
       "copy":        scenario_copy();
       "sec":         scenario_sec();
       "busy":        scenario_busy();
+      "loop_busy":   scenario_loop_busy();
+      "settings_queue": scenario_settings_queue();
       default:       $fatal(1, "unknown scenario %s", scenario);
     endcase
 
