@@ -270,6 +270,15 @@ class Loops:
                         self.sec_count = 0
                         skip = 1
                 self.sec_index = (j + 1 + skip) % m
+            elif m >= 2 and continued and not self.sec_sync:
+                # Codes wiped in the lane: the sign alone must hold
+                if b == self.sign:
+                    self.sec_count += 1
+                    if self.sec_count >= m:
+                        self.sec_sync = True
+                        self.sec_pol = b
+                else:
+                    self.sec_count = 0
             self.sign = b
 
             # Switch request until the dumps come back with the code wiped

@@ -293,7 +293,19 @@ LoopOutcome run_loop(LoopState& st, const LoopSettings& cfg, const Dump& dump) {
     const uint32_t j     = st.sec_index;
     const bool     synced_before = st.sec_sync;
     auto           bit   = [&](uint32_t i) -> bool { return i < kSecondaryMax && cfg.sec_bits[i]; };
-    // Once the lane wipes the secondary code, sync neither compares nor advances
+    // Once the lane wipes the secondary code, the index stops and a sync
+    // still missing is found from a sign that holds for m dumps
+    if (m >= 2 && dump.sec_on && continued && !st.sec_sync) {
+      if (b == st.sign) {
+        st.sec_count++;
+        if (st.sec_count >= m) {
+          st.sec_sync = true;
+          st.sec_pol  = b;
+        }
+      } else {
+        st.sec_count = 0;
+      }
+    }
     if (m >= 2 && !dump.sec_on) {
       uint32_t skip = 0;
       if (continued && !st.sec_sync) {

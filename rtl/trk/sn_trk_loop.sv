@@ -324,101 +324,42 @@ module sn_trk_loop
   end
 
   // ---------------------------------------------------------------------------
-  // Secondary code and discriminator selection
+  // Secondary sync and carrier discriminators
   // ---------------------------------------------------------------------------
-  logic         [ SEC_W-1:0] sec_length;
-  logic                      sec_active;
-  logic         [ SEC_W-1:0] sec_j;
-  logic         [ SEC_W-1:0] sec_previous;
-  logic                      sec_chip;
-  logic                      sec_chip_previous;
-  logic                      sign_now;
-  logic                      sec_compare;
-  logic                      sec_match;
-  sn_trk_misc_t              sec_misc;
-  logic         [   SEC_W:0] sec_next;
-  logic                      wipe;
-  logic                      pure_pll;
-  logic                      four_quadrant;
-  logic         [WORD_W-1:0] wiped_angle;
-  logic         [WORD_W-1:0] phase_error;
-  logic         [      15:0] theta_high;
-  logic         [      15:0] frequency_step;
-  logic signed  [      15:0] fe16_d;
-  logic                      fll_applied;
-  logic                      phase_lock_q;
+  sn_trk_misc_t                     sec_misc;
+  logic                             sec_set;
+  logic                [ SEC_W-1:0] sec_place;
+  logic                             pure_pll;
+  logic                [WORD_W-1:0] wiped_angle;
+  logic                [WORD_W-1:0] phase_error;
+  logic signed         [      15:0] fe16_d;
+  logic                             fll_applied;
+  logic                             phase_lock_q;
 
-  function automatic logic [WORD_W-1:0] fold32(logic [WORD_W-1:0] angle);
-    if (!angle[31] && angle[30]) return angle - 32'h8000_0000;
-    if (angle[31] && !angle[30]) return angle + 32'h8000_0000;
-    return angle;
-  endfunction
-
-  function automatic logic [15:0] fold16(logic [15:0] angle);
-    if (!angle[15] && angle[14]) return angle - 16'h8000;
-    if (angle[15] && !angle[14]) return angle + 16'h8000;
-    return angle;
-  endfunction
-
-  assign sec_length = ctl.sec_length;
-  assign sec_active = (sec_length >= SEC_W'(2));
-  assign sec_j = misc_q.sec_index;
-  assign sec_previous = (sec_j == '0) ? sec_length - 1'b1 : sec_j - 1'b1;
-  assign sec_chip = sec_bits[sec_j];
-  assign sec_chip_previous = sec_bits[sec_previous];
-  assign sign_now = prompt_i[WORD_W-1];
-  assign sec_compare = sec_active && cont_q && !misc_q.sec_sync && !sec_on_i;
-  assign sec_match = (sec_j == '0) || ((sign_now ^ misc_q.sign) == (sec_chip ^ sec_chip_previous));
-
-  always_comb begin
-    sec_misc      = misc_q;
-    sec_misc.sign = sign_now;
-    sec_next      = {1'b0, sec_j} + 1'b1;
-    if (sec_compare) begin
-      if (sec_match) begin
-        sec_misc.sec_count = misc_q.sec_count + 1'b1;
-        if (misc_q.sec_count + 1'b1 == sec_length) begin
-          sec_misc.sec_sync = 1'b1;
-          sec_misc.sec_pol  = sign_now ^ sec_chip;
-        end
-      end else begin
-        sec_misc.sec_count = '0;
-        sec_next           = sec_next + 1'b1;
-      end
-    end
-    if (sec_next >= {1'b0, sec_length}) begin
-      sec_next = sec_next - {1'b0, sec_length};
-    end
-    sec_misc.sec_index = sec_active ? sec_next[SEC_W-1:0] : '0;
-    // The lane has wiped the secondary code, so the index stops
-    if (sec_on_i) begin
-      sec_misc.sec_index = misc_q.sec_index;
-    end
-  end
-
-  // Index of epoch k + 2 for the lane's switch
-  logic [SEC_W:0] sec_ahead;
-  logic           sec_set;
-  logic [SEC_W-1:0] sec_place;
-
-  assign sec_ahead = {1'b0, sec_j} + (SEC_W + 1)'(2);
-  assign sec_place = (sec_ahead >= {1'b0, sec_length}) ? SEC_W'(sec_ahead - {1'b0, sec_length}) :
-      sec_ahead[SEC_W-1:0];
-  assign sec_set   = sec_active && sec_misc.sec_sync && !sec_on_i;
-
-  assign pure_pll       = !ctl.costas && (!sec_active || sec_misc.sec_sync);
-  assign wipe           = pure_pll && sec_active && (sec_on_i ? sec_misc.sec_pol :
-                                                     (sec_chip ^ sec_misc.sec_pol));
-  assign wiped_angle    = theta_i + {wipe, 31'd0};
-  assign phase_error    = pure_pll ? wiped_angle : fold32(theta_i);
-
-  // The previous angle was wiped if sync was held before this dump or the lane wiped both
-  assign four_quadrant  = !ctl.costas && (!sec_active || misc_q.sec_sync || sec_on_i);
-  assign theta_high     = theta_i[31:16];
-  assign frequency_step = wiped_angle[31:16] - tag.theta16;
-  assign fe16_d         = !(ctl.fll && cont_q) ? '0 :
-                          four_quadrant ? $signed(frequency_step) : $signed(fold16(frequency_step));
-  assign fll_applied    = ctl.fll && cont_q && !phase_lock_q;
+  sn_trk_disc u_disc (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .prepare_i    (state_q == LOOP_AVERAGE_SHIFT),
+      .sec_length_i (ctl.sec_length),
+      .costas_i     (ctl.costas),
+      .fll_i        (ctl.fll),
+      .sec_bits_i   (sec_bits),
+      .misc_i       (misc_q),
+      .cont_i       (cont_q),
+      .sec_on_i     (sec_on_i),
+      .sign_i       (prompt_i[WORD_W-1]),
+      .theta_i      (theta_i),
+      .theta16_i    (tag.theta16),
+      .phase_lock_i (phase_lock_q),
+      .misc_o       (sec_misc),
+      .sec_set_o    (sec_set),
+      .sec_place_o  (sec_place),
+      .pure_o       (pure_pll),
+      .wiped_angle_o(wiped_angle),
+      .phase_error_o(phase_error),
+      .fe16_o       (fe16_d),
+      .fll_applied_o(fll_applied)
+  );
 
   // ---------------------------------------------------------------------------
   // Loop bank port
@@ -541,7 +482,8 @@ module sn_trk_loop
   // Reserved setting fields and the bits below a rounding or a shift
   assign unused_bits = ^{ctl.reserved_high, ctl.reserved_mid, ctl.reserved_low, tag.reserved,
                          rounded[WORD_W-1:0], phase_error[15:0], signal_power[15:0],
-                         product_q[0][SNR_FRAC_W-1:0], theta_i[15:0]};
+                         product_q[0][SNR_FRAC_W-1:0], theta_i[15:0],
+                         wiped_angle[15:0]};
 
   always_comb begin
     state_d = state_q;
@@ -589,7 +531,7 @@ module sn_trk_loop
       LOOP_IDLE: begin
         result_q         <= '0;
         result_q.is_null <= 1'b1;
-        angle16_q        <= theta_high;
+        angle16_q        <= theta_i[31:16];
       end
 
       // Continuity and initial state
@@ -670,7 +612,7 @@ module sn_trk_loop
       LOOP_SECONDARY: begin
         misc_q             <= sec_misc;
         result_q.sec_sync  <= sec_misc.sec_sync;
-        result_q.sec_index <= sec_j;
+        result_q.sec_index <= misc_q.sec_index;
         result_q.sec_set   <= sec_set;
         result_q.sec_place <= sec_set ? sec_place : '0;
         result_q.fll       <= fll_applied;
@@ -761,7 +703,6 @@ module sn_trk_loop
   // Assertions
   // ---------------------------------------------------------------------------
   `SN_ASSERT(StartWhenIdle, start_i |-> state_q == LOOP_IDLE)
-  `SN_ASSERT(SecondaryIndexInRange, state_q == LOOP_SECONDARY && sec_active |-> sec_j < sec_length)
   `SN_ASSERT(NoCaptureBeyondBatch, capture |-> 32'(mul_capture_q) < PRODUCTS)
   `SN_ASSERT_KNOWN(StateKnown, state_q)
 

@@ -4,6 +4,7 @@ rtl/trk/sn_trk_cordic.sv
 rtl/trk/sn_trk_div.sv
 rtl/trk/sn_trk_mailbox.sv
 rtl/trk/sn_trk_copy.sv
+rtl/trk/sn_trk_disc.sv
 rtl/trk/sn_trk_loop.sv
 rtl/trk/sn_trk_core.sv
 rtl/trk/sn_trk.sv

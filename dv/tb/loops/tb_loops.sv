@@ -392,6 +392,9 @@ module tb_loops;
   int  unlocked_before_loss = 0;
   int  jumps = 0;
   int  first_sync = -1;
+  int  reinit_epoch = -1;
+  int  resync_epoch = -1;
+  int  resync_by;
   int  lock_by;
   int  sec_offset;
   int  last_unlocked_phase = -1;
@@ -488,6 +491,17 @@ module tb_loops;
     end
     if (loop_word[40:32] != 0) jumps++;
     if (loop_word[52] && first_sync < 0) first_sync = epoch;
+
+    // A state initialized with the codes already wiped must find sync and polarity again,
+    // and then run the pure PLL
+    if (closed && data[31] && loop_word[53]) begin
+      reinit_epoch = epoch;
+      resync_epoch = -1;
+    end
+    if (reinit_epoch >= 0 && epoch > reinit_epoch && resync_epoch < 0 && loop_word[52]) begin
+      resync_epoch = epoch;
+      check(loop_word[50], $sformatf("epoch %0d synchronized again without the pure PLL", epoch));
+    end
 
     // The signal's secondary chip of epoch k is (k + offset) mod M while each dump is one period.
     // Once the lane wipes the code the index stays where it was.
@@ -871,6 +885,7 @@ module tb_loops;
     if (!$value$plusargs("lock_by=%d", lock_by)) lock_by = -1;
     if (!$value$plusargs("sec_offset=%d", sec_offset)) sec_offset = -1;
     if (!$value$plusargs("switch_by=%d", switch_by)) switch_by = -1;
+    if (!$value$plusargs("resync_by=%d", resync_by)) resync_by = -1;
     if (!$value$plusargs("long_epochs=%d", long_epochs)) long_epochs = 0;
     check_accuracy = !$test$plusargs("no_accuracy");
 
@@ -982,6 +997,13 @@ module tb_loops;
                first_on, records_on, switch_entries);
       check(first_on >= 0 && first_on <= switch_by,
             $sformatf("secondary codes on from epoch %0d, wanted by %0d", first_on, switch_by));
+    end
+    if (resync_by >= 0) begin
+      $display("state initialized with the codes on at epoch %0d, synchronized again at epoch %0d",
+               reinit_epoch, resync_epoch);
+      check(reinit_epoch >= 0 && resync_epoch >= 0 && resync_epoch <= resync_by,
+            $sformatf("synchronized again at epoch %0d after the state of epoch %0d, wanted by %0d",
+                      resync_epoch, reinit_epoch, resync_by));
     end
     if (lose_first_switch) begin
       $display("open loop at epoch %0d for the first switch entry", lost_switch_epoch);

@@ -327,6 +327,17 @@ package sn_trk_model_pkg;
           end
         end
         sec_index = (j + 1 + skip) % m;
+      end else if (m >= 2 && cont && !sec_sync) begin
+        // Codes wiped in the lane: the sign must not change
+        if (b == sign) begin
+          sec_count++;
+          if (sec_count == m) begin
+            sec_sync = 1;
+            sec_pol  = b;
+          end
+        end else begin
+          sec_count = 0;
+        end
       end
       sign        = b;
       r.sec_index = j;
