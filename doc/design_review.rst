@@ -169,3 +169,37 @@ A second review of the plan produced the following cases.
      - For a measurement sample inside a slew, the next dump carries the held code phase and epoch
        count and the carrier phase advanced from the slew start at the carrier rate.
      - ``lane_commands`` (capture inside a slew), ``cluster_slew``
+   * - 19
+     - At the tracking processor's own ports, B's record output is held while B's channel fills
+       both mailbox entries. The lane delivers B's dump k + 2, which waits for its entry in the
+       lane's holding register, so the lane stalls and A's dump behind it waits past 0.52 ms.
+     - High
+     - Each lane has one waiting register per partition. A held dump whose entry is occupied moves
+       there, so the lane delivers its next dump, and a held dump never passes a waiting dump of
+       its own channel.
+     - ``trk_held_partition`` (A's record after 691 clocks with B's record output held, no lane
+       stall), ``trk_held_with_hold``, ``trk_stale_queue`` (order checker bound)
+   * - 20
+     - The last loop bank write of a dump waits in the registered loop port while the store is
+       busy. The record and update entry leave, the busy bit falls and the host's STOP completes,
+       and the write lands after a START of the same generation.
+     - Medium
+     - A datapath write waiting in the port register keeps the channel's busy bit high.
+     - ``trk_loop_busy`` (the store holds the last write of eight dumps for 40 clocks, none is
+       taken after the busy bit falls. It fails on the design before the change), ``trk_busy``
+   * - 21
+     - After the secondary-code switch, a loop state that is initialized again (a reopened loop or
+       a switch entry lost to an open-loop epoch) has no sync and no polarity, because wiped dumps
+       are never compared. Its PLL stays two-quadrant until the channel is restarted.
+     - Medium
+     - A wiped dump is compared with an expected transition of zero, and sync with polarity
+       ``b`` follows M dumps of steady sign.
+     - ``loops_sec_switch_lost_e1`` (sync again with the pure PLL after the state is initialized)
+   * - 22
+     - A dump-interval command at epoch e carries new gains. The restore of epoch e copies them
+       while dump e - 1 waits behind a deep tracking queue, so dump e - 1 is processed with the new
+       gains on a loaded processor and with the old ones on an idle one.
+     - Medium
+     - A restore issued while the channel has a dump in the processor copies nothing, so a dump
+       takes the settings of its own epoch.
+     - ``trk_settings_queue`` (dumps e - 1 and e bit-exact with the queue empty and 96 dumps deep)

@@ -88,7 +88,7 @@ ring      full     4,502      4.498       9          0      0.528      0.528  do
 meas      full    21,666      0.376       0          0      0.847      4.144  done
 reg       full    65,470      0.898       0          0      0.583      0.833  done
 dma       full   135,453      2.837      12          0      0.688      1.463  done
-trk       full   147,652      2.956      11         19     -1.044     -1.044  done
+trk       full   177,239      3.476      11         30     -1.384     -1.384  done
 trk_core  full   111,277      1.379       0          0      0.462      0.462  done
 sched     full    15,995      0.556       5          0      0.458      0.458  done
 lane      full   277,605      3.303       0      2,851    -10.596    -10.596  skipped
@@ -98,23 +98,48 @@ acq       full   269,657     11.022      21          0      0.009      0.009  do
 ========  =====  =======  =========  ======  =========  =========  =========  =======
 
 The trk row was measured by ``make synth-trk`` on the whole tracking processor (mailbox, settings
-copies, datapath and loops) with the secondary-code switch, with sizing done. It misses the clock
-by 1.044 ns at 19 endpoints. The worst path is a partial product of the multiplier, a 16 by 5 bit
-product of the registered operand and one nibble (``u_core.u_mul.high_q``), which ABC mapped as a
-ripple array 69 cells deep with a buffer behind nearly every gate. The others lie in the loop's
-secondary fields (-0.554 ns), the noise power difference (-0.226 ns) and the accumulator
-(-0.094 ns). The same datapath before the switch was merged met the clock in its own run, with
-148,714 cells, 0.185 ns on the path from the mailbox's write select register to ``dump_ready_o``
-and 0.304 ns on the same partial product (62 cells), so the two runs differ mostly in how ABC
-mapped the unchanged multiplier. The datapath registers
-its operands in the clock before a microword issues. Their select is driven by a register that
-holds the decoded microword after the current one (``u_core.ahead_q``), so no counter or ROM logic
-lies in front of it, and a subtraction inverts its second operand there and adds the one as the
-adder's carry in. The temporaries are written through two ports, so each temporary chooses only
-between two results. The loop bank request leaves the unit from a register, the CORDIC registers
-each iteration's three terms already inverted where the rotation subtracts, and the carrier
-frequency sum is split over two loop steps. Together these add one clock per dump (386 clocks,
-``make test-trk_burst``).
+copies, datapath and loops) with the secondary-code switch, the waiting registers of the mailbox
+and the Booth multiplier, with sizing done. The mailbox of that run marked a picked entry occupied
+one clock after the pick but did not yet count the entry of the picked dump as taken until then,
+a compare of eight bits per register that was added afterwards and has not been synthesized. It
+misses the clock by 1.384 ns at 30 endpoints, all of them in the loop arithmetic. No multiplier
+path fails.
+
+The multiplier (``sn_trk_mul``) no longer depends on how the mapper builds a product. The
+registered operands feed sixteen radix-4 Booth partial products, each 34 bits wide, whose sign
+bits are inverted and corrected by one constant row, so no row is sign-extended. A tree of
+explicit 3:2 compressors (exclusive-or sum and majority carry) reduces the eighteen rows to two
+in six levels, and both rows are registered. The next clock adds them in a Kogge-Stone adder into
+the product register. The latency fell from six clocks to three, so one dump takes 347 clocks
+with every loop enabled (``make test-trk_burst``, 386 before).
+
+The failing groups are listed in the following table.
+
+======================================================  =========  =====  =========
+Path (start to end)                                     Slack      Depth  Endpoints
+                                                        (ns)
+======================================================  =========  =====  =========
+``u_loop.aid_q`` to ``u_loop.out_q`` (code sum)         -1.384     62     6
+``u_loop.pd_q`` to itself (phase-lock average)          -0.542     66     2
+``u_loop.pn_q`` to ``u_div.dividend_q`` (signal power)  -0.499     64     20
+``u_loop.product_q`` to ``u_loop.rate_q``               -0.053     63     1
+``u_core.dump_q`` to ``u_loop.code_q``                  -0.019     71     1
+======================================================  =========  =====  =========
+
+The code sum (``code_q - product_q[6] + aid_q``) and the rate sum take three operands, and the
+signal power is a compare, a subtraction and a limit in front of the divider. Their depth of 62
+to 71 cells shows that they were mapped as ripple chains, like the multiplier before. The next
+step is to write them as the multiplier is written, with an explicit carry-save stage and a
+two-operand add, and to register the signal power before the divider. This has not been done.
+
+The secondary fields of step 6 no longer fail. The chips at the index and the index before it,
+the next index with and without the skip, and the count compare are registered while the
+averages run, two clocks before the sync step, so the step itself only compares one sign
+transition and selects among registers.
+
+The area grew by 29,587 cells. The mailbox's eight waiting registers of one ``sn_dump_t`` each,
+their enables and the write select over twelve registers are expected to be most of it, but the
+breakdown below was not rerun, so the share of each module was not measured.
 
 The operand registers were first loaded through a select decoded from the next counter value.
 That run was 15.694 ns short with sizing skipped, because the counter's state decode drove the
@@ -447,15 +472,15 @@ failing register group. Depth counts the combinational cells on the path, buffer
      - Depth
      - Cause
    * - trk
-     - multiplier operand (``u_mul.a_high``) to a partial product (``u_mul.high_q``)
-     - -1.044
-     - 69
-     - 16 by 5 bit product mapped as a ripple array, a buffer behind nearly every gate
+     - aiding term (``u_loop.aid_q``) to the code sum (``u_loop.out_q``)
+     - -1.384
+     - 62
+     - three-operand sum mapped as a ripple chain
    * - trk
-     - loop secondary fields to themselves (``u_loop.misc_q``)
-     - -0.554
-     - 75
-     - secondary sync and switch decisions of step 6 in one clock
+     - loop noise power (``u_loop.pn_q``) to the divider's dividend (``u_div.dividend_q``)
+     - -0.499
+     - 64
+     - compare, subtraction and limit of the signal power in one clock
    * - lane
      - fill-state flag (``load``) to the mask-stage noise register
      - -10.596

@@ -41,7 +41,10 @@ Prefix             Scope
                    cases (secondary sync, BOC hold-off, loss of lock, reopened loop, switch
                    entries of the secondary code), settings copy from restore beats, one
                    partition's held record output beside the other partition on one lane, with
-                   and without the scheduler's hold, channel busy bits against the dumps held
+                   and without the scheduler's hold, channel busy bits against the dumps held,
+                   the busy bit over a loop bank write held by the store (``trk_loop_busy``),
+                   settings restored while a dump waits behind an empty and a 96-dump queue
+                   (``trk_settings_queue``)
 ``acq_``           FFT bit-exact at every size, E1 CBOC acquisition, weighted sharing,
                    detection and false-alarm rates, code regions and code read errors
 ``dma_``           Dump, peak and snapshot rings, dumps first, token buckets per class and
@@ -628,7 +631,8 @@ per-landing suite allows and are run by ``make loops-long``.
        epochs of 20 ms.
    * - ``loops_sec_switch_lost_e1``
      - The E1 case with the first switch entry meeting an open-loop epoch. The codes must come on
-       one epoch later from the repeated entry. 20 epochs of 20 ms.
+       one epoch later from the repeated entry. The state initialized with the codes on must
+       synchronize again, with the pure PLL, by epoch 60. 25 epochs of 20 ms.
    * - ``loops_sec_switch_e1_long``, ``loops_sec_switch_l5q_long`` (long)
      - The E1 and L5 Q cases, ending 100 epochs of 20 ms after the command, with sync and the
        switch by epoch 80 and 82.
@@ -673,7 +677,7 @@ E1 switch, 100 epochs of 20 ms      0.00009 chip, 0.18 deg    0.002 chip, 2 deg 
 L5 Q switch, 100 epochs of 20 ms    0.00086 chip, 0.35 deg    0.002 chip, 2 deg     ``make loops-long``
 E1 switch, 25 epochs of 20 ms       0.00017 chip, 0.32 deg    0.002 chip, 2 deg     ``make test-loops_sec_switch_e1``
 L5 Q switch, 20 epochs of 20 ms     0.00136 chip, 0.59 deg    0.002 chip, 2 deg     ``make test-loops_sec_switch_l5q``
-Lost switch entry, 20 of 20 ms      0.00115 chip, 1.07 deg    0.002 chip, 2 deg     ``make test-loops_sec_switch_lost_e1``
+Lost switch entry, 25 of 20 ms      0.00129 chip, 1.00 deg    0.002 chip, 2 deg     ``make test-loops_sec_switch_lost_e1``
 E5 AltBOC in sn_top, 50 epochs      50 records bit-exact      bit-exact, 2.0 ms     ``make loops-long``
 E5 AltBOC in sn_top, 20 epochs      20 records bit-exact      bit-exact, 2.0 ms     ``make loops-long``
 ==================================  ========================  ====================  ====================================
@@ -699,8 +703,9 @@ move the phase.
 
 The switch rows give the epochs of K periods alone, from the command on. Over the whole runs, sync
 included, the figures are 0.00009 chip and 0.17 degree (E1, long), 0.00067 chip and 0.28 degree
-(L5 Q, long), 0.00011 chip and 0.26 degree (E1), 0.00090 chip and 0.38 degree (L5 Q) and 0.00070
-chip and 0.66 degree (lost entry). On L5 Q most of the code difference comes from the first few
+(L5 Q, long), 0.00011 chip and 0.26 degree (E1), 0.00090 chip and 0.38 degree (L5 Q) and 0.00083
+chip and 0.66 degree (lost entry, whose state is initialized at epoch 33 with the codes on and
+synchronized again at epoch 58). On L5 Q most of the code difference comes from the first few
 epochs after the command, while both loops settle to the new gains.
 The long runs took 7 minutes (E1) and 14 minutes (L5 Q) of wall time on the loaded machine, of
 which the simulation was 5 and 11 minutes. With the 10 Hz PLL of the table kept for the
@@ -780,8 +785,8 @@ The proofs are listed in the following table.
    * - ``trk_mailbox``
      - bounded, 30 clocks
      - The tracking mailbox and arrival queues deliver every accepted dump of a channel exactly
-       once and in the order of acceptance, hold at most three of a channel at once (two mailbox
-       entries and the lane's holding register), deliver none of
+       once and in the order of acceptance, hold at most four of a channel at once (two mailbox
+       entries and the lane's waiting and holding registers), deliver none of
        a run before its first is accepted, and deliver each within 32 clocks while the fetcher
        alternates the partitions. The lanes are free except that a channel stays on one lane with
        one generation and owner during a run and two lanes never offer the same mailbox entry.

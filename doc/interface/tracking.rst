@@ -35,7 +35,7 @@ Port                      Dir    Description
 ``record_ready_i[p]``     in     Record of partition ``p`` taken when valid and ready
 ``stale_drop_o[p]``       out    One-clock pulse for every clock with a drop in ``p``
 ``stale_count_o[p]``      out    Dropped dumps of partition ``p``, 16 bits, saturating
-``chan_busy_o[c]``        out    A dump, update entry or record of channel ``c`` is held
+``chan_busy_o[c]``        out    A dump, update entry, record or loop bank write of ``c`` is held
 ``busy_o``                out    The datapath is working on a dump
 ========================  =====  ================================================================
 
@@ -45,36 +45,49 @@ access on arrival. In ``sn_top`` the loop port is connected to ``loop_req_i`` of
 loop bank drops a write with a stale generation.
 
 ``chan_busy_o[c]`` is high from the clock after a current dump of channel ``c`` is accepted until
-the clock after both its record and its update entry have been taken, or after the dump is dropped
-at the fetch check, and in no other clock. A
+the clock after its record, its update entry and its last loop bank write have all been taken, or
+after the dump is dropped at the fetch check, and in no other clock. A
 dump dropped at intake never sets it. Between two clocks in which a dump of ``c`` is held the bit
 never falls, and a fetch of one channel's dump never shows another channel busy. The store's
 ``STATUS`` busy bit and its ``START`` check read this bit, so it must be exact in both directions.
 
 ``loop_o`` is driven from a register. An access enters it in the clock after the datapath or a
-settings copy issues it, and stays there until ``loop_ready_i`` is seen. The last loop bank write
-of a dump can therefore still wait in the register after the dump's update entry and record have
-left and ``chan_busy_o`` has fallen. The write carries the dump's generation, so it is dropped by
-the store if the channel has been freed or reassigned meanwhile.
+settings copy issues it, and stays there until ``loop_ready_i`` is seen. A datapath write that
+waits in the register keeps ``chan_busy_o`` of its channel high, so the last loop bank write of a
+dump has been taken by the store before the bit falls, and a STOP and START that follow the bit
+never see it land. A settings copy does not set the bit. Every write also carries its dump's
+generation, so the store drops it if the channel has been freed or reassigned meanwhile.
 
 Dump Intake
 -----------
 
-A lane's dump is accepted when ``dump_ready_o`` is high. Ready depends only on flops of the lane's
-holding register. It is low from the clock after an acceptance until the held dump has been
-written to the mailbox, during reset and in the first clock after it.
+Each lane has a holding register and one waiting register per partition. A lane's dump is
+accepted into the holding register when ``dump_ready_o`` is high. Ready depends only on flops of
+the holding register. It is low from the clock after an acceptance until the held dump has been
+written to the mailbox or has moved to a waiting register, during reset and in the first clock
+after it.
 
 An accepted dump is checked at once. If its ``gen`` differs from ``gen_i[chan]``, if the channel
 is not assigned, or if ``chan_owner`` names a partition other than the dump's ``part``, the dump is
 dropped and counted to the partition in its ``part`` field, and the holding register stays empty.
-A current dump waits in the lane's holding register until the mailbox entry of its channel and
-epoch parity (bit 0 of ``epoch``) is free. Of the holding registers whose entry is free, one per
-clock is picked in round-robin order of the lanes, and the pick marks the entry occupied. The
-picked dump is written to the mailbox in the next clock in which no fetch uses the RAMs, and the
-write appends the pair (channel, parity) to the arrival queue of the dump's partition. No other
-dump is picked while a picked dump waits for its write. When the entry is free, the write is made
-at most ``NUM_LANES + 1`` clocks after the dump was accepted, plus two clocks for every fetch in
-that time.
+A current dump whose mailbox entry (its channel and epoch parity, bit 0 of ``epoch``) is still
+occupied moves from the holding register to the lane's waiting register of its partition, if that
+register is empty, so the lane can deliver its next dump. Of the holding and waiting registers
+whose entry is free, one per clock is picked in round-robin order. The entry counts as occupied
+from the pick. A held dump is not picked while a dump of the same channel waits in a waiting
+register of its lane, so dumps of one channel keep their order. The picked dump is written to the
+mailbox in the next clock in which no fetch uses the RAMs, and the write appends the pair
+(channel, parity) to the arrival queue of the dump's partition. No other dump is picked while a
+picked dump waits for its write. When the entry is free, the write is made at most ``3 * NUM_LANES + 1``
+clocks after the dump was accepted, plus two clocks for every fetch in that time.
+
+A lane therefore stalls only while its holding register keeps a dump whose entry is occupied and
+whose partition's waiting register on that lane is full. One dump of each partition per lane can
+wait for its entry without stalling the lane. A lane that delivers a channel's dump k + 2 while
+dump k of the same partition waits behind its partition's held record output does not hold back
+the other partition's dumps on that lane (``trk_held_partition``). In ``sn_top`` the scheduler
+holds a channel at the start of epoch k + 2 until the update entry of dump k is present, so no
+dump ever waits for its entry there.
 
 Mailbox and Arrival Queues
 --------------------------
@@ -82,8 +95,8 @@ Mailbox and Arrival Queues
 The mailbox holds two entries per channel, at address ``2*chan + parity``, in a single-port RAM of
 ``2 * NUM_CHANNELS`` words of one ``sn_dump_t`` each. An entry is released in the clock in which
 its dump is handed to the datapath, one clock after the mailbox read, so the channel stays busy
-while its dump moves from the mailbox into the datapath. The lane can deliver the dump of epoch
-``k + 2`` as soon as the dump of epoch ``k`` has been handed over.
+while its dump moves from the mailbox into the datapath. The dump of epoch ``k + 2`` can be written
+to the mailbox as soon as the dump of epoch ``k`` has been handed over.
 
 Each partition has an arrival queue of ``2^ceil(log2(2 * NUM_CHANNELS))`` entries, which holds
 every mailbox entry at once, so a burst of aligned dumps on every channel never stalls a lane.
@@ -129,7 +142,7 @@ epoch order.
 
 The datapath must take at most 400 clocks per dump, from the start of one record to the start of
 the next, when the queues are backlogged and every loop is enabled. This keeps 128 dumps within
-0.52 ms. With every loop enabled and no step skipped, one dump takes 386 clocks in the large build
+0.52 ms. With every loop enabled and no step skipped, one dump takes 347 clocks in the large build
 (``make test-trk_burst``).
 
 Discriminator Terms
@@ -171,14 +184,31 @@ store sends to each lane (``restore_i``), together with the channel and generati
 that was issued to that lane (``job_i``). Beat 0 (words 0 to 7), beat 1 (words 8 to 15) and the
 beat that holds the ``sec_bits`` of ``pilot_gen`` (beat 3, 4, 6 or 7 for generator 0, 1, 2 or 3)
 are copied into loop bank words 0 to 6 with the job's generation. Every restore of the channel
-copies them again. A setting written on a stopped channel therefore reaches the loop bank at the
-next job of the channel. On a running channel the store stages the seeds and loop settings and
-makes them visible with the next command (channel section, Configuration Writes), so they reach the
-loop bank with the restore of that command's epoch, together with a switch of mode. A closed-loop
-dump uses the copy made by the latest restore before it is processed. The host must change
-``pilot_gen`` only while the channel is stopped, and the seeds and loop settings of a running
-channel only through a command, because otherwise the restore that a dump sees depends on the
-processor's queue depth.
+copies them again, except a restore whose job is issued while ``chan_busy_o`` of the channel is
+high, which copies nothing. A setting written on a stopped channel therefore reaches the loop bank
+at the next job of the channel. On a running channel the store stages the seeds and loop settings
+and makes them visible with the next command (channel section, Configuration Writes), so they
+reach the loop bank with the restores of that command's epoch, together with a switch of mode. A
+closed-loop dump uses the copy made by the latest restore before it is processed. The host must
+change ``pilot_gen`` only while the channel is stopped, and the seeds and loop settings of a
+running channel only through a command.
+
+The settings of a dump are those in force at its own epoch, like its mode. For a command at epoch
+e that changes the loop settings, such as a dump-interval command with the gains for the new
+interval, this works out as follows.
+
+* Dump e - 1 takes the old settings. A channel has one job in flight, so the jobs of epoch e are
+  issued after the lane has delivered dump e - 1, and every restore of epoch e that is issued
+  while dump e - 1 is still held copies nothing.
+* Dump e and every later dump take the new settings once a job of epoch e has been issued after
+  dump e - 1 left the processor. Under the specification's load dump e - 1 leaves within 0.72 ms
+  of the end of its epoch (lane latency and tracking wait), and epoch e lasts at least 1 ms with
+  its last job starting at most 2,048 samples (83 us at 24.552 Msps) before its end, so this
+  always holds. A partition whose record output is held longer than that receives the new
+  settings one epoch later on its own channels.
+
+``trk_settings_queue`` checks both dumps with dump e - 1 processed at once and behind a queue of
+96 dumps.
 
 The loop settings are listed in the following table.
 
@@ -321,9 +351,14 @@ the value that step left.
    every index is tried in turn. Because the settings do not change in closed loop, ``sec_index``
    is always below M.
 
-   A dump whose ``sec_on`` is 1 was integrated with the secondary code wiped off in the lane. For
-   such a dump nothing is compared and ``sec_index``, ``sec_count``, ``sec_sync`` and ``sec_pol``
-   keep their values, while ``sign`` still becomes b. When ``sec_sync`` is 1 after this step and
+   A dump whose ``sec_on`` is 1 was integrated with the secondary code wiped off in the lane, so
+   ``sec_index`` keeps its value. Such a dump is compared under the same condition, but every
+   expected transition is 0, so it matches when ``o = 0``. A match increments ``sec_count``, and
+   when ``sec_count`` reaches M, ``sec_sync`` becomes 1 and ``sec_pol = b``. A mismatch clears
+   ``sec_count``. In every case ``sign`` becomes b. A state that is initialized after the switch
+   (a reopened loop, or a switch entry lost to an open-loop epoch) therefore regains sync and
+   polarity after M dumps of steady sign, and its PLL becomes four-quadrant again.
+   When ``sec_sync`` is 1 after this step and
    the dump's ``sec_on`` is 0, the dump asks the lane for the switch: its update entry has
    ``sec_set`` = 1 and ``sec_index`` = ``(j + 2) mod M``, with j the index before it advanced.
    Epoch k + 2 then starts at index j + 2, because every dump before the switch must span one
@@ -409,9 +444,9 @@ epoch on lasts K periods. The loops take T from each dump's ``sample_count``. Th
 the command with INTERVAL when K would give an epoch shorter than 1 ms (channel section,
 Commands).
 
-Step 6 compares only dumps with ``sec_on`` clear, so a channel is synchronized by the processor
-only when it starts with ``sec_wait`` set. A channel started with ``sec_wait`` clear correlates with
-its secondary codes from the start, and the host must then start it in step with them.
+A channel started with ``sec_wait`` clear correlates with its secondary codes from the start, and
+the host must then start it in step with them. Step 6 then finds only its polarity, from M dumps
+of steady sign.
 
 The switch needs a secondary length that divides ``sec_length`` M on every generator of the
 channel. This holds for the signals of the block: 25 on E1-C with none on E1-B, 20 and 10 on L5,
@@ -443,9 +478,9 @@ always present for the job that starts epoch e.
 Reset
 -----
 
-Reset clears the occupancy flags, the holding registers, a picked dump that waits for its write,
-the queue pointers, the record and update outputs, the settings copies in progress and the drop
-counters. Dumps in the mailbox or in flight are lost. Mailbox, queue and loop bank contents are
+Reset clears the occupancy flags, the holding and waiting registers, a picked dump that waits for
+its write, the queue pointers, the record and update outputs, the settings copies in progress and
+the drop counters. Dumps in the mailbox or in flight are lost. Mailbox, queue and loop bank contents are
 not reset. The loop bank is never trusted without the generation and epoch test of step 1, and
 the mailbox and queue RAMs are never read before they are written.
 
@@ -456,21 +491,14 @@ The following limits apply to this version.
 
 * The tap order is assumed to be very early, early, prompt, late, very late, data prompt and noise
   (index 0 to 6 of ``acc``).
-* At the ports of ``sn_trk`` alone, a lane that delivers a channel's dump k + 2 while dump k still
-  waits in the mailbox stalls until dump k has been fetched. Dump k waits for as long as its
-  partition's record output is held. If the lane also carries channels of the other partition,
-  their dumps stop with it, and the tracking wait of 0.52 ms does not hold for them
-  (``trk_held_partition``). In ``sn_top`` the scheduler holds a channel at the start of epoch
-  k + 2 until the update entry of dump k is present, and that entry is written only after dump k
-  has left the mailbox, so a lane never waits for a mailbox entry (``trk_held_with_hold`` runs the
-  unit under that rule). The held partition's own channels then wait at their epoch starts and
-  are stopped when their rings overrun. A halted ring does not hold the record output, because
-  the DMA engine drops the records of a halted ring at the queue head and keeps taking records. A
-  dump queue that stays full does, for example when the lock page gives the partition's dump
-  class a token rate below its dump rate.
-* A dump with ``sec_on`` = 1 stops step 6, so a state that is initialized again after the
-  switch (loss of lock and a reopened loop) has ``sec_sync`` = 0 and no polarity. Its PLL then
-  stays two-quadrant, and the host must stop and start the channel to synchronize again.
+* At the ports of ``sn_trk`` alone, a lane stalls when a second dump of one partition waits for
+  its mailbox entry while the first still fills that partition's waiting register on the lane.
+  Dumps of the other partition on that lane then stop with it. This needs two dumps k + 2 of one
+  partition on one lane while their dumps k wait, which the scheduler's hold excludes in
+  ``sn_top``. A halted ring does not hold the record output, because the DMA engine drops the
+  records of a halted ring at the queue head and keeps taking records. A dump queue that stays
+  full does, for example when the lock page gives the partition's dump class a token rate below
+  its dump rate.
 * Secondary sync works on the prompt of one generator, so a full AltBOC channel, whose pilot
   replica combines two secondary codes, must be started in step with its secondary codes and uses
   ``sec_length`` 0.
