@@ -88,7 +88,7 @@ ring      full     4,502      4.498       9          0      0.528      0.528  do
 meas      full    21,666      0.376       0          0      0.847      4.144  done
 reg       full    65,470      0.898       0          0      0.583      0.833  done
 dma       full   135,453      2.837      12          0      0.688      1.463  done
-trk       full   177,239      3.476      11         30     -1.384     -1.384  done
+trk       full   177,083      3.504      11        359     -2.064     -2.064  done
 trk_core  full   111,277      1.379       0          0      0.462      0.462  done
 sched     full    15,995      0.556       5          0      0.458      0.458  done
 lane      full   277,605      3.303       0      2,851    -10.596    -10.596  skipped
@@ -99,11 +99,15 @@ acq       full   269,657     11.022      21          0      0.009      0.009  do
 
 The trk row was measured by ``make synth-trk`` on the whole tracking processor (mailbox, settings
 copies, datapath and loops) with the secondary-code switch, the waiting registers of the mailbox
-and the Booth multiplier, with sizing done. The mailbox of that run marked a picked entry occupied
-one clock after the pick but did not yet count the entry of the picked dump as taken until then,
-a compare of eight bits per register that was added afterwards and has not been synthesized. It
-misses the clock by 1.384 ns at 30 endpoints, all of them in the loop arithmetic. No multiplier
-path fails.
+and the Booth multiplier, with sizing done. It misses the clock by 2.064 ns at 359 endpoints. The
+worst path runs from a core temporary into the noise power difference (``u_loop.pn_diff_q``, 68
+cells), and most failing endpoints are loop registers behind 64-bit sums (``rate_q``, ``code_q``,
+``freq_q``, the BOC sums) and the divider's dividend. Two paths touch the multiplier: the loop's
+operand select with the aiding subtraction into the operand register (-0.816 ns) and the final
+add (-0.289 ns, 71 cells). An hour earlier, a run on the same RTL except for an eight-bit entry
+compare in the mailbox gave 177,239 cells and -1.384 ns at 30 endpoints, all in the loop
+arithmetic, with no multiplier path failing. The two runs differ mostly in how ABC mapped
+unchanged 64-bit sums, which the depth of 62 to 73 cells shows were built as ripple chains.
 
 The multiplier (``sn_trk_mul``) no longer depends on how the mapper builds a product. The
 registered operands feed sixteen radix-4 Booth partial products, each 34 bits wide, whose sign
@@ -113,7 +117,7 @@ in six levels, and both rows are registered. The next clock adds them in a Kogge
 the product register. The latency fell from six clocks to three, so one dump takes 347 clocks
 with every loop enabled (``make test-trk_burst``, 386 before).
 
-The failing groups are listed in the following table.
+The failing groups of the earlier run are listed in the following table.
 
 ======================================================  =========  =====  =========
 Path (start to end)                                     Slack      Depth  Endpoints
