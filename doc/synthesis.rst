@@ -476,15 +476,15 @@ failing register group. Depth counts the combinational cells on the path, buffer
      - Depth
      - Cause
    * - trk
-     - aiding term (``u_loop.aid_q``) to the code sum (``u_loop.out_q``)
-     - -1.384
-     - 62
-     - three-operand sum mapped as a ripple chain
+     - core temporary (``u_core.temp_q``) to the noise power difference (``u_loop.pn_diff_q``)
+     - -2.064
+     - 68
+     - 64-bit subtraction mapped as a ripple chain
    * - trk
-     - loop noise power (``u_loop.pn_q``) to the divider's dividend (``u_div.dividend_q``)
-     - -0.499
-     - 64
-     - compare, subtraction and limit of the signal power in one clock
+     - product register (``u_loop.product_q``) to the code sum (``u_loop.out_q``)
+     - -1.107
+     - 67
+     - three-operand sum mapped as a ripple chain
    * - lane
      - fill-state flag (``load``) to the mask-stage noise register
      - -10.596
