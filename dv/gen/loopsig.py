@@ -337,6 +337,14 @@ def channel_plan(spec, args, truth):
         if (code_words[first] >> 8) & 0x7F != args.sec_length:
             raise SystemExit(f"loopsig: the pilot secondary code is not {args.sec_length} chips")
         code_words[first] &= ~(0x7F << 8)
+
+    # A held secondary code must repeat within the sync length, or the store refuses the setup,
+    # so a generator that is not synchronized runs without its secondary code
+    if args.sec_length and args.sec_wait:
+        for g in range(len(generators)):
+            length = (code_words[12 * g] >> 8) & 0x7F
+            if length > 1 and args.sec_length % length:
+                code_words[12 * g] &= ~(0x7F << 8)
     words += code_words
     plan = dict(cfg=words, code=memory, start=args.start, band=spec["band"],
                 closed=not args.open_loop)
