@@ -128,12 +128,28 @@ Unit   Make target             Yosys    Yosys    Cells    Area   SRAM    Worst  
 fe     ``make synth-fe``        93,390   50,734   93,411  1.201       0    0.566          0      6.6
 ring   ``make synth-ring``       7,276    3,405    9,185  4.531       9    0.537          0      0.4
 meas   ``make synth-meas``      22,036    3,168   23,152  0.386       0    0.476          0      1.8
+ctx    ``make synth-ctx``      188,145   79,596  195,137  6.538      28   -2.669      5,138     52.4
+sched  ``make synth-sched``     77,375   41,790   78,838  1.239       3    1.794          0      5.6
 =====  ======================  =======  =======  =======  =====  ======  =======  =========  =======
 
 Units without a row have not been run in the stock flow. Their figures from the earlier scripts
 are given in section `Earlier Results`_.
 
-Every unit run so far meets the slow corner. The worst paths of ``sn_meas`` and ``sn_fe`` start
+``sn_ctx`` at full size (128 channels, four lanes, split into twelve modules with the registered
+late check) misses the slow corner by 2.669 ns at 5,138 endpoints, against -34.308 ns with sizing
+skipped in its last run with the earlier scripts. Without buffers it holds 115,548 cells. Its
+five worst paths start at the lock page's settings port (``lock_cfg_i``) and end in the partition
+late counter (``u_chan/u_count.late_count_o``), so they carry the 4 ns input budget of a chip
+port. Between registers the worst slack is -0.05 ns, into the same counter, read from the
+floorplan database of that run with ``report_checks`` from register clock pins to register data
+pins (a check by hand, not a make target). It is the first stock-flow run of the store, and it
+is listed as a known issue.
+
+``sn_sched``, one lane's scheduler at full size (64 slots) with its flags and keys in flops and
+the comparator tree, meets the slow corner by 1.794 ns, and without buffers it holds 37,048 cells
+against its budget of 40,000.
+
+The other units run so far meet the slow corner. The worst paths of ``sn_meas`` and ``sn_fe`` start
 at an input port. In ``sn_meas`` it runs from the sample tick ``band_tick_i`` into the index
 difference of the time-mark capture (``u_mark.u_index.delta_q``), and in ``sn_fe`` from the
 settings port ``cfg_i`` into the error register of band 0's gain control. The ring's worst path

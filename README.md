@@ -51,8 +51,8 @@ The following units are built and run together in `sn_top` in both builds:
   winner with a comparator tree registered every second level, so every flag and decision has a
   fixed latency, and reads only the winner's record from a table, with admission control, busy
   bits, the hold on update entries and the resume-from-hold rank, and a channel state store
-  with generations, staged commands and commit, loop settings staged on a running channel, and
-  ownership checks.
+  with generations, staged commands and commit, loop settings staged on a running channel,
+  refusal of secondary-code switch setups that the lane cannot place, and ownership checks.
 - A tracking processor with per-channel mailboxes, alternating partition queues and a sequenced
   datapath that runs PLL or Costas discriminators with secondary-code wipe-off, FLL assist,
   second- and third-order carrier filters, first- and second-order code filters with carrier
@@ -81,7 +81,7 @@ Each figure below names the make target that measured it.
 | Lane samples per clock while a job streams | 16.00 | 16 | `make test-lane_rate` |
 | Context switch overhead per job at the rated job length, mean | 8.13 clocks | at most 16 | `make test-lane_rate` |
 | Ring read rate per lane | 16.000 samples per clock | 16 | `make test-ring_l1` |
-| Tracking processor time per dump, every loop enabled | 386 clocks | at most 400 | `make test-trk_burst` |
+| Tracking processor time per dump, every loop enabled | 347 clocks | at most 400 | `make test-trk_burst` |
 | Loop accuracy, 1,000 epochs at 45 dB-Hz, E1 pilot, against the NumPy model | code 0.00009 chip, carrier 0.25 degree rms | 0.002 chip, 2 degrees | `make loops-long` (`loops_accuracy_e1`) |
 | Loop accuracy, 1,000 epochs at 45 dB-Hz, E5 AltBOC, against the NumPy model | code 0.00016 chip, carrier 0.23 degree rms | 0.002 chip, 2 degrees | `make loops-long` (`loops_accuracy_e5`) |
 | FLL pull-in from a 250 Hz carrier error, E5 AltBOC, against the NumPy model from epoch 200 | pulled in, phase lock from epoch 266, code 0.00059 chip, carrier 1.57 degree rms | 0.002 chip, 2 degrees | `make test-loops_fll_e5` |
@@ -89,7 +89,7 @@ Each figure below names the make target that measured it.
 | Secondary-code sync for 4, 10, 20, 25 and 100 chips | synchronized, index checked on every record | sync | `make test-loops_sec_*` |
 | Integration across primary periods after sync, E1 pilot, 25 epochs of 20 ms after the switch | code 0.00017 chip, carrier 0.32 degree rms | 0.002 chip, 2 degrees | `make test-loops_sec_switch_e1` |
 | The same on L5 Q, 20 epochs of 20 ms | code 0.00136 chip, carrier 0.59 degree rms | 0.002 chip, 2 degrees | `make test-loops_sec_switch_l5q` |
-| The same with the first switch entry lost to an open-loop epoch | code 0.00115 chip, carrier 1.07 degree rms | 0.002 chip, 2 degrees | `make test-loops_sec_switch_lost_e1` |
+| The same with the first switch entry lost to an open-loop epoch, the state initialized again and synchronized again from wiped dumps | code 0.00129 chip, carrier 1.00 degree rms over 25 epochs of 20 ms, synchronized again at epoch 58 | 0.002 chip, 2 degrees | `make test-loops_sec_switch_lost_e1` |
 | The same over 100 epochs of 20 ms, E1 pilot and L5 Q | code 0.00009 and 0.00086 chip, carrier 0.18 and 0.35 degree rms | 0.002 chip, 2 degrees | `make loops-long` |
 | Closed-loop records through `sn_top`, 50 epochs | E1 pilot bit-exact (small build). E5 AltBOC bit-exact (large build), rerun after the FLL, phase-lock and C/N0 changes, and 20 epochs bit-exact with the secondary-code switch in the design | bit-exact | `make loops-long` (`e2e_e1_pilot_closed_long_small`, `e2e_e5_altboc_closed_long`, `e2e_e5_altboc_closed_20`) |
 | C/N0 estimate at 35 dB-Hz, mean of 100 dumps | 35.57 (E1), 34.70 (E5) dB-Hz | within 1 dB | `make test-loops_cn0_e1_35`, `make test-loops_cn0_e5_35` |
@@ -114,11 +114,20 @@ Each figure below names the make target that measured it.
 | Admission at the reachable boundary | 816 units accepted, 832 refused | 819 accepted, 820 refused | `make test-e2e_admission_large`, `make test-sched_admission` |
 | Release of a freed channel under a halted ring, unit | 1 clock | at most 2 | `make test-dma_release` |
 | Snapshot captured through `sn_top`, acquired, peak record against the job model and the truth | delay 1,361 (truth 1,360.996), bin 1 (truth 1.2) | half a sample, one bin | `make test-top_acq_large`, `make test-top_acq_small` |
+| Every epoch of a channel over a slew that spans two measurement epochs | 5 of 5 captured once, the two in the slewed span flagged without phases | once each | `make test-cluster_slew_epochs` |
+| Commits for the next epoch beside an epoch-start take | every commit applied by the job of its target epoch, offsets -2 to +2 from the issue | specified answers | `make test-ctx_commit_next_race` |
+| Secondary-code switch | A channel is synchronized by the tracking processor only when it starts with `sec_wait` set, because the processor stops comparing once a dump reports its codes on. A state initialized again after the switch synchronizes again from wiped dumps (`loops_sec_switch_lost_e1`). The store refuses a START that breaks a host rule of the switch and a commit that stages a `sec_length` that a secondary length does not divide, but it cannot see when the switch has happened, so a longer dump interval staged before it is accepted. Gains for 20 ms dumps need a PLL noise bandwidth of about 5 Hz, because an update applies two epochs after its dump and 10 Hz rings. The switch is not run through `sn_top` |
+| Scheduler flags and decisions at their stated latencies, 64 slots, busy record port | every flag, job, claim and miss checked in every cycle against the bench's model, records placed at and beside the late and stale thresholds | fixed latency | `make test-sched_flags`, `make test-sched_churn` |
+| One partition's held record output with dumps of both partitions on one lane, at the tracking processor's ports | A's record after 691 clocks, no lane stall | 0.52 ms | `make test-trk_held_partition` |
+| Gains of the dumps around a dump-interval command, empty queue and 96 dumps queued | the last old dump takes the old gains, the first new dump the new ones | as specified | `make test-trk_settings_queue` |
+| Acquisition soft reset of one partition in every part of a job | the other partition's records bit-exact, none from the reset partition | as specified | `make test-acq_reset_replica`, `-acq_reset_flush`, `-acq_reset_turn_end`, `-acq_reset_record` |
 | Dump order through the tracking mailbox, two lanes and four channels | proved to depth 30 | proof | `make formal` |
+| Partition isolation at the channel state store, two lanes and four channels | proved to depth 24; START lies beyond that depth and is checked by the bound checker in simulation (`ctx_isolation_sva`) | proof | `make formal` |
+| Memory windows and ring isolation in the DMA engine, two lanes and four channels | reads and ring state proved to depth 16 with all traffic; dump write windows to depth 24 with dump records only (`FORMAL_LONG=1 make formal`, 15 minutes, outside `ci`) | proof | `make formal` |
 | Partition isolation at the register pages, two lanes and four channels | proved to depth 24 for each partition, a write of the other partition covered | proof | `make formal` |
 | Mutants, 61 rows | 55 killed, 3 proved equivalent, 2 waived, 1 known survivor | every row killed or proved equivalent | `make mutants` |
-| Cells and worst slack at the slow corner, per unit | see `doc/synthesis.rst` | 0 at 10.183 ns | `make synth` |
-| Whole large-build `sn_top`, RTL before the latest changes | 2,562,163 cells, 60.626 mm², 134 SRAM macros, worst slack -71.619 ns on the reset net; -20.017 ns from any other register, in a lane's fetch stage | 0 at 10.183 ns | `make synth-top` |
+| Cells and worst slack at the slow corner, per unit, stock OpenROAD flow after its floorplan step | `sn_fe` 93,411 cells +0.566 ns, `sn_ring` 9,185 cells and 9 SRAM macros +0.537 ns, `sn_meas` 23,152 cells +0.476 ns; `sn_sched` 78,838 cells (37,048 without buffers, budget 40,000), 3 SRAM macros, +1.794 ns; `sn_ctx` 195,137 cells (115,548 without buffers), 28 SRAM macros, -2.669 ns at 5,138 endpoints. The other units are not yet run in the stock flow (known issues) | 0 at 10.183 ns, cell budgets | `make synth-fe`, `make synth-ring`, `make synth-meas`, `make synth-sched`, `make synth-ctx` |
+| Whole large-build `sn_top`, earlier scripts, RTL of an earlier round | 2,562,163 cells, 60.626 mm², 134 SRAM macros, worst slack -71.619 ns on the reset net; -20.017 ns from any other register, in a lane's fetch stage | 0 at 10.183 ns | earlier `make synth-top` (see `doc/synthesis.rst`) |
 
 ## Known issues
 
@@ -126,29 +135,28 @@ These features are not built yet, or these checks are unmet. Each line gives its
 
 | Item | Reason |
 |---|---|
-| Slow-corner timing and cell budgets | `sn_lane` is 277,605 cells against 200,000 and -10.596 ns with sizing skipped, most of it the unbuffered fanout of the fetch unit's fill-state flag. The best of its three latest runs was 274,834 cells and -3.971 ns after sizing, on an earlier version of the same fetch and phase stage (`make synth-lane`). `sn_cs` is 284,637 cells against 240,000 and misses by 0.197 ns on the path from the lane's start bit into a generator's wrap-distance flag, with register paths at +0.018 ns (`make synth-cs`). A rework of its window events passed every code unit and cluster test but was not merged, because its full-size run did not finish and smaller runs showed it about 4% larger. `sn_ctx` was restructured with registered one-hot channel decodes and AND-OR reads in place of indexed multiplexers, and has not been synthesized since. Its last full-size run, before that change, gave 199,759 cells and -34.308 ns with sizing skipped (`make synth-ctx`). `sn_trk` with the secondary-code switch is 147,652 cells and misses by 1.044 ns at 19 endpoints, worst on a partial product of its multiplier that ABC mapped as a ripple array, although the same multiplier met by 0.304 ns in the run before the switch was merged (`make synth-trk`). About half the cells of the lane and code unit are buffers that ABC's speed script places under the library's largest wire-load model. `sn_acq` meets by 0.009 ns before placement. See `doc/synthesis.rst` |
-| Synthesis of the whole large-build `sn_top`, and `make pnr` | `make synth-top` ran once, on the RTL before the latest lane, store, tracking and secondary-code changes, and gave 2,562,163 cells, 60.626 mm² and 134 SRAM macros. Its worst slack, -71.619 ns, lies on the single synchronized-reset flop that drives every reset pin, a net that only the layout's reset tree can close, and 140,569 endpoints fail. The worst path from any other register, -20.017 ns, runs from a lane's fetch band register into its fetch buffer head, the fanout that the latest lane change registers one-hot. It has not been rerun on the current RTL. `make pnr` was not run |
+| Slow-corner timing and cell budgets | `make synth` now runs the stock OpenROAD flow through its floorplan step from `syn/config.mk` and `syn/sn_top.sdc`. `sn_fe`, `sn_ring`, `sn_meas` and `sn_sched` meet the slow corner there. The other units have no stock-flow figure yet, and their last figures come from the earlier scripts (Yosys and ABC's speed script, OpenROAD repair without placement), on RTL that has changed since. `sn_lane` was 277,605 cells against 200,000 and -10.596 ns with sizing skipped. Its fill, issue, fetch pop and accumulator enables now come from registered copies per group and every block prompt is registered, which is not yet synthesized; mapped for area without buffers the lane is 128,862 cells (`make breakdown-gates-lane`). `sn_cs` was 284,637 cells and -0.197 ns on the lane's start bit, which now only selects between two precomputed flags at the flop (141,035 cells without buffers, `make breakdown-gates-cs`), not yet synthesized. `sn_trk` with the staged Booth multiplier, earlier scripts: 177,083 cells and -2.064 ns at 359 endpoints, in 64-bit loop sums mapped as ripple chains and the multiplier's operand select (-0.816 ns). `sn_sched` meets in the stock flow (+1.794 ns, 37,048 cells without buffers against 40,000). `sn_ctx` (split and with a registered late check) is 195,137 cells in the stock flow at full size and misses by 2.669 ns at 5,138 endpoints, worst from the lock page's settings port into the partition late counter, and by 0.05 ns between registers (`make synth-ctx`, first stock-flow run). `sn_acq`, `sn_dma`, `sn_reg` and `sn_im` met with the earlier scripts. In the stock flow the floorplan step keeps ABC's buffers on paths that meet, so the budget is compared with the cells less the buffers (`syn/flow_report.py`) |
+| Synthesis of the whole large-build `sn_top`, and `make pnr` | `make synth-top` now runs the stock flow with the larger modules kept and has not been run. Its only earlier figure is from the earlier scripts on older RTL: 2,562,163 cells, 60.626 mm² and 134 SRAM macros, with -71.619 ns on the single synchronized-reset net and -20.017 ns on the worst other path. `make pnr` (whole stock flow, `syn/flow_report.py pnr`) is ready and has not been run, so no layout, DRC, hold or gate-level result exists |
 | Secondary-code switch | A channel is synchronized by the tracking processor only when it starts with `sec_wait` set, because the processor stops comparing once a dump reports its codes on. A loop state that is initialized again after the switch, for example after a switch entry lost to an open-loop epoch, has no sync and no polarity, so its PLL stays two-quadrant until the channel is restarted (`loops_sec_switch_lost_e1` shows it within the accuracy bound). The store does not check the host rules of the switch (equal primary lengths, no CM/CL interleave, secondary lengths that divide `sec_length`, one period per dump until the switch). The last dump before a dump-interval command may be processed with the new gains, depending on the tracking queue. Gains for 20 ms dumps need a PLL noise bandwidth of about 5 Hz, because an update applies two epochs after its dump and 10 Hz rings. The switch is not run through `sn_top`. With the switch merged, `sn_trk` misses the slow corner (first row) |
-| FLL pull-in before secondary-code sync | The FLL uses the four-quadrant error (range 1/(2T)) only when the prompt is unambiguous. Until a pilot with a secondary code is synchronized, its error is folded into a quarter cycle per dump, so such a channel pulls in from at most 1/(4T), 62.5 Hz on the 4 ms E1 pilot, and sync itself needs frequency lock first. A sync that ignores frequency error is not built. `loops_fll_e5` pulls in from 250 Hz on E5 at 1 ms |
+| FLL pull-in before secondary-code sync | The FLL uses the four-quadrant error (range 1/(2T)) only when the prompt is unambiguous. Until a pilot with a secondary code is synchronized, its error is folded into a quarter cycle per dump, so such a channel pulls in from at most 1/(4T), 62.5 Hz on the 4 ms E1 pilot, and sync itself needs frequency lock first. A sync that ignores frequency error is not built. `loops_fll_e5` pulls in from 250 Hz on E5 at 1 ms. How a channel goes from an acquisition peak (a half bin, 125 Hz, from a 4 ms job) to phase lock is not specified or built, so no cold start from acquisition to lock is run |
 | C/N0 estimate | The requantizer loss is removed by the `snr_scale` setting, which the host must set for its threshold. One noise value per dump spreads a 100-dump estimate by about 0.4 dB (one sigma), so the 1 dB bound does not hold for every seed |
 | BOC check tap offset | The check jumps the right way only with the very-early and very-late taps at half a chip (found by reasoning and checked numerically). The specification does not state the offset |
 | Closed loop through `sn_top` | The 50-epoch E1 pilot run is through the small build's top. The 50-epoch E5 AltBOC run took 104 minutes and was made before the secondary-code switch was merged, and its 20-epoch run with the switch 61 minutes, both on a loaded machine. An open-to-closed switch under traffic through `sn_top` is not built (the loop bench runs it) |
-| Measurement capture after a long slew | By reasoning, an epoch that is published after a slew job has retired is never captured, so a slew longer than one measurement interval misses an epoch. The specification must define this case |
-| Tracking wait at the processor's own ports | `trk_held_partition` is known. A lane that delivers a channel's dump k + 2 while dump k waits behind its partition's held record output stalls, and the other partition's dumps on that lane wait past 0.52 ms. In `sn_top` the scheduler's hold on the update entry of epoch k prevents this (`trk_held_with_hold`), which is argued from the specification and not run at the top level with a full dump queue |
-| Loop bank write after busy falls | The last loop bank write of a dump can still wait in the tracking processor's registered loop port after its busy bit has fallen. After a STOP the generation is kept, so by reasoning that write could land after a new START. Not tested |
-| Commit in the cycle of an epoch-start take | By reasoning, a commit for the next epoch made in the same cycle as the epoch-start take of the current one stays pending and is never applied, because it takes its target from the started epoch before the take. `ctx_commit_race` and `e2e_commit_race_large` race commits against the first epoch and the rated start only |
-| Top-level runs not built or not run | The rated-mix isolation run has no churn, slews or ring halt of B (the few-channel isolation run has them). Submissions to a full acquisition queue are not made at the top level. Random churn in the rated runs never met a job, a dump and a record in flight at once, so that case is staged in `e2e_free_in_flight_large` only. The three staged rated-mix cases run under `make rated`, not in `make test` |
-| Acquisition | The peak list holds the four largest cells, which can be adjacent cells of one peak, as specified. A code read error (status 3) arises only when the lock split moves under a queued job and is tested at unit level only, like a read refused by the memory window. Twenty noise trials bound the ratio bias but cannot resolve a 1% false-alarm rate, and single-trial ratios differ from the float model by up to 8%. The sharing bound at 3:1 is reached in the start-up transient. Top-level acquisition tests run with no channel tracked. Software copies the sample words out of the snapshot records before it submits a job |
+| Tracking wait at the processor's own ports | `trk_held_partition` passes: a dump whose mailbox entry is still occupied waits in one register per lane and partition, so the lane stays free. A second such dump of the same partition on the same lane still stalls the lane. In `sn_top` the scheduler's hold on the update entry prevents it (`trk_held_with_hold`), which is argued from the specification |
+| Settings of a dump | A dump takes the gains copied by the restore of its epoch, and a restore while the channel has a dump in the processor copies nothing. The rule assumes that a lane delivers a job's dump before the channel's next job is issued, which is not checked at the top level |
+| Top-level runs not built or not run | The rated-mix isolation run has no churn, slews or ring halt of B (the few-channel isolation run has them), so use case 2 at the rated mix is not run. Submissions to a full acquisition queue are not made at the top level. Random churn in the rated runs never met a job, a dump and a record in flight at once, so that case is staged in `e2e_free_in_flight_large` only. The three staged rated-mix cases run under `make rated`, not in `make test`. An open-to-closed loop switch under traffic, a secondary-code switch and a slew across two measurement epochs are run in the unit and cluster benches, not through `sn_top` |
+| Acquisition | The peak list holds the four largest cells, which can be adjacent cells of one peak, as specified. A code read error (status 3) arises only when the lock split moves under a queued job and is tested at unit level only, like a read refused by the memory window. Twenty noise trials bound the ratio bias but cannot resolve a 1% false-alarm rate, and single-trial ratios differ from the float model by up to 8%. The sharing bound at 3:1 is reached in the start-up transient. Top-level acquisition tests run with no channel tracked. Software copies the sample words out of the snapshot records before it submits a job, so acquisition does not read a snapshot in place |
 | Notch prompt-to-noise without the notch | `e2e_cw_open_small` is known. Five dumps spread the noise-tap estimate by several dB, so the 1 dB bound is not resolved at the top level. The notch bounds of the specification were set after the first unit runs |
 | Blanker and notch limits | The guard before a burst is at most 7 samples, so pulse edges below the threshold reach the notches. The convergence flag is also set on noise alone. Blanked samples pull the requantizer threshold down in long bursts (not tested) |
+| File sizes | `sn_ctx_host.sv` holds 628 and `sn_trk_loop.sv` 614 lines of logic after their splits, a little past the 600 of the house style |
 | Time marks closer than 18 clocks | Queued four deep, then lost and counted in `TM_LOST`. That the DMA engine loses none at 18 clocks is argued from its staging time, not tested at the top level |
-| Scheduler detection delay | Release, late and stale are found by a scan of the record table, up to 64 clocks or more after they become true, as specified. The path where a miss read waits behind a record write is covered by an assertion only |
+| Scheduler tick base | Late and stale follow a 16-bit key after the record write, which is exact while the band keeps its cadence. A START before the band's first ring word, or a strobe gap between a record write and its release, leaves them set from the key alone. Not tested. The scheduler bench's cycle model was written by the scheduler's designer, not independently |
 | DMA engine limits | Generations count modulo 256 in the per-channel release. Only one partition's acquisition reads are on the bus at a time. Each snapshot record holds one 64-byte ring word in 128 bytes |
 | Admission at exactly 819 and 820 units, and the SLOTS refusal | Cannot occur, because every channel costs a multiple of 16 units. The tests check 816 accepted and 832 refused |
-| Mutant m68 survives, m12 and m28 are waived | m68 moves the stale threshold by one tick and no test places a job there. m12 and m28 are waived by argument, not proved: each register is loaded before every use and otherwise drives only an AXI address or bank addresses that nothing reads. m07, m17 and m30 are proved equivalent in every mutant run (`dv/mutants/table.csv`) |
-| Coverage | `make coverage` merges line and branch coverage over the suite, but it is not part of `make ci` because the instrumented builds lengthen the run, and it has not been run, so no figure against the 90% goal exists |
-| Proofs | Two bounded proofs: dump order through the tracking mailbox (depth 30) and partition isolation at the register pages (depth 24). The order proof leaves out its wait bound, because no proof of that depth can reach it, and the per-dump wait bound of the tracking section is not checked anywhere. The isolation proof covers the register pages, not the channel state store's own owner check or the DMA memory windows. The deadline invariant is not proved |
-| Test run time | From a clean clone on this 8-core machine, with the whole-top synthesis running beside it, `.ci/run` took 95 minutes: `lint` and `elab` about 8, `test` about 54 for 166 tests, `formal` 5 and `mutants` about 28. The store's bench alone takes up to 26 minutes to build under load, the large end-to-end build about 12, and the longest large-build simulations 10 to 15 minutes (`e2e_e1_pilot_large`, `rated_large`). This misses the ten-minute aim for `lint`, `elab` and `test` and the half-hour aim for the whole of `make ci`. Each test's build and simulation seconds are printed by the summary of `make test` |
+| Mutants m12 and m28 are waived | m12 and m28 are waived by argument, not proved: each register is loaded before every use and otherwise drives only an AXI address or bank addresses that nothing reads. m07, m17 and m30 are proved equivalent in every mutant run (`dv/mutants/table.csv`). m68 is killed by `sched_flags` |
+| Coverage | `make coverage` counts the suite's line and branch points as Verilator 5.052 places them, merged over instances and benches, against 90% of each in every unit under `rtl/` and in total (`dv/coverage/report.py`). An `if` arm whose body returns from a function is never counted by Verilator 5.052, so such arms without hits are counted apart. Merging over instances hides a point missed in one instance only. The whole `make coverage` has not been run, and it is not part of `make ci`. The unit tests of `sn_fe`, `sn_im`, `sn_ring`, `sn_meas`, `sn_reg`, `sn_dma` and `sn_acq`, run one at a time with coverage, reach at least 90% of their lines and branches each, counting a point hit once |
+| Proofs | Bounded proofs: dump order through the tracking mailbox (depth 30), partition isolation at the register pages (depth 24), at the channel state store (depth 24) and at the DMA engine's windows and rings (depth 16, write windows to depth 24 outside `ci`). Dump order from the lane's retire through the tracking processor to the DMA ring write is checked by bound checkers in simulation (`trk_dump_order_sva`, `dma_isolation_sva`), not proved. The deadline invariant is not proved: its induction (`sched_deadline`, a known proof task) fails on table contents that reset never reaches, and no bounded depth reaches a release. `ctx_isolation reset_word` is a known proof task: a configuration word of a channel not allocated since core reset reads the configuration bank's old contents, although the channel section clears every register at core reset. By reading the specification, the new owner of a reassigned channel may read the old owner's configuration words until it allocates (not checked) |
+| Test run time | `make test` prints each test's build (Verilator and C++ apart) and simulation seconds with their totals and the stage's wall time. One compiler cache serves every build of a run, so a mutant's copy recompiles only the C++ that its line touches, and lint and elaboration of both builds run side by side. The three top-level benches still build `sn_top` three times per block size, the store's bench builds at full size (its admission test needs 104 channels on four lanes), and mutants build full-size unit benches, so `make ci` misses the half-hour aim and `.ci/run` held to two cores was not measured. TIMING_PLACEHOLDER |
 
 ## Builds
 
@@ -165,7 +173,7 @@ These features are not built yet, or these checks are unmet. Each line gives its
 | `dv/` | Testbenches (`dv/tb/`), reference models (`dv/model/`), generators (`dv/gen/`), test manifests (`dv/tests/`, long runs in `dv/tests/long/`), proofs (`dv/formal/`), coverage report (`dv/coverage/`), mutants (`dv/mutants/`) |
 | `doc/` | Interface specification (`interface.rst`), design review (`design_review.rst`), test plan (`test_plan.rst`), synthesis results (`synthesis.rst`) |
 | `sw/include/` | C register header `sn_regs.h` |
-| `syn/` | Synthesis script and timing constraints |
+| `syn/` | Stock-flow configuration, constraints, power grid for the SRAM macros, flow hooks and the report script |
 
 ## Make targets
 
@@ -177,11 +185,13 @@ The test command is `make ci`, which runs `lint`, `elab`, `test`, `formal` and `
 | `lint` | Verilator `-Wall`, a Verilator reset-style pass with assertions compiled out, and slang `-Wextra -Werror` on both builds, waivers in `lint/` |
 | `elab` | Yosys with `read_slang` on both builds; fails on a latch, initial value, combinational loop, undriven or multiply driven net |
 | `test` | Every manifest in `dv/tests/` under Verilator with assertions on and random initial state |
-| `formal` | SymbiYosys proofs of `dv/formal/` at two lanes and four channels |
+| `formal` | SymbiYosys proofs of `dv/formal/` at two lanes and four channels, in parallel (`FORMAL_JOBS`); known proof tasks in `dv/formal/known_issues.txt`, long tasks only with `FORMAL_LONG=1` |
 | `mutants` | The planted faults of `dv/mutants/table.csv`, each against its catching test |
 | `coverage` | The suite with line and branch coverage, merged and reported for the RTL against 90% (not in `ci`) |
 | `loops-long` | The 1,000-epoch loop accuracy runs and the long closed-loop runs through `sn_top` (not in `ci`) |
 | `rated` | The 45 ms rated-mix runs of both builds (not in `ci`) |
 | `breakdown-<unit>` | Word-level cells per module of a unit with the hierarchy kept |
-| `synth` | Yosys synthesis and OpenSTA timing per unit on the IHP SG13G2 slow corner |
-| `synth-top` | The whole top of the build, each unit instance mapped in its own parallel job and the joined netlist timed as one (not in `synth`) |
+| `breakdown-gates-<unit>` | Standard cells per module of a unit, mapped for area without buffers and without timing |
+| `synth` | The stock OpenROAD flow (`syn/config.mk`, `syn/sn_top.sdc`) through the floorplan step for each unit at full size, IHP SG13G2 slow corner, one run at a time under a lock, read by `syn/flow_report.py` |
+| `synth-top` | The whole top of the build through the same flow with the larger modules kept (not in `synth`) |
+| `pnr`, `pnr-<unit>` | The whole stock flow to routing and the final report at the slow and fast corners, failing on an unrouted net, a router DRC violation or negative setup or hold slack |
