@@ -33,13 +33,12 @@ TEST_ORDER   := $(TEST_FIRST) $(TEST_LONG) $(filter-out $(TEST_FIRST) $(TEST_LON
 .PHONY: ci lint elab test rated coverage coverage-report formal mutants synth synth-top clean top-present \
         loops-long
 
-# Lint and elaboration of both builds run side by side, then the suite, the
-# proofs and the mutants
+# Lint and elaboration of both builds run side by side, then the suite, then
+# the proofs beside the mutants
 ci:
 	$(MAKE) --no-print-directory -j4 lint-large lint-small elab-large elab-small
 	$(MAKE) --no-print-directory test
-	$(MAKE) --no-print-directory formal
-	$(MAKE) --no-print-directory mutants
+	$(MAKE) --no-print-directory -j2 formal mutants
 
 # -----------------------------------------------------------------------------
 # Lint
