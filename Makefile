@@ -19,16 +19,13 @@ TOP          := sn_top
 TOP_FILE     := rtl/top/sn_top.sv
 JOBS         ?= $(shell nproc)
 TEST_NAMES   := $(sort $(patsubst dv/tests/%.test,%,$(wildcard dv/tests/*.test)))
-# One test of each long build starts first, so that no job slot waits on a
-# build that another slot holds, then the long runs of the shared builds
-TEST_BUILDS  := e2e_e1_pilot_large e2e_e1_pilot_small top_cadence_large top_acq_large \
-                top_cadence_small top_acq_small ctx_commit_race loops_e1_closed trk_records \
-                cluster_signals acq_rate lane_bpsk dma_capture trk_records_small trk_burst_small
-TEST_LEADERS := $(shell dv/build_leaders.sh $(wildcard dv/tests/*.test))
-TEST_FIRST   := $(foreach t,$(TEST_BUILDS),$(filter $(t),$(TEST_NAMES))) \
-                $(filter-out $(TEST_BUILDS),$(TEST_LEADERS))
-TEST_LONG    := $(filter-out $(TEST_FIRST),$(filter e2e_% rated_% loops_% top_%,$(TEST_NAMES)))
-TEST_ORDER   := $(TEST_FIRST) $(TEST_LONG) $(filter-out $(TEST_FIRST) $(TEST_LONG),$(TEST_NAMES))
+# One test of each distinct build starts first, the longest builds among them
+# first, so that no job slot waits on a build that starts late. Expanded only
+# by the test target, and then once, because the leaders come from sourcing
+# every manifest.
+TEST_FIRST    = $(eval TEST_FIRST := $(shell dv/build_leaders.sh $(wildcard dv/tests/*.test)))$(TEST_FIRST)
+TEST_LONG     = $(filter-out $(TEST_FIRST),$(filter e2e_% rated_% loops_% top_%,$(TEST_NAMES)))
+TEST_ORDER    = $(TEST_FIRST) $(TEST_LONG) $(filter-out $(TEST_FIRST) $(TEST_LONG),$(TEST_NAMES))
 
 .PHONY: ci lint elab test rated coverage coverage-report formal mutants synth synth-top clean top-present \
         loops-long

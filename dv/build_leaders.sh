@@ -3,7 +3,8 @@
 # build_leaders.sh : first test of each distinct bench build
 # =============================================================================
 # usage: dv/build_leaders.sh MANIFEST...
-# The top-level benches come first, then the other benches in the order given.
+# The top-level benches come first, then the store, loop, tracking and cluster
+# benches, then the others in the order given.
 set -u
 for manifest in "$@"; do
   (
@@ -12,7 +13,8 @@ for manifest in "$@"; do
     . "$manifest" > /dev/null 2>&1
     case $TOP in
       tb_e2e | tb_sn_top | tb_top_acq | tb_top) rank=0 ;;
-      *) rank=1 ;;
+      tb_sn_chan | tb_loops | tb_sn_trk | tb_cluster) rank=1 ;;
+      *) rank=2 ;;
     esac
     key="$TOP|$BUILD|$FLISTS|$SRCS|$INCDIRS|$CSRCS|$VFLAGS"
     printf '%s\t%s\t%s\n' "$rank" "${key//[$'\n\t']/ }" "$(basename "$manifest" .test)"
