@@ -238,6 +238,23 @@ breakdown-gates-%:
 	  tee $(SYNTH_DIR)/$*/breakdown_gates_table.txt
 
 # -----------------------------------------------------------------------------
+# Gate level
+# -----------------------------------------------------------------------------
+# The netlists of the last make synth-<unit>: reset from X in Icarus, then the
+# unit's gate-level tests in Verilator (dv/gate/units.txt)
+GATE_UNITS      ?= $(shell awk '!/^\#/ {print $$1}' dv/gate/units.txt)
+
+.PHONY: gate
+
+gate:
+	@failed=0; for unit in $(GATE_UNITS); do \
+	  dv/gate/run.sh $$unit $(SYNTH_DIR)/$$unit || failed=1; \
+	done; exit $$failed
+
+gate-%:
+	dv/gate/run.sh $* $(SYNTH_DIR)/$*
+
+# -----------------------------------------------------------------------------
 # Layout
 # -----------------------------------------------------------------------------
 PNR_UNITS       ?= $(SYNTH_UNITS)

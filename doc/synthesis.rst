@@ -175,6 +175,41 @@ router's DRC report (``5_route_drc.rpt``) and the final report (``6_finish.rpt``
 unrouted net, a DRC violation, negative setup or hold slack at either corner, a missing report or
 an unparsed line.
 
+Gate Level
+==========
+
+``make gate-<unit>`` checks the netlist of the last ``make synth-<unit>`` (``1_2_yosys.v``) in two
+ways, and ``make gate`` runs every unit of ``dv/gate/units.txt``. First, Icarus Verilog runs the
+netlist with the PDK's own cell models and SRAM macro models, from X in every flop and macro, with
+the inputs held at zero, the reset asserted for eight clocks and released on a falling edge. From
+the second clock after the release, the control outputs that ``dv/gate/units.txt`` names must be
+known in each of 64 clocks (``dv/gate/xbench.py`` writes the bench from the netlist's ports).
+Second, the unit's own bench runs on the netlist in Verilator. The PDK's cell models rely on
+timing checks that Verilator ignores, so ``dv/gate/cells.py`` writes a model of every cell that
+the netlist uses from the functions, flip-flop and latch groups of the slow-corner Liberty file.
+The SRAM macros use the PDK's functional models. The bench and its reference model are the ones of
+the RTL test, and a bench that reads internal state leaves those reads out under
+``SN_GATE_LEVEL``, so only ports are compared.
+
+The following table gives the results of ``make gate-<unit>`` on the netlists of the stock-flow
+runs of section 3.
+
+=====  ==========================  ==========================  ================================
+Unit   Control outputs             Icarus reset from X          Gate-level tests in Verilator
+=====  ==========================  ==========================  ================================
+sched  ``job_o``, ``claim_o`` and  pass                        ``gate_sched_flags`` and
+       ``miss_o`` valid bits                                   ``gate_sched_churn`` pass
+im     ``stream_o`` valid bit and  pass                        ``gate_im_chain`` passes
+       every bit of ``status_o``
+=====  ==========================  ==========================  ================================
+
+The check from X holds the inputs at zero, so it shows that reset leaves no unknown value on the
+named outputs of an idle unit. It does not show that every flop that needs a reset has one: a copy
+of the scheduler netlist with the reset of every flop tied off also passes it, because every
+control output of an idle scheduler is forced by its inputs. The tests in Verilator start every
+flop from a random value instead of X. The other units and the whole ``sn_top`` have no
+gate-level run yet.
+
 Earlier Results
 ===============
 

@@ -293,7 +293,9 @@ module tb_sn_sched;
 
     t = tick;
 
-    // Flags of every allocated slot
+    // Flags of every allocated slot, which a netlist does not name, so a
+    // gate-level run checks the ports only
+`ifndef SN_GATE_LEVEL
     for (int s = 0; s < S; s++) begin
       check(u_sched.valid_q[s] == m_valid[s], $sformatf("slot %0d valid", s));
       if (m_valid[s]) begin
@@ -317,6 +319,7 @@ module tb_sn_sched;
         end
       end
     end
+`endif
 
     // Jobs, claims and misses
     check(job.valid == m_job, $sformatf("job valid %0b, model %0b", job.valid, m_job));

@@ -187,6 +187,7 @@ The test command is `make ci`, which runs `lint`, `elab`, `test`, `formal` and `
 | `test` | Every manifest in `dv/tests/` under Verilator with assertions on and random initial state |
 | `formal` | SymbiYosys proofs of `dv/formal/` at two lanes and four channels, in parallel (`FORMAL_JOBS`); known proof tasks in `dv/formal/known_issues.txt`, long tasks only with `FORMAL_LONG=1` |
 | `mutants` | The planted faults of `dv/mutants/table.csv`, each against its catching test |
+| `gate`, `gate-<unit>` | The netlist of the last `make synth-<unit>`: reset from X in Icarus, then the unit's gate-level tests in Verilator (`dv/gate/units.txt`, not in `ci`) |
 | `coverage` | The suite with line and branch coverage, merged and reported for the RTL against 90% (not in `ci`) |
 | `loops-long` | The 1,000-epoch loop accuracy runs and the long closed-loop runs through `sn_top` (not in `ci`) |
 | `rated` | The 45 ms rated-mix runs of both builds (not in `ci`) |
