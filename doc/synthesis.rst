@@ -130,6 +130,9 @@ ring   ``make synth-ring``       7,276    3,405    9,185  4.531       9    0.537
 meas   ``make synth-meas``      22,036    3,168   23,152  0.386       0    0.476          0      1.8
 ctx    ``make synth-ctx``      188,145   79,596  195,137  6.538      28   -2.669      5,138     52.4
 sched  ``make synth-sched``     77,375   41,790   78,838  1.239       3    1.794          0      5.6
+lane   ``make synth-lane``     224,676   80,962  223,110  3.162       0    0.650          0     18.4
+im     ``make synth-im``        41,862   12,078   42,839  0.490       0    0.966          0      4.8
+reg    ``make synth-reg``       65,569   39,613   65,622  0.923       0  -20.617      3,702     18.0
 =====  ======================  =======  =======  =======  =====  ======  =======  =========  =======
 
 Units without a row have not been run in the stock flow. Their figures from the earlier scripts
@@ -144,6 +147,15 @@ port. Between registers the worst slack is -0.05 ns, into the same counter, read
 floorplan database of that run with ``report_checks`` from register clock pins to register data
 pins (a check by hand, not a make target). It is the first stock-flow run of the store, and it
 is listed as a known issue.
+
+``sn_lane``, one lane at full size with its per-group registered enables and registered block
+prompts, meets the slow corner by 0.650 ns, and without buffers it holds 143,115 cells against its
+budget of 200,000.
+
+``sn_reg`` misses by 20.617 ns at 3,702 endpoints. Its worst paths start at the page port's
+address register, whose band bits drive over 1,100 loads each into the read and write decode of
+the page. The floorplan step removes the mapper's buffers and repairs only by sizing and
+swapping, so such a net is left unbuffered until placement. This is listed as a known issue.
 
 ``sn_sched``, one lane's scheduler at full size (64 slots) with its flags and keys in flops and
 the comparator tree, meets the slow corner by 1.794 ns, and without buffers it holds 37,048 cells
