@@ -1,13 +1,16 @@
 [tasks]
-bmc
+prove
+reach
 
 [options]
-bmc: mode bmc
-bmc: depth 30
+prove: mode prove
+prove: depth 3
+reach: mode cover
+reach: depth 16
 multiclock off
 
 [engines]
-bmc: smtbmc bitwuzla
+smtbmc bitwuzla
 
 [script]
 read_slang -D FORMAL -D SYNTHESIS --top fv_trk_mailbox -I rtl/include sn_build_pkg.sv rtl/pkg/sn_pkg.sv rtl/common/sn_ram_sp.sv rtl/trk/sn_trk_pkg.sv rtl/trk/sn_trk_mailbox.sv fv_trk_order.sv fv_trk_mailbox.sv
