@@ -829,15 +829,18 @@ proofs are listed in the following table.
    * - Proof and task
      - Depth
      - Property
-   * - ``trk_mailbox``
-     - bounded, 30 clocks
+   * - ``trk_mailbox prove``
+     - induction, 3 clocks
      - The tracking mailbox and arrival queues deliver every accepted dump of a channel exactly
        once and in the order of acceptance, hold at most four of a channel at once (two mailbox
-       entries and the lane's waiting and holding registers), deliver none of
-       a run before its first is accepted, and deliver each within 32 clocks while the fetcher
-       alternates the partitions. The lanes are free except that a channel stays on one lane with
-       one generation and owner during a run and two lanes never offer the same mailbox entry.
-       Checker ``dv/formal/fv_trk_order.sv``.
+       entries and the lane's waiting and holding registers), and deliver none of a run before
+       its first is accepted. No wait bound is proved. The lanes are free except that a channel
+       stays on one lane with one generation and owner during a run and two lanes never offer the
+       same mailbox entry. Checker ``dv/formal/fv_trk_order.sv``.
+   * - ``trk_mailbox reach``
+     - covered within 16 clocks
+     - A fetch of the watched channel while three of its dumps, the fetched one included, are
+       held.
    * - ``reg_isolation``
      - bounded, 24 clocks
      - With the lock page free for the first ten clocks and the other partition's page and every
@@ -883,11 +886,14 @@ proofs are listed in the following table.
      - covered within 24 and 8 clocks
      - A record burst of each partition (long task), and a read burst.
    * - ``sched_deadline prove``
-     - induction, 12 clocks
+     - induction, 1 clock
      - One lane's scheduler under a model of the store, the lane and the rings, with channels
        allocated within the admission limit and jobs of at most 144 clocks. Every job is issued
-       with the deadline B(b) + R(b)(s + 4,096) and early enough for the lane to finish it, and
-       no miss is reported. Fails, see below.
+       with the deadline B(b) + R(b)(s + 4,096). The tick is held below 2^50.
+   * - ``sched_deadline issue``
+     - induction, 1 clock
+     - The same bench. Every job is also issued early enough for the lane to finish it, and no
+       miss is reported. Fails, see below.
 
 The bounded depths are set by what a proof must reach. An ALLOC and a following write of a
 configuration word are answered within 15 clocks of reset, so 24 clocks cover an ALLOC followed
@@ -933,9 +939,22 @@ taken in. In the DMA engine a record's word 0 identifies it, and the ring writes
 must follow the order in which the records were taken, skipping the ones dropped at the queue
 head.
 
-An unbounded proof of ``trk_mailbox`` by ``abc pdr`` did not converge within 10 minutes, so the
-proof is bounded. A copy of the mailbox whose queue head advances by two fails the proof, and a
-copy of the register page that takes every band as its own fails ``reg_isolation``.
+The two proofs by induction carry helper invariants in their benches, which are proved with the
+property. In ``fv_trk_mailbox.sv`` they list every dump of the watched channel in the order in
+which it will be fetched (the dump being handed out, the entry being read, the queued entries
+from the head, the write in flight, and the lane's waiting and holding registers) and require
+that list to equal the checker's accepted epochs. They also require every queued entry to be
+occupied, written and distinct, and every occupied entry to be counted exactly once. In
+``fv_sched.sv`` they tie the scheduler's tick, band tick base and stale tick to the model's
+tick, keep the allocated slots to the four lowest, and require the record of every slot that may
+be read, the record being written, the record read and the issued job to carry the deadline of
+their start sample.
+
+The model's rings wrap their 48-bit write index at tick 2^50, 133 days after core reset, where
+B(b) leaves 0, so ``sched_deadline`` assumes a tick below 2^50. A copy of the mailbox in which a
+held dump may pass a waiting dump of its own channel fails ``trk_mailbox prove``, with a trace from
+reset of 10 clocks in the bounded run of the same bench. A copy of the register page that takes
+every band as its own fails ``reg_isolation``.
 
 The checker's age is the time for which the watched channel has any dump waiting, not the wait of
 one dump. In ``trk_records`` the lanes deliver each channel's dumps far faster than the specified
@@ -951,13 +970,16 @@ The proofs leave the following open.
 * Dump order from the lane to the ring write is proved only through the tracking mailbox. The
   tracking datapath takes up to 400 clocks per dump, and the specification defines no interface
   inside it at which its multiplier, CORDIC or divider could be cut, so a proof through it would
-  need a depth of more than 800 clocks. The order from the tracking processor's intake to its
+  need a depth of more than 800 clocks. In the DMA engine the first record write leaves 22 clocks
+  after reset and a bounded run to that depth already takes 15 minutes, so an order check over two
+  records of a partition is out of reach. The order from the tracking processor's intake to its
   records, and from the DMA input to the ring writes, is checked only in simulation.
-* The deadline invariant is not proved. A job is released 2,048 R(b) ticks after its start
-  sample and its deadline is 2,048 R(b) ticks later, so no bounded proof of a practical depth
-  reaches a release, and the induction of ``sched_deadline`` fails on states of the slot and
-  record tables that reset never reaches. A proof by induction needs invariants of those tables,
-  which the specification does not state.
+* The issue time and the miss report are not proved (``sched_deadline issue``). A job is
+  released 2,048 R(b) ticks after its start sample and its deadline is 2,048 R(b) ticks later, so
+  no bounded proof of a practical depth reaches a release. An induction needs a bound on how long
+  a released job waits for the lane, which depends on the jobs of the other channels on the lane.
+  No invariant states that bound yet, so the induction fails on a released slot that has waited
+  past its deadline in a state that reset never reaches.
 * ``ctx_isolation reset_word`` fails. After core reset, a configuration word of a channel that has
   not been allocated reads the old contents of the configuration bank, while the channel section
   clears every register of the block at core reset. An ALLOC clears the words, so no running

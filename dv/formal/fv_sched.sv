@@ -9,13 +9,16 @@
 //
 // A job is released 2,048 R(b) ticks after its start sample and is due 2,048
 // R(b) ticks after that, so no bounded depth of practical size reaches a
-// deadline. The proof is run by induction of depth 12 instead.
+// deadline, and the proof is run by induction. With TIMING clear only the
+// deadline of every job is checked, since the issue time and the miss check
+// need a bound on the wait of a released job that no invariant states yet.
 module fv_sched
   import sn_pkg::*;
   import sn_build_pkg::*;
   import sn_sched_pkg::*;
 #(
-    parameter int unsigned JOB_CLOCKS = 144
+    parameter int unsigned JOB_CLOCKS = 144,
+    parameter bit          TIMING     = 1'b1
 ) (
     input logic                             clk_i,
     input logic                             rst_ni,
@@ -31,6 +34,10 @@ module fv_sched
 
   localparam int unsigned WORD_CLOCKS_W = 12;
   localparam int unsigned JOB_W         = $clog2(JOB_CLOCKS + 1);
+
+  // The 48-bit write index wraps at tick 2^50, 133 days after core reset,
+  // and B(b) leaves 0 there, so the induction is held below it.
+  localparam logic [TICK_W-1:0] TICK_LIMIT = TICK_W'(1) << 50;
 
   // ---------------------------------------------------------------------------
   // Ticks and rings
@@ -201,6 +208,7 @@ module fv_sched
       assume (!rst_ni);
     end else begin
       assume (rst_ni);
+      assume (tick_q < TICK_LIMIT);
       assume (chan_gen_i == chan_gen_q);
       assume (!(alloc_i && start_i));
       if (alloc_i) begin
@@ -236,9 +244,92 @@ module fv_sched
   always_ff @(posedge clk_i) begin
     if (rst_ni && !first_q) begin
       assert (chk_deadline);
-      assert (chk_issue);
-      assert (chk_miss);
+      if (TIMING) begin
+        assert (chk_issue);
+        assert (chk_miss);
+      end
       cover (job.valid);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Helper invariants
+  // ---------------------------------------------------------------------------
+  // They tie the tick base, the record table and the record and issue
+  // pipelines to the model's tick, so that the deadline check holds by
+  // induction. Both bands have the same rate, so one word period serves both.
+  localparam int unsigned WORD_PERIOD_W = $clog2(RING_WORD_SAMPLES * BAND_RATE_DIV[0]);
+  localparam int unsigned RATE_W        = $clog2(BAND_RATE_DIV[0]);
+
+  function automatic logic consistent(input logic [TICK_W-1:0] deadline,
+                                      input logic [SIDX_W-1:0] start);
+    return deadline == (TICK_W'(start) + TICK_W'(DEADLINE_SAMPLES)) << RATE_W;
+  endfunction
+
+  logic [4:0] inv_ok;
+
+  always_comb begin
+    sn_sched_record_t  record;
+    logic [TICK_W-1:0] prior;
+
+    inv_ok = '1;
+    prior = (tick_q < TICK_W'(2)) ? '0 : tick_q - TICK_W'(2);
+
+    // Tick, rings and the band tick base
+    inv_ok[0] &= u_dut.tick_q == ((tick_q == '0) ? '0 : tick_q - 1'b1);
+    if (tick_q == '0) begin
+      inv_ok[0] &= u_dut.stale_tick_q == '0;
+      inv_ok[0] &= !u_dut.stale_armed_q;
+    end else begin
+      inv_ok[0] &= u_dut.stale_tick_q == prior - TICK_W'(STALE_TICKS - 1);
+      inv_ok[0] &= u_dut.stale_armed_q == (prior >= TICK_W'(STALE_TICKS - 1));
+    end
+    for (int b = 0; b < NUM_BANDS; b++) begin
+      inv_ok[0] &= BAND_RATE_DIV[b] == BAND_RATE_DIV[0];
+      inv_ok[0] &= widx_q[b] == SIDX_W'((tick_q >> WORD_PERIOD_W) << WORD_SHIFT);
+      inv_ok[0] &= word_clock_q[b] == WORD_CLOCKS_W'(tick_q[WORD_PERIOD_W-1:0]);
+      inv_ok[0] &= u_dut.word_q[b] == WORD_INDEX_W'(u_dut.tick_q >> WORD_PERIOD_W);
+      inv_ok[0] &= u_dut.step_tick_q[b] == TICK_W'(u_dut.word_q[b]) << WORD_PERIOD_W;
+      inv_ok[0] &= u_dut.base_q[b] == '0;
+    end
+
+    // Records of every slot that may be read. The store never frees a slot,
+    // so only the lowest slots are ever allocated.
+    inv_ok[1] &= 32'(slots_used_q) == $countones(alloc_q);
+    inv_ok[1] &= !u_dut.ctl_q.valid || (32'(u_dut.ctl_q.slot) < NUM_CHANNELS);
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      inv_ok[1] &= 32'(slot_q[c]) < NUM_CHANNELS;
+    end
+    for (int s = 0; s < SCHED_SLOTS; s++) begin
+      if (s >= NUM_CHANNELS) begin
+        inv_ok[1] &= !u_dut.valid_q[s];
+      end else if (u_dut.valid_q[s] && !u_dut.pending_q[s]) begin
+        record = u_dut.u_table.mem_q[s];
+        inv_ok[1] &= consistent(record.deadline, record.start);
+      end
+    end
+
+    // Record pipeline
+    if (u_dut.write_q.valid) begin
+      inv_ok[2] &= consistent(u_dut.write_deadline_q, u_dut.write_q.start);
+    end
+
+    // Read and issue
+    if (u_dut.read_q) begin
+      inv_ok[3] &= consistent(u_dut.table_rdata.deadline, u_dut.table_rdata.start);
+    end
+    if (u_dut.job_valid_q) begin
+      inv_ok[4] &= consistent(u_dut.job_data_q.deadline, u_dut.job_data_q.start);
+    end
+  end
+
+  always_comb begin
+    if (rst_ni && !first_q) begin
+      assert (inv_ok[0]);
+      assert (inv_ok[1]);
+      assert (inv_ok[2]);
+      assert (inv_ok[3]);
+      assert (inv_ok[4]);
     end
   end
 
