@@ -905,9 +905,10 @@ traces (the checker allows 8), so 16 clocks cover both with every class free. A 
 17 clocks to enter its queue and is issued two clocks later, so the first record burst leaves 22
 clocks after reset and 24 clocks cover it. Peak and snapshot bursts are not reached by any proof.
 
-The run times of the new proofs were measured with ``dv/formal/run.sh NAME`` on the shared 8-core
-machine at a load average of about 25, and are listed in the following table. At the same load
-the two earlier proofs took 550 s, so ``make formal`` takes about 25 minutes there, well past
+The run times of the proofs were measured with ``dv/formal/run.sh NAME`` on the shared 8-core
+machine, the isolation proofs at a load average of about 25 and the scheduler and mailbox proofs
+at 21 to 25 with two tasks at a time, and are listed in the following table. At a load of about
+25 the two earlier proofs took 550 s, so ``make formal`` takes about 25 minutes there, well past
 the ten minutes that CI aims at.
 
 ==================================  ==========
@@ -917,7 +918,10 @@ Proof and tasks                     Time
 ``dma_isolation`` (short tasks)     349 s
 ``dma_isolation dump_writes``       910 s
 ``dma_isolation reach``             555 s
-``sched_deadline``                  51 s
+``sched_deadline prove``            135 s
+``sched_deadline issue``            128 s
+``trk_mailbox prove``               155 s
+``trk_mailbox reach``               126 s
 ==================================  ==========
 
 The concurrent assertions are run by the tests listed in the following table.
