@@ -982,8 +982,8 @@ The proofs leave the following open.
   released 2,048 R(b) ticks after its start sample and its deadline is 2,048 R(b) ticks later, so
   no bounded proof of a practical depth reaches a release. An induction needs a bound on how long
   a released job waits for the lane, which depends on the jobs of the other channels on the lane.
-  No invariant states that bound yet, so the induction fails on a released slot that has waited
-  past its deadline in a state that reset never reaches.
+  No invariant states that bound yet, so the induction fails on the miss check in a state that
+  reset never reaches.
 * ``ctx_isolation reset_word`` fails. After core reset, a configuration word of a channel that has
   not been allocated reads the old contents of the configuration bank, while the channel section
   clears every register of the block at core reset. An ALLOC clears the words, so no running
