@@ -484,6 +484,88 @@ the drop counters. Dumps in the mailbox or in flight are lost. Mailbox, queue an
 not reset. The loop bank is never trusted without the generation and epoch test of step 1, and
 the mailbox and queue RAMs are never read before they are written.
 
+Cold Start
+----------
+
+A channel is taken from an acquisition peak to phase lock by the host, with the acquisition
+engine and open-loop channels as they are. Until secondary sync the FLL folds its error into a
+quarter cycle per dump, so it pulls in from at most 1/(4T), while a peak leaves a Doppler error of
+up to one bin (1/T for a job of one primary period per block). The host therefore measures the
+frequency on open-loop channels first and starts the tracking channel within 0.1/T of the signal.
+
+The host goes through the following steps.
+
+#. Acquisition. A job of one primary period per block gives the peak's delay and bin. The code
+   phase is then within half a transform point and the Doppler within one bin.
+#. Wide search. Five channels are started in open loop at the peak's code phase, one primary
+   period per dump, with carrier offsets of -1, -0.5, 0, 0.5 and 1 times 1/T from the peak's
+   Doppler. Each channel's code rate follows its own carrier. The prompt taps correlate the pilot
+   and the data prompt tap the data component (for E5, five channels on each lobe).
+#. Fit. For each offset h the host averages ``S(h)``, the sum of the prompt and data prompt
+   powers of every record, less the noise tap power once for each of the summed taps. The
+   estimate is the x that minimizes ``sum over h of (S(h) - a |H(x - h)|^2)^2`` over x and a,
+   with ``H(f) = sin(pi f) / (pi f)`` the response of a one-period dump to a frequency offset of
+   f times 1/T. A grid of 0.002/T is fine enough.
+#. Fine search. The wide search is repeated around its estimate with offsets of -0.2, -0.1, 0,
+   0.1 and 0.2 times 1/T, every channel at the code rate of the centre, and fitted in the same way.
+#. Start. The search channels are stopped, and the tracking channel is started in closed loop at
+   the peak's code phase carried forward to its start, with the fine estimate in ``carr_rate``
+   and ``carr_seed``, the code rate that follows from it in ``code_rate`` and ``code_seed``, and
+   the settings below. A pilot with a secondary code is started with ``sec_wait`` set and its
+   code length in ``sec_length``.
+
+The searches average the numbers of dumps in the following table.
+
+===========  ======  ==================  ===================  ===================
+Signal       T       Acquisition grid    Wide search dumps    Fine search dumps
+===========  ======  ==================  ===================  ===================
+E1           4 ms    2^14 points, 250    25                   50
+                     Hz bins
+E6           1 ms    2^14 points, 1 kHz  200                  200
+                     bins
+L5, E5       1 ms    none (see below)    200                  200
+===========  ======  ==================  ===================  ===================
+
+An L5 or E5 code period needs 20,460 points at two points per chip, more than a transform
+holds, so the engine gives no L5 or E5 peak. These channels are started from a code phase within
+0.312 chip and a Doppler within 1 kHz that the host derives from a fix on another band, and go
+through the same searches. A full E5 AltBOC channel is not started from the search, because an
+error of 0.312 chip lies beyond its main correlation peak. The host first tracks the E5a lobe
+(E5a-Q as BPSK(10), with ``sec_length`` 100) to phase lock and secondary sync. It then starts the
+AltBOC channel in step with its secondary codes, at the lobe's code phase and with the lobe's
+Doppler scaled by 1191.795/1176.45, within 0.03 chip and 10 Hz of the signal.
+
+The tracking channel starts with the loop settings in the following table. ``phase_thr`` is
+0.4, ``snr_thr`` 0.5 and ``avg_shift`` 4 throughout. The gains are those of the noise bandwidths
+at the dump interval T, as in section `Loop Settings`_.
+
+============  ========  ========  ========  ===========================================
+Signal        PLL       FLL       DLL       Prompt and loop
+============  ========  ========  ========  ===========================================
+E1 pilot      10 Hz     2 Hz      3 Hz      CBOC pilot, pure PLL, ``sec_length`` 25
+E1 data       10 Hz     2 Hz      3 Hz      CBOC data on every tap, Costas
+L5            15 Hz     5 Hz      2 Hz      L5 Q, pure PLL, ``sec_length`` 20
+E6            15 Hz     5 Hz      2 Hz      E6-C, pure PLL, ``sec_length`` 100
+E5 AltBOC     15 Hz     5 Hz      2 Hz      AltBOC pilot, in step, ``sec_length`` 0
+============  ========  ========  ========  ===========================================
+
+The start errors that the tracking channel must pull in from are given in the following table.
+The Doppler bound is 0.1/T, which leaves 0.15/T to the FLL's folded range.
+
+============  ===========  ============  ==============
+Signal        Code error   Doppler       FLL range
+============  ===========  ============  ==============
+E1            0.125 chip   25 Hz         62.5 Hz
+E6            0.156 chip   100 Hz        250 Hz
+L5            0.312 chip   100 Hz        250 Hz
+E5 AltBOC     0.03 chip    10 Hz         250 Hz
+============  ===========  ============  ==============
+
+The channel counts as locked from epoch L when every record from L on has ``phase_lock`` and
+``code_lock`` set and, for a pilot with ``sec_length`` of 2 or more, ``sec_sync`` has been
+reported. L must be at most 200 dumps (0.8 s) on E1, 500 dumps (0.5 s) on L5 and E6 and 250
+dumps on E5 AltBOC, counted from the START.
+
 Known Issues
 ------------
 

@@ -304,7 +304,8 @@ def channel_plan(spec, args, truth):
     fs = truth.fs
     words = [0] * 8
     pilot_gen = spec["data_gen"] if args.sync_data else spec["pilot_gen"]
-    words[0] = (spec["pilot_mod"] | (spec["data_mod"] << 4) | (pilot_gen << 8)
+    pilot_mod = spec["data_mod"] if args.data_taps else spec["pilot_mod"]
+    words[0] = (pilot_mod | (spec["data_mod"] << 4) | (pilot_gen << 8)
                 | (spec["data_gen"] << 10) | (spec["epoch_gen"] << 12)
                 | (1 << 17 if args.sec_wait else 0))
     nco_hz = truth.frequency(args.start) + args.carrier_error
@@ -417,7 +418,11 @@ def parse_args(argv):
                         help="open loop for the epoch of the first switch entry")
     parser.add_argument("--sync-data", action="store_true",
                         help="prompt taps and sync on the data component, Costas loop")
-    return parser.parse_args(argv)
+    parser.add_argument("--data-taps", action="store_true",
+                        help="as --sync-data, with the data modulation on every tap")
+    args = parser.parse_args(argv)
+    args.sync_data |= args.data_taps
+    return args
 
 
 def main(argv):
