@@ -694,6 +694,20 @@ per-landing suite allows and are run by ``make loops-long``.
        each switch to closed loop the bench writes the current NCO rates as the seeds.
    * - ``loops_switch_seeds_e5``
      - The same switches with the loops closed again on the seeds written before the start.
+   * - ``loops_cold_e1_pilot_45``, ``loops_cold_e1_data_45``, ``loops_cold_l5_45``,
+       ``loops_cold_e6_45``, ``loops_cold_e5a_45``
+     - Cold start (tracking section, Cold Start) at 45 dB-Hz. The generator first runs the
+       frequency search over 200 seeded trials (``dv/model/sn_cold_model.py``) and fails when a
+       residual Doppler error exceeds 0.1/T. The channel then starts in closed loop from the
+       section's worst-case code and Doppler error with its start settings. The double-precision
+       model and the RTL must both meet the section's lock criterion. Records and update entries
+       are bit-exact. The estimates are not compared, because during the pull-in the two models
+       take different paths.
+   * - ``loops_cold_e5_45``
+     - E5 AltBOC started from the E5a lobe, in step with its secondary codes, from 0.03 chip and
+       10 Hz, checked as above.
+   * - ``loops_cold_*_35`` (long)
+     - The same six cases at 35 dB-Hz, with the 35 dB-Hz lock limits.
 
 Loop Results
 ============

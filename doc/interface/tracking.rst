@@ -492,6 +492,8 @@ engine and open-loop channels as they are. Until secondary sync the FLL folds it
 quarter cycle per dump, so it pulls in from at most 1/(4T), while a peak leaves a Doppler error of
 up to one bin (1/T for a job of one primary period per block). The host therefore measures the
 frequency on open-loop channels first and starts the tracking channel within 0.1/T of the signal.
+A second acquisition job would not do, because at 2^14 points a job averages a single block
+(M x 2^n is at most 16,384) and reports only four cells.
 
 The host goes through the following steps.
 
@@ -563,8 +565,20 @@ E5 AltBOC     0.03 chip    10 Hz         250 Hz
 
 The channel counts as locked from epoch L when every record from L on has ``phase_lock`` and
 ``code_lock`` set and, for a pilot with ``sec_length`` of 2 or more, ``sec_sync`` has been
-reported. L must be at most 200 dumps (0.8 s) on E1, 500 dumps (0.5 s) on L5 and E6 and 250
-dumps on E5 AltBOC, counted from the START.
+reported by epoch L. L is counted in dumps from the START and must not exceed the limits in the
+following table.
+
+============  ===============  ===============
+Signal        45 dB-Hz         35 dB-Hz
+============  ===============  ===============
+E1            125 (0.5 s)      200 (0.8 s)
+L5            300 (0.3 s)      500 (0.5 s)
+E6, E5a       450 (0.45 s)     550 (0.55 s)
+E5 AltBOC     200 (0.2 s)      250 (0.25 s)
+============  ===============  ===============
+
+Sync on a 100-chip code takes at least 100 dumps after the carrier has settled, which is why E6
+and E5a are allowed longer.
 
 Known Issues
 ------------
@@ -589,3 +603,9 @@ The following limits apply to this version.
   a carrier that is already frequency-locked, because it compares the signs of ``Ip``.
 * The noise tap gives one complex value per dump, so over 100 dumps the noise power, and with it
   the C/N0 estimate, has a spread of about 0.4 dB (one sigma).
+* The cold start search of E5 at 35 dB-Hz spreads the signal over four taps of two lobes, and in
+  200 seeded trials of the search model some residual Doppler errors exceed 0.1/T
+  (``loops_cold_e5a_35``). At 45 dB-Hz, and on E1, L5 and E6 at 35 dB-Hz, every trial stays
+  within the bound.
+* The acquisition engine cannot hold an L5 or E5 code period at two points per chip, so an L5 or
+  E5 channel is started from another band's fix, not from its own peak.
