@@ -707,7 +707,10 @@ per-landing suite allows and are run by ``make loops-long``.
      - E5 AltBOC started from the E5a lobe, in step with its secondary codes, from 0.03 chip and
        10 Hz, checked as above.
    * - ``loops_cold_*_35`` (long)
-     - The same six cases at 35 dB-Hz, with the 35 dB-Hz lock limits.
+     - The same six cases at 35 dB-Hz, with the 35 dB-Hz lock limits. ``loops_cold_l5_35`` and
+       ``loops_cold_e6_35`` are known to fail, because from 100 Hz the double-precision loops do
+       not hold phase lock within the limit. ``loops_cold_e5a_35`` is known to fail in its search
+       model (tracking section, Known Issues).
 
 Loop Results
 ============
@@ -740,6 +743,24 @@ Lost switch entry, 25 of 20 ms      0.00129 chip, 1.00 deg    0.002 chip, 2 deg 
 E5 AltBOC in sn_top, 50 epochs      50 records bit-exact      bit-exact, 2.0 ms     ``make loops-long``
 E5 AltBOC in sn_top, 20 epochs      20 records bit-exact      bit-exact, 2.0 ms     ``make loops-long``
 ==================================  ========================  ====================  ====================================
+
+The cold start runs are listed in the following table, with the epoch from which phase lock was
+held in the RTL and in the double-precision model and, for pilots, the epoch of secondary sync.
+The search column gives the largest residual Doppler error of the 200 trials of the search model
+that the test's generator runs. Every record and update entry of these runs was bit-exact.
+
+==========================  ==============  =======================  =========  ===================================
+Run                         Search          Lock, RTL (model)        Limit      Make target
+==========================  ==============  =======================  =========  ===================================
+E1 pilot, 45 dB-Hz          0.027/T         89 (89), sync 81         125        ``make test-loops_cold_e1_pilot_45``
+E1 data, 45 dB-Hz           0.027/T         85 (83)                  125        ``make test-loops_cold_e1_data_45``
+L5 pilot, 45 dB-Hz          0.018/T         163 (168), sync 186      300        ``make test-loops_cold_l5_45``
+E6 pilot, 45 dB-Hz          0.017/T         200 (171), sync 292      450        ``make test-loops_cold_e6_45``
+E5a lobe, 45 dB-Hz          0.020/T         155 (150), sync 350      450        ``make test-loops_cold_e5a_45``
+E5 AltBOC, 45 dB-Hz         none            98 (97)                  200        ``make test-loops_cold_e5_45``
+E1 pilot, 35 dB-Hz          0.068/T         131 (134), sync 148      200        ``make loops-long``
+==========================  ==============  =======================  =========  ===================================
+
 
 The 1,000-epoch runs took 19 minutes (E1 pilot) and 26 minutes (E5 AltBOC) of wall time on a
 shared machine under heavy load, most of it in the signal generator and the double-precision
