@@ -609,3 +609,6 @@ The following limits apply to this version.
   within the bound.
 * The acquisition engine cannot hold an L5 or E5 code period at two points per chip, so an L5 or
   E5 channel is started from another band's fix, not from its own peak.
+* From the cold start's 100 Hz at 35 dB-Hz, the folded FLL error of a 1 ms pilot is so noisy that
+  the double-precision loops of L5 and E6 do not hold phase lock within the 35 dB-Hz limits
+  (``loops_cold_l5_35``, ``loops_cold_e6_35``). The E1 pilot at 35 dB-Hz meets its limit.
