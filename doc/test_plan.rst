@@ -759,6 +759,7 @@ E6 pilot, 45 dB-Hz          0.017/T         200 (171), sync 292      450        
 E5a lobe, 45 dB-Hz          0.020/T         155 (150), sync 350      450        ``make test-loops_cold_e5a_45``
 E5 AltBOC, 45 dB-Hz         none            98 (97)                  200        ``make test-loops_cold_e5_45``
 E1 pilot, 35 dB-Hz          0.068/T         131 (134), sync 148      200        ``make loops-long``
+E1 data, 35 dB-Hz           0.068/T         97 (82)                  200        ``make loops-long``
 E5 AltBOC, 35 dB-Hz         none            216 (218)                250        ``make loops-long``
 ==========================  ==============  =======================  =========  ===================================
 
