@@ -92,6 +92,8 @@ Each figure below names the make target that measured it.
 | The same with the first switch entry lost to an open-loop epoch, the state initialized again and synchronized again from wiped dumps | code 0.00129 chip, carrier 1.00 degree rms over 25 epochs of 20 ms, synchronized again at epoch 58 | 0.002 chip, 2 degrees | `make test-loops_sec_switch_lost_e1` |
 | The same over 100 epochs of 20 ms, E1 pilot and L5 Q | code 0.00009 and 0.00086 chip, carrier 0.18 and 0.35 degree rms | 0.002 chip, 2 degrees | `make loops-long` |
 | Closed-loop records through `sn_top`, 50 epochs | E1 pilot bit-exact (small build). E5 AltBOC bit-exact (large build), rerun after the FLL, phase-lock and C/N0 changes, and 20 epochs bit-exact with the secondary-code switch in the design | bit-exact | `make loops-long` (`e2e_e1_pilot_closed_long_small`, `e2e_e5_altboc_closed_long`, `e2e_e5_altboc_closed_20`) |
+| Cold start from the acquisition's or the handover's worst-case error to phase lock, 45 dB-Hz, records bit-exact against the model | phase lock at dump 89 (E1 pilot), 85 (E1 data), 163 (L5), 200 (E6), 155 (E5a), 98 (E5 AltBOC) | 125, 125, 300, 450, 450, 200 dumps | `make test-loops_cold_e1_pilot_45` and the other `loops_cold_*_45` |
+| The same at 35 dB-Hz | 131 (E1 pilot), 97 (E1 data), 216 (E5 AltBOC); L5, E6 and E5a known issues | 200, 200, 250 dumps | `make loops-long` (`loops_cold_*_35`) |
 | C/N0 estimate at 35 dB-Hz, mean of 100 dumps | 35.57 (E1), 34.70 (E5) dB-Hz | within 1 dB | `make test-loops_cn0_e1_35`, `make test-loops_cn0_e5_35` |
 | C/N0 estimate at 45 dB-Hz, mean of 100 dumps | 44.51 (E1), 45.33 (E5) dB-Hz | within 1 dB | `make test-loops_cn0_e1_45`, `make test-loops_cn0_e5_45` |
 | Acquisition clocks per Doppler bin and per job (16,384 points, 17 bins) | 16,385 and 426,512 | 16,388 and 426,700 | `make test-acq_e1` |
@@ -139,7 +141,7 @@ These features are not built yet, or these checks are unmet. Each line gives its
 | Slow-corner timing and cell budgets | `make synth` now runs the stock OpenROAD flow through its floorplan step from `syn/config.mk` and `syn/sn_top.sdc`. `sn_fe`, `sn_ring`, `sn_meas` and `sn_sched` meet the slow corner there. The other units have no stock-flow figure yet, and their last figures come from the earlier scripts (Yosys and ABC's speed script, OpenROAD repair without placement), on RTL that has changed since. `sn_lane` was 277,605 cells against 200,000 and -10.596 ns with sizing skipped. Its fill, issue, fetch pop and accumulator enables now come from registered copies per group and every block prompt is registered, which is not yet synthesized; mapped for area without buffers the lane is 128,862 cells (`make breakdown-gates-lane`). `sn_cs` was 284,637 cells and -0.197 ns on the lane's start bit, which now only selects between two precomputed flags at the flop (141,035 cells without buffers, `make breakdown-gates-cs`), not yet synthesized. `sn_trk` with the staged Booth multiplier, earlier scripts: 177,083 cells and -2.064 ns at 359 endpoints, in 64-bit loop sums mapped as ripple chains and the multiplier's operand select (-0.816 ns). `sn_sched` meets in the stock flow (+1.794 ns, 37,048 cells without buffers against 40,000). `sn_ctx` (split and with a registered late check) is 195,137 cells in the stock flow at full size and misses by 2.669 ns at 5,138 endpoints, worst from the lock page's settings port into the partition late counter, and by 0.05 ns between registers (`make synth-ctx`, first stock-flow run). `sn_acq`, `sn_dma`, `sn_reg` and `sn_im` met with the earlier scripts. In the stock flow the floorplan step keeps ABC's buffers on paths that meet, so the budget is compared with the cells less the buffers (`syn/flow_report.py`) |
 | Synthesis of the whole large-build `sn_top`, and `make pnr` | `make synth-top` now runs the stock flow with the larger modules kept and has not been run. Its only earlier figure is from the earlier scripts on older RTL: 2,562,163 cells, 60.626 mm² and 134 SRAM macros, with -71.619 ns on the single synchronized-reset net and -20.017 ns on the worst other path. `make pnr` (whole stock flow, `syn/flow_report.py pnr`) is ready and has not been run, so no layout, DRC, hold or gate-level result exists |
 | Secondary-code switch | A channel is synchronized by the tracking processor only when it starts with `sec_wait` set, because the processor stops comparing once a dump reports its codes on. A loop state that is initialized again after the switch, for example after a switch entry lost to an open-loop epoch, has no sync and no polarity, so its PLL stays two-quadrant until the channel is restarted (`loops_sec_switch_lost_e1` shows it within the accuracy bound). The store does not check the host rules of the switch (equal primary lengths, no CM/CL interleave, secondary lengths that divide `sec_length`, one period per dump until the switch). The last dump before a dump-interval command may be processed with the new gains, depending on the tracking queue. Gains for 20 ms dumps need a PLL noise bandwidth of about 5 Hz, because an update applies two epochs after its dump and 10 Hz rings. The switch is not run through `sn_top`. With the switch merged, `sn_trk` misses the slow corner (first row) |
-| FLL pull-in before secondary-code sync | The FLL uses the four-quadrant error (range 1/(2T)) only when the prompt is unambiguous. Until a pilot with a secondary code is synchronized, its error is folded into a quarter cycle per dump, so such a channel pulls in from at most 1/(4T), 62.5 Hz on the 4 ms E1 pilot, and sync itself needs frequency lock first. A sync that ignores frequency error is not built. `loops_fll_e5` pulls in from 250 Hz on E5 at 1 ms. How a channel goes from an acquisition peak (a half bin, 125 Hz, from a 4 ms job) to phase lock is not specified or built, so no cold start from acquisition to lock is run |
+| Cold start at 35 dB-Hz | The host's cold start (`doc/interface/tracking.rst`, Cold Start) searches the Doppler on open-loop channels and starts the channel within 0.1/T. At 45 dB-Hz it locks E1 pilot and data, E5 AltBOC, E5a, L5 and E6 in the loop bench, and at 35 dB-Hz E1 pilot, E1 data and E5 AltBOC (`make loops-long`). At 35 dB-Hz the double-precision loops of L5 do not lock within 600 dumps and those of E6 only at dump 599 from the search's residual error, so their bench runs are known issues (`loops_cold_l5_35`, `loops_cold_e6_35`), and the E5a search misses its 0.1/T bound (`loops_cold_e5a_35`). An L5 or E5 period does not fit a transform, so these bands start from a fix on another band. The E5 AltBOC start from the E5a lobe is assumed within 0.03 chip and 10 Hz, not measured. No cold start runs through `sn_top` |
 | C/N0 estimate | The requantizer loss is removed by the `snr_scale` setting, which the host must set for its threshold. One noise value per dump spreads a 100-dump estimate by about 0.4 dB (one sigma), so the 1 dB bound does not hold for every seed |
 | BOC check tap offset | The check jumps the right way only with the very-early and very-late taps at half a chip (found by reasoning and checked numerically). The specification does not state the offset |
 | Closed loop through `sn_top` | The 50-epoch E1 pilot run is through the small build's top. The 50-epoch E5 AltBOC run took 104 minutes and was made before the secondary-code switch was merged, and its 20-epoch run with the switch 61 minutes, both on a loaded machine. An open-to-closed switch under traffic through `sn_top` is not built (the loop bench runs it) |
