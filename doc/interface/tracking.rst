@@ -142,7 +142,7 @@ epoch order.
 
 The datapath must take at most 400 clocks per dump, from the start of one record to the start of
 the next, when the queues are backlogged and every loop is enabled. This keeps 128 dumps within
-0.52 ms. With every loop enabled and no step skipped, one dump takes 347 clocks in the large build
+0.52 ms. With every loop enabled and no step skipped, one dump takes 362 clocks in the large build
 (``make test-trk_burst``).
 
 Discriminator Terms

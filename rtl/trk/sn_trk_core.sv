@@ -275,9 +275,37 @@ module sn_trk_core
   assign acc_shifted = WORD_W'(acc_q >>> inst.shift);
   assign dst_next    = dst_q + 1'b1;
 
+  // A MAC adds the low halves in the clock of the product and the high halves,
+  // with the registered carry, in the clock after it. The word ends one clock
+  // later than a MUL, so no read of the accumulator sees half a sum.
+  localparam int unsigned HALF_W = WIDE_W / 2;
+
+  logic              mac_done;
+  logic              mac_upper_q;
+  logic              mac_carry_q;
+  logic [HALF_W-1:0] mac_product_q;
+  logic [  HALF_W:0] mac_low;
+
+  assign mac_done = (state_q == CORE_WAIT) && mul_done && (op_q == UOP_MAC);
+  assign mac_low  = {1'b0, acc_q[HALF_W-1:0]} + {1'b0, product[HALF_W-1:0]};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mac_upper_q <= 1'b0;
+    end else begin
+      mac_upper_q <= mac_done;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
-    if (state_q == CORE_WAIT && mul_done) begin
-      acc_q <= (op_q == UOP_MAC) ? acc_q + product : product;
+    if (mac_done) begin
+      acc_q[HALF_W-1:0] <= mac_low[HALF_W-1:0];
+      mac_carry_q       <= mac_low[HALF_W];
+      mac_product_q     <= product[WIDE_W-1:HALF_W];
+    end else if (mac_upper_q) begin
+      acc_q[WIDE_W-1:HALF_W] <= acc_q[WIDE_W-1:HALF_W] + mac_product_q + HALF_W'(mac_carry_q);
+    end else if (state_q == CORE_WAIT && mul_done) begin
+      acc_q <= product;
     end
   end
 
@@ -350,7 +378,7 @@ module sn_trk_core
   logic unit_done;
   logic emit;
 
-  assign unit_done = mul_done || cordic_done || div_done;
+  assign unit_done = (mul_done && op_q != UOP_MAC) || mac_upper_q || cordic_done || div_done;
   assign emit      = (state_q == CORE_EMIT);
 
   always_comb begin
@@ -605,6 +633,7 @@ module sn_trk_core
   `SN_ASSERT(FetchedPartitionMatches, state_q == CORE_CHECK |-> dump_q.part == part_q)
   `SN_ASSERT(FetchedDumpValid, state_q == CORE_CHECK |-> dump_q.valid)
   `SN_ASSERT(OneUnitAtATime, $onehot0({mul_done, cordic_done, div_done}))
+  `SN_ASSERT(MacUpperWhileWaiting, mac_upper_q |-> state_q == CORE_WAIT)
   `SN_ASSERT(UnitDoneOnlyWhenWaiting, unit_done |-> state_q == CORE_WAIT || state_q == CORE_LOOP)
   `SN_ASSERT(MicrowordMatchesCounter, inst_q == program_rom(pc_q))
   `SN_ASSERT(WordAheadMatchesCounter, state_d == CORE_ISSUE |-> ahead_q == inst_next)

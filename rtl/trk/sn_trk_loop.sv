@@ -67,7 +67,6 @@ module sn_trk_loop
     LOOP_DONE
   } loop_state_e;
 
-  localparam logic [WIDE_W-1:0] HALF_UNIT = 64'h8000_0000;
   localparam logic [WORD_W-1:0] WORD_MAX = 32'h7fff_ffff;
 
   loop_state_e              state_q;
@@ -80,24 +79,14 @@ module sn_trk_loop
   logic        [CHAN_W-1:0] chan;
   logic signed [WORD_W-1:0] prompt_i;
 
-  function automatic logic signed [WORD_W-1:0] tap(logic [NUM_TAPS-1:0][2*ACC_W-1:0] taps,
-                                                   int unsigned index, logic quadrature);
-    logic [2*ACC_W-1:0] pair;
-    pair = taps[index];
-    return quadrature ? WORD_W'($signed(pair[ACC_W-1:0])) : WORD_W'($signed(pair[2*ACC_W-1:ACC_W]));
-  endfunction
-
   assign closed   = closed_i;
   assign chan     = chan_i;
-  assign prompt_i = tap(taps_i, TAP_PROMPT, 1'b0);
+  assign prompt_i = WORD_W'($signed(taps_i[TAP_PROMPT][2*ACC_W-1:ACC_W]));
 
   // ---------------------------------------------------------------------------
   // Loop bank words
   // ---------------------------------------------------------------------------
   logic         [LOOP_WORD_COUNT-1:0][WIDE_W-1:0] word_q;
-  logic         [       LOOP_SEL_W:0]             read_issue_q;
-  logic         [       LOOP_SEL_W:0]             read_count_q;
-  logic         [       LOOP_SEL_W:0]             write_issue_q;
 
   // Settings
   sn_trk_ctl_t                                    ctl;
@@ -166,162 +155,58 @@ module sn_trk_loop
   sn_trk_loop_result_t              result_q;
 
   // ---------------------------------------------------------------------------
-  // Multiplier issue and capture
+  // Multiplier batches
   // ---------------------------------------------------------------------------
-  localparam int unsigned PRODUCTS = 7;
-  localparam int unsigned PROD_SEL_W = 3;
-
-  logic [PROD_SEL_W-1:0]                 mul_issue_q;
-  logic [PROD_SEL_W-1:0]                 mul_capture_q;
-  logic [  PRODUCTS-1:0][    WIDE_W-1:0] product_q;
-  logic [  PRODUCTS-1:0][GAIN_EXP_W-1:0] product_shift;
-  logic [PROD_SEL_W-1:0]                 batch_size;
-  logic                                  batch_issued;
-  logic                                  batch_done;
-
-  // Operands of each batch in issue order
-  function automatic logic [WORD_W-1:0] mantissa(logic [GAIN_MANT_W-1:0] gain);
-    return WORD_W'(gain);
-  endfunction
-
-  // Limit X >> 16 of a non-negative X to a signed 32-bit operand
-  function automatic logic [WORD_W-1:0] high_part(logic [WIDE_W-1:16] value);
-    if (value[WIDE_W-1:WORD_W+15] != '0) begin
-      return WORD_MAX;
-    end
-    return value[WORD_W+15:16];
-  endfunction
-
-  logic signed [15:0] fa_q;
-  logic signed [15:0] ep_q;
+  sn_trk_batch_e                                     batch;
+  logic                                              batch_done;
+  logic          [LOOP_PRODUCTS-1:0][    WIDE_W-1:0] product_q;
+  logic          [LOOP_PRODUCTS-1:0][          15:0] gains;
+  logic signed   [             15:0]                 fa_q;
+  logic signed   [             15:0]                 ep_q;
 
   always_comb begin
-    batch_size    = '0;
-    mul_a_o       = '0;
-    mul_b_o       = '0;
-    product_shift = '0;
     case (state_q)
-      LOOP_POWERS: begin
-        batch_size = PROD_SEL_W'(5);
-        case (mul_issue_q)
-          3'd0: begin
-            mul_a_o = prompt_i;
-            mul_b_o = prompt_i;
-          end
-          3'd1: begin
-            mul_a_o = tap(taps_i, TAP_VERY_EARLY, 1'b0);
-            mul_b_o = tap(taps_i, TAP_VERY_EARLY, 1'b0);
-          end
-          3'd2: begin
-            mul_a_o = tap(taps_i, TAP_VERY_EARLY, 1'b1);
-            mul_b_o = tap(taps_i, TAP_VERY_EARLY, 1'b1);
-          end
-          3'd3: begin
-            mul_a_o = tap(taps_i, TAP_VERY_LATE, 1'b0);
-            mul_b_o = tap(taps_i, TAP_VERY_LATE, 1'b0);
-          end
-          default: begin
-            mul_a_o = tap(taps_i, TAP_VERY_LATE, 1'b1);
-            mul_b_o = tap(taps_i, TAP_VERY_LATE, 1'b1);
-          end
-        endcase
-      end
-      LOOP_PHASE: begin
-        batch_size = PROD_SEL_W'(1);
-        mul_a_o    = high_part(pp_q[WIDE_W-1:16]);
-        mul_b_o    = WORD_W'(phase_thr);
-      end
-      LOOP_SNR_SCALE: begin
-        batch_size = PROD_SEL_W'(1);
-        mul_a_o    = ratio_q;
-        mul_b_o    = (snr_scale == '0) ? SNR_UNIT : WORD_W'(snr_scale);
-      end
-      LOOP_GAINS: begin
-        batch_size = PROD_SEL_W'(PRODUCTS);
-        case (mul_issue_q)
-          3'd0: begin
-            mul_a_o = mantissa(gain_c3[GAIN_MANT_W-1:0]);
-            mul_b_o = WORD_W'(ep_q);
-          end
-          3'd1: begin
-            mul_a_o = mantissa(gain_f2[GAIN_MANT_W-1:0]);
-            mul_b_o = WORD_W'(fa_q);
-          end
-          3'd2: begin
-            mul_a_o = mantissa(gain_c2[GAIN_MANT_W-1:0]);
-            mul_b_o = WORD_W'(ep_q);
-          end
-          3'd3: begin
-            mul_a_o = mantissa(gain_f1[GAIN_MANT_W-1:0]);
-            mul_b_o = WORD_W'(fa_q);
-          end
-          3'd4: begin
-            mul_a_o = mantissa(gain_c1[GAIN_MANT_W-1:0]);
-            mul_b_o = WORD_W'(ep_q);
-          end
-          3'd5: begin
-            mul_a_o = mantissa(gain_k2[GAIN_MANT_W-1:0]);
-            mul_b_o = eml_i;
-          end
-          default: begin
-            mul_a_o = mantissa(gain_k1[GAIN_MANT_W-1:0]);
-            mul_b_o = eml_i;
-          end
-        endcase
-        product_shift[0] = gain_c3[15:11];
-        product_shift[1] = gain_f2[15:11];
-        product_shift[2] = gain_c2[15:11];
-        product_shift[3] = gain_f1[15:11];
-        product_shift[4] = gain_c1[15:11];
-        product_shift[5] = gain_k2[15:11];
-        product_shift[6] = gain_k1[15:11];
-      end
-      LOOP_AID: begin
-        batch_size = PROD_SEL_W'(1);
-        mul_a_o    = result_q.carr_rate - carr_seed;
-        mul_b_o    = aid_ratio;
-      end
-      LOOP_BOC_DECIDE: begin
-        batch_size = PROD_SEL_W'(1);
-        mul_a_o    = misc_q.sum_prompt;
-        mul_b_o    = WORD_W'(boc_thr);
-      end
-      default: ;
+      LOOP_POWERS:     batch = BATCH_POWERS;
+      LOOP_PHASE:      batch = BATCH_PHASE;
+      LOOP_SNR_SCALE:  batch = BATCH_SNR;
+      LOOP_GAINS:      batch = BATCH_GAINS;
+      LOOP_AID:        batch = BATCH_AID;
+      LOOP_BOC_DECIDE: batch = BATCH_BOC;
+      default:         batch = BATCH_NONE;
     endcase
   end
 
-  assign batch_issued = (mul_issue_q == batch_size);
-  assign batch_done   = batch_issued && (mul_capture_q == batch_size);
-  assign mul_valid_o  = (batch_size != '0) && !batch_issued;
+  // Gains in issue order
+  assign gains = {gain_k1, gain_k2, gain_c1, gain_f1, gain_c2, gain_f2, gain_c3};
 
-  // The core's own products arrive while the engine is idle and are ignored
-  logic capture;
-
-  assign capture = mul_done_i && (state_q != LOOP_IDLE);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      mul_issue_q   <= '0;
-      mul_capture_q <= '0;
-    end else if (state_d != state_q) begin
-      mul_issue_q   <= '0;
-      mul_capture_q <= '0;
-    end else begin
-      if (mul_valid_o) begin
-        mul_issue_q <= mul_issue_q + 1'b1;
-      end
-      if (capture) begin
-        mul_capture_q <= mul_capture_q + 1'b1;
-      end
-    end
-  end
-
-  // Gain exponents are applied as each product arrives
-  always_ff @(posedge clk_i) begin
-    if (capture) begin
-      product_q[mul_capture_q] <= product_i <<< product_shift[mul_capture_q];
-    end
-  end
+  sn_trk_loop_mul u_mul (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .batch_i      (batch),
+      .restart_i    (state_d != state_q),
+      .active_i     (state_q != LOOP_IDLE),
+      .taps_i       (taps_i),
+      .eml_i        (eml_i),
+      .power_i      (pp_q[WIDE_W-1:16]),
+      .phase_thr_i  (phase_thr),
+      .ratio_i      (ratio_q),
+      .snr_scale_i  (snr_scale),
+      .gains_i      (gains),
+      .phase_error_i(ep_q),
+      .freq_error_i (fa_q),
+      .carr_rate_i  (result_q.carr_rate),
+      .carr_seed_i  (carr_seed),
+      .aid_ratio_i  (aid_ratio),
+      .sum_prompt_i (misc_q.sum_prompt),
+      .boc_thr_i    (boc_thr),
+      .mul_valid_o  (mul_valid_o),
+      .mul_a_o      (mul_a_o),
+      .mul_b_o      (mul_b_o),
+      .mul_done_i   (mul_done_i),
+      .product_i    (product_i),
+      .products_o   (product_q),
+      .done_o       (batch_done)
+  );
 
   // ---------------------------------------------------------------------------
   // Secondary sync and carrier discriminators
@@ -364,10 +249,10 @@ module sn_trk_loop
   // ---------------------------------------------------------------------------
   // Loop bank port
   // ---------------------------------------------------------------------------
-  logic        [    WIDE_W-1:0] write_data;
-  logic        [LOOP_SEL_W-1:0] write_word;
-  logic                         write_last;
-  sn_trk_tag_t                  new_tag;
+  logic        [LOOP_WORD_COUNT-1:0][WIDE_W-1:0] write_words;
+  logic                                          read_done;
+  logic                                          write_last;
+  sn_trk_tag_t                                   new_tag;
 
   always_comb begin
     new_tag         = '0;
@@ -377,88 +262,186 @@ module sn_trk_loop
     new_tag.theta16 = angle16_q;
   end
 
-  // Open-loop dumps write the tag word alone
-  assign write_word = LOOP_SEL_W'(LW_TAG) + write_issue_q[LOOP_SEL_W-1:0];
-  assign write_last = !closed || (write_word == LOOP_SEL_W'(LW_MISC));
-
   always_comb begin
-    case (write_word)
-      LOOP_SEL_W'(LW_TAG):  write_data = new_tag;
-      LOOP_SEL_W'(LW_FREQ): write_data = freq_q;
-      LOOP_SEL_W'(LW_RATE): write_data = rate_q;
-      LOOP_SEL_W'(LW_CODE): write_data = code_q;
-      LOOP_SEL_W'(LW_PD):   write_data = pd_q;
-      LOOP_SEL_W'(LW_PP):   write_data = pp_q;
-      LOOP_SEL_W'(LW_PN):   write_data = pn_q;
-      LOOP_SEL_W'(LW_BOC):  write_data = {sum_vl_q, sum_ve_q};
-      default:              write_data = misc_q;
-    endcase
+    write_words          = '0;
+    write_words[LW_TAG]  = new_tag;
+    write_words[LW_FREQ] = freq_q;
+    write_words[LW_RATE] = rate_q;
+    write_words[LW_CODE] = code_q;
+    write_words[LW_PD]   = pd_q;
+    write_words[LW_PP]   = pp_q;
+    write_words[LW_PN]   = pn_q;
+    write_words[LW_BOC]  = {sum_vl_q, sum_ve_q};
+    write_words[LW_MISC] = misc_q;
   end
 
+  sn_trk_loop_bank u_bank (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .idle_i       (state_q == LOOP_IDLE),
+      .read_i       (state_q == LOOP_READ),
+      .write_i      (state_q == LOOP_WRITE),
+      .closed_i     (closed),
+      .chan_i       (chan),
+      .gen_i        (gen_i),
+      .words_i      (write_words),
+      .loop_o       (loop_o),
+      .loop_grant_i (loop_grant_i),
+      .loop_rvalid_i(loop_rvalid_i),
+      .loop_rword_i (loop_rword_i),
+      .loop_rdata_i (loop_rdata_i),
+      .words_o      (word_q),
+      .read_done_o  (read_done),
+      .write_last_o (write_last)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Wide sums
+  // ---------------------------------------------------------------------------
+  // Every 64-bit sum takes two clocks. The low halves and their carries are
+  // registered in the first, and the high halves are added in the second, when
+  // the destination is written. Three-operand sums pass a 3:2 compressor first.
+  localparam int unsigned LANES = 3;
+  localparam int unsigned HALF_W = WIDE_W / 2;
+
+  function automatic logic [WIDE_W-1:0] csa_sum(logic [WIDE_W-1:0] x, logic [WIDE_W-1:0] y,
+                                                logic [WIDE_W-1:0] z);
+    return x ^ y ^ z;
+  endfunction
+
+  function automatic logic [WIDE_W-1:0] csa_carry(logic [WIDE_W-1:0] x, logic [WIDE_W-1:0] y,
+                                                  logic [WIDE_W-1:0] z);
+    return ((x & y) | (x & z) | (y & z)) << 1;
+  endfunction
+
+  logic                                 wide;
+  logic                                 upper_q;
+  logic [LANES-1:0][WIDE_W-1:0]         lane_a;
+  logic [LANES-1:0][WIDE_W-1:0]         lane_b;
+  logic [LANES-1:0]                     lane_cin;
+  logic [LANES-1:0][HALF_W-1:0]         low_q;
+  logic [LANES-1:0]                     carry_q;
+  logic [LANES-1:0][WIDE_W-1:0]         sum;
+
+  assign wide = (state_q == LOOP_INIT) || (state_q == LOOP_AVERAGE_DIFF) ||
+      (state_q == LOOP_AVERAGE) || (state_q == LOOP_CARRIER_RATE) ||
+      (state_q == LOOP_CARRIER_FREQ) || (state_q == LOOP_CARRIER_OUT) ||
+      (state_q == LOOP_CODE_SUM);
+
+  // Subtrahends are inverted and the one enters as the carry
   always_comb begin
-    loop_o      = '0;
-    loop_o.chan = chan;
-    loop_o.gen  = gen_i;
-    if (state_q == LOOP_READ && read_issue_q != (LOOP_SEL_W + 1)'(LOOP_WORD_COUNT)) begin
-      loop_o.valid = 1'b1;
-      loop_o.word  = read_issue_q[LOOP_SEL_W-1:0];
-    end else if (state_q == LOOP_WRITE) begin
-      loop_o.valid = 1'b1;
-      loop_o.write = 1'b1;
-      loop_o.word  = write_word;
-      loop_o.wdata = write_data;
-    end
+    lane_a   = '0;
+    lane_b   = '0;
+    lane_cin = '0;
+    case (state_q)
+      LOOP_INIT: begin
+        lane_a[0]   = product_q[0] << 1;
+        lane_b[0]   = ~prompt_power_i;
+        lane_cin[0] = 1'b1;
+        lane_a[1]   = product_q[1];
+        lane_b[1]   = product_q[2];
+        lane_a[2]   = product_q[3];
+        lane_b[2]   = product_q[4];
+      end
+      LOOP_AVERAGE_DIFF: begin
+        lane_a[0]   = dp_q;
+        lane_b[0]   = ~pd_q;
+        lane_cin[0] = 1'b1;
+        lane_a[1]   = prompt_power_i;
+        lane_b[1]   = ~pp_q;
+        lane_cin[1] = 1'b1;
+        lane_a[2]   = noise_power_i;
+        lane_b[2]   = ~pn_q;
+        lane_cin[2] = 1'b1;
+      end
+      LOOP_AVERAGE: begin
+        lane_a[0] = pd_q;
+        lane_b[0] = pd_diff_q;
+        lane_a[1] = pp_q;
+        lane_b[1] = pp_diff_q;
+        lane_a[2] = pn_q;
+        lane_b[2] = pn_diff_q;
+      end
+      LOOP_CARRIER_RATE: begin
+        lane_a[0] = csa_sum(rate_q, product_q[0], product_q[1]);
+        lane_b[0] = csa_carry(rate_q, product_q[0], product_q[1]);
+        lane_a[1] = product_q[2];
+        lane_b[1] = product_q[3];
+      end
+      LOOP_CARRIER_FREQ: begin
+        lane_a[0] = csa_sum(freq_q, rate_q, freq_step_q);
+        lane_b[0] = csa_carry(freq_q, rate_q, freq_step_q);
+      end
+      LOOP_CARRIER_OUT: begin
+        lane_a[0]   = freq_q;
+        lane_b[0]   = product_q[4];
+        lane_a[1]   = code_q;
+        lane_b[1]   = ~product_q[5];
+        lane_cin[1] = 1'b1;
+      end
+      LOOP_CODE_SUM: begin
+        lane_a[0]   = csa_sum(code_q, ~product_q[6], aid_q);
+        lane_b[0]   = csa_carry(code_q, ~product_q[6], aid_q);
+        lane_cin[0] = 1'b1;
+      end
+      default: ;
+    endcase
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      read_issue_q  <= '0;
-      read_count_q  <= '0;
-      write_issue_q <= '0;
+      upper_q <= 1'b0;
     end else begin
-      if (state_q == LOOP_IDLE) begin
-        read_issue_q  <= '0;
-        read_count_q  <= '0;
-        write_issue_q <= '0;
-      end
-      if (loop_o.valid && !loop_o.write && loop_grant_i) begin
-        read_issue_q <= read_issue_q + 1'b1;
-      end
-      if (loop_rvalid_i) begin
-        read_count_q <= read_count_q + 1'b1;
-      end
-      if (loop_o.valid && loop_o.write && loop_grant_i) begin
-        write_issue_q <= write_issue_q + 1'b1;
-      end
+      upper_q <= wide && !upper_q;
     end
   end
 
-  // Read data returns with its word number, a few clocks after the grant
+  // The sources of a sum do not change between its two clocks
   always_ff @(posedge clk_i) begin
-    if (loop_rvalid_i) begin
-      word_q[loop_rword_i] <= loop_rdata_i;
+    for (int k = 0; k < LANES; k++) begin
+      {carry_q[k], low_q[k]} <= {1'b0, lane_a[k][HALF_W-1:0]} + {1'b0, lane_b[k][HALF_W-1:0]} +
+          (HALF_W + 1)'(lane_cin[k]);
+    end
+  end
+
+  always_comb begin
+    for (int k = 0; k < LANES; k++) begin
+      sum[k] = {lane_a[k][WIDE_W-1:HALF_W] + lane_b[k][WIDE_W-1:HALF_W] + HALF_W'(carry_q[k]),
+                low_q[k]};
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Arithmetic steps
+  // Phase lock and divider operands
   // ---------------------------------------------------------------------------
-  logic signed [WIDE_W-1:0] pve_d;
-  logic signed [WIDE_W-1:0] pvl_d;
-  logic signed [WIDE_W-1:0] dp_d;
+  logic phase_lock_d;
+
+  sn_trk_loop_lock u_lock (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .pd_i        (pd_q),
+      .limit_i     (product_q[0]),
+      .pp_i        (pp_q),
+      .pn_i        (pn_q),
+      .phase_lock_o(phase_lock_d),
+      .div_a_o     (div_a_o),
+      .div_b_o     (div_b_o)
+  );
+
+  assign div_start_o = (state_q == LOOP_PHASE) && batch_done;
+
+  // ---------------------------------------------------------------------------
+  // Loop steps
+  // ---------------------------------------------------------------------------
   logic                     cont_d;
   logic        [       3:0] lock_count_d;
   logic                     good;
   logic        [       7:0] boc_window;
   logic        [       7:0] boc_count_next;
   logic        [WIDE_W-1:0] boc_limit;
-  logic signed [WIDE_W-1:0] rounded;
-  logic signed [WIDE_W-1:0] signal_power;
+  logic        [WORD_W-1:0] rounded;
   logic                     unused_bits;
 
-  assign dp_d = (product_q[0] << 1) - prompt_power_i;
-  assign pve_d = product_q[1] + product_q[2];
-  assign pvl_d = product_q[3] + product_q[4];
   assign cont_d = tag.valid && (tag.gen == gen_i) && (tag.epoch == epoch_i - 1'b1) &&
       (epoch_i != '0);
 
@@ -477,38 +460,37 @@ module sn_trk_loop
   assign boc_window = (ctl.boc_window == '0) ? 8'd1 : ctl.boc_window;
   assign boc_count_next = misc_q.boc_count + 1'b1;
   assign boc_limit = product_q[0] >> 8;
-  assign rounded = out_q + HALF_UNIT;
+
+  // Rounding adds a half unit, so only bit 31 enters the upper word
+  assign rounded = out_q[WIDE_W-1:WORD_W] + WORD_W'(out_q[WORD_W-1]);
 
   // Reserved setting fields and the bits below a rounding or a shift
   assign unused_bits = ^{ctl.reserved_high, ctl.reserved_mid, ctl.reserved_low, tag.reserved,
-                         rounded[WORD_W-1:0], phase_error[15:0], signal_power[15:0],
-                         product_q[0][SNR_FRAC_W-1:0], theta_i[15:0],
-                         wiped_angle[15:0]};
+                         out_q[WORD_W-2:0], phase_error[15:0],
+                         product_q[0][SNR_FRAC_W-1:0], theta_i[15:0], wiped_angle[15:0]};
 
   always_comb begin
     state_d = state_q;
     case (state_q)
       LOOP_IDLE:          if (start_i) state_d = closed ? LOOP_READ : LOOP_WRITE;
-      LOOP_READ: begin
-        if (read_count_q == (LOOP_SEL_W + 1)'(LOOP_WORD_COUNT)) state_d = LOOP_POWERS;
-      end
+      LOOP_READ:          if (read_done) state_d = LOOP_POWERS;
       LOOP_POWERS:        if (batch_done) state_d = LOOP_INIT;
-      LOOP_INIT:          state_d = LOOP_AVERAGE_DIFF;
-      LOOP_AVERAGE_DIFF:  state_d = LOOP_AVERAGE_SHIFT;
+      LOOP_INIT:          if (upper_q) state_d = LOOP_AVERAGE_DIFF;
+      LOOP_AVERAGE_DIFF:  if (upper_q) state_d = LOOP_AVERAGE_SHIFT;
       LOOP_AVERAGE_SHIFT: state_d = LOOP_AVERAGE;
-      LOOP_AVERAGE:       state_d = LOOP_PHASE;
+      LOOP_AVERAGE:       if (upper_q) state_d = LOOP_PHASE;
       LOOP_PHASE:         if (batch_done) state_d = LOOP_SNR;
       LOOP_SNR:           if (div_done_i) state_d = LOOP_SNR_SCALE;
       LOOP_SNR_SCALE:     if (batch_done) state_d = LOOP_LOCK;
       LOOP_LOCK:          state_d = misc_q.code_lock ? LOOP_SECONDARY : LOOP_WRITE;
       LOOP_SECONDARY:     state_d = LOOP_GAINS;
       LOOP_GAINS:         if (batch_done) state_d = LOOP_CARRIER_RATE;
-      LOOP_CARRIER_RATE:  state_d = LOOP_CARRIER_FREQ;
-      LOOP_CARRIER_FREQ:  state_d = LOOP_CARRIER_OUT;
-      LOOP_CARRIER_OUT:   state_d = LOOP_CARRIER_ROUND;
+      LOOP_CARRIER_RATE:  if (upper_q) state_d = LOOP_CARRIER_FREQ;
+      LOOP_CARRIER_FREQ:  if (upper_q) state_d = LOOP_CARRIER_OUT;
+      LOOP_CARRIER_OUT:   if (upper_q) state_d = LOOP_CARRIER_ROUND;
       LOOP_CARRIER_ROUND: state_d = LOOP_AID;
       LOOP_AID:           if (batch_done) state_d = LOOP_CODE_SUM;
-      LOOP_CODE_SUM:      state_d = LOOP_CODE_ROUND;
+      LOOP_CODE_SUM:      if (upper_q) state_d = LOOP_CODE_ROUND;
       LOOP_CODE_ROUND:    state_d = LOOP_BOC;
       LOOP_BOC: begin
         if (ctl.boc && !misc_q.holdoff && boc_count_next == boc_window) state_d = LOOP_BOC_DECIDE;
@@ -521,11 +503,6 @@ module sn_trk_loop
     endcase
   end
 
-  assign div_start_o  = (state_q == LOOP_PHASE) && batch_done;
-  assign signal_power = (pp_q > pn_q) ? pp_q - pn_q : '0;
-  assign div_a_o      = high_part(signal_power[WIDE_W-1:16]);
-  assign div_b_o      = high_part(pn_q[WIDE_W-1:16]);
-
   always_ff @(posedge clk_i) begin
     case (state_q)
       LOOP_IDLE: begin
@@ -536,41 +513,45 @@ module sn_trk_loop
 
       // Continuity and initial state
       LOOP_INIT: begin
-        cont_q        <= cont_d;
-        dp_q          <= dp_d;
-        pve_q         <= pve_d;
-        pvl_q         <= pvl_d;
-        result_q.init <= !cont_d;
-        if (cont_d) begin
-          freq_q   <= word_q[LW_FREQ];
-          rate_q   <= word_q[LW_RATE];
-          code_q   <= word_q[LW_CODE];
-          pd_q     <= word_q[LW_PD];
-          pp_q     <= word_q[LW_PP];
-          pn_q     <= word_q[LW_PN];
-          sum_ve_q <= word_q[LW_BOC][31:0];
-          sum_vl_q <= word_q[LW_BOC][63:32];
-          misc_q   <= stored_misc;
-        end else begin
-          freq_q            <= {carr_seed, 32'd0};
-          rate_q            <= '0;
-          code_q            <= {code_seed, 32'd0};
-          pd_q              <= dp_d;
-          pp_q              <= prompt_power_i;
-          pn_q              <= noise_power_i;
-          sum_ve_q          <= '0;
-          sum_vl_q          <= '0;
-          misc_q            <= '0;
-          misc_q.lock_count <= 4'd15;
-          misc_q.code_lock  <= 1'b1;
+        if (upper_q) begin
+          cont_q        <= cont_d;
+          dp_q          <= sum[0];
+          pve_q         <= sum[1];
+          pvl_q         <= sum[2];
+          result_q.init <= !cont_d;
+          if (cont_d) begin
+            freq_q   <= word_q[LW_FREQ];
+            rate_q   <= word_q[LW_RATE];
+            code_q   <= word_q[LW_CODE];
+            pd_q     <= word_q[LW_PD];
+            pp_q     <= word_q[LW_PP];
+            pn_q     <= word_q[LW_PN];
+            sum_ve_q <= word_q[LW_BOC][31:0];
+            sum_vl_q <= word_q[LW_BOC][63:32];
+            misc_q   <= stored_misc;
+          end else begin
+            freq_q            <= {carr_seed, 32'd0};
+            rate_q            <= '0;
+            code_q            <= {code_seed, 32'd0};
+            pd_q              <= sum[0];
+            pp_q              <= prompt_power_i;
+            pn_q              <= noise_power_i;
+            sum_ve_q          <= '0;
+            sum_vl_q          <= '0;
+            misc_q            <= '0;
+            misc_q.lock_count <= 4'd15;
+            misc_q.code_lock  <= 1'b1;
+          end
         end
       end
 
       // Averages
       LOOP_AVERAGE_DIFF: begin
-        pd_diff_q <= dp_q - pd_q;
-        pp_diff_q <= prompt_power_i - pp_q;
-        pn_diff_q <= noise_power_i - pn_q;
+        if (upper_q) begin
+          pd_diff_q <= sum[0];
+          pp_diff_q <= sum[1];
+          pn_diff_q <= sum[2];
+        end
       end
       LOOP_AVERAGE_SHIFT: begin
         pd_diff_q <= pd_diff_q >>> ctl.avg_shift;
@@ -578,23 +559,17 @@ module sn_trk_loop
         pn_diff_q <= pn_diff_q >>> ctl.avg_shift;
       end
       LOOP_AVERAGE: begin
-        if (cont_q) begin
-          pd_q <= pd_q + pd_diff_q;
-          pp_q <= pp_q + pp_diff_q;
-          pn_q <= pn_q + pn_diff_q;
+        if (upper_q && cont_q) begin
+          pd_q <= sum[0];
+          pp_q <= sum[1];
+          pn_q <= sum[2];
         end
       end
 
-      // Phase lock
-      LOOP_PHASE: begin
-        if (batch_done) begin
-          phase_lock_q        <= (pd_q >>> 16) > ($signed(product_q[0]) >>> 16);
-          result_q.phase_lock <= (pd_q >>> 16) > ($signed(product_q[0]) >>> 16);
-        end
-      end
-
-      // SNR and code lock
+      // Phase lock and SNR
       LOOP_SNR: begin
+        phase_lock_q        <= phase_lock_d;
+        result_q.phase_lock <= phase_lock_d;
         if (div_done_i) begin
           ratio_q <= quotient_i;
         end
@@ -625,20 +600,25 @@ module sn_trk_loop
       end
 
       // Carrier filter
-      // The frequency terms are summed a clock early to keep three operands per adder
       LOOP_CARRIER_RATE: begin
-        rate_q      <= rate_q + product_q[0] + product_q[1];
-        freq_step_q <= product_q[2] + product_q[3];
+        if (upper_q) begin
+          rate_q      <= sum[0];
+          freq_step_q <= sum[1];
+        end
       end
       LOOP_CARRIER_FREQ: begin
-        freq_q <= freq_q + rate_q + freq_step_q;
+        if (upper_q) begin
+          freq_q <= sum[0];
+        end
       end
       LOOP_CARRIER_OUT: begin
-        out_q  <= freq_q + product_q[4];
-        code_q <= code_q - product_q[5];
+        if (upper_q) begin
+          out_q  <= sum[0];
+          code_q <= sum[1];
+        end
       end
       LOOP_CARRIER_ROUND: begin
-        result_q.carr_rate <= rounded[63:32];
+        result_q.carr_rate <= rounded;
         result_q.is_null   <= 1'b0;
       end
 
@@ -649,10 +629,12 @@ module sn_trk_loop
         end
       end
       LOOP_CODE_SUM: begin
-        out_q <= code_q - product_q[6] + aid_q;
+        if (upper_q) begin
+          out_q <= sum[0];
+        end
       end
       LOOP_CODE_ROUND: begin
-        result_q.code_rate <= rounded[63] ? '0 : rounded[63:32];
+        result_q.code_rate <= rounded[WORD_W-1] ? '0 : rounded;
       end
 
       // BOC ambiguity check
@@ -703,7 +685,10 @@ module sn_trk_loop
   // Assertions
   // ---------------------------------------------------------------------------
   `SN_ASSERT(StartWhenIdle, start_i |-> state_q == LOOP_IDLE)
-  `SN_ASSERT(NoCaptureBeyondBatch, capture |-> 32'(mul_capture_q) < PRODUCTS)
+  `SN_ASSERT(WideSumInTwoClocks, wide && upper_q |-> $past(wide && !upper_q) && $stable(state_q))
+  `SN_ASSERT(DividerOperandsSettled,
+             div_start_o |-> $stable(pp_q) && $stable(pn_q) && $past($stable(pp_q)) &&
+                 $past($stable(pn_q)) && $past($stable(pp_q), 2) && $past($stable(pn_q), 2))
   `SN_ASSERT_KNOWN(StateKnown, state_q)
 
 endmodule

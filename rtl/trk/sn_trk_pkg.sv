@@ -294,6 +294,19 @@ package sn_trk_pkg;
     logic [15:0]             fe16;
   } sn_trk_loop_result_t;
 
+  // Multiplier batches of the loop engine
+  localparam int unsigned LOOP_PRODUCTS = 7;
+
+  typedef enum logic [2:0] {
+    BATCH_NONE,
+    BATCH_POWERS,
+    BATCH_PHASE,
+    BATCH_SNR,
+    BATCH_GAINS,
+    BATCH_AID,
+    BATCH_BOC
+  } sn_trk_batch_e;
+
   // Beat of the restore stream that holds the sec_bits of a generator, and its half
   function automatic logic [3:0] sec_beat(logic [1:0] generator);
     case (generator)
