@@ -149,6 +149,17 @@ is listed as a known issue.
 the comparator tree, meets the slow corner by 1.794 ns, and without buffers it holds 37,048 cells
 against its budget of 40,000.
 
+The loop arithmetic of ``sn_trk`` no longer depends on how the mapper builds a wide adder. Every
+64-bit sum of the loop engine takes two clocks. The low halves are added and registered with their
+carry in the first, and the high halves are added in the second, when the destination is written.
+The rate, frequency and code sums take three operands, so they pass a 3:2 compressor before the
+split adder. The signal power in front of the divider is formed in three registered steps while
+the phase product is computed, and the 48-bit phase lock compare is split at bit 40 and joined a
+clock later. The loop's multiplier operands, the aiding subtraction included, are registered in
+the loop, so only the datapath's two-way select lies in front of the multiplier. The datapath's
+accumulator adds the high half of a MAC in the clock after the low half. A dump takes 362 clocks
+with every loop enabled (``make test-trk_burst``), against 347 before and the limit of 400.
+
 The other units run so far meet the slow corner. The worst paths of ``sn_meas`` and ``sn_fe`` start
 at an input port. In ``sn_meas`` it runs from the sample tick ``band_tick_i`` into the index
 difference of the time-mark capture (``u_mark.u_index.delta_q``), and in ``sn_fe`` from the
@@ -246,9 +257,8 @@ Path (start to end)                                     Slack      Depth  Endpoi
 
 The code sum (``code_q - product_q[6] + aid_q``) and the rate sum take three operands, and the
 signal power is a compare, a subtraction and a limit in front of the divider. Their depth of 62
-to 71 cells shows that they were mapped as ripple chains, like the multiplier before. The next
-step is to write them as the multiplier is written, with an explicit carry-save stage and a
-two-operand add, and to register the signal power before the divider. This has not been done.
+to 71 cells shows that they were mapped as ripple chains, like the multiplier before. They were
+later split into registered halves, as section `Results`_ describes.
 
 The secondary fields of step 6 no longer fail. The chips at the index and the index before it,
 the next index with and without the skip, and the count compare are registered while the
