@@ -159,6 +159,7 @@ clock later. The loop's multiplier operands, the aiding subtraction included, ar
 the loop, so only the datapath's two-way select lies in front of the multiplier. The datapath's
 accumulator adds the high half of a MAC in the clock after the low half. A dump takes 362 clocks
 with every loop enabled (``make test-trk_burst``), against 347 before and the limit of 400.
+This RTL has not been through ``make synth-trk`` yet, so the unit has no row in the table.
 
 The other units run so far meet the slow corner. The worst paths of ``sn_meas`` and ``sn_fe`` start
 at an input port. In ``sn_meas`` it runs from the sample tick ``band_tick_i`` into the index

@@ -135,7 +135,7 @@ These features are not built yet, or these checks are unmet. Each line gives its
 
 | Item | Reason |
 |---|---|
-| Slow-corner timing and cell budgets | `make synth` now runs the stock OpenROAD flow through its floorplan step from `syn/config.mk` and `syn/sn_top.sdc`. `sn_fe`, `sn_ring`, `sn_meas` and `sn_sched` meet the slow corner there. The other units have no stock-flow figure yet, and their last figures come from the earlier scripts (Yosys and ABC's speed script, OpenROAD repair without placement), on RTL that has changed since. `sn_lane` was 277,605 cells against 200,000 and -10.596 ns with sizing skipped. Its fill, issue, fetch pop and accumulator enables now come from registered copies per group and every block prompt is registered, which is not yet synthesized; mapped for area without buffers the lane is 128,862 cells (`make breakdown-gates-lane`). `sn_cs` was 284,637 cells and -0.197 ns on the lane's start bit, which now only selects between two precomputed flags at the flop (141,035 cells without buffers, `make breakdown-gates-cs`), not yet synthesized. `sn_trk` with the staged Booth multiplier, earlier scripts: 177,083 cells and -2.064 ns at 359 endpoints, in 64-bit loop sums mapped as ripple chains and the multiplier's operand select (-0.816 ns). `sn_sched` meets in the stock flow (+1.794 ns, 37,048 cells without buffers against 40,000). `sn_ctx` (split and with a registered late check) is 195,137 cells in the stock flow at full size and misses by 2.669 ns at 5,138 endpoints, worst from the lock page's settings port into the partition late counter, and by 0.05 ns between registers (`make synth-ctx`, first stock-flow run). `sn_acq`, `sn_dma`, `sn_reg` and `sn_im` met with the earlier scripts. In the stock flow the floorplan step keeps ABC's buffers on paths that meet, so the budget is compared with the cells less the buffers (`syn/flow_report.py`) |
+| Slow-corner timing and cell budgets | `make synth` now runs the stock OpenROAD flow through its floorplan step from `syn/config.mk` and `syn/sn_top.sdc`. `sn_fe`, `sn_ring`, `sn_meas` and `sn_sched` meet the slow corner there. The other units have no stock-flow figure yet, and their last figures come from the earlier scripts (Yosys and ABC's speed script, OpenROAD repair without placement), on RTL that has changed since. `sn_lane` was 277,605 cells against 200,000 and -10.596 ns with sizing skipped. Its fill, issue, fetch pop and accumulator enables now come from registered copies per group and every block prompt is registered, which is not yet synthesized; mapped for area without buffers the lane is 128,862 cells (`make breakdown-gates-lane`). `sn_cs` was 284,637 cells and -0.197 ns on the lane's start bit, which now only selects between two precomputed flags at the flop (141,035 cells without buffers, `make breakdown-gates-cs`), not yet synthesized. `sn_trk` with the staged Booth multiplier, earlier scripts: 177,083 cells and -2.064 ns at 359 endpoints, in 64-bit loop sums mapped as ripple chains and the multiplier's operand select (-0.816 ns). The loop now forms those sums in registered halves and registers its multiplier operands, which has not been through `make synth-trk` yet. `sn_sched` meets in the stock flow (+1.794 ns, 37,048 cells without buffers against 40,000). `sn_ctx` (split and with a registered late check) is 195,137 cells in the stock flow at full size and misses by 2.669 ns at 5,138 endpoints, worst from the lock page's settings port into the partition late counter, and by 0.05 ns between registers (`make synth-ctx`, first stock-flow run). `sn_acq`, `sn_dma`, `sn_reg` and `sn_im` met with the earlier scripts. In the stock flow the floorplan step keeps ABC's buffers on paths that meet, so the budget is compared with the cells less the buffers (`syn/flow_report.py`) |
 | Synthesis of the whole large-build `sn_top`, and `make pnr` | `make synth-top` now runs the stock flow with the larger modules kept and has not been run. Its only earlier figure is from the earlier scripts on older RTL: 2,562,163 cells, 60.626 mm² and 134 SRAM macros, with -71.619 ns on the single synchronized-reset net and -20.017 ns on the worst other path. `make pnr` (whole stock flow, `syn/flow_report.py pnr`) is ready and has not been run, so no layout, DRC, hold or gate-level result exists |
 | Secondary-code switch | A channel is synchronized by the tracking processor only when it starts with `sec_wait` set, because the processor stops comparing once a dump reports its codes on. A loop state that is initialized again after the switch, for example after a switch entry lost to an open-loop epoch, has no sync and no polarity, so its PLL stays two-quadrant until the channel is restarted (`loops_sec_switch_lost_e1` shows it within the accuracy bound). The store does not check the host rules of the switch (equal primary lengths, no CM/CL interleave, secondary lengths that divide `sec_length`, one period per dump until the switch). The last dump before a dump-interval command may be processed with the new gains, depending on the tracking queue. Gains for 20 ms dumps need a PLL noise bandwidth of about 5 Hz, because an update applies two epochs after its dump and 10 Hz rings. The switch is not run through `sn_top`. With the switch merged, `sn_trk` misses the slow corner (first row) |
 | FLL pull-in before secondary-code sync | The FLL uses the four-quadrant error (range 1/(2T)) only when the prompt is unambiguous. Until a pilot with a secondary code is synchronized, its error is folded into a quarter cycle per dump, so such a channel pulls in from at most 1/(4T), 62.5 Hz on the 4 ms E1 pilot, and sync itself needs frequency lock first. A sync that ignores frequency error is not built. `loops_fll_e5` pulls in from 250 Hz on E5 at 1 ms. How a channel goes from an acquisition peak (a half bin, 125 Hz, from a 4 ms job) to phase lock is not specified or built, so no cold start from acquisition to lock is run |
