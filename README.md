@@ -81,7 +81,7 @@ Each figure below names the make target that measured it.
 | Lane samples per clock while a job streams | 16.00 | 16 | `make test-lane_rate` |
 | Context switch overhead per job at the rated job length, mean | 8.13 clocks | at most 16 | `make test-lane_rate` |
 | Ring read rate per lane | 16.000 samples per clock | 16 | `make test-ring_l1` |
-| Tracking processor time per dump, every loop enabled | 347 clocks | at most 400 | `make test-trk_burst` |
+| Tracking processor time per dump, every loop enabled | 362 clocks | at most 400 | `make test-trk_burst` |
 | Loop accuracy, 1,000 epochs at 45 dB-Hz, E1 pilot, against the NumPy model | code 0.00009 chip, carrier 0.25 degree rms | 0.002 chip, 2 degrees | `make loops-long` (`loops_accuracy_e1`) |
 | Loop accuracy, 1,000 epochs at 45 dB-Hz, E5 AltBOC, against the NumPy model | code 0.00016 chip, carrier 0.23 degree rms | 0.002 chip, 2 degrees | `make loops-long` (`loops_accuracy_e5`) |
 | FLL pull-in from a 250 Hz carrier error, E5 AltBOC, against the NumPy model from epoch 200 | pulled in, phase lock from epoch 266, code 0.00059 chip, carrier 1.57 degree rms | 0.002 chip, 2 degrees | `make test-loops_fll_e5` |
@@ -138,7 +138,7 @@ These features are not built yet, or these checks are unmet. Each line gives its
 
 | Item | Reason |
 |---|---|
-| Slow-corner timing and cell budgets | `make synth` now runs the stock OpenROAD flow through its floorplan step from `syn/config.mk` and `syn/sn_top.sdc`. `sn_fe`, `sn_ring`, `sn_meas` and `sn_sched` meet the slow corner there. The other units have no stock-flow figure yet, and their last figures come from the earlier scripts (Yosys and ABC's speed script, OpenROAD repair without placement), on RTL that has changed since. `sn_lane` was 277,605 cells against 200,000 and -10.596 ns with sizing skipped. Its fill, issue, fetch pop and accumulator enables now come from registered copies per group and every block prompt is registered, which is not yet synthesized; mapped for area without buffers the lane is 128,862 cells (`make breakdown-gates-lane`). `sn_cs` was 284,637 cells and -0.197 ns on the lane's start bit, which now only selects between two precomputed flags at the flop (141,035 cells without buffers, `make breakdown-gates-cs`), not yet synthesized. `sn_trk` with the staged Booth multiplier, earlier scripts: 177,083 cells and -2.064 ns at 359 endpoints, in 64-bit loop sums mapped as ripple chains and the multiplier's operand select (-0.816 ns). `sn_sched` meets in the stock flow (+1.794 ns, 37,048 cells without buffers against 40,000). `sn_ctx` (split and with a registered late check) is 195,137 cells in the stock flow at full size and misses by 2.669 ns at 5,138 endpoints, worst from the lock page's settings port into the partition late counter, and by 0.05 ns between registers (`make synth-ctx`, first stock-flow run). `sn_acq`, `sn_dma`, `sn_reg` and `sn_im` met with the earlier scripts. In the stock flow the floorplan step keeps ABC's buffers on paths that meet, so the budget is compared with the cells less the buffers (`syn/flow_report.py`) |
+| Slow-corner timing and cell budgets | `make synth` now runs the stock OpenROAD flow through its floorplan step from `syn/config.mk` and `syn/sn_top.sdc`. `sn_fe`, `sn_ring`, `sn_meas` and `sn_sched` meet the slow corner there. The other units have no stock-flow figure yet, and their last figures come from the earlier scripts (Yosys and ABC's speed script, OpenROAD repair without placement), on RTL that has changed since. `sn_lane` was 277,605 cells against 200,000 and -10.596 ns with sizing skipped. Its fill, issue, fetch pop and accumulator enables now come from registered copies per group and every block prompt is registered, which is not yet synthesized; mapped for area without buffers the lane is 128,862 cells (`make breakdown-gates-lane`). `sn_cs` was 284,637 cells and -0.197 ns on the lane's start bit, which now only selects between two precomputed flags at the flop (141,035 cells without buffers, `make breakdown-gates-cs`), not yet synthesized. `sn_trk` with the staged Booth multiplier, earlier scripts: 177,083 cells and -2.064 ns at 359 endpoints, in 64-bit loop sums mapped as ripple chains and the multiplier's operand select (-0.816 ns). The loop now forms those sums in registered halves and registers its multiplier operands, which has not been through `make synth-trk` yet. `sn_sched` meets in the stock flow (+1.794 ns, 37,048 cells without buffers against 40,000). `sn_ctx` (split and with a registered late check) is 195,137 cells in the stock flow at full size and misses by 2.669 ns at 5,138 endpoints, worst from the lock page's settings port into the partition late counter, and by 0.05 ns between registers (`make synth-ctx`, first stock-flow run). `sn_acq`, `sn_dma`, `sn_reg` and `sn_im` met with the earlier scripts. In the stock flow the floorplan step keeps ABC's buffers on paths that meet, so the budget is compared with the cells less the buffers (`syn/flow_report.py`) |
 | Synthesis of the whole large-build `sn_top`, and `make pnr` | `make synth-top` now runs the stock flow with the larger modules kept and has not been run. Its only earlier figure is from the earlier scripts on older RTL: 2,562,163 cells, 60.626 mm² and 134 SRAM macros, with -71.619 ns on the single synchronized-reset net and -20.017 ns on the worst other path. `make pnr` (whole stock flow, `syn/flow_report.py pnr`) is ready and has not been run, so no layout, DRC, hold or gate-level result exists |
 | Secondary-code switch | A channel is synchronized by the tracking processor only when it starts with `sec_wait` set, because the processor stops comparing once a dump reports its codes on. A loop state that is initialized again after the switch, for example after a switch entry lost to an open-loop epoch, has no sync and no polarity, so its PLL stays two-quadrant until the channel is restarted (`loops_sec_switch_lost_e1` shows it within the accuracy bound). The store does not check the host rules of the switch (equal primary lengths, no CM/CL interleave, secondary lengths that divide `sec_length`, one period per dump until the switch). The last dump before a dump-interval command may be processed with the new gains, depending on the tracking queue. Gains for 20 ms dumps need a PLL noise bandwidth of about 5 Hz, because an update applies two epochs after its dump and 10 Hz rings. The switch is not run through `sn_top`. With the switch merged, `sn_trk` misses the slow corner (first row) |
 | Cold start at 35 dB-Hz | The host's cold start (`doc/interface/tracking.rst`, Cold Start) searches the Doppler on open-loop channels and starts the channel within 0.1/T. At 45 dB-Hz it locks E1 pilot and data, E5 AltBOC, E5a, L5 and E6 in the loop bench, and at 35 dB-Hz E1 pilot, E1 data and E5 AltBOC (`make loops-long`). At 35 dB-Hz the double-precision loops of L5 do not lock within 600 dumps and those of E6 only at dump 599 from the search's residual error, so their bench runs are known issues (`loops_cold_l5_35`, `loops_cold_e6_35`), and the E5a search misses its 0.1/T bound (`loops_cold_e5a_35`). An L5 or E5 period does not fit a transform, so these bands start from a fix on another band. The E5 AltBOC start from the E5a lobe is assumed within 0.03 chip and 10 Hz, not measured. No cold start runs through `sn_top` |
@@ -151,7 +151,7 @@ These features are not built yet, or these checks are unmet. Each line gives its
 | Acquisition | The peak list holds the four largest cells, which can be adjacent cells of one peak, as specified. A code read error (status 3) arises only when the lock split moves under a queued job and is tested at unit level only, like a read refused by the memory window. Twenty noise trials bound the ratio bias but cannot resolve a 1% false-alarm rate, and single-trial ratios differ from the float model by up to 8%. The sharing bound at 3:1 is reached in the start-up transient. Top-level acquisition tests run with no channel tracked. Software copies the sample words out of the snapshot records before it submits a job, so acquisition does not read a snapshot in place |
 | Notch prompt-to-noise without the notch | `e2e_cw_open_small` is known. Five dumps spread the noise-tap estimate by several dB, so the 1 dB bound is not resolved at the top level. The notch bounds of the specification were set after the first unit runs |
 | Blanker and notch limits | The guard before a burst is at most 7 samples, so pulse edges below the threshold reach the notches. The convergence flag is also set on noise alone. Blanked samples pull the requantizer threshold down in long bursts (not tested) |
-| File sizes | `sn_ctx_host.sv` holds 628 and `sn_trk_loop.sv` 614 lines of logic after their splits, a little past the 600 of the house style |
+| File sizes | `sn_ctx_host.sv` holds 628 lines of logic after its split, a little past the 600 of the house style |
 | Time marks closer than 18 clocks | Queued four deep, then lost and counted in `TM_LOST`. That the DMA engine loses none at 18 clocks is argued from its staging time, not tested at the top level |
 | Scheduler tick base | Late and stale follow a 16-bit key after the record write, which is exact while the band keeps its cadence. A START before the band's first ring word, or a strobe gap between a record write and its release, leaves them set from the key alone. Not tested. The scheduler bench's cycle model was written by the scheduler's designer, not independently |
 | DMA engine limits | Generations count modulo 256 in the per-channel release. Only one partition's acquisition reads are on the bus at a time. Each snapshot record holds one 64-byte ring word in 128 bytes |
