@@ -687,6 +687,9 @@
     int          misses;
     logic [31:0] s;
     longint unsigned reset_end;
+    // The run takes about 75,000 ticks. A stall must reach the watchdog well
+    // inside the wall-clock limit, which the bench's default of 2,000,000 does not.
+    watchdog = tick + 64'd400_000;
     set_lane(0, 2, 819, 819);
     idle(2);
     for (int i = 0; i < 3; i++) begin

@@ -977,6 +977,9 @@ module tb_sn_sched;
   task automatic test_flags();
     int              c;
     longint          offsets[$];
+    // The run takes about 130,000 ticks. A stall must reach the watchdog well
+    // inside the wall-clock limit, which the bench's default of 2,000,000 does not.
+    watchdog       = tick + 64'd300_000;
     job_min        = 40;
     job_max        = 60;
     hold_per_mille = 0;
