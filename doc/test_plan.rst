@@ -52,7 +52,8 @@ Prefix             Scope
                    detection and false-alarm rates, code regions and code read errors, soft
                    reset in every part of a job
 ``dma_``           Dump, peak and snapshot rings, dumps first, token buckets per class and
-                   partition, window-checked reads, snapshot capture with overrun, channel
+                   partition, window-checked reads, snapshot capture into a buffer with odd
+                   lengths, window refusals, a block error and overrun, channel
                    release by generation under a halted ring, soft reset fencing writes and
                    reads, channel busy from the clock after its record is taken
 ``reg_``           Register map, ownership, code window, ring peeks of both pages at once,
@@ -482,9 +483,10 @@ Test                      Case and check
                           no peaks, while B's job on the same words runs. The code SRAM model
                           answers with ``error`` as ``sn_cs`` does.
 ``top_acq_large``,        Through ``sn_top``: a GPS L1 C/A signal at 48 or 50 dB-Hz is played into
-``top_acq_small``         the L1/E1 port, 193 ring words are captured into partition A's snapshot
-                          ring and every record header is checked against the request. The sample
-                          words are copied into a buffer, a job of 2,048 points and 7 bins is
+``top_acq_small``         the L1/E1 port, 193 ring words are captured into a buffer in partition
+                          A's window, and the capture record is checked against the request, with
+                          zeros after the odd last word and nothing written past the last block.
+                          A job of 2,048 points and 7 bins that names the buffer in place is
                           submitted through the ``ACQ_*`` registers after a refused job of 512
                           points, and the peak record is compared word for word with the job model
                           run on the captured samples. The largest peak must lie within half a point

@@ -99,14 +99,12 @@ Software fills the job fields through the ``ACQ_*`` registers of its partition p
 to ``ACQ_SUBMIT`` offers the job (registers section, Acquisition jobs). The answer and the refusal
 code can be read in ``ACQ_STATUS``.
 
-Software prepares the snapshot with the DMA engine's snapshot ring, so it lies in the
-partition's memory window, and the read engine checks every burst against that window. A
-snapshot record carries 64 bytes of samples in 128 bytes, and the engine reads one contiguous run
-of beats, so software copies words 0 to 7 of every record in order into a buffer in its window
-and gives that buffer as ``snapshot_addr``. A job pointed at the snapshot ring itself would take
-the record headers as samples. The
-engine reads only memory codes. An LFSR code is searched by loading its chips into the
-partition's code SRAM region first, one chip per bit as for a memory code channel.
+A snapshot is captured by the DMA engine into a buffer in the partition's memory window, with
+its ring words in order (DMA engine section, Snapshot capture). The job reads it in place, with
+the buffer address as ``snapshot_addr`` and 8 beats per captured word as ``snapshot_beats``, and
+the read engine checks every burst against that window. The engine reads only memory codes. An
+LFSR code is searched by loading its chips into the partition's code SRAM region first, one chip
+per bit as for a memory code channel.
 
 Service
 -------

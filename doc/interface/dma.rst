@@ -8,8 +8,9 @@ own ring and its own token bucket. A record is 128 bytes and is written as one I
 beats of 8 bytes. Up to eight write bursts are in flight at once. The write index of a ring
 advances only when the B response of its next record arrives, so software never sees a record
 before memory has accepted it. The snapshot class is filled by the engine itself, which captures
-sample ring words through the rings' snapshot slots. Reads for acquisition pass a check against
-the partition's memory window before any AR transfer is issued.
+sample ring words through the rings' snapshot slots into a sample buffer in the partition's
+memory window and then writes one capture record into the snapshot ring. Reads for acquisition
+pass a check against the partition's memory window before any AR transfer is issued.
 
 The engine also tracks, per channel, the dump records of the channel's current generation that it
 still holds. The channel state store uses this to release a stopped or freed channel.
@@ -83,8 +84,9 @@ Every write burst has the form listed in the following table.
 ===========  ===================================================================
 Field        Value
 ===========  ===================================================================
-``awid``     Bit 0 partition, bits 2:1 record class (``sn_class_e``), bit 3 zero
-``awaddr``   ``base + 128 * i`` for ring index i
+``awid``     Bit 0 partition, bits 2:1 record class (``sn_class_e``), bit 3 set on
+             the sample blocks of a capture and zero otherwise
+``awaddr``   ``base + 128 * i`` for ring index i, or the block's buffer address
 ``awlen``    15
 ``awsize``   3 (8 bytes)
 ``awburst``  INCR
@@ -145,8 +147,9 @@ other write of the queue is under way, and for dumps a waiting time-mark record 
 first. The port is ready in the clock of the last word only, so the record is taken when it has
 been written, and the producer holds it unchanged until then, as the valid and ready rule
 requires. A record therefore takes 17 clocks from the start of its write to its acceptance at
-most, and each class of a partition takes at most one record every 16 clocks. Snapshot records
-enter their queue from the capture engine by the same rule.
+most, and each class of a partition takes at most one record every 16 clocks. Sample blocks and
+capture records enter the snapshot queue from the capture engine by the same rule, and each takes
+one slot of it.
 
 Time-mark records
 -----------------
@@ -181,8 +184,16 @@ issuing clock. A dump record is dropped as stale when its generation differed fr
 ``chan_gen_i`` of its channel in the judging clock. In soft reset the head is dropped in every
 clock without judgement. A drop never waits for another queue.
 
+A sample block at the head of a snapshot queue is judged against its partition's memory window
+instead of the ring. It can be issued when its 128 bytes lie inside the window sampled one clock
+earlier, and it is dropped and counted as a drop of the snapshot ring otherwise. The ring's room
+and state do not apply to it, and it does not move the ring's indices.
+
 A head that can be issued waits for all of the following: the address register is empty, fewer
-than eight write bursts are outstanding and its class of its partition has a token. Among the
+than eight write bursts are outstanding and its class of its partition has a token. A capture
+record also waits until no sample block of its partition is outstanding. The blocks use their
+own ID, so their B responses are not ordered with the record's, and this wait makes the record's
+write index update follow every block of the capture. Among the
 heads that can be issued in one clock, a dump goes before a peak and a peak before a snapshot.
 When both partitions can issue in the chosen class, the one that did not issue last in that
 class goes first, starting with partition A after core reset.
@@ -236,19 +247,43 @@ the other partition are on the bus.
 Snapshot capture
 ----------------
 
-A capture copies ``length`` consecutive words of one band's sample ring into the partition's
-snapshot ring, one record per word. It starts at word ``start_word``, or when ``next`` is set at
-the word that the ring is writing when the request arrives (``ring_widx_i[b] / 128``). A start is
-refused, and ``refused`` is set, when the partition's capture is busy, ``length`` is zero or the
-band is not below the number of bands. Any band can be captured by either partition.
+A capture copies ``length`` consecutive words of one band's sample ring into a sample buffer at
+the byte address ``buffer``, so that the words lie in memory in ring order and an acquisition job
+can read them in place. It starts at word ``start_word``, or when ``next`` is set at the word that
+the ring is writing when the request arrives (``ring_widx_i[b] / 128``). The buffer holds
+``ceil(length / 2)`` blocks of 128 bytes. Ring word n of the capture (n from 0) is written at
+``buffer + 64 * n``, with ring word bits 64w + 63 : 64w in beat w, so sample k of the capture is
+in bits ``4(k mod 16) + 3 : 4(k mod 16)`` of the beat at ``buffer + 8 * (k / 16)``. Two words
+form one block and one INCR burst of 16 beats. The second half of the last block of an odd count
+is written as zeros. Nothing outside the blocks is written. The blank flags are not stored per
+word, and the capture record gives their count.
+
+When the last block has been handed to the snapshot queue, the engine hands over one capture
+record (records section), which goes to the partition's snapshot ring as any other record. The
+record's write index update follows the B responses of every block of the capture, so a capture
+record seen by software names a buffer that memory already holds.
+
+A start is refused, and ``refused`` is set, when any of the following holds:
+
+* the partition's capture is busy;
+* ``length`` is zero or the band is not below the number of bands;
+* ``buffer`` is below the partition's window base, or ``buffer + 128 * ceil(length / 2)`` is
+  above the window base plus the window size, with the window sampled one clock before.
+
+Any band can be captured by either partition. Bits 6:0 of ``buffer`` are zero.
 
 The engine reads word w through the band's snapshot slot once the ring has completed it, that is
-when w is below the value of ``ring_widx_i[b] / 128`` in the clock before. It holds one word per partition, hands it to the
-snapshot queue as a record laid out as in the records section, and only then reads the next word.
-When both partitions wait for the same band's slot, they take turns. When the ring answers with
-its overrun or error flag, the record of that word is marked truncated and last, its samples are
-zero and the capture stops. Otherwise the record of the last word is marked last. ``done`` and the
-``snapshot_done`` event follow the hand-over of the last record.
+when w is below the value of ``ring_widx_i[b] / 128`` in the clock before. It holds one block per
+partition, hands it to the snapshot queue when it is full or the capture ends, and only then
+reads the next word. When both partitions wait for the same band's slot, they take turns. When
+the ring answers with its overrun or error flag, the word is not stored, a block holding one word
+is handed over with zeros in its second half, and the capture stops with ``truncated`` set in its
+record. A capture whose queue stays full while the ring moves on ends this way, so an overrun
+under a DMA stall is always reported.
+
+Each block is checked again against the window when it reaches the queue head (Arbitration and
+regulation). A block answered with an error response halts the snapshot ring and raises
+``dma_error``, and the capture record is then dropped and counted.
 
 The fields of ``sn_dma_capture_req_t`` and ``sn_dma_capture_status_t`` are listed in the
 following table.
@@ -261,17 +296,21 @@ Type                          Field           Width  Meaning
                               ``band``        2      Band index
                               ``start_word``  41     First ring word when ``next`` is clear
                               ``length``      20     Number of words
-``sn_dma_capture_status_t``   ``busy``        1      Capture running or a record waiting
-                              ``done``        1      Last record handed over
+                              ``buffer``      40     Byte address of the buffer, bits 6:0 zero
+``sn_dma_capture_status_t``   ``busy``        1      Capture running, or its record not yet
+                                                     issued or dropped
+                              ``done``        1      Capture record issued or dropped
                               ``truncated``   1      Capture stopped by an overrun
                               ``refused``     1      Last start was refused
                               ``seq``         16     Number of accepted starts since reset
-                              ``count``       20     Records handed over by this capture
+                              ``count``       20     Ring words stored by this capture
 ============================  ==============  =====  ==========================================
 
 An accepted start clears ``done``, ``truncated`` and ``count``. Every start request sets
-``refused`` to its own outcome. A capture whose queue stays full while the ring moves on ends
-with a truncated record, so an overrun under a DMA stall is always reported.
+``refused`` to its own outcome. ``done`` and the ``snapshot_done`` event follow the clock in which
+the capture record leaves the queue head, issued or dropped, and ``busy`` falls in the same clock.
+Software then waits for the snapshot ring's write index to pass the record before it uses the
+buffer.
 
 Errors and drops
 ----------------
@@ -287,9 +326,12 @@ Ring halted                                    Record dropped, counted, ``dma_ri
 Dump record of an old generation               Dropped, counted in ``DMA_STALE``, ``stale_drop``
 Time mark while another waits                  Stamp lost, counted, ``dma_ring_full``
 Response other than OKAY                       Ring halted, ``dma_error``
+Response other than OKAY to a sample block     Snapshot ring halted, ``dma_error``
+Sample block outside the window at the head    Block dropped, counted, ``dma_ring_full``
+Capture buffer outside the window              Start refused
 Read outside the window or across 4 KB         Error beats, no AR transfer
 Read answered with an error                    Error beats from the first failing beat
-Ring overrun during a capture                  Truncated record, capture stops
+Ring overrun during a capture                  Capture stops, record marked truncated
 =============================================  ==============================================
 
 The events are registered and follow their cause by one clock. The ``dma_ring_full`` and

@@ -174,30 +174,32 @@ Bits not named are zero.
 Snapshot Records
 ================
 
-A snapshot record carries one word of a band's sample ring, that is 128 consecutive samples. The
-capture engine writes one record per word into the snapshot ring of the partition that asked for
-the capture, in word order. The words of a snapshot record are listed in the following table.
-Words 11 to 15 are zero.
+A capture record is written into the snapshot ring of the partition that asked for the capture,
+one for each capture, after the sample blocks of the capture have reached memory. The sample
+words themselves are in the capture's buffer (DMA engine section, Snapshot capture), so an
+acquisition job can name ``buffer`` as its ``snapshot_addr`` and ``8 * words`` as its
+``snapshot_beats``. The fields of a capture record are listed in the following table. Words 5 to
+15 and bits not named are zero.
 
-=====  =======  ==============  ==============================================================
-Word   Bits     Field           Description
-=====  =======  ==============  ==============================================================
-0-7    63:0     samples         Ring word bits 64w + 63 : 64w in word w, so sample k of the
-                                ring word is in bits 4k + 3 : 4k of the 512 bits
-8      3:0      type            4 for a snapshot record
-8      15       part            Partition that asked for the capture, 0 for A and 1 for B
-8      17:16    band            Band index
-8      24       last            Last record of the capture
-8      25       truncated       The ring had overwritten the word, so the capture stopped here
-8      63:32    number          Position of the record in its capture, from 0
-9      47:0     sample          Sample index of the first sample of the word (128 times the word)
-9      63:48    seq             Capture sequence number, ``CAPTURE_STATUS`` bits 31:16
-10     31:0     blank           Blank flags of the word, one per group of four samples
-=====  =======  ==============  ==============================================================
+====  =======  ==============  ==============================================================
+Word  Bits     Field           Description
+====  =======  ==============  ==============================================================
+0     3:0      type            4 for a capture record
+0     15       part            Partition that asked for the capture, 0 for A and 1 for B
+0     17:16    band            Band index
+0     24       truncated       The ring had overwritten a word, so the capture stopped there
+0     63:48    seq             Capture sequence number, ``CAPTURE_STATUS`` bits 31:16
+1     47:0     sample          Sample index of the first captured sample (128 times the word)
+2     39:0     buffer          Byte address of the buffer
+3     19:0     words           Ring words stored in the buffer, from 0 to ``length``
+4     24:0     blanked         Blank flags set over the stored words, one per group of four
+                               samples
+====  =======  ==============  ==============================================================
 
-A truncated record has zero samples and blank flags. The samples use the ring's 2-bit format,
-as the sample path section gives it. A record that is dropped because the snapshot ring is full
-leaves a gap in the numbers, and the ring's drop count shows it.
+The samples use the ring's 2-bit format, as the sample path section gives it. A truncated
+capture stores the words before the overwritten one. A capture record that is dropped because the
+snapshot ring is full, halted or not active is counted in the ring's drop count, and
+``CAPTURE_STATUS`` and ``CAPTURE_COUNT`` still describe the capture.
 
 Peak Records
 ============

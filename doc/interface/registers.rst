@@ -231,10 +231,10 @@ Offset         Register              Access  Reset   Fields
 Snapshot capture
 ~~~~~~~~~~~~~~~~
 
-Software writes the start sample and the length, then writes ``CAPTURE_CTRL`` with bit 0 set,
-which sends one capture request to the DMA engine in the next clock. The start word is the start
-sample divided by 128, so the low seven bits of ``CAPTURE_START_LO`` are ignored. The capture
-registers are listed in the following table.
+Software writes the start sample, the length and the buffer address, then writes
+``CAPTURE_CTRL`` with bit 0 set, which sends one capture request to the DMA engine in the next
+clock. The start word is the start sample divided by 128, so the low seven bits of
+``CAPTURE_START_LO`` are ignored. The capture registers are listed in the following table.
 
 =======  =======================  ======  ======  ===================================================
 Offset   Register                 Access  Reset   Fields
@@ -244,7 +244,9 @@ Offset   Register                 Access  Reset   Fields
 0x648    ``CAPTURE_START_HI``     RW      0       15:0 start sample index bits 47:32
 0x64C    ``CAPTURE_LENGTH``       RW      0       19:0 number of ring words
 0x650    ``CAPTURE_STATUS``       RO      0       0 busy, 1 done, 2 truncated, 3 refused, 31:16 seq
-0x654    ``CAPTURE_COUNT``        RO      0       19:0 records handed to the snapshot queue
+0x654    ``CAPTURE_COUNT``        RO      0       19:0 ring words stored by the capture
+0x658    ``CAPTURE_BUFFER_LO``    RW      0       31:7 buffer address bits 31:7, 6:0 read as 0
+0x65C    ``CAPTURE_BUFFER_HI``    RW      0       7:0 buffer address bits 39:32
 =======  =======================  ======  ======  ===================================================
 
 The DMA section gives the refusal rules and the meaning of the status bits. Every register of the

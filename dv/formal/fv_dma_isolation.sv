@@ -132,23 +132,21 @@ module fv_dma_isolation
   // Partition of every written record
   // ---------------------------------------------------------------------------
   // W beats follow the accepted AW transfers in order. The part field is bit
-  // 15 of record word 0, or of word 8 for a snapshot record. Dump and peak
-  // records are checked only with TAG_INPUTS set, because a unit bench may
-  // offer records with a free payload.
+  // 15 of record word 0. A sample block (ID bit 3) carries no part field. Dump
+  // and peak records are checked only with TAG_INPUTS set, because a unit
+  // bench may offer records with a free payload.
   logic [ORDER_DEPTH-1:0][AXI_ID_W-1:0] order_q;
   logic [ORDER_W:0]                     order_count_q;
   logic [3:0]                           beat_q;
   logic                                 aw_take;
   logic                                 w_take;
   logic [AXI_ID_W-1:0]                  w_id;
-  logic [3:0]                           tag_beat;
   logic                                 chk_tag;
   logic                                 chk_order;
 
   assign aw_take  = mem_req_i.awvalid && mem_rsp_i.awready;
   assign w_take   = mem_req_i.wvalid && mem_rsp_i.wready;
   assign w_id     = order_q[0];
-  assign tag_beat = (w_id[2:1] == CLASS_SNAPSHOT) ? 4'd8 : 4'd0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -174,7 +172,7 @@ module fv_dma_isolation
 
   always_comb begin
     chk_order = !w_take || (order_count_q != '0);
-    chk_tag   = !w_take || (order_count_q == '0) || (beat_q != tag_beat)
+    chk_tag   = !w_take || (order_count_q == '0) || (beat_q != '0) || w_id[AXI_ID_W-1]
         || (!TAG_INPUTS && w_id[2:1] != CLASS_SNAPSHOT) || (mem_req_i.wdata[15] == w_id[0]);
   end
 

@@ -72,15 +72,22 @@ module sn_dma
   // ---------------------------------------------------------------------------
   // Snapshot capture
   // ---------------------------------------------------------------------------
-  sn_record_t [NUM_PARTS-1:0] capture_record;
-  logic       [NUM_PARTS-1:0] capture_ready;
-  logic       [NUM_PARTS-1:0] capture_done;
-  logic       [NUM_PARTS-1:0] capture_idle;
+  sn_record_t [NUM_PARTS-1:0]                 capture_record;
+  logic       [NUM_PARTS-1:0]                 capture_block;
+  logic       [NUM_PARTS-1:0]                 capture_ready;
+  logic       [NUM_PARTS-1:0]                 capture_done;
+  logic       [NUM_PARTS-1:0]                 capture_idle;
+  logic       [NUM_PARTS-1:0][AXI_ADDR_W-1:0] block_address;
+  logic       [NUM_PARTS-1:0]                 block_ok;
+  logic       [NUM_PARTS-1:0]                 block_take;
+  logic       [NUM_PARTS-1:0]                 capture_take;
 
   sn_dma_capture u_capture (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .soft_reset_i  (soft_reset_i),
+      .window_base_i (lock_cfg_i.window_base),
+      .window_size_i (lock_cfg_i.window_size),
       .req_i         (capture_req_i),
       .status_o      (capture_status_o),
       .done_o        (capture_done),
@@ -89,7 +96,12 @@ module sn_dma
       .snap_req_o    (snap_req_o),
       .snap_rsp_i    (snap_rsp_i),
       .record_o      (capture_record),
-      .record_ready_i(capture_ready)
+      .record_block_o(capture_block),
+      .record_ready_i(capture_ready),
+      .block_address_o(block_address),
+      .block_ok_o    (block_ok),
+      .block_take_i  (block_take),
+      .record_take_i (capture_take)
   );
 
   // ---------------------------------------------------------------------------
@@ -112,6 +124,8 @@ module sn_dma
   logic        [NUM_PARTS-1:0][K-1:0]                    ring_accept;
   logic        [NUM_PARTS-1:0][K-1:0]                    ring_open;
   logic        [NUM_PARTS-1:0][K-1:0][   AXI_ADDR_W-1:0] ring_address;
+  logic        [NUM_PARTS-1:0][K-1:0]                    head_block;
+  logic        [NUM_PARTS-1:0][OUTSTANDING_W-1:0]        blocks_q;
   logic        [NUM_PARTS-1:0][K-1:0]                    response;
   logic        [NUM_PARTS-1:0][K-1:0]                    full_event;
   logic        [NUM_PARTS-1:0][K-1:0]                    error_event;
@@ -121,6 +135,7 @@ module sn_dma
   logic        [   WORD_W-1:0]                           read_word_q;
   logic        [   SLOT_W-1:0]                           done_slot;
   logic                                                  response_error;
+  logic                                                  response_block;
   sn_part_e                                              response_part;
   sn_class_e                                             response_class;
   logic        [NUM_PARTS-1:0]                           stale_event_q;
@@ -129,6 +144,7 @@ module sn_dma
   assign response_part  = sn_part_e'(mem_rsp_i.bid[0]);
   assign response_class = sn_class_e'(mem_rsp_i.bid[2:1]);
   assign response_error = (mem_rsp_i.bresp != RESP_OKAY);
+  assign response_block = mem_rsp_i.bid[AXI_ID_BLOCK];
 
   for (genvar p = 0; p < NUM_PARTS; p++) begin : g_part
     sn_record_t [K-1:0] source;
@@ -147,6 +163,12 @@ module sn_dma
       logic stale_q;
       logic stale;
       logic lost;
+      logic block_q;
+      logic waits_q;
+      logic tag_block;
+      logic head_ready;
+      logic head_open;
+      logic [AXI_ADDR_W-1:0] slot_address;
 
       sn_dma_queue #(
           .PART (sn_part_e'(p)),
@@ -157,6 +179,7 @@ module sn_dma
           .soft_reset_i    (soft_reset_i[p]),
           .write_slot_i    (write_slot_q),
           .record_i        (source[k]),
+          .block_i         ((k == CLASS_SNAPSHOT) ? capture_block[p] : 1'b0),
           .record_ready_o  (source_ready[k]),
           .time_mark_i     (time_mark_i),
           .tm_enable_i     (tm_enable_i[p] && (k == CLASS_DUMP)),
@@ -192,12 +215,15 @@ module sn_dma
           .outstanding_i   (outstanding_q[p]),
           .accept_o        (ring_accept[p][k]),
           .open_o          (ring_open[p][k]),
-          .address_o       (ring_address[p][k]),
-          .issue_i         (head_issue[p][k]),
+          .address_o       (slot_address),
+          .issue_i         (head_issue[p][k] && !head_block[p][k]),
           .drop_i          (ring_drop[p][k]),
           .lost_i          ((k == CLASS_DUMP) ? tm_lost[p] : 1'b0),
           .response_i      (response[p][k]),
           .response_error_i(response_error),
+          .halt_i          ((k == CLASS_SNAPSHOT) && mem_rsp_i.bvalid && response_block
+                            && response_error && (response_part == sn_part_e'(p))
+                            && !soft_reset_i[p]),
           .status_o        (ring_status_o[p][k]),
           .full_event_o    (full_event[p][k]),
           .error_event_o   (error_event[p][k])
@@ -213,7 +239,16 @@ module sn_dma
 
       // Head decision
       // The head is judged one clock before it is issued or dropped, so the
-      // generation lookup and the ring-full compare end in flops.
+      // generation lookup and the ring-full compare end in flops. A sample
+      // block needs its window only, and a capture record waits until every
+      // block before it has been answered, because their IDs differ. The
+      // wait is judged too, which can only hold the record one clock longer.
+      assign tag_block          = (k == CLASS_SNAPSHOT) && head_tag[p][k].block;
+      assign head_block[p][k]   = block_q;
+      assign ring_address[p][k] = block_q ? block_address[p] : slot_address;
+      assign head_ready         = tag_block ? block_ok[p] : ring_accept[p][k];
+      assign head_open          = block_q || ring_open[p][k];
+
       assign stale = head_tag[p][k].chan_record
                   && (head_tag[p][k].gen != chan_gen_i[head_tag[p][k].chan[CHAN_IDX_W-1:0]]);
 
@@ -222,24 +257,35 @@ module sn_dma
           decided_q <= 1'b0;
           accept_q  <= 1'b0;
           stale_q   <= 1'b0;
+          block_q   <= 1'b0;
+          waits_q   <= 1'b0;
         end else begin
           decided_q <= head_valid[p][k] && !head_issue[p][k] && !head_drop[p][k] && !soft_reset_i[p];
-          accept_q  <= ring_accept[p][k];
+          accept_q  <= head_ready;
           stale_q   <= stale;
+          block_q   <= tag_block;
+          waits_q   <= (k == CLASS_SNAPSHOT) && !tag_block && (blocks_q[p] != '0);
         end
       end
 
-      assign want[p][k]       = decided_q && accept_q && ring_open[p][k] && !stale_q && token[p][k]
-                             && !soft_reset_i[p];
-      assign ring_drop[p][k]  = decided_q && !(accept_q && ring_open[p][k]) && !stale_q
+      assign want[p][k]       = decided_q && accept_q && head_open && !stale_q && token[p][k]
+                             && !waits_q && !soft_reset_i[p];
+      assign ring_drop[p][k]  = decided_q && !(accept_q && head_open) && !stale_q
                              && !soft_reset_i[p];
       assign stale_drop[p][k] = decided_q && stale_q && !soft_reset_i[p];
       assign head_drop[p][k]  = (head_valid[p][k] && soft_reset_i[p])
                              || ring_drop[p][k] || stale_drop[p][k];
 
       assign response[p][k] = mem_rsp_i.bvalid && (response_part == sn_part_e'(p))
-                           && (response_class == sn_class_e'(k)) && !soft_reset_i[p];
+                           && (response_class == sn_class_e'(k)) && !response_block
+                           && !soft_reset_i[p];
     end
+
+    // Snapshot queue head taken
+    assign block_take[p]   = (head_issue[p][CLASS_SNAPSHOT] || head_drop[p][CLASS_SNAPSHOT])
+                          && head_block[p][CLASS_SNAPSHOT];
+    assign capture_take[p] = (head_issue[p][CLASS_SNAPSHOT] || head_drop[p][CLASS_SNAPSHOT])
+                          && !head_block[p][CLASS_SNAPSHOT];
 
     always_comb begin
       events_o[p]               = '0;
@@ -282,6 +328,7 @@ module sn_dma
   // that did not issue last goes first.
   logic                             aw_valid_q;
   logic      [      AXI_ID_W-1:0]   aw_id_q;
+  logic                             aw_block_q;
   logic      [    AXI_ADDR_W-1:0]   aw_addr_q;
   sn_part_e                         aw_part_q;
   sn_class_e                        aw_class_q;
@@ -324,6 +371,7 @@ module sn_dma
     if (!rst_ni) begin
       aw_valid_q <= 1'b0;
       aw_id_q    <= '0;
+      aw_block_q <= 1'b0;
       aw_addr_q  <= '0;
       aw_part_q  <= PART_A;
       aw_class_q <= CLASS_DUMP;
@@ -333,6 +381,7 @@ module sn_dma
       if (grant_valid) begin
         aw_valid_q              <= 1'b1;
         aw_id_q                 <= axi_id(grant_part, grant_class);
+        aw_block_q              <= head_block[grant_part][grant_class];
         aw_addr_q               <= ring_address[grant_part][grant_class];
         aw_part_q               <= grant_part;
         aw_class_q              <= grant_class;
@@ -355,6 +404,20 @@ module sn_dma
         outstanding_q[p] <= outstanding_q[p]
                           + OUTSTANDING_W'(|head_issue[p])
                           - OUTSTANDING_W'(mem_rsp_i.bvalid && (response_part == sn_part_e'(p)));
+      end
+    end
+  end
+
+  // Sample blocks of each partition, counted from issue to B response
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      blocks_q <= '0;
+    end else begin
+      for (int p = 0; p < NUM_PARTS; p++) begin
+        blocks_q[p] <= blocks_q[p]
+                     + OUTSTANDING_W'(head_issue[p][CLASS_SNAPSHOT] && head_block[p][CLASS_SNAPSHOT])
+                     - OUTSTANDING_W'(mem_rsp_i.bvalid && response_block
+                                      && (response_part == sn_part_e'(p)));
       end
     end
   end
@@ -586,7 +649,7 @@ module sn_dma
   always_comb begin
     mem_req_o = '0;
     mem_req_o.awvalid = aw_valid_q;
-    mem_req_o.awid = aw_id_q;
+    mem_req_o.awid = aw_id_q | (AXI_ID_W'(aw_block_q) << AXI_ID_BLOCK);
     mem_req_o.awaddr = aw_addr_q;
     mem_req_o.awlen = AXI_LEN_RECORD;
     mem_req_o.awsize = AXI_SIZE_8_BYTES;
@@ -609,7 +672,7 @@ module sn_dma
   // Only the memory windows of the lock page are used here.
   logic unused_fields;
 
-  assign unused_fields = ^{mem_rsp_i.bid[AXI_ID_W-1], lock_cfg_i};
+  assign unused_fields = ^{lock_cfg_i};
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -623,8 +686,12 @@ module sn_dma
              mem_req_o.awvalid |-> ({1'b0, mem_req_o.awaddr[11:0]} + 13'(RECORD_BYTES) <= 13'h1000))
   `SN_ASSERT(ResponseOnlyWhenOutstanding, mem_rsp_i.bvalid |-> (outstanding_q[response_part] != '0))
   `SN_ASSERT(ResponseIdOfWrite,
-             mem_rsp_i.bvalid |-> (mem_rsp_i.bid[AXI_ID_W-1] == 1'b0)
+             mem_rsp_i.bvalid |-> (!response_block || (response_class == CLASS_SNAPSHOT))
                                   && (mem_rsp_i.bid[2:1] != CLASS_READ))
+  `SN_ASSERT(BlockResponseOnlyWhenOutstanding,
+             mem_rsp_i.bvalid && response_block |-> (blocks_q[response_part] != '0))
+  `SN_ASSERT(BlocksWithinOutstanding,
+             (blocks_q[PART_A] <= outstanding_q[PART_A]) && (blocks_q[PART_B] <= outstanding_q[PART_B]))
   `SN_ASSERT_HANDSHAKE(ArHeld, mem_req_o.arvalid, mem_rsp_i.arready, {
                        mem_req_o.arid, mem_req_o.araddr, mem_req_o.arlen})
   `SN_ASSERT(NoReadAcross4k, mem_req_o.arvalid |->

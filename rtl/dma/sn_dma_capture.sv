@@ -1,5 +1,5 @@
 // =============================================================================
-// sn_dma_capture.sv : snapshot capture from the ring snapshot slots
+// sn_dma_capture.sv : snapshot capture into a sample buffer
 // =============================================================================
 `include "sn_assert.svh"
 
@@ -13,6 +13,10 @@ module sn_dma_capture
     input logic rst_ni,
     input logic [NUM_PARTS-1:0] soft_reset_i,
 
+    // Memory windows of the lock page
+    input logic [NUM_PARTS-1:0][AXI_ADDR_W-1:0] window_base_i,
+    input logic [NUM_PARTS-1:0][AXI_ADDR_W-1:0] window_size_i,
+
     // Requests and status of each partition
     input  sn_dma_capture_req_t    [NUM_PARTS-1:0] req_i,
     output sn_dma_capture_status_t [NUM_PARTS-1:0] status_o,
@@ -24,13 +28,44 @@ module sn_dma_capture
     output sn_ring_rd_req_t [NUM_BANDS-1:0]             snap_req_o,
     input  sn_ring_rd_rsp_t [NUM_BANDS-1:0]             snap_rsp_i,
 
-    // Snapshot records
+    // Sample blocks and capture records to the snapshot queue
     output sn_record_t [NUM_PARTS-1:0] record_o,
-    input  logic       [NUM_PARTS-1:0] record_ready_i
+    output logic       [NUM_PARTS-1:0] record_block_o,
+    input  logic       [NUM_PARTS-1:0] record_ready_i,
+
+    // Snapshot queue head
+    output logic [NUM_PARTS-1:0][AXI_ADDR_W-1:0] block_address_o,
+    output logic [NUM_PARTS-1:0]                 block_ok_o,
+    input  logic [NUM_PARTS-1:0]                 block_take_i,
+    input  logic [NUM_PARTS-1:0]                 record_take_i
 );
 
   localparam int unsigned BAND_IDX_W = (NUM_BANDS > 1) ? $clog2(NUM_BANDS) : 1;
   localparam int unsigned WORD_SHIFT = $clog2(RING_WORD_SAMPLES);
+  localparam int unsigned SLOT_ADDR_W = AXI_ADDR_W - RECORD_SHIFT;
+  localparam int unsigned END_W = AXI_ADDR_W + 1;
+  localparam int unsigned BLANKED_W = RING_IDX_W + $clog2(RING_BLANK_W);
+  localparam int unsigned BLANK_ONES_W = $clog2(RING_BLANK_W + 1);
+
+  // ---------------------------------------------------------------------------
+  // Memory windows
+  // ---------------------------------------------------------------------------
+  // Sampled once and summed once, so the start check and the block check each
+  // compare against flops.
+  logic [NUM_PARTS-1:0][END_W-1:0] window_base_q;
+  logic [NUM_PARTS-1:0][END_W-1:0] window_end_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      window_base_q <= '0;
+      window_end_q  <= '0;
+    end else begin
+      for (int p = 0; p < NUM_PARTS; p++) begin
+        window_base_q[p] <= END_W'(window_base_i[p]);
+        window_end_q[p]  <= END_W'(window_base_i[p]) + END_W'(window_size_i[p]);
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Completed ring words
@@ -130,35 +165,56 @@ module sn_dma_capture
   // ---------------------------------------------------------------------------
   // Capture engines
   // ---------------------------------------------------------------------------
+  // Two ring words fill one 128-byte block of the buffer, low word first. The
+  // capture record follows the last block through the same queue.
   for (genvar p = 0; p < NUM_PARTS; p++) begin : g_engine
     logic                         run_q;
     logic                         pending_q;
+    logic                         open_q;
     logic [           BAND_W-1:0] band_q;
     logic [      RING_WIDX_W-1:0] word_q;
+    logic [      RING_WIDX_W-1:0] first_word_q;
     logic [       RING_IDX_W-1:0] remaining_q;
     logic [       RING_IDX_W-1:0] count_q;
+    logic [        BLANKED_W-1:0] blanked_q;
+    logic [     BLANK_ONES_W-1:0] blank_ones_q;
+    logic [      SLOT_ADDR_W-1:0] buffer_q;
+    logic [      SLOT_ADDR_W-1:0] block_slot_q;
     logic [                 15:0] seq_q;
     logic                         done_q;
     logic                         truncated_q;
     logic                         refused_q;
+    logic                         cut_q;
+    logic                         half_q;
     logic                         held_q;
-    logic                         held_last_q;
-    logic                         held_truncated_q;
-    logic [      RING_WIDX_W-1:0] held_word_q;
-    logic [       RING_IDX_W-1:0] held_number_q;
-    logic [      RING_WORD_W-1:0] held_data_q;
-    logic [     RING_BLANK_W-1:0] held_blank_q;
+    logic                         held_block_q;
+    logic                         closing_q;
+    logic [         RECORD_W-1:0] block_data_q;
     logic [      RING_WIDX_W-1:0] written;
+    logic [            END_W-1:0] buffer_end;
+    logic [            END_W-1:0] block_end;
+    logic                         buffer_ok;
     logic                         band_present;
     logic                         start;
     logic                         refuse;
     logic                         flagged;
     logic                         final_word;
+    logic                         answered;
+    logic                         emit_block;
+    logic                         ending;
     logic                         handed;
 
     assign written      = ring_widx_i[req_i[p].band[BAND_IDX_W-1:0]][SIDX_W-1:WORD_SHIFT];
     assign band_present = 32'(req_i[p].band) < NUM_BANDS;
-    assign refuse       = run_q || held_q || !band_present || (req_i[p].length == '0);
+
+    // Buffer of ceil(length / 2) blocks inside the window
+    assign buffer_end   = END_W'(req_i[p].buffer)
+                       + ((END_W'(req_i[p].length) + END_W'(1)) >> 1 << RECORD_SHIFT);
+    assign buffer_ok    = (END_W'(req_i[p].buffer) >= window_base_q[p])
+                       && (buffer_end <= window_end_q[p]);
+
+    assign refuse       = run_q || held_q || open_q || !band_present || (req_i[p].length == '0)
+                       || !buffer_ok;
     assign start        = req_i[p].valid && !soft_reset_i[p] && !refuse;
 
     // Read the next word once the writer has finished it
@@ -169,49 +225,73 @@ module sn_dma_capture
 
     assign flagged      = answer_rsp[p].overrun || answer_rsp[p].error;
     assign final_word   = (remaining_q == RING_IDX_W'(1));
+    assign answered     = answer[p] && pending_q;
+    assign emit_block   = flagged ? half_q : (half_q || final_word);
+    assign ending       = flagged || final_word;
     assign handed       = held_q && record_ready_i[p];
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        run_q            <= 1'b0;
-        pending_q        <= 1'b0;
-        band_q           <= '0;
-        word_q           <= '0;
-        remaining_q      <= '0;
-        count_q          <= '0;
-        seq_q            <= '0;
-        done_q           <= 1'b0;
-        truncated_q      <= 1'b0;
-        refused_q        <= 1'b0;
-        held_q           <= 1'b0;
-        held_last_q      <= 1'b0;
-        held_truncated_q <= 1'b0;
-        held_word_q      <= '0;
-        held_number_q    <= '0;
+        run_q        <= 1'b0;
+        pending_q    <= 1'b0;
+        open_q       <= 1'b0;
+        band_q       <= '0;
+        word_q       <= '0;
+        first_word_q <= '0;
+        remaining_q  <= '0;
+        count_q      <= '0;
+        blanked_q    <= '0;
+        blank_ones_q <= '0;
+        buffer_q     <= '0;
+        block_slot_q <= '0;
+        seq_q        <= '0;
+        done_q       <= 1'b0;
+        truncated_q  <= 1'b0;
+        refused_q    <= 1'b0;
+        cut_q        <= 1'b0;
+        half_q       <= 1'b0;
+        held_q       <= 1'b0;
+        held_block_q <= 1'b0;
+        closing_q    <= 1'b0;
       end else if (soft_reset_i[p]) begin
-        run_q       <= 1'b0;
-        pending_q   <= 1'b0;
-        count_q     <= '0;
-        seq_q       <= '0;
-        done_q      <= 1'b0;
-        truncated_q <= 1'b0;
-        refused_q   <= 1'b0;
-        held_q      <= 1'b0;
+        run_q        <= 1'b0;
+        pending_q    <= 1'b0;
+        open_q       <= 1'b0;
+        count_q      <= '0;
+        seq_q        <= '0;
+        done_q       <= 1'b0;
+        truncated_q  <= 1'b0;
+        refused_q    <= 1'b0;
+        half_q       <= 1'b0;
+        held_q       <= 1'b0;
+        closing_q    <= 1'b0;
+        blank_ones_q <= '0;
       end else begin
         if (req_i[p].valid) begin
           refused_q <= refuse;
         end
 
+        // Blank flags are counted a clock after their word
+        blank_ones_q <= '0;
+        blanked_q    <= blanked_q + BLANKED_W'(blank_ones_q);
+
         // Start
         if (start) begin
-          run_q       <= 1'b1;
-          band_q      <= req_i[p].band;
-          word_q      <= req_i[p].next ? written : req_i[p].start_word;
-          remaining_q <= req_i[p].length;
-          count_q     <= '0;
-          seq_q       <= seq_q + 16'd1;
-          done_q      <= 1'b0;
-          truncated_q <= 1'b0;
+          run_q        <= 1'b1;
+          open_q       <= 1'b1;
+          band_q       <= req_i[p].band;
+          word_q       <= req_i[p].next ? written : req_i[p].start_word;
+          first_word_q <= req_i[p].next ? written : req_i[p].start_word;
+          remaining_q  <= req_i[p].length;
+          buffer_q     <= req_i[p].buffer[AXI_ADDR_W-1:RECORD_SHIFT];
+          block_slot_q <= req_i[p].buffer[AXI_ADDR_W-1:RECORD_SHIFT];
+          count_q      <= '0;
+          blanked_q    <= '0;
+          seq_q        <= seq_q + 16'd1;
+          done_q       <= 1'b0;
+          truncated_q  <= 1'b0;
+          cut_q        <= 1'b0;
+          half_q       <= 1'b0;
         end
 
         // Ring read
@@ -219,77 +299,95 @@ module sn_dma_capture
             && band_grant[band_q[BAND_IDX_W-1:0]][p]) begin
           pending_q <= 1'b1;
         end
-        if (answer[p] && pending_q) begin
-          pending_q        <= 1'b0;
-          held_q           <= 1'b1;
-          held_word_q      <= word_q;
-          held_number_q    <= count_q;
-          held_truncated_q <= flagged;
-          held_last_q      <= flagged || final_word;
-          word_q           <= word_q + RING_WIDX_W'(1);
-          remaining_q      <= remaining_q - RING_IDX_W'(1);
-          if (flagged || final_word) begin
+
+        if (answered) begin
+          pending_q   <= 1'b0;
+          word_q      <= word_q + RING_WIDX_W'(1);
+          remaining_q <= remaining_q - RING_IDX_W'(1);
+          half_q      <= !flagged && !half_q && !final_word;
+          cut_q       <= flagged;
+          closing_q   <= ending;
+          if (!flagged) begin
+            count_q      <= count_q + RING_IDX_W'(1);
+            blank_ones_q <= BLANK_ONES_W'($countones(answer_rsp[p].blank));
+          end
+          if (emit_block || ending) begin
+            held_q       <= 1'b1;
+            held_block_q <= emit_block;
+          end
+          if (ending) begin
             run_q <= 1'b0;
           end
         end
 
-        // Hand-over to the snapshot queue
+        // Hand-over to the snapshot queue, the capture record after the last block
         if (handed) begin
-          held_q  <= 1'b0;
-          count_q <= count_q + RING_IDX_W'(1);
-          if (held_last_q) begin
-            done_q      <= 1'b1;
-            truncated_q <= held_truncated_q;
+          if (held_block_q && closing_q) begin
+            held_block_q <= 1'b0;
+          end else begin
+            held_q    <= 1'b0;
+            closing_q <= 1'b0;
           end
+        end
+
+        // Queue head
+        if (block_take_i[p]) begin
+          block_slot_q <= block_slot_q + SLOT_ADDR_W'(1);
+        end
+        if (record_take_i[p] && open_q) begin
+          open_q      <= 1'b0;
+          done_q      <= 1'b1;
+          truncated_q <= cut_q;
         end
       end
     end
 
-    // Sample words carry no control state
+    // Sample words carry no control state. The high word is cleared with the
+    // low one, so a block cut short by an overrun ends in zeros.
     always_ff @(posedge clk_i) begin
-      if (answer[p] && pending_q) begin
-        held_data_q  <= answer_rsp[p].data;
-        held_blank_q <= answer_rsp[p].blank;
+      if (answered && !flagged) begin
+        if (half_q) begin
+          block_data_q[RECORD_W-1:RING_WORD_W] <= answer_rsp[p].data;
+        end else begin
+          block_data_q <= RECORD_W'(answer_rsp[p].data);
+        end
       end
     end
 
-    // Record layout
+    // Capture record layout
     always_comb begin
       logic [RECORD_BEATS-1:0][AXI_DATA_W-1:0] beats;
-      beats = '0;
-      for (int k = 0; k < RING_WORD_W / AXI_DATA_W; k++) begin
-        beats[k] = held_data_q[AXI_DATA_W*k+:AXI_DATA_W];
-      end
-      beats[8]  = {
-        32'(held_number_q),
-        6'h00,
-        held_truncated_q,
-        held_last_q,
-        6'h00,
-        band_q,
-        sn_part_e'(p),
-        11'h000,
-        REC_SNAPSHOT
-      };
-      beats[9]  = {seq_q, {held_word_q, WORD_SHIFT'(0)}};
-      beats[10] = AXI_DATA_W'(held_blank_q);
+      beats    = '0;
+      beats[0] = {seq_q, 23'h000000, cut_q, 6'h00, band_q, sn_part_e'(p), 11'h000, REC_SNAPSHOT};
+      beats[1] = AXI_DATA_W'({first_word_q, WORD_SHIFT'(0)});
+      beats[2] = AXI_DATA_W'({buffer_q, RECORD_SHIFT'(0)});
+      beats[3] = AXI_DATA_W'(count_q);
+      beats[4] = AXI_DATA_W'(blanked_q);
 
       record_o[p]       = '0;
       record_o[p].valid = held_q;
       record_o[p].part  = sn_part_e'(p);
       record_o[p].cls   = CLASS_SNAPSHOT;
-      record_o[p].data  = beats;
+      record_o[p].data  = held_block_q ? block_data_q : beats;
     end
+
+    assign record_block_o[p] = held_block_q;
+
+    // Block at the queue head against the window
+    assign block_end          = END_W'({block_slot_q, RECORD_SHIFT'(0)}) + END_W'(RECORD_BYTES);
+    assign block_address_o[p] = {block_slot_q, RECORD_SHIFT'(0)};
+    assign block_ok_o[p]      = (END_W'({block_slot_q, RECORD_SHIFT'(0)}) >= window_base_q[p])
+                             && (block_end <= window_end_q[p]);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         done_o[p] <= 1'b0;
       end else begin
-        done_o[p] <= handed && held_last_q && !soft_reset_i[p];
+        done_o[p] <= record_take_i[p] && open_q && !soft_reset_i[p];
       end
     end
 
-    assign status_o[p].busy      = run_q || held_q;
+    assign status_o[p].busy      = run_q || held_q || open_q;
     assign status_o[p].done      = done_q;
     assign status_o[p].truncated = truncated_q;
     assign status_o[p].refused   = refused_q;
@@ -298,8 +396,13 @@ module sn_dma_capture
     assign idle_o[p]             = !run_q && !held_q && !in_flight[p];
 
     `SN_ASSERT(OneReadPerEngine, pending_q |-> in_flight[p])
-    `SN_ASSERT_HANDSHAKE(RecordHeld, record_o[p].valid, record_ready_i[p], record_o[p].data)
-    `SN_COVER(CaptureTruncated, handed && held_truncated_q)
+    `SN_ASSERT_HANDSHAKE(RecordHeld, record_o[p].valid, record_ready_i[p],
+                         {record_block_o[p], record_o[p].data})
+    `SN_ASSERT(BlocksBeforeRecord, handed && !held_block_q |-> !run_q)
+    `SN_ASSERT(TakeOnlyOpen, (block_take_i[p] || record_take_i[p]) && !soft_reset_i[p] |-> open_q)
+    `SN_ASSERT(NoBlankCountAtRecord, held_q && !held_block_q |-> (blank_ones_q == '0))
+    `SN_COVER(CaptureTruncated, record_take_i[p] && open_q && cut_q)
+    `SN_COVER(CaptureCutInBlock, answered && flagged && half_q)
   end
 
 endmodule

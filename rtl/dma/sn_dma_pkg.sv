@@ -42,14 +42,19 @@ package sn_dma_pkg;
     logic [SLOT_W-1:0] slot;
   } sn_dma_order_t;
 
-  // Channel and generation of a queued record, for the stale check
+  // Channel and generation of a queued record, for the stale check, and the
+  // sample block flag of a snapshot queue entry
   typedef struct packed {
+    logic              block;
     logic              chan_record;
     logic [CHAN_W-1:0] chan;
     logic [GEN_W-1:0]  gen;
   } sn_dma_tag_t;
 
-  // AXI ID: bit 0 partition, bits 2:1 traffic class, bit 3 zero
+  // AXI ID: bit 0 partition, bits 2:1 traffic class, bit 3 zero, or set on the
+  // sample blocks of a capture
+  localparam int unsigned AXI_ID_BLOCK = AXI_ID_W - 1;
+
   function automatic logic [AXI_ID_W-1:0] axi_id(sn_part_e part, sn_class_e cls);
     return {1'b0, cls, part};
   endfunction

@@ -19,6 +19,7 @@ module sn_dma_queue
 
     // Producers
     input  sn_record_t    record_i,
+    input  logic          block_i,
     output logic          record_ready_o,
     input  sn_time_mark_t time_mark_i,
     input  logic          tm_enable_i,
@@ -151,6 +152,7 @@ module sn_dma_queue
   always_comb begin
     record_tag = '0;
     if (!mark_q) begin
+      record_tag.block       = (CLASS == CLASS_SNAPSHOT) && block_i;
       record_tag.chan_record = (CLASS == CLASS_DUMP);
       record_tag.chan        = record_i.chan;
       record_tag.gen         = record_i.gen;
@@ -251,7 +253,7 @@ module sn_dma_queue
   if (CLASS != CLASS_DUMP) begin : g_no_marks
     `SN_ASSERT(MarksOnlyInDumpQueue, !tm_pending_q)
   end
-  `SN_ASSERT_HANDSHAKE(RecordHeld, record_i.valid, record_ready_o, record_i.data)
+  `SN_ASSERT_HANDSHAKE(RecordHeld, record_i.valid, record_ready_o, {block_i, record_i.data})
   `SN_ASSERT(RecordStaysWhileWritten,
              writing_q && !mark_q && !soft_reset_i |-> record_i.valid)
   `SN_ASSERT_KNOWN(ReadyKnown, record_ready_o)

@@ -24,6 +24,7 @@ module sn_dma_ring
     input  logic                  lost_i,
     input  logic                  response_i,
     input  logic                  response_error_i,
+    input  logic                  halt_i,
 
     output sn_dma_ring_status_t status_o,
     output logic                full_event_o,
@@ -134,7 +135,7 @@ module sn_dma_ring
           write_index_q <= write_next;
         end
       end
-      if (response_i && response_error_i) begin
+      if ((response_i && response_error_i) || halt_i) begin
         halted_q <= 1'b1;
       end
       drops_q <= saturated_drops;
@@ -165,7 +166,7 @@ module sn_dma_ring
       error_event_o <= 1'b0;
     end else begin
       full_event_o  <= (drop_i || lost_i) && !soft_reset_i;
-      error_event_o <= response_i && response_error_i && !soft_reset_i;
+      error_event_o <= ((response_i && response_error_i) || halt_i) && !soft_reset_i;
     end
   end
 

@@ -38,6 +38,8 @@ module sn_reg_dma
   logic      [RING_IDX_W-1:0] length_q;
   logic      [    BAND_W-1:0] band_q;
   logic                       next_q;
+  logic      [ BASE_LO_W-1:0] buffer_lo_q;
+  logic      [ BASE_HI_W-1:0] buffer_hi_q;
 
   // ---------------------------------------------------------------------------
   // Decode
@@ -75,10 +77,10 @@ module sn_reg_dma
       endcase
     end else begin
       case (addr)
-        REG_CAPTURE_CTRL:     rdata = {26'h0000000, band_q, 2'b00, next_q, 1'b0};
-        REG_CAPTURE_START_LO: rdata = start_lo_q;
-        REG_CAPTURE_START_HI: rdata = 32'(start_hi_q);
-        REG_CAPTURE_LENGTH:   rdata = 32'(length_q);
+        REG_CAPTURE_CTRL:      rdata = {26'h0000000, band_q, 2'b00, next_q, 1'b0};
+        REG_CAPTURE_START_LO:  rdata = start_lo_q;
+        REG_CAPTURE_START_HI:  rdata = 32'(start_hi_q);
+        REG_CAPTURE_LENGTH:    rdata = 32'(length_q);
         REG_CAPTURE_STATUS: begin
           rdata = {
             capture_status_i.seq,
@@ -89,9 +91,11 @@ module sn_reg_dma
             capture_status_i.busy
           };
         end
-        REG_CAPTURE_COUNT:    rdata = 32'(capture_status_i.count);
-        REG_DMA_STALE:        rdata = stale_drops_i;
-        default:              mapped = 1'b0;
+        REG_CAPTURE_COUNT:     rdata = 32'(capture_status_i.count);
+        REG_CAPTURE_BUFFER_LO: rdata = {buffer_lo_q, RECORD_SHIFT'(0)};
+        REG_CAPTURE_BUFFER_HI: rdata = 32'(buffer_hi_q);
+        REG_DMA_STALE:         rdata = stale_drops_i;
+        default:               mapped = 1'b0;
       endcase
     end
   end
@@ -108,27 +112,31 @@ module sn_reg_dma
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      base_lo_q  <= '0;
-      base_hi_q  <= '0;
-      size_q     <= '0;
-      enable_q   <= '0;
-      ridx_q     <= '0;
-      start_lo_q <= '0;
-      start_hi_q <= '0;
-      length_q   <= '0;
-      band_q     <= '0;
-      next_q     <= 1'b0;
+      base_lo_q   <= '0;
+      base_hi_q   <= '0;
+      size_q      <= '0;
+      enable_q    <= '0;
+      ridx_q      <= '0;
+      start_lo_q  <= '0;
+      start_hi_q  <= '0;
+      length_q    <= '0;
+      band_q      <= '0;
+      next_q      <= 1'b0;
+      buffer_lo_q <= '0;
+      buffer_hi_q <= '0;
     end else if (soft_reset_i) begin
-      base_lo_q  <= '0;
-      base_hi_q  <= '0;
-      size_q     <= '0;
-      enable_q   <= '0;
-      ridx_q     <= '0;
-      start_lo_q <= '0;
-      start_hi_q <= '0;
-      length_q   <= '0;
-      band_q     <= '0;
-      next_q     <= 1'b0;
+      base_lo_q   <= '0;
+      base_hi_q   <= '0;
+      size_q      <= '0;
+      enable_q    <= '0;
+      ridx_q      <= '0;
+      start_lo_q  <= '0;
+      start_hi_q  <= '0;
+      length_q    <= '0;
+      band_q      <= '0;
+      next_q      <= 1'b0;
+      buffer_lo_q <= '0;
+      buffer_hi_q <= '0;
     end else if (write) begin
       if (in_ring) begin
         case (ring_word)
@@ -145,9 +153,11 @@ module sn_reg_dma
             next_q <= bus_req_i.wdata[1];
             band_q <= bus_req_i.wdata[4+:BAND_W];
           end
-          REG_CAPTURE_START_LO: start_lo_q <= bus_req_i.wdata;
-          REG_CAPTURE_START_HI: start_hi_q <= bus_req_i.wdata[START_HI_W-1:0];
-          REG_CAPTURE_LENGTH:   length_q <= bus_req_i.wdata[RING_IDX_W-1:0];
+          REG_CAPTURE_START_LO:  start_lo_q <= bus_req_i.wdata;
+          REG_CAPTURE_START_HI:  start_hi_q <= bus_req_i.wdata[START_HI_W-1:0];
+          REG_CAPTURE_LENGTH:    length_q <= bus_req_i.wdata[RING_IDX_W-1:0];
+          REG_CAPTURE_BUFFER_LO: buffer_lo_q <= bus_req_i.wdata[31:RECORD_SHIFT];
+          REG_CAPTURE_BUFFER_HI: buffer_hi_q <= bus_req_i.wdata[BASE_HI_W-1:0];
           default: ;
         endcase
       end
@@ -165,6 +175,7 @@ module sn_reg_dma
       capture_req_o.band       <= bus_req_i.wdata[4+:BAND_W];
       capture_req_o.start_word <= {start_hi_q, start_lo_q[31:WORD_SHIFT]};
       capture_req_o.length     <= length_q;
+      capture_req_o.buffer     <= {buffer_hi_q, buffer_lo_q, RECORD_SHIFT'(0)};
     end
   end
 

@@ -258,6 +258,8 @@ package sn_reg_pkg;
   localparam sn_reg_addr_t REG_CAPTURE_LENGTH = 18'h0_064C;
   localparam sn_reg_addr_t REG_CAPTURE_STATUS = 18'h0_0650;
   localparam sn_reg_addr_t REG_CAPTURE_COUNT = 18'h0_0654;
+  localparam sn_reg_addr_t REG_CAPTURE_BUFFER_LO = 18'h0_0658;
+  localparam sn_reg_addr_t REG_CAPTURE_BUFFER_HI = 18'h0_065C;
 
   localparam sn_reg_addr_t REG_DMA_STALE = 18'h0_0660;
 
@@ -271,6 +273,7 @@ package sn_reg_pkg;
     logic [BAND_W-1:0]      band;
     logic [RING_WIDX_W-1:0] start_word;
     logic [RING_IDX_W-1:0]  length;
+    logic [AXI_ADDR_W-1:0]  buffer;
   } sn_dma_capture_req_t;
 
   typedef struct packed {

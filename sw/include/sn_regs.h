@@ -93,6 +93,8 @@
 #define SN_REG_CAPTURE_LENGTH       0x0064Cu
 #define SN_REG_CAPTURE_STATUS       0x00650u
 #define SN_REG_CAPTURE_COUNT        0x00654u
+#define SN_REG_CAPTURE_BUFFER_LO    0x00658u
+#define SN_REG_CAPTURE_BUFFER_HI    0x0065Cu
 #define SN_REG_DMA_STALE            0x00660u
 
 /* -----------------------------------------------------------------------------

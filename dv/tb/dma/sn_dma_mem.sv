@@ -169,8 +169,8 @@ module sn_dma_mem
                  ));
         protocol(req_i.awaddr[11:0] + 12'd127 >= req_i.awaddr[11:0] && req_i.awaddr[6:0] == 0,
                  $sformatf("burst at 0x%010x crosses 4 KB or is unaligned", req_i.awaddr));
-        protocol(req_i.awid[3] == 1'b0 && req_i.awid[2:1] != 2'd3, $sformatf(
-                 "AW id 0x%0x is not a record write", req_i.awid));
+        protocol((req_i.awid[3] == 1'b0 || req_i.awid[2:1] == 2'd2) && req_i.awid[2:1] != 2'd3,
+                 $sformatf("AW id 0x%0x is not a record or sample block write", req_i.awid));
         class_bursts[req_i.awid[0]][req_i.awid[2:1]]++;
         address_queue.push_back(burst);
         open_bursts[req_i.awid[0]]++;

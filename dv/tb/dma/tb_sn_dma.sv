@@ -1389,24 +1389,72 @@ module tb_sn_dma;
   // ---------------------------------------------------------------------------
   // Test: snapshot capture
   // ---------------------------------------------------------------------------
+  // Sample blocks go to the buffer named by the request, and one capture record
+  // per capture goes to the snapshot ring. Expected words come from the ring
+  // model and the record layout of the specification.
+  localparam logic [39:0] BUFFER_OFFSET = 40'h2_0000;
+  localparam logic [63:0] SENTINEL = 64'h5E47_1E15_0B0C_CAFE;
+
   int unsigned snap_read [2];
   int unsigned done_events[2];
+  int unsigned dma_errors[2];
+  int unsigned block_issued[2];
+  int unsigned block_answered[2];
+  int unsigned early_records;
 
   initial begin
     done_events = '{0, 0};
+    dma_errors  = '{0, 0};
     forever begin
       @(cb);
-      for (int p = 0; p < 2; p++) done_events[p] += cb.events[p].snapshot_done;
+      for (int p = 0; p < 2; p++) begin
+        done_events[p] += cb.events[p].snapshot_done;
+        dma_errors[p]  += cb.events[p].dma_error;
+      end
     end
   end
 
+  // A capture record must not be answered before every block issued ahead of it
+  initial begin
+    block_issued   = '{0, 0};
+    block_answered = '{0, 0};
+    early_records  = 0;
+    forever begin
+      @(posedge clk);
+      if (rst_n && mem_req.awvalid && mem_rsp.awready && mem_req.awid[3]) begin
+        check(mem_req.awid[2:1] == 2'(CLASS_SNAPSHOT), $sformatf(
+              "block ID 0x%0x outside the snapshot class", mem_req.awid));
+        block_issued[mem_req.awid[0]]++;
+      end
+      if (rst_n && mem_rsp.bvalid && mem_req.bready && mem_rsp.bid[2:1] == 2'(CLASS_SNAPSHOT)) begin
+        if (mem_rsp.bid[3]) begin
+          block_answered[mem_rsp.bid[0]]++;
+        end else if (block_answered[mem_rsp.bid[0]] != block_issued[mem_rsp.bid[0]]) begin
+          early_records++;
+        end
+      end
+    end
+  end
+
+  function automatic logic [39:0] buffer_of(int p);
+    return lock_cfg.window_base[p] + BUFFER_OFFSET;
+  endfunction
+
+  // Sentinels over the blocks of a capture and one block past them
+  function automatic void fill_buffer(int p, int unsigned length);
+    for (int unsigned k = 0; k < 16 * ((length + 1) / 2 + 1); k++) begin
+      mem.write_beat(buffer_of(p) + 40'(8 * k), SENTINEL ^ 64'(k));
+    end
+  endfunction
+
   task automatic start_capture(int p, int band, bit next, longint unsigned start_word,
-                               int unsigned length);
+                               int unsigned length, logic [39:0] buffer = buffer_of(p));
     capture_req[p].valid      <= 1'b1;
     capture_req[p].next       <= next;
     capture_req[p].band       <= BAND_W'(band);
     capture_req[p].start_word <= RING_WIDX_W'(start_word);
     capture_req[p].length     <= RING_IDX_W'(length);
+    capture_req[p].buffer     <= buffer;
     @(posedge clk);
     capture_req[p] <= '0;
     @(posedge clk);
@@ -1426,33 +1474,56 @@ module tb_sn_dma;
     repeat (20) @(posedge clk);
   endtask
 
-  // Checks count records of a capture in the snapshot ring against the ring model
+  // The count words of a capture in its buffer, zeros after an odd count, the
+  // sentinel past the last block, and its one capture record in the ring
   task automatic check_capture(int p, int band, longint unsigned first_word, int unsigned count,
-                               bit truncated, int unsigned seq, string what);
-    for (int n = 0; n < count; n++) begin
-      logic [15:0][63:0] beats;
-      logic [15:0][63:0] expected;
+                               bit truncated, int unsigned seq, string what,
+                               bit recorded = 1'b1);
+    int unsigned       blocks;
+    int unsigned       blanked;
+    logic [15:0][63:0] beats;
+    logic [15:0][63:0] expected;
+    blocks  = (count + 1) / 2;
+    blanked = 0;
+    for (int unsigned n = 0; n < 2 * blocks; n++) begin
       logic [RING_WORD_W-1:0] data;
-      bit last;
-      bit cut;
-      last = (n == count - 1);
-      cut  = truncated && last;
+      data = (n < count) ? rings.word_data(band, first_word + n) : '0;
+      if (n < count) blanked += $countones(rings.word_blank(band, first_word + n));
+      for (int k = 0; k < 8; k++) begin
+        logic [63:0] beat;
+        beat = mem.read_beat(buffer_of(p) + 40'(64 * n + 8 * k));
+        check(beat == data[64*k+:64], $sformatf(
+              "%s: buffer word %0d beat %0d of partition %0d is 0x%016x, expected 0x%016x", what,
+              n, k, p, beat, data[64*k+:64]));
+      end
+    end
+    for (int unsigned k = 16 * blocks; k < 16 * (blocks + 1); k++) begin
+      check(mem.read_beat(buffer_of(p) + 40'(8 * k)) == (SENTINEL ^ 64'(k)), $sformatf(
+            "%s: partition %0d wrote past its %0d blocks at beat %0d", what, p, blocks, k));
+    end
+    if (recorded) begin
       for (int k = 0; k < 16; k++) begin
         beats[k] = mem.read_beat(snap_cfg[p].base + AXI_ADDR_W'(128 * snap_read[p] + 8 * k));
       end
-      data = cut ? '0 : rings.word_data(band, first_word + n);
-      expected = '0;
-      for (int k = 0; k < 8; k++) expected[k] = data[64*k+:64];
-      expected[8] = {32'(n), 6'h0, cut, last, 6'h0, 2'(band), 1'(p), 11'h0, 4'h4};
-      expected[9] = {16'(seq), 48'((first_word + n) * 128)};
-      expected[10] = cut ? '0 : 64'(rings.word_blank(band, first_word + n));
-      check(beats == expected, $sformatf("%s: snapshot record %0d of partition %0d differs", what,
-            n, p));
+      expected    = '0;
+      expected[0] = {16'(seq), 23'h0, truncated, 6'h0, 2'(band), 1'(p), 11'h0, 4'h4};
+      expected[1] = 64'(first_word * 128);
+      expected[2] = 64'(buffer_of(p));
+      expected[3] = 64'(count);
+      expected[4] = 64'(blanked);
+      for (int k = 0; k < 16; k++) begin
+        check(beats[k] == expected[k], $sformatf(
+              "%s: capture record word %0d of partition %0d is 0x%016x, expected 0x%016x", what,
+              k, p, beats[k], expected[k]));
+      end
       snap_read[p] = (snap_read[p] + 1 == snap_cfg[p].size) ? 0 : snap_read[p] + 1;
+      snap_cfg[p].read_index <= RING_IDX_W'(snap_read[p]);
     end
-    snap_cfg[p].read_index <= RING_IDX_W'(snap_read[p]);
     check(ring_statuses[p][CLASS_SNAPSHOT].write_index == RING_IDX_W'(snap_read[p]), $sformatf(
           "%s: snapshot ring of partition %0d holds more records than the capture", what, p));
+    check(capture_status[p].count == RING_IDX_W'(count), $sformatf(
+          "%s: CAPTURE_COUNT %0d of partition %0d, expected %0d", what, capture_status[p].count,
+          p, count));
   endtask
 
   task automatic test_capture();
@@ -1460,52 +1531,80 @@ module tb_sn_dma;
     longint unsigned first_b;
     int unsigned     done_before;
     int unsigned     count;
+    int unsigned     drops_before;
+    logic [39:0]     window_end;
     snap_read = '{0, 0};
 
     // History capture of band 0 by A
     first = rings.written[0] - 40;
     done_before = done_events[PA];
+    fill_buffer(PA, 10);
     start_capture(PA, 0, 1'b0, first, 10);
     check(capture_status[PA].busy && !capture_status[PA].refused,
           "capture A not busy, or refused, after its start");
     wait_capture(PA, "history");
-    check(capture_status[PA].done && !capture_status[PA].truncated && capture_status[PA].count == 10,
-          $sformatf("history: status done %0d truncated %0d count %0d", capture_status[PA].done,
-          capture_status[PA].truncated, capture_status[PA].count));
+    check(capture_status[PA].done && !capture_status[PA].truncated,
+          $sformatf("history: status done %0d truncated %0d", capture_status[PA].done,
+          capture_status[PA].truncated));
     check(done_events[PA] == done_before + 1, "history: no single snapshot_done event");
     check_capture(PA, 0, first, 10, 1'b0, 1, "history");
 
-    // Both partitions on one band, B from the next word
+    // Both partitions on one band, B from the next word, odd length
     first   = rings.written[NUM_BANDS-1] - 8;
-    first_b = rings.written[NUM_BANDS-1];
+    fill_buffer(PA, 12);
+    fill_buffer(PB, 7);
     rings.paused = 1'b1;
     start_capture(PA, NUM_BANDS - 1, 1'b0, first, 12);
     first_b = rings.written[NUM_BANDS-1];
-    start_capture(PB, NUM_BANDS - 1, 1'b1, 0, 6);
+    start_capture(PB, NUM_BANDS - 1, 1'b1, 0, 7);
     rings.paused = 1'b0;
     wait_capture(PA, "shared band");
     wait_capture(PB, "shared band");
     check_capture(PA, NUM_BANDS - 1, first, 12, 1'b0, 2, "shared band A");
-    check_capture(PB, NUM_BANDS - 1, first_b, 6, 1'b0, 1, "shared band B, next word");
+    check_capture(PB, NUM_BANDS - 1, first_b, 7, 1'b0, 1, "shared band B, next word");
 
-    // Refusals: while busy and with length zero
+    // Refusals: while busy, with length zero, and a buffer outside the window
     first = rings.written[0] - 2;
-    start_capture(PB, 0, 1'b0, first, 30);
+    fill_buffer(PB, 29);
+    start_capture(PB, 0, 1'b0, first, 29);
     start_capture(PB, 0, 1'b0, first, 3);
     check(capture_status[PB].refused && capture_status[PB].busy, "start while busy not refused");
     wait_capture(PB, "refusal");
-    check_capture(PB, 0, first, 30, 1'b0, 2, "capture that outlived a refused start");
+    check_capture(PB, 0, first, 29, 1'b0, 2, "capture that outlived a refused start");
     start_capture(PB, 0, 1'b0, first, 0);
     check(capture_status[PB].refused && !capture_status[PB].busy, "zero length not refused");
     if (NUM_BANDS < 4) begin
       start_capture(PB, 3, 1'b0, first, 4);
       check(capture_status[PB].refused && !capture_status[PB].busy, "missing band not refused");
     end
+    window_end = lock_cfg.window_base[PB] + lock_cfg.window_size[PB];
+    start_capture(PB, 0, 1'b0, first, 3, window_end - 40'd128);
+    check(capture_status[PB].refused && !capture_status[PB].busy,
+          "three words in the last block of the window not refused");
+    start_capture(PB, 0, 1'b0, first, 2, lock_cfg.window_base[PB] - 40'd128);
+    check(capture_status[PB].refused && !capture_status[PB].busy,
+          "buffer below the window not refused");
+    start_capture(PB, 0, 1'b0, first, 2, lock_cfg.window_base[PA] + BUFFER_OFFSET);
+    check(capture_status[PB].refused && !capture_status[PB].busy,
+          "buffer in the other partition's window not refused");
+    check(capture_status[PB].seq == 16'd2, "a refused start counted as a capture");
+    start_capture(PB, 0, 1'b0, first, 2, window_end - 40'd128);
+    check(!capture_status[PB].refused, "two words in the last block of the window refused");
+    wait_capture(PB, "window end");
+    for (int k = 0; k < 16; k++) begin
+      logic [RING_WORD_W-1:0] data;
+      data = rings.word_data(0, first + k / 8);
+      check(mem.read_beat(window_end - 40'd128 + 40'(8 * k)) == data[64*(k%8)+:64], $sformatf(
+            "window end: block beat %0d", k));
+    end
+    snap_read[PB] = (snap_read[PB] + 1 == snap_cfg[PB].size) ? 0 : snap_read[PB] + 1;
+    snap_cfg[PB].read_index <= RING_IDX_W'(snap_read[PB]);
 
-    // Ring overrun under a DMA stall: the last record is marked truncated
+    // Ring overrun under a DMA stall: the capture ends truncated
     mem.aw_ready_pct = 0;
     first = rings.written[1] - 2;
     done_before = done_events[PA];
+    fill_buffer(PA, 400);
     start_capture(PA, 1, 1'b0, first, 400);
     while (capture_status[PA].busy) begin
       @(posedge clk);
@@ -1519,7 +1618,31 @@ module tb_sn_dma;
           capture_status[PA].truncated, count));
     check(done_events[PA] == done_before + 1, "overrun: no single snapshot_done event");
     check_capture(PA, 1, first, count, 1'b1, 3, "overrun");
-    $display("capture: overrun after %0d records", count);
+    $display("capture: overrun after %0d words", count);
+
+    // An error response to a block halts the snapshot ring and drops the record
+    first = rings.written[0] - 6;
+    drops_before = ring_statuses[PA][CLASS_SNAPSHOT].drops;
+    fill_buffer(PA, 6);
+    mem.error_id     = 8 | (int'(CLASS_SNAPSHOT) << 1) | PA;
+    mem.error_bursts = 1;
+    start_capture(PA, 0, 1'b0, first, 6);
+    wait_capture(PA, "block error");
+    mem.error_id     = -1;
+    mem.error_bursts = 0;
+    check(ring_statuses[PA][CLASS_SNAPSHOT].halted && dma_errors[PA] == 1 && dma_errors[PB] == 0,
+          $sformatf("block error: halted %0d, dma_error events A %0d B %0d",
+          ring_statuses[PA][CLASS_SNAPSHOT].halted, dma_errors[PA], dma_errors[PB]));
+    check(ring_statuses[PA][CLASS_SNAPSHOT].drops == drops_before + 1 && capture_status[PA].done,
+          "block error: capture record not dropped and counted");
+    check(ring_statuses[PA][CLASS_SNAPSHOT].write_index == RING_IDX_W'(snap_read[PA]),
+          "block error: capture record exposed behind a failed block");
+    begin
+      int unsigned clocks;
+      run_soft_reset(PA, clocks);
+    end
+    snap_read[PA] = 0;
+    dma_errors    = '{0, 0};
 
     // Soft reset in mid-capture
     start_capture(PB, 1, 1'b1, 0, 100);
@@ -1531,6 +1654,7 @@ module tb_sn_dma;
             "soft reset left the capture running");
     end
     snap_read[PB] = 0;
+    fill_buffer(PB, 3);
     rings.paused = 1'b1;
     first = rings.written[0];
     start_capture(PB, 0, 1'b1, 0, 3);
@@ -1538,8 +1662,14 @@ module tb_sn_dma;
     wait_capture(PB, "after soft reset");
     check(capture_status[PB].done && capture_status[PB].count == 3, "capture after soft reset");
     check_capture(PB, 0, first, 3, 1'b0, 1, "after soft reset");
+    check(early_records == 0, $sformatf("%0d capture records answered before their blocks",
+          early_records));
+    // A: 10, 12, the overrun, then 6 words; B: 7, 29, 2, the reset capture, then 3 words
+    check(block_issued[PA] == 5 + 6 + (count + 1) / 2 + 3 && block_issued[PB] >= 4 + 15 + 1 + 2,
+          $sformatf("blocks issued: A %0d, B %0d", block_issued[PA], block_issued[PB]));
     check(mem.protocol_errors == 0, "memory saw protocol errors in the capture test");
-    $display("capture: ring model served %0d reads", rings.reads);
+    $display("capture: ring model served %0d reads, %0d and %0d blocks written", rings.reads,
+             block_issued[PA], block_issued[PB]);
   endtask
 
   // ---------------------------------------------------------------------------

@@ -541,6 +541,8 @@ module tb_sn_reg;
     add("CAPTURE_LENGTH", 0, 'h64C, ACCESS_RW, 0, 'hF_FFFF);
     add("CAPTURE_STATUS", 0, 'h650, ACCESS_RO, 0, 0);
     add("CAPTURE_COUNT", 0, 'h654, ACCESS_RO, 0, 0);
+    add("CAPTURE_BUFFER_LO", 0, 'h658, ACCESS_RW, 0, 'hFFFF_FF80);
+    add("CAPTURE_BUFFER_HI", 0, 'h65C, ACCESS_RW, 0, 'hFF);
     add("DMA_STALE", 0, 'h660, ACCESS_RO, 0, 0);
     add("ACQ_TAG", 0, 'h700, ACCESS_RW, 0, 'hFFFF);
     add("ACQ_SNAPSHOT_LO", 0, 'h704, ACCESS_RW, 0, 'hFFFF_FFF8);
@@ -1213,7 +1215,7 @@ module tb_sn_reg;
     read_expect(PORT_B, 'h654, 32'h123);
     read_expect(PORT_B, 'h660, 32'h9);
     read_expect(PORT_A, 'h660, 32'h0);
-    read_expect(PORT_A, 'h658, 32'h0, RESP_SLVERR);
+    read_expect(PORT_A, 'h664, 32'h0, RESP_SLVERR);
     class_status   = '0;
     capture_status = '0;
     stale_drops    = '0;
@@ -1222,6 +1224,10 @@ module tb_sn_reg;
     write_expect(PORT_B, 'h644, 32'h0000_1F80, RESP_OKAY);
     write_expect(PORT_B, 'h648, 32'h0000_00AB, RESP_OKAY);
     write_expect(PORT_B, 'h64C, 32'h0000_0040, RESP_OKAY);
+    write_expect(PORT_B, 'h658, 32'h8765_43FF, RESP_OKAY);
+    write_expect(PORT_B, 'h65C, 32'h0000_0134, RESP_OKAY);
+    read_expect(PORT_B, 'h658, 32'h8765_4380);
+    read_expect(PORT_B, 'h65C, 32'h34);
     pulses = 0;
     fork
       repeat (20) begin
@@ -1229,7 +1235,8 @@ module tb_sn_reg;
         if (capture_req[1].valid) begin
           pulses++;
           check(capture_req[1].next && capture_req[1].band == BAND_W'(NUM_BANDS - 1)
-                  && capture_req[1].start_word == 41'h1_5600_003F && capture_req[1].length == 20'h40,
+                  && capture_req[1].start_word == 41'h1_5600_003F && capture_req[1].length == 20'h40
+                  && capture_req[1].buffer == 40'h34_8765_4380,
                 "capture request fields");
         end
         check(!capture_req[0].valid, "capture request on the other partition");

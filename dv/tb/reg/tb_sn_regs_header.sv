@@ -146,6 +146,8 @@ module tb_sn_regs_header;
     expected["REG_CAPTURE_LENGTH"] = REG_CAPTURE_LENGTH;
     expected["REG_CAPTURE_STATUS"] = REG_CAPTURE_STATUS;
     expected["REG_CAPTURE_COUNT"] = REG_CAPTURE_COUNT;
+    expected["REG_CAPTURE_BUFFER_LO"] = REG_CAPTURE_BUFFER_LO;
+    expected["REG_CAPTURE_BUFFER_HI"] = REG_CAPTURE_BUFFER_HI;
     expected["REG_DMA_STALE"] = REG_DMA_STALE;
     expected["REG_PEEK_WORD_LO"] = REG_PEEK_WORD_LO;
     expected["REG_PEEK_WORD_HI"] = REG_PEEK_WORD_HI;

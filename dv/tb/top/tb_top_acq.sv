@@ -277,19 +277,27 @@ module tb_top_acq
   // ===========================================================================
   // Snapshot capture
   // ===========================================================================
-  // Each record is checked against the request, and its sample words are
-  // copied into one contiguous buffer, which is what the acquisition engine
-  // reads. The copy stands for host software.
+  // The capture writes its words into the buffer at SAMPLE_BASE, where the job
+  // reads them in place. The capture record is checked against the request,
+  // and the buffer is read out only for the model.
+  localparam logic [63:0] SENTINEL = 64'h5E47_1E15_0B0C_CAFE;
+
   task automatic capture();
     longint unsigned first_word;
     longint unsigned length;
     longint unsigned start;
+    longint unsigned blocks;
     logic [31:0]     status;
+    logic [63:0]     word[REC_WORDS];
     int              fd;
 
     first_word = field("start_word");
     length     = field("length_words");
     start      = first_word * RING_WORD_SAMPLES;
+    blocks     = (length + 1) / 2;
+    for (int w = 0; w < REC_WORDS; w++) begin
+      u_mem.poke(SAMPLE_BASE + AXI_ADDR_W'(REC_BYTES * blocks + 8 * w), SENTINEL ^ 64'(w));
+    end
 
     phase = "ring fill";
     await_ring((first_word + length) * RING_WORD_SAMPLES);
@@ -298,6 +306,8 @@ module tb_top_acq
     u_host_a.write_ok(REG_CAPTURE_START_LO, start[31:0]);
     u_host_a.write_ok(REG_CAPTURE_START_HI, 32'(start[47:32]));
     u_host_a.write_ok(REG_CAPTURE_LENGTH, 32'(length));
+    u_host_a.write_ok(REG_CAPTURE_BUFFER_LO, SAMPLE_BASE[31:0]);
+    u_host_a.write_ok(REG_CAPTURE_BUFFER_HI, {24'd0, SAMPLE_BASE[39:32]});
     u_host_a.write_ok(REG_CAPTURE_CTRL, (32'(BAND) << 4) | 32'd1);
     forever begin
       u_host_a.read_ok(REG_CAPTURE_STATUS, status);
@@ -308,44 +318,46 @@ module tb_top_acq
                                             status));
     u_host_a.read_check(REG_CAPTURE_COUNT, 32'(length));
 
-    // Done follows the hand-over to the queue, and the write index the memory writes
+    // One capture record, exposed after every block of the buffer
     forever begin
       u_host_a.read_ok(REG_SNAP_WIDX, status);
-      if (status >= 32'(length)) break;
+      if (status != 0) break;
       repeat (256) @(posedge clk);
     end
-    check(status == 32'(length), $sformatf("SNAP_WIDX %0d, expected %0d", status, length));
+    check(status == 32'd1, $sformatf("SNAP_WIDX %0d, expected one capture record", status));
     u_host_a.read_check(REG_SNAP_DROPS, 32'd0);
     u_host_a.read_check(REG_IRQ_STATUS, 32'd1 << IRQ_CAPTURE, 32'd1 << IRQ_CAPTURE);
 
+    for (int w = 0; w < REC_WORDS; w++) begin
+      word[w] = u_mem.peek(SNAP_BASE + AXI_ADDR_W'(8 * w));
+    end
+    check(word[0] == {16'd1, 23'd0, 1'b0, 6'd0, 2'(BAND), 1'b0, 11'd0, TYPE_SNAPSHOT},
+          $sformatf("capture record word 0 = 0x%016x", word[0]));
+    check(word[1] == 64'(start), $sformatf("capture record sample %0d", word[1]));
+    check(word[2] == 64'(SAMPLE_BASE), $sformatf("capture record buffer 0x%010x", word[2]));
+    check(word[3] == 64'(length), $sformatf("capture record words %0d", word[3]));
+    for (int w = 5; w < REC_WORDS; w++) begin
+      check(word[w] == '0, $sformatf("capture record word %0d = 0x%016x", w, word[w]));
+    end
+
+    // Zeros after an odd word count, and nothing written past the last block
+    for (longint unsigned k = 8 * length; k < 16 * blocks; k++) begin
+      check(u_mem.peek(SAMPLE_BASE + AXI_ADDR_W'(8 * k)) == '0,
+            $sformatf("buffer beat %0d after the last word is not zero", k));
+    end
+    for (int w = 0; w < REC_WORDS; w++) begin
+      check(u_mem.peek(SAMPLE_BASE + AXI_ADDR_W'(REC_BYTES * blocks + 8 * w)) == (SENTINEL ^ 64'(w)),
+            $sformatf("capture wrote beat %0d past its last block", w));
+    end
+
     fd = $fopen("snapshot.txt", "w");
     if (fd == 0) $fatal(1, "cannot write snapshot.txt");
-    for (longint unsigned k = 0; k < length; k++) begin
-      logic [AXI_ADDR_W-1:0] addr;
-      logic [63:0]           word[REC_WORDS];
-      addr = SNAP_BASE + AXI_ADDR_W'(k * REC_BYTES);
-      for (int w = 0; w < REC_WORDS; w++) begin
-        word[w] = u_mem.peek(addr + AXI_ADDR_W'(8 * w));
-      end
-      check(word[8][3:0] == TYPE_SNAPSHOT && word[8][15] == 1'b0 && word[8][17:16] == 2'(BAND),
-            $sformatf("snapshot record %0d header 0x%016x", k, word[8]));
-      check(word[8][24] == (k == length - 1) && word[8][25] == 1'b0,
-            $sformatf("snapshot record %0d last or truncated flag wrong, 0x%016x", k, word[8]));
-      check(word[8][63:32] == 32'(k), $sformatf("snapshot record %0d numbered %0d", k,
-                                                word[8][63:32]));
-      check(word[9][47:0] == 48'((first_word + k) * RING_WORD_SAMPLES),
-            $sformatf("snapshot record %0d sample %0d", k, word[9][47:0]));
-      for (int w = 10; w < REC_WORDS; w++) begin
-        check(word[w] == '0, $sformatf("snapshot record %0d word %0d = 0x%016x", k, w,
-                                       word[w]));
-      end
-      for (int w = 0; w < 8; w++) begin
-        u_mem.poke(SAMPLE_BASE + AXI_ADDR_W'(64 * k + 8 * w), word[w]);
-        $fwrite(fd, "%016x\n", word[w]);
-      end
+    for (longint unsigned k = 0; k < 8 * length; k++) begin
+      $fwrite(fd, "%016x\n", u_mem.peek(SAMPLE_BASE + AXI_ADDR_W'(8 * k)));
     end
     $fclose(fd);
-    $display("capture: %0d words from sample %0d checked and copied", length, start);
+    $display("capture: %0d words from sample %0d in place, %0d blanked groups", length, start,
+             word[4]);
   endtask
 
   // ===========================================================================

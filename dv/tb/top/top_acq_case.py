@@ -7,9 +7,9 @@
 "plan" runs at generation time, after siggen, and writes job.txt (register
 values), code.txt (code SRAM words) and model.sh, the command that the bench
 runs once the snapshot is captured. "expect" reads snapshot.txt, the captured
-samples as the bench compacted them, and writes expect.txt: the seven record
-words that the model predicts, then the true delay in points and Doppler in
-bins at the snapshot start.
+samples as the bench read them from the capture buffer, and writes expect.txt:
+the seven record words that the model predicts, then the true delay in points
+and Doppler in bins at the snapshot start.
 
 "jobs" plans the runs with both partitions (--scenario share or reset). The
 noise snapshot is written by the bench into both memory windows, so the model

@@ -66,7 +66,8 @@ The following units are built and run together in `sn_top` in both builds:
   coherent and noncoherent sums, a four-entry peak list per job, and refusal of jobs whose code
   words lie outside the partition's code region.
 - A DMA engine with dump, peak and snapshot rings per partition, 32-record queues, token buckets
-  per class and partition with dumps served first, snapshot capture from the ring, a
+  per class and partition with dumps served first, snapshot capture from the ring into a sample
+  buffer that acquisition reads in place, with a capture record in the snapshot ring, a
   window-checked read engine for acquisition, per-channel release of stale records, AXI error halt
   and a soft-reset fence.
 - Three AXI4-Lite pages (partition A, partition B, lock) with ownership checks, interrupts, soft
@@ -145,13 +146,13 @@ These features are not built yet, or these checks are unmet. Each line gives its
 | Tracking wait at the processor's own ports | `trk_held_partition` passes: a dump whose mailbox entry is still occupied waits in one register per lane and partition, so the lane stays free. A second such dump of the same partition on the same lane still stalls the lane. In `sn_top` the scheduler's hold on the update entry prevents it (`trk_held_with_hold`), which is argued from the specification |
 | Settings of a dump | A dump takes the gains copied by the restore of its epoch, and a restore while the channel has a dump in the processor copies nothing. The rule assumes that a lane delivers a job's dump before the channel's next job is issued, which is not checked at the top level |
 | Top-level runs not built or not run | The rated-mix isolation run has no churn, slews or ring halt of B (the few-channel isolation run has them), so use case 2 at the rated mix is not run. Submissions to a full acquisition queue are not made at the top level. Random churn in the rated runs never met a job, a dump and a record in flight at once, so that case is staged in `e2e_free_in_flight_large` only. The three staged rated-mix cases run under `make rated`, not in `make test`. An open-to-closed loop switch under traffic, a secondary-code switch and a slew across two measurement epochs are run in the unit and cluster benches, not through `sn_top` |
-| Acquisition | The peak list holds the four largest cells, which can be adjacent cells of one peak, as specified. A code read error (status 3) arises only when the lock split moves under a queued job and is tested at unit level only, like a read refused by the memory window. Twenty noise trials bound the ratio bias but cannot resolve a 1% false-alarm rate, and single-trial ratios differ from the float model by up to 8%. The sharing bound at 3:1 is reached in the start-up transient. Top-level acquisition tests run with no channel tracked. Software copies the sample words out of the snapshot records before it submits a job, so acquisition does not read a snapshot in place |
+| Acquisition | The peak list holds the four largest cells, which can be adjacent cells of one peak, as specified. A code read error (status 3) arises only when the lock split moves under a queued job and is tested at unit level only, like a read refused by the memory window. Twenty noise trials bound the ratio bias but cannot resolve a 1% false-alarm rate, and single-trial ratios differ from the float model by up to 8%. The sharing bound at 3:1 is reached in the start-up transient. Top-level acquisition tests run with no channel tracked |
 | Notch prompt-to-noise without the notch | `e2e_cw_open_small` is known. Five dumps spread the noise-tap estimate by several dB, so the 1 dB bound is not resolved at the top level. The notch bounds of the specification were set after the first unit runs |
 | Blanker and notch limits | The guard before a burst is at most 7 samples, so pulse edges below the threshold reach the notches. The convergence flag is also set on noise alone. Blanked samples pull the requantizer threshold down in long bursts (not tested) |
 | File sizes | `sn_ctx_host.sv` holds 628 and `sn_trk_loop.sv` 614 lines of logic after their splits, a little past the 600 of the house style |
 | Time marks closer than 18 clocks | Queued four deep, then lost and counted in `TM_LOST`. That the DMA engine loses none at 18 clocks is argued from its staging time, not tested at the top level |
 | Scheduler tick base | Late and stale follow a 16-bit key after the record write, which is exact while the band keeps its cadence. A START before the band's first ring word, or a strobe gap between a record write and its release, leaves them set from the key alone. Not tested. The scheduler bench's cycle model was written by the scheduler's designer, not independently |
-| DMA engine limits | Generations count modulo 256 in the per-channel release. Only one partition's acquisition reads are on the bus at a time. Each snapshot record holds one 64-byte ring word in 128 bytes |
+| DMA engine limits | Generations count modulo 256 in the per-channel release. Only one partition's acquisition reads are on the bus at a time. A capture keeps a count of blank flags in its record, not the flags of each word |
 | Admission at exactly 819 and 820 units, and the SLOTS refusal | Cannot occur, because every channel costs a multiple of 16 units. The tests check 816 accepted and 832 refused |
 | Mutant m71 is a known survivor, m12 and m28 are waived | m71 fixes bit 0 of the store's write-back generation select, and `ctx_soft_reset` then runs past its wall-clock limit with no output, where the unmutated test takes 29 s, so the bench's cycle watchdog does not stop it; it was killed before this round's store and scheduler changes. m12 and m28 are waived by argument, not proved: each register is loaded before every use and otherwise drives only an AXI address or bank addresses that nothing reads. m07, m17 and m30 are proved equivalent in every mutant run (`dv/mutants/table.csv`). m68 is killed by `sched_flags` |
 | Coverage | `make coverage` counts the suite's line and branch points as Verilator 5.052 places them, merged over instances and benches, against 90% of each in every unit under `rtl/` and in total (`dv/coverage/report.py`). An `if` arm whose body returns from a function is never counted by Verilator 5.052, so such arms without hits are counted apart. Merging over instances hides a point missed in one instance only. The whole `make coverage` has not been run, and it is not part of `make ci`. The unit tests of `sn_fe`, `sn_im`, `sn_ring`, `sn_meas`, `sn_reg`, `sn_dma` and `sn_acq`, run one at a time with coverage, reach at least 90% of their lines and branches each, counting a point hit once |
