@@ -114,7 +114,7 @@ Each figure below names the make target that measured it.
 | A/B isolation: B churns, slews, floods acquisition and has its ring halted | A's 24 records bit-exact and on time, B's freed channel released 18 clocks after FREE | bit-exact, 2.0 ms | `make test-e2e_isolation_large` |
 | Admission at the reachable boundary | 816 units accepted, 832 refused | 819 accepted, 820 refused | `make test-e2e_admission_large`, `make test-sched_admission` |
 | Release of a freed channel under a halted ring, unit | 1 clock | at most 2 | `make test-dma_release` |
-| Snapshot captured through `sn_top`, acquired, peak record against the job model and the truth | delay 1,361 (truth 1,360.996), bin 1 (truth 1.2) | half a sample, one bin | `make test-top_acq_large`, `make test-top_acq_small` |
+| Snapshot captured through `sn_top` into a buffer and acquired in place, peak record against the job model and the truth | small build: delay 335 (truth 335.295), bin -2 (truth -1.7). Large build: delay 1,361 (truth 1,360.996), bin 1 (truth 1.2), measured before the buffer format and not run since | half a sample, one bin | `make test-top_acq_small`, `make test-top_acq_large` |
 | Every epoch of a channel over a slew that spans two measurement epochs | 5 of 5 captured once, the two in the slewed span flagged without phases | once each | `make test-cluster_slew_epochs` |
 | Commits for the next epoch beside an epoch-start take | every commit applied by the job of its target epoch, offsets -2 to +2 from the issue | specified answers | `make test-ctx_commit_next_race` |
 | Secondary-code switch | A channel is synchronized by the tracking processor only when it starts with `sec_wait` set, because the processor stops comparing once a dump reports its codes on. A state initialized again after the switch synchronizes again from wiped dumps (`loops_sec_switch_lost_e1`). The store refuses a START that breaks a host rule of the switch and a commit that stages a `sec_length` that a secondary length does not divide, but it cannot see when the switch has happened, so a longer dump interval staged before it is accepted. Gains for 20 ms dumps need a PLL noise bandwidth of about 5 Hz, because an update applies two epochs after its dump and 10 Hz rings. The switch is not run through `sn_top` |
