@@ -13,6 +13,10 @@ index of band b's ring (``sn_ring`` output, a multiple of 128, every sample belo
 is the band's clocks per sample. A value "in cycle c" is the value of a register during c, and a
 change "made in cycle c" is seen from cycle c + 1.
 
+The store registers ``lock_cfg_i`` on entry. Every rule of this section that names the lock page
+in cycle c uses the value that ``lock_cfg_i`` held in cycle c - 1, so a lock page change reaches
+the store one cycle after it reaches the register pages.
+
 Channel States
 --------------
 
@@ -620,8 +624,8 @@ The outcome of requests that meet on one channel is fixed as follows.
 * Commit and epoch-start restore in one cycle. The job is ordered first, the commit for that
   epoch is refused as LATE, and a commit for a later epoch is applied at its epoch (section
   `Commit and prefetch`_).
-* Lock page change and write-back. A change seen in cycle c increments the generation at the end
-  of c and moves the channel to FREE. A write-back header taken after c is dropped and counted, a
+* Lock page change and write-back. A change that the store sees in cycle c (at ``lock_cfg_i`` in
+  c - 1) increments the generation at the end of c and moves the channel to FREE. A write-back header taken after c is dropped and counted, a
   job not yet decided is never issued, and the channel comes up FREE and stopped for its new
   owner. Releasing the lane loads and slots of changed channels takes one cycle each, and no
   host write is performed until they are all released. Until its slot is released, a changed
@@ -652,7 +656,7 @@ Port                      Dir  Type                             Description
 ========================  ===  ===============================  =================================================
 ``soft_reset_i``          in   2                                Soft reset of partition A (bit 0) and B (bit 1)
 ``soft_reset_idle_o``     out  2                                Store idle for the partition's soft reset
-``lock_cfg_i``            in   ``sn_lock_cfg_t``                Lock page settings
+``lock_cfg_i``            in   ``sn_lock_cfg_t``                Lock page settings, registered on entry
 ``tick_i``                in   64                               Tick counter
 ``ring_widx_i``           in   NB x 48                          Ring write index per band
 ``chan_req_i``            in   ``sn_chan_req_t``                Channel block request from the pages

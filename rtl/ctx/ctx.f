@@ -5,6 +5,7 @@ rtl/ctx/sn_ctx_chan.sv
 rtl/ctx/sn_ctx_admit.sv
 rtl/ctx/sn_ctx_check.sv
 rtl/ctx/sn_ctx_view.sv
+rtl/ctx/sn_ctx_decode.sv
 rtl/ctx/sn_ctx_host.sv
 rtl/ctx/sn_ctx_restore.sv
 rtl/ctx/sn_ctx_wb.sv

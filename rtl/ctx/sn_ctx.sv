@@ -49,6 +49,21 @@ module sn_ctx
   localparam int unsigned C = NUM_CHANNELS;
 
   // ---------------------------------------------------------------------------
+  // Lock page
+  // ---------------------------------------------------------------------------
+  // The settings are taken through a register, because the ownership compare
+  // and the host checks behind it leave no room for the port's input delay.
+  sn_lock_cfg_t lock_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lock_q <= '0;
+    end else begin
+      lock_q <= lock_cfg_i;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Slot frames
   // ---------------------------------------------------------------------------
   // Every slot decode is a flop of its own, set from the next count, so the
@@ -169,7 +184,7 @@ module sn_ctx
   sn_ctx_chan u_chan (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
-      .lock_cfg_i       (lock_cfg_i),
+      .lock_cfg_i       (lock_q),
       .soft_reset_i     (soft_reset_i),
       .op_i             (op),
       .query_chan_i     (query_chan),
@@ -250,7 +265,7 @@ module sn_ctx
   sn_ctx_host u_host (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
-      .lock_cfg_i       (lock_cfg_i),
+      .lock_cfg_i       (lock_q),
       .soft_reset_i     (soft_reset_i),
       .soft_reset_idle_o(soft_reset_idle_o),
       .ring_widx_i      (ring_widx_i),

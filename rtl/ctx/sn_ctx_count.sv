@@ -77,6 +77,17 @@ module sn_ctx_count
     return sum[32] ? '1 : sum[31:0];
   endfunction
 
+  // The late count is incremented from its own register and the event only
+  // selects the result, because the event arrives at the end of the host's
+  // effect decision.
+  logic [1:0][31:0] late_count_next;
+
+  always_comb begin
+    for (int p = 0; p < 2; p++) begin
+      late_count_next[p] = (&late_count_q[p]) ? late_count_q[p] : late_count_q[p] + 32'd1;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stale_count_q <= '0;
@@ -91,7 +102,9 @@ module sn_ctx_count
           miss_count_q[p]  <= '0;
         end else begin
           stale_count_q[p] <= saturating_add(stale_count_q[p], stale_add[p]);
-          late_count_q[p]  <= saturating_add(late_count_q[p], {3'd0, late_add[p]});
+          if (late_add[p]) begin
+            late_count_q[p] <= late_count_next[p];
+          end
           miss_count_q[p]  <= saturating_add(miss_count_q[p], miss_add[p]);
         end
         events_q[p]               <= '0;

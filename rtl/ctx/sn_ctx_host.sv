@@ -111,39 +111,13 @@ module sn_ctx_host
   assign accept = idle && chan_req_i.valid && !soft_reset_i[chan_req_i.part];
 
   // Word decode
-  logic is_cfg;
-  logic is_set;
-  logic is_cmd;
-  logic is_target;
-  logic is_commit;
-  logic is_lane_load;
+  logic                  is_cfg;
+  logic                  is_set;
+  logic                  is_cmd;
+  logic                  is_target;
+  logic                  is_commit;
+  logic                  is_mapped;
   logic [LANE_IDX_W-1:0] load_lane;
-  logic is_mapped;
-  logic is_writable;
-
-  assign is_cfg       = addr <= REG_CFG_LAST;
-  assign is_set       = is_set_word(addr);
-  assign is_cmd       = (addr >= REG_CMD_FLAGS) && (addr <= REG_CMD_LAST);
-  assign is_target    = !req_q.write && (addr == REG_CMD_EPOCH);
-  assign is_commit    = addr == REG_CMD_COMMIT;
-  assign is_lane_load = (addr >= REG_LANE_LOAD) && (32'(addr - REG_LANE_LOAD) < NUM_LANES);
-  assign load_lane    = LANE_IDX_W'(addr - REG_LANE_LOAD);
-
-  always_comb begin
-    is_mapped   = is_cfg || is_cmd || is_commit || is_lane_load;
-    is_writable = is_cfg || is_cmd || is_commit;
-    case (addr)
-      REG_ALLOC, REG_START_LO, REG_START, REG_STOP, REG_FREE, REG_FLAGS: begin
-        is_mapped   = 1'b1;
-        is_writable = 1'b1;
-      end
-      REG_STATUS, REG_RESULT, REG_GEN, REG_EPOCH, REG_CMD_EPOCH, REG_STALE_COUNT,
-      REG_LATE_COUNT, REG_MISS_COUNT: begin
-        is_mapped = 1'b1;
-      end
-      default: ;
-    endcase
-  end
 
   // ---------------------------------------------------------------------------
   // Channel of the request
@@ -206,12 +180,7 @@ module sn_ctx_host
   logic       capture_q;
   logic [3:0] capture_beat_q;
   logic       done_reads;
-  logic       start_precheck_ok;
-  logic       commit_precheck_ok;
 
-  assign start_precheck_ok = (chan_state == CHAN_STOPPED) && !inflight && owner_ok;
-  assign commit_precheck_ok = (chan_state != CHAN_FREE) && (chan_cmd_state == CMD_NONE) &&
-      owner_ok;
   assign done_reads = (beat_q == 4'(CHAN_CFG_BEATS)) && !capture_q;
 
   // Effect of a request, evaluated in its effect cycle
@@ -230,70 +199,43 @@ module sn_ctx_host
   assign effect        = ((state_q == HOST_EFFECT) && !blocked && (!commit_write || bank_gnt_i)) ||
       access_effect || ((state_q == HOST_DECODE) && !blocked && decode_effect);
 
-  always_comb begin
-    decode_effect = 1'b0;
-    if (req_q.write) begin
-      if (addr == REG_START) begin
-        decode_effect = !start_precheck_ok;
-      end else if (is_commit) begin
-        decode_effect = !commit_precheck_ok;
-      end else if (!is_cfg && !is_cmd) begin
-        decode_effect = 1'b1;
-      end
-    end else if (!is_cfg && !is_cmd && !is_target && (addr != REG_RESULT)) begin
-      decode_effect = 1'b1;
-    end
-  end
+  logic [2:0] result_check;
 
-  always_comb begin
-    result = RESULT_OK;
-    if (!is_mapped || !is_writable) begin
-      result = RESULT_ADDRESS;
-    end else if (is_cfg) begin
-      if ((chan_state == CHAN_FREE) || ((chan_state == CHAN_RUNNING) && !is_set)) begin
-        result = RESULT_STATE;
-      end else if (is_set && ((chan_cmd_state == CMD_CLAIMED) ||
-                              ((chan_state == CHAN_RUNNING) && (chan_cmd_state != CMD_NONE)))) begin
-        result = RESULT_PENDING;
-      end
-    end else if (is_cmd) begin
-      if (chan_state == CHAN_FREE) result = RESULT_STATE;
-      else if (chan_cmd_state != CMD_NONE) result = RESULT_PENDING;
-    end else if (is_commit) begin
-      if (chan_state == CHAN_FREE) result = RESULT_STATE;
-      else if (chan_cmd_state != CMD_NONE) result = RESULT_PENDING;
-      else if (query_late_i) result = RESULT_LATE;
-      else if (!staged_rate_ok) result = RESULT_RATE;
-      else if (dump_staged && !interval_ok) result = RESULT_INTERVAL;
-      else if (cs_status != CS_STATUS_OK) result = RESULT_CODE;
-      else if (!switch_commit_ok) result = RESULT_CODE;
-    end else begin
-      case (addr)
-        REG_ALLOC: begin
-          if (chan_state != CHAN_FREE) result = RESULT_STATE;
-          else if (!alloc_band_ok) result = RESULT_BAND;
-          else if (!alloc_lane_ok) result = RESULT_LANE;
-          else if (!alloc_load_ok) result = RESULT_LOAD;
-          else if (!alloc_share_ok) result = RESULT_SHARE;
-          else if (!alloc_slot_ok) result = RESULT_SLOTS;
-        end
-        REG_START: begin
-          if (chan_state != CHAN_STOPPED) result = RESULT_STATE;
-          else if (inflight) result = RESULT_BUSY;
-          else if (start_sample < chan_widx) result = RESULT_PAST;
-          else if (!interval_ok) result = RESULT_INTERVAL;
-          else if (cs_status != CS_STATUS_OK) result = RESULT_CODE;
-          else if (pair_gen) result = RESULT_CODE;
-          else if (!switch_start_ok) result = RESULT_CODE;
-          else if (!rate_ok) result = RESULT_RATE;
-        end
-        REG_STOP, REG_FREE: begin
-          if (chan_state == CHAN_FREE) result = RESULT_STATE;
-        end
-        default: ;
-      endcase
-    end
-  end
+  sn_ctx_decode u_decode (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .req_i             (req_q),
+      .chan_state_i      (chan_state),
+      .cmd_state_i       (chan_cmd_state),
+      .owner_ok_i        (owner_ok),
+      .inflight_i        (inflight),
+      .query_late_i      (query_late_i),
+      .start_sample_i    (start_sample),
+      .chan_widx_i       (chan_widx),
+      .cs_status_i       (cs_status),
+      .pair_gen_i        (pair_gen),
+      .rate_ok_i         (rate_ok),
+      .staged_rate_ok_i  (staged_rate_ok),
+      .dump_staged_i     (dump_staged),
+      .interval_ok_i     (interval_ok),
+      .switch_start_ok_i (switch_start_ok),
+      .switch_commit_ok_i(switch_commit_ok),
+      .alloc_band_ok_i   (alloc_band_ok),
+      .alloc_lane_ok_i   (alloc_lane_ok),
+      .alloc_load_ok_i   (alloc_load_ok),
+      .alloc_share_ok_i  (alloc_share_ok),
+      .alloc_slot_ok_i   (alloc_slot_ok),
+      .is_cfg_o          (is_cfg),
+      .is_set_o          (is_set),
+      .is_cmd_o          (is_cmd),
+      .is_target_o       (is_target),
+      .is_commit_o       (is_commit),
+      .is_mapped_o       (is_mapped),
+      .load_lane_o       (load_lane),
+      .decode_effect_o   (decode_effect),
+      .result_o          (result),
+      .result_check_o    (result_check)
+  );
 
   assign write_ok = req_q.write && owner_ok && (result == RESULT_OK);
 
@@ -513,23 +455,6 @@ module sn_ctx_host
   // ---------------------------------------------------------------------------
   // Operations, results and responses
   // ---------------------------------------------------------------------------
-  logic [2:0] result_check;
-
-  // The lane takes CM/CL epochs from generator 0 only, so a pair timed by
-  // generator 1 is refused with the MODE code check status.
-  always_comb begin
-    result_check = CS_STATUS_OK;
-    if (result == RESULT_CODE) begin
-      if (cs_status != CS_STATUS_OK) begin
-        result_check = cs_status;
-      end else if (pair_gen && !is_commit) begin
-        result_check = CS_STATUS_MODE;
-      end else begin
-        result_check = CODE_CHECK_SWITCH;
-      end
-    end
-  end
-
   logic        rsp_valid_q;
   logic        rsp_error_q;
   logic [31:0] rsp_rdata_q;

@@ -148,7 +148,7 @@ These features are not built yet, or these checks are unmet. Each line gives its
 | Acquisition | The peak list holds the four largest cells, which can be adjacent cells of one peak, as specified. A code read error (status 3) arises only when the lock split moves under a queued job and is tested at unit level only, like a read refused by the memory window. Twenty noise trials bound the ratio bias but cannot resolve a 1% false-alarm rate, and single-trial ratios differ from the float model by up to 8%. The sharing bound at 3:1 is reached in the start-up transient. Top-level acquisition tests run with no channel tracked. Software copies the sample words out of the snapshot records before it submits a job, so acquisition does not read a snapshot in place |
 | Notch prompt-to-noise without the notch | `e2e_cw_open_small` is known. Five dumps spread the noise-tap estimate by several dB, so the 1 dB bound is not resolved at the top level. The notch bounds of the specification were set after the first unit runs |
 | Blanker and notch limits | The guard before a burst is at most 7 samples, so pulse edges below the threshold reach the notches. The convergence flag is also set on noise alone. Blanked samples pull the requantizer threshold down in long bursts (not tested) |
-| File sizes | `sn_ctx_host.sv` holds 628 and `sn_trk_loop.sv` 614 lines of logic after their splits, a little past the 600 of the house style |
+| File sizes | `sn_trk_loop.sv` holds 614 lines of logic after its split, a little past the 600 of the house style |
 | Time marks closer than 18 clocks | Queued four deep, then lost and counted in `TM_LOST`. That the DMA engine loses none at 18 clocks is argued from its staging time, not tested at the top level |
 | Scheduler tick base | Late and stale follow a 16-bit key after the record write, which is exact while the band keeps its cadence. A START before the band's first ring word, or a strobe gap between a record write and its release, leaves them set from the key alone. Not tested. The scheduler bench's cycle model was written by the scheduler's designer, not independently |
 | DMA engine limits | Generations count modulo 256 in the per-channel release. Only one partition's acquisition reads are on the bus at a time. Each snapshot record holds one 64-byte ring word in 128 bytes |
