@@ -38,7 +38,8 @@ Prefix             Scope
                    loop words staged on a running channel and applied by a command, a staged
                    dump interval refused with INTERVAL at the commit, deadline misses counted
                    by partition, commits for the next epoch beside an epoch-start take,
-                   secondary-code switch setups refused at START and commit
+                   secondary-code switch setups refused at START and commit, configuration
+                   and staging words reading 0 after core reset until the first ALLOC
 ``trk_``           Records and loop state against the testbench model, stale drops, aligned
                    bursts with every loop enabled, alternate service, reset, directed loop
                    cases (secondary sync, BOC hold-off, loss of lock, reopened loop, switch
@@ -864,7 +865,7 @@ proofs are listed in the following table.
      - An accepted ALLOC and an accepted write of the watched configuration word.
    * - ``ctx_isolation reset_word``
      - bounded, 10 clocks
-     - The watched configuration word reads 0 from core reset on. Fails, see below.
+     - The watched configuration word reads 0 from core reset on.
    * - ``dma_isolation all_traffic``
      - bounded, 16 clocks
      - Every traffic class of both partitions is free, with ring settings that change base and
@@ -958,10 +959,6 @@ The proofs leave the following open.
   reaches a release, and the induction of ``sched_deadline`` fails on states of the slot and
   record tables that reset never reaches. A proof by induction needs invariants of those tables,
   which the specification does not state.
-* ``ctx_isolation reset_word`` fails. After core reset, a configuration word of a channel that has
-  not been allocated reads the old contents of the configuration bank, while the channel section
-  clears every register of the block at core reset. An ALLOC clears the words, so no running
-  channel is affected.
 
 Interference Results
 ====================

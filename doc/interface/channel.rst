@@ -116,10 +116,13 @@ Word     Register            Access  Fields
 ``LANE_LOAD(l)`` exists for l below the number of lanes. ``START_LO`` and the three counters
 belong to the partition, so every channel block of the partition shows the same value. The
 counters and ``START_LO`` are cleared by core reset and by the partition's soft reset. Every other
-register is cleared by core reset. An ALLOC that takes effect clears ``FLAGS``, the staging
-words, any pending command and the configuration words, so a channel never shows an earlier
-owner's settings. The counters are held at zero while the partition's soft reset is in progress.
-A ``FLAGS`` bit that is written with 1 in the cycle of a new event stays set.
+register is cleared by core reset. The configuration words, the staging words and ``CMD_EPOCH``
+are held in RAM banks, which core reset leaves alone. The store therefore keeps one flop per
+channel that core reset clears and the channel's first accepted ALLOC sets, and while it is clear
+these words read as 0. An ALLOC that takes effect clears ``FLAGS``, the staging words, any pending
+command and the configuration words, so a channel never shows an earlier owner's settings. The
+counters are held at zero while the partition's soft reset is in progress. A ``FLAGS`` bit that
+is written with 1 in the cycle of a new event stays set.
 
 The ``STATUS`` bits job, dump and record show the ``busy`` bit of the channel number, the
 tracking processor's ``trk_busy_i`` bit and the DMA engine's ``dma_busy_i`` bit. Busy is set

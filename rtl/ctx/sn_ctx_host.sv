@@ -418,9 +418,28 @@ module sn_ctx_host
     end
   end
 
+  // Words cleared since core reset
+  // The configuration and command banks are RAMs without a reset, so the words
+  // of a channel read as zero from core reset until its first ALLOC clears them.
+  logic [C-1:0] cleared_q;
+  logic         cleared;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cleared_q <= '0;
+    end else if (op_o.valid && (op_o.op == OP_ALLOC)) begin
+      cleared_q <= cleared_q | hit_q;
+    end
+  end
+
+  assign cleared = |(cleared_q & hit_q);
+
   always_ff @(posedge clk_i) begin
     if (state_q == HOST_CHECK) begin
-      access_data_q <= is_cfg ? cfg_rdata_i[32*word_in_beat+:32] : cmd_rdata_i[32*cmd_word+:32];
+      access_data_q <= '0;
+      if (cleared) begin
+        access_data_q <= is_cfg ? cfg_rdata_i[32*word_in_beat+:32] : cmd_rdata_i[32*cmd_word+:32];
+      end
     end
   end
 
@@ -651,5 +670,6 @@ module sn_ctx_host
   `SN_ASSERT(EffectNotBlocked, effect && !access_effect |-> !blocked)
   `SN_ASSERT(OpOnlyWhenReleased, op_o.valid |-> !(|release_pending_i))
   `SN_ASSERT(ResultReadBeforeEffect, result_read |-> !effect)
+  `SN_ASSERT(WritesOnlyCleared, cfg_req_o && cfg_we_o && (state_q == HOST_ACCESS) |-> cleared)
 
 endmodule

@@ -1285,6 +1285,68 @@
   endtask
 
   // ---------------------------------------------------------------------------
+  // Configuration and staging words after a core reset
+  // ---------------------------------------------------------------------------
+  // The banks keep their contents through a core reset, while every register of
+  // the block reads as cleared until the channel's first ALLOC.
+  task automatic expect_words(int c, int words[$], logic [31:0] values[$], string what);
+    logic [31:0] v;
+    foreach (words[i]) begin
+      read(part_of(c), c, words[i], v);
+      check(v == values[i], $sformatf("%s: channel %0d word 0x%02x reads 0x%08x, expected 0x%08x",
+                                      what, c, words[i], v, values[i]));
+    end
+  endtask
+
+  task automatic test_reset_words();
+    int          c;
+    int          words[$];
+    logic [31:0] written[$];
+    logic [31:0] zero[$];
+    c       = 3;
+    words   = '{W_CFG + 5, W_CFG + 16, W_CFG + 63, W_CMD_FLAGS, W_CMD_CARR, W_CMD_SLEW};
+    written = '{32'h0505_A5A5, 32'h1616_5A5A, 32'h6363_C3C3, 32'h0000_0101, 32'h4141_3C3C,
+                32'h4444_9696};
+    zero    = '{0, 0, 0, 0, 0, 0};
+    set_lane(0, 2, 819, 819);
+    idle(2);
+
+    // Words of an allocated channel
+    alloc(c, 0, 0);
+    foreach (words[i]) begin
+      write_expect(part_of(c), c, words[i], written[i], R_OK, "word before reset");
+    end
+    expect_words(c, words, written, "before reset");
+
+    // Core reset with the lock page held
+    @(negedge clk);
+    rst_n = 1'b0;
+    m     = new();
+    for (int l = 0; l < N; l++) set_lane(l, 3, 0, 0);
+    set_lock_default();
+    idle(4);
+    #1 rst_n = 1'b1;
+    idle(4);
+    set_lane(0, 2, 819, 819);
+    idle(2);
+
+    // Cleared until the first ALLOC, and on a channel never allocated
+    expect_words(c, words, zero, "after core reset");
+    expect_words(c + 1, words, zero, "never allocated");
+    expect_words(c, '{W_CMD_EPOCH}, '{0}, "after core reset");
+
+    // The ALLOC clears the bank, and later writes read back
+    alloc(c, 0, 0, "alloc after core reset");
+    expect_words(c, words, zero, "after the ALLOC");
+    foreach (words[i]) begin
+      write_expect(part_of(c), c, words[i], ~written[i], R_OK, "word after the ALLOC");
+      written[i] = ~written[i];
+    end
+    expect_words(c, words, written, "written after the ALLOC");
+    free_all();
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Dispatch
   // ---------------------------------------------------------------------------
   task automatic run_test(string name);
@@ -1307,6 +1369,7 @@
       "power_up":     test_power_up();
       "commit_next_race": test_commit_next_race();
       "switch_setup": test_switch_setup();
+      "reset_words":  test_reset_words();
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask

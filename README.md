@@ -155,7 +155,7 @@ These features are not built yet, or these checks are unmet. Each line gives its
 | Admission at exactly 819 and 820 units, and the SLOTS refusal | Cannot occur, because every channel costs a multiple of 16 units. The tests check 816 accepted and 832 refused |
 | Mutant m71 is a known survivor, m12 and m28 are waived | m71 fixes bit 0 of the store's write-back generation select, and `ctx_soft_reset` then runs past its wall-clock limit with no output, where the unmutated test takes 29 s, so the bench's cycle watchdog does not stop it; it was killed before this round's store and scheduler changes. m12 and m28 are waived by argument, not proved: each register is loaded before every use and otherwise drives only an AXI address or bank addresses that nothing reads. m07, m17 and m30 are proved equivalent in every mutant run (`dv/mutants/table.csv`). m68 is killed by `sched_flags` |
 | Coverage | `make coverage` counts the suite's line and branch points as Verilator 5.052 places them, merged over instances and benches, against 90% of each in every unit under `rtl/` and in total (`dv/coverage/report.py`). An `if` arm whose body returns from a function is never counted by Verilator 5.052, so such arms without hits are counted apart. Merging over instances hides a point missed in one instance only. The whole `make coverage` has not been run, and it is not part of `make ci`. The unit tests of `sn_fe`, `sn_im`, `sn_ring`, `sn_meas`, `sn_reg`, `sn_dma` and `sn_acq`, run one at a time with coverage, reach at least 90% of their lines and branches each, counting a point hit once |
-| Proofs | Bounded proofs: partition isolation at the register pages (depth 24), at the channel state store (depth 24) and at the DMA engine's windows and rings (depth 16, write windows to depth 24 outside `ci`). Dump order from the lane's retire through the tracking processor to the DMA ring write is checked by bound checkers in simulation (`trk_dump_order_sva`, `dma_isolation_sva`), not proved. The deadline invariant is not proved: its induction (`sched_deadline`, a known proof task) fails on table contents that reset never reaches, and no bounded depth reaches a release. `trk_mailbox bmc` (dump order through the tracking mailbox to depth 30) is a known proof task: with the waiting registers per lane and partition it reaches step 28 in 10 to 18 minutes and ends undecided at the time limit, so the mailbox order is checked in simulation only (`trk_dump_order_sva`, `trk_stale_queue`). `ctx_isolation reset_word` is a known proof task: a configuration word of a channel not allocated since core reset reads the configuration bank's old contents, although the channel section clears every register at core reset. By reading the specification, the new owner of a reassigned channel may read the old owner's configuration words until it allocates (not checked) |
+| Proofs | Bounded proofs: partition isolation at the register pages (depth 24), at the channel state store (depth 24) and at the DMA engine's windows and rings (depth 16, write windows to depth 24 outside `ci`). Dump order from the lane's retire through the tracking processor to the DMA ring write is checked by bound checkers in simulation (`trk_dump_order_sva`, `dma_isolation_sva`), not proved. The deadline invariant is not proved: its induction (`sched_deadline`, a known proof task) fails on table contents that reset never reaches, and no bounded depth reaches a release. `trk_mailbox bmc` (dump order through the tracking mailbox to depth 30) is a known proof task: with the waiting registers per lane and partition it reaches step 28 in 10 to 18 minutes and ends undecided at the time limit, so the mailbox order is checked in simulation only (`trk_dump_order_sva`, `trk_stale_queue`). By reading the specification, the new owner of a reassigned channel may read the old owner's configuration words until it allocates (not checked) |
 | Test run time | `make test` prints each test's build (Verilator and C++ apart) and simulation seconds with their totals and the stage's wall time. One compiler cache serves every build of a run, so a mutant's copy recompiles only the C++ that its line touches, and lint and elaboration of both builds run side by side. The three top-level benches still build `sn_top` three times per block size, the store's bench builds at full size (its admission test needs 104 channels on four lanes), and mutants build full-size unit benches, so `make ci` misses the half-hour aim and `.ci/run` held to two cores was not measured. In the check before landing, from a clean clone on this 8-core machine with a synthesis run, the proofs and the mutants running beside it, the test stage of `.ci/run` took 5,976 s for 182 tests, with 2,554 s of Verilator, 11,066 s of C++ compilation and 14,122 s of simulation summed over the tests (`make test`). Before the tests of every distinct build were started first, eight job slots waited on the large top bench's build for about 15 minutes of that run |
 
 ## Builds
