@@ -133,6 +133,7 @@ sched  ``make synth-sched``     77,375   41,790   78,838  1.239       3    1.794
 lane   ``make synth-lane``     224,676   80,962  223,110  3.162       0    0.650          0     18.4
 im     ``make synth-im``        41,862   12,078   42,839  0.490       0    0.966          0      4.8
 reg    ``make synth-reg``       65,569   39,613   65,622  0.923       0  -20.617      3,702     18.0
+dma    ``make synth-dma``      133,311   75,485  140,919  2.880      12   -1.116          2     13.8
 =====  ======================  =======  =======  =======  =====  ======  =======  =========  =======
 
 Units without a row have not been run in the stock flow. Their figures from the earlier scripts
@@ -156,6 +157,12 @@ budget of 200,000.
 address register, whose band bits drive over 1,100 loads each into the read and write decode of
 the page. The floorplan step removes the mapper's buffers and repairs only by sizing and
 swapping, so such a net is left unbuffered until placement. This is listed as a known issue.
+
+``sn_dma`` was run on the RTL before snapshots were captured into a contiguous buffer, and it
+misses by 1.116 ns at two endpoints, the ready outputs of partition B's peak and dump queues.
+Both paths start at bit 0 of a queue's word pointer, which drives about 260 loads in the queue's
+read select, for the reason given above for ``sn_reg``. The capture rework has not been run in
+the stock flow. This is listed as a known issue.
 
 ``sn_sched``, one lane's scheduler at full size (64 slots) with its flags and keys in flops and
 the comparator tree, meets the slow corner by 1.794 ns, and without buffers it holds 37,048 cells
