@@ -44,6 +44,42 @@ if cmp -s <(sed 's/\bgold\b/side/g' "$work/gold.il") <(sed 's/\bgate\b/side/g' "
   exit 0
 fi
 
+invariants=dv/mutants/invariants/$id.sv
+if [ "$operator" = drop-reset ] && [ -f "$invariants" ]; then
+  # Induction from undefined flops cannot relate the dropped register on both
+  # sides, so the row's invariants and the equality of every other register
+  # are proved together with the miter by k-induction
+  command -v sby > /dev/null || { echo "$id: sby not found, nothing was proved"; exit 1; }
+  register=$(awk -F, -v id="$id" '$1 == id {print $6}' "$table" | sed 's/^[[:space:]]*\([A-Za-z0-9_]*\).*/\1/')
+  method="a miter from reset, k-induction with the invariants in $invariants"
+  (cd "$work" && yosys -q -l expose.log -p "read_rtlil gold.il; read_rtlil gate.il; \
+    miter -equiv -flatten -make_outputs gold gate miter; hierarchy -top miter; \
+    expose miter/w:gold.*_q miter/w:gate.*_q; opt_clean; write_rtlil miter.il") > /dev/null 2>&1 || {
+    echo "$id: miter did not build, nothing was proved"
+    exit 1
+  }
+  python3 dv/mutants/miter.py "$work/miter.il" "$register" "$invariants" > "$work/miter_top.sv" || {
+    echo "$id: no wrapper for register $register, nothing was proved"
+    exit 1
+  }
+  printf '%s\n' "[options]" "mode prove" "depth ${EQUIV_STEPS:-12}" "" "[engines]" "smtbmc yices" "" \
+    "[script]" "read_rtlil miter.il" "read_verilog -formal miter_top.sv" "prep -top miter_top" "" \
+    "[files]" "miter.il" "miter_top.sv" > "$work/proof.sby"
+  (cd "$work" && timeout "${EQUIV_TIMEOUT:-600}" sby -f proof.sby > proof.log 2>&1)
+  rc=$?
+  if [ $rc -eq 0 ] && grep -q "DONE (PASS" "$work/proof.log"; then
+    echo "$id: equivalent to $module ($method)"
+    exit 0
+  fi
+  [ $rc -eq 124 ] && { echo "$id: time-out, undecided"; exit 1; }
+  grep -q "returned FAIL for basecase" "$work/proof.log" && {
+    echo "$id: not equivalent, the outputs or invariants of $module differ from reset"
+    exit 1
+  }
+  echo "$id: not proved in ${EQUIV_STEPS:-12} steps"
+  exit 1
+fi
+
 if [ "$operator" = drop-reset ]; then
   # A dropped reset changes the state after reset, so both sides start from one
   # reset with every other flop undefined, and a miter is proved by induction
