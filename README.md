@@ -129,7 +129,7 @@ Each figure below names the make target that measured it.
 | Partition isolation at the channel state store, two lanes and four channels | proved to depth 24; START lies beyond that depth and is checked by the bound checker in simulation (`ctx_isolation_sva`) | proof | `make formal` |
 | Memory windows and ring isolation in the DMA engine, two lanes and four channels | reads and ring state proved to depth 16 with all traffic; dump write windows to depth 24 with dump records only (`FORMAL_LONG=1 make formal`, 15 minutes, outside `ci`) | proof | `make formal` |
 | Partition isolation at the register pages, two lanes and four channels | proved to depth 24 for each partition, a write of the other partition covered | proof | `make formal` |
-| Mutants, 75 rows | The 16 faults that had left the table or were drawn again are back as m84 to m99, and the fault of m41 as m100: 14 killed, m87 proved equivalent, m88 and m94 known survivors. m71 is killed by the cycle watchdog of `ctx_soft_reset`. The other 57 rows were last run as a whole before the previous landing (killed, m07, m17 and m30 proved equivalent, m12 and m28 waived) | every row killed or proved equivalent | `make mutants`, single rows by `dv/mutants/run.sh ID` |
+| Mutants, 75 rows | The 16 faults that had left the table or were drawn again are back as m84 to m99, and the fault of m41 as m100: 14 killed, m87 and m88 proved equivalent, m94 a known survivor. m71 is killed by the cycle watchdog of `ctx_soft_reset`. The other 57 rows were last run as a whole before the previous landing (killed, m07, m17 and m30 proved equivalent, m12 and m28 waived) | every row killed or proved equivalent | `make mutants`, single rows by `dv/mutants/run.sh ID` |
 | Cells and worst slack at the slow corner, per unit, stock OpenROAD flow after its floorplan step | `sn_fe` 93,411 cells +0.566 ns, `sn_ring` 9,185 cells and 9 SRAM macros +0.537 ns, `sn_meas` 23,152 cells +0.476 ns; `sn_sched` 78,838 cells (37,048 without buffers, budget 40,000), 3 SRAM macros, +1.794 ns; `sn_ctx` 195,137 cells (115,548 without buffers), 28 SRAM macros, -2.669 ns at 5,138 endpoints. The other units are not yet run in the stock flow (known issues) | 0 at 10.183 ns, cell budgets | `make synth-fe`, `make synth-ring`, `make synth-meas`, `make synth-sched`, `make synth-ctx` |
 | Whole large-build `sn_top`, earlier scripts, RTL of an earlier round | 2,562,163 cells, 60.626 mm², 134 SRAM macros, worst slack -71.619 ns on the reset net; -20.017 ns from any other register, in a lane's fetch stage | 0 at 10.183 ns | earlier `make synth-top` (see `doc/synthesis.rst`) |
 
@@ -157,7 +157,7 @@ These features are not built yet, or these checks are unmet. Each line gives its
 | Scheduler tick base | Late and stale follow a 16-bit key after the record write, which is exact while the band keeps its cadence. A START before the band's first ring word, or a strobe gap between a record write and its release, leaves them set from the key alone. Not tested. The scheduler bench's cycle model was written by the scheduler's designer, not independently |
 | DMA engine limits | Generations count modulo 256 in the per-channel release. Only one partition's acquisition reads are on the bus at a time. A capture keeps a count of blank flags in its record, not the flags of each word |
 | Admission at exactly 819 and 820 units, and the SLOTS refusal | Cannot occur, because every channel costs a multiple of 16 units. The tests check 816 accepted and 832 refused |
-| Mutants m88 and m94 are known survivors, m12 and m28 are waived | m94 lets a scheduler slot evaluate release, late and stale while it waits for its record and survives `sched_flags` and `sched_churn`; whether a write-back's miss check can see this was not analysed. m88 drops the reset of the store's restore queue and survives `sched_busy_churn`; `equiv.sh` reports outputs that differ from reset, which was not analysed. m12 and m28 are waived by argument, not proved: each register is loaded before every use and otherwise drives only an AXI address or bank addresses that nothing reads. A proof of m12 with the address masked by its valid did not finish within 600 s, and induction cannot model the SRAM macros. m07, m17, m30 and m87 are proved equivalent in every run. The rows that came back are listed in `dv/mutants/README.rst` |
+| Mutant m94 is a known survivor, m12 and m28 are waived | m94 lets a scheduler slot evaluate release, late and stale while it is free or waits for its record, and survives `sched_flags` and `sched_churn`. Only the stale flag in the miss check of a write-back can show it, when the write-back meets a slot allocated after its job was issued. If that slot holds the job's own key, both sides report the same miss, because the store passes a header to the scheduler fewer than 2^14 ticks after taking it. If the channel was freed and allocated again in another slot, on any lane, before its accepted write-back arrives, the miss is checked against that slot's old key, for which the specification gives no expected value, so no test was written and no proof was tried. m12 and m28 are waived by argument, not proved: each register is loaded before every use and otherwise drives only an AXI address or bank addresses that nothing reads. A proof of m12 with the address masked by its valid did not finish within 600 s, and induction cannot model the SRAM macros. m07, m17, m30, m87 and m88 are proved equivalent in every run, m88 by k-induction with the invariants in `dv/mutants/invariants/m88.sv`. The rows that came back are listed in `dv/mutants/README.rst` |
 | Coverage | `make coverage` counts the suite's line and branch points as Verilator 5.052 places them, merged over instances and benches, against 90% of each in every unit under `rtl/` and in total (`dv/coverage/report.py`). An `if` arm whose body returns from a function is never counted by Verilator 5.052, so such arms without hits are counted apart. Merging over instances hides a point missed in one instance only. The whole `make coverage` has not been run, and it is not part of `make ci`. The unit tests of `sn_fe`, `sn_im`, `sn_ring`, `sn_meas`, `sn_reg`, `sn_dma` and `sn_acq`, run one at a time with coverage, reach at least 90% of their lines and branches each, counting a point hit once |
 | Proofs | Bounded proofs: partition isolation at the register pages (depth 24), at the channel state store (depth 24) and at the DMA engine's windows and rings (depth 16, write windows to depth 24 outside `ci`). Proofs by induction: dump order through the tracking mailbox (`trk_mailbox prove`) and the deadline that every issued job carries (`sched_deadline prove`). Dump order from the tracking processor's intake to its records and from the DMA input to the ring writes is checked by bound checkers in simulation only (`trk_dump_order_sva`, `dma_isolation_sva`), because the tracking datapath takes up to 400 clocks per dump and the DMA engine's first record write leaves 22 clocks after reset. `sched_deadline issue` is a known proof task: the check that every job is issued early enough for the lane to finish it, and that no miss is reported, needs a bound on how long a released job waits, which no invariant states yet, so its induction fails. The deadline proof holds for ticks below 2^50 (133 days after core reset), where the 48-bit sample index wraps. `ctx_isolation reset_word` is a known proof task: a configuration word of a channel not allocated since core reset reads the configuration bank's old contents, although the channel section clears every register at core reset. By reading the specification, the new owner of a reassigned channel may read the old owner's configuration words until it allocates (not checked) |
 | Test run time | `make test` prints each test's build (Verilator and C++ apart) and simulation seconds with their totals and the stage's wall time. One compiler cache serves every build of a run, so a mutant's copy recompiles only the C++ that its line touches, and lint and elaboration of both builds run side by side. The three top-level benches still build `sn_top` three times per block size, the store's bench builds at full size (its admission test needs 104 channels on four lanes), and mutants build full-size unit benches, so `make ci` misses the half-hour aim and `.ci/run` held to two cores was not measured. In the check before landing, from a clean clone on this 8-core machine with a synthesis run, the proofs and the mutants running beside it, the test stage of `.ci/run` took 5,976 s for 182 tests, with 2,554 s of Verilator, 11,066 s of C++ compilation and 14,122 s of simulation summed over the tests (`make test`). Before the tests of every distinct build were started first, eight job slots waited on the large top bench's build for about 15 minutes of that run |
