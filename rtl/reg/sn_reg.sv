@@ -78,17 +78,21 @@ module sn_reg
   // Lock page
   // ---------------------------------------------------------------------------
   sn_reg_req_t  lock_bus_req;
+  sn_reg_addr_t lock_addr_next;
+  sn_reg_addr_t lock_addr_copy;
   sn_reg_rsp_t  lock_bus_rsp;
   sn_lock_cfg_t lock_cfg;
 
   sn_reg_port u_lock_port (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .hold_i    (1'b0),
-      .axil_req_i(lock_req_i),
-      .axil_rsp_o(lock_rsp_o),
-      .bus_req_o (lock_bus_req),
-      .bus_rsp_i (lock_bus_rsp)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .hold_i     (1'b0),
+      .axil_req_i (lock_req_i),
+      .axil_rsp_o (lock_rsp_o),
+      .bus_req_o  (lock_bus_req),
+      .addr_next_o(lock_addr_next),
+      .addr_copy_o(lock_addr_copy),
+      .bus_rsp_i  (lock_bus_rsp)
   );
 
   sn_reg_block_rsp_t lock_block;
@@ -156,27 +160,45 @@ module sn_reg
   sn_reg_code_rsp_t [NUM_PARTS-1:0] page_code_rsp;
 
   for (genvar p = 0; p < NUM_PARTS; p++) begin : g_page
-    sn_reg_req_t       bus_req;
-    sn_reg_rsp_t       bus_rsp;
-    logic              hold;
-    sn_events_t        events;
-    sn_reg_block_rsp_t dma_block;
-    sn_reg_block_rsp_t acq_block;
+    sn_reg_req_t                                bus_req;
+    sn_reg_addr_t                               addr_next;
+    sn_reg_addr_t      [PAGE_ADDR_COPIES-1:0] addr_copy;
+    sn_reg_req_t                                dma_bus_req;
+    sn_reg_req_t                                acq_bus_req;
+    sn_reg_rsp_t                                bus_rsp;
+    logic                                       hold;
+    logic              [      DMA_CLEARS-1:0] dma_clear;
+    logic              [      ACQ_CLEARS-1:0] acq_clear;
+    sn_events_t                                 events;
+    sn_reg_block_rsp_t                          dma_block;
+    sn_reg_block_rsp_t                          acq_block;
 
     always_comb begin
       events               = events_i[p];
       events.cadence_error = events_i[p].cadence_error || cadence_event[p];
     end
 
-    sn_reg_port u_port (
-        .clk_i     (clk_i),
-        .rst_ni    (rst_ni),
-        .hold_i    (hold),
-        .axil_req_i(page_req_i[p]),
-        .axil_rsp_o(page_rsp_o[p]),
-        .bus_req_o (bus_req),
-        .bus_rsp_i (bus_rsp)
+    sn_reg_port #(
+        .COPIES(PAGE_ADDR_COPIES)
+    ) u_port (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .hold_i     (hold),
+        .axil_req_i (page_req_i[p]),
+        .axil_rsp_o (page_rsp_o[p]),
+        .bus_req_o  (bus_req),
+        .addr_next_o(addr_next),
+        .addr_copy_o(addr_copy),
+        .bus_rsp_i  (bus_rsp)
     );
+
+    // The register blocks decode their own address copies
+    always_comb begin
+      dma_bus_req      = bus_req;
+      dma_bus_req.addr = addr_copy[COPY_DMA];
+      acq_bus_req      = bus_req;
+      acq_bus_req.addr = addr_copy[COPY_ACQ];
+    end
 
     sn_reg_page #(
         .PART(sn_part_e'(p))
@@ -184,6 +206,8 @@ module sn_reg
         .clk_i            (clk_i),
         .rst_ni           (rst_ni),
         .bus_req_i        (bus_req),
+        .addr_next_i      (addr_next),
+        .band_addr_i      (addr_copy[COPY_BAND]),
         .bus_rsp_o        (bus_rsp),
         .hold_o           (hold),
         .lock_cfg_i       (lock_cfg),
@@ -197,6 +221,8 @@ module sn_reg
         .mark_lost_i      (mark_lost_i),
         .irq_o            (irq_o[p]),
         .soft_reset_o     (soft_reset_o[p]),
+        .dma_clear_o      (dma_clear),
+        .acq_clear_o      (acq_clear),
         .soft_reset_idle_i(soft_reset_idle_i[p]),
         .dma_cfg_o        (dma_cfg_o[p]),
         .dma_status_i     (dma_status_i[p]),
@@ -214,9 +240,9 @@ module sn_reg
     sn_reg_dma u_dma (
         .clk_i           (clk_i),
         .rst_ni          (rst_ni),
-        .bus_req_i       (bus_req),
+        .bus_req_i       (dma_bus_req),
         .block_o         (dma_block),
-        .soft_reset_i    (soft_reset_o[p]),
+        .soft_reset_i    (dma_clear),
         .ring_cfg_o      (class_cfg_o[p]),
         .ring_status_i   (class_status_i[p]),
         .capture_req_o   (capture_req_o[p]),
@@ -227,9 +253,9 @@ module sn_reg
     sn_reg_acq u_acq (
         .clk_i        (clk_i),
         .rst_ni       (rst_ni),
-        .bus_req_i    (bus_req),
+        .bus_req_i    (acq_bus_req),
         .block_o      (acq_block),
-        .soft_reset_i (soft_reset_o[p]),
+        .soft_reset_i (acq_clear),
         .job_valid_o  (acq_job_valid_o[p]),
         .job_o        (acq_job_o[p]),
         .job_accept_i (acq_job_accept_i[p]),
@@ -243,11 +269,17 @@ module sn_reg
   // Regulators of both partitions
   // ---------------------------------------------------------------------------
   sn_regulator_t [NUM_CLASSES-1:0] regulator_b;
+  sn_reg_req_t                     lock_dma_bus_req;
+
+  always_comb begin
+    lock_dma_bus_req      = lock_bus_req;
+    lock_dma_bus_req.addr = lock_addr_copy;
+  end
 
   sn_reg_lock_dma u_lock_dma (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .bus_req_i  (lock_bus_req),
+      .bus_req_i  (lock_dma_bus_req),
       .locked_i   (lock_cfg.locked),
       .block_o    (lock_block),
       .regulator_o(regulator_b)
@@ -287,6 +319,11 @@ module sn_reg
       .snap_req_o(snap_req_o),
       .snap_rsp_i(snap_rsp_i)
   );
+
+  // The lock page has no registered decodes
+  logic unused_lock_addr;
+
+  assign unused_lock_addr = ^lock_addr_next;
 
   // ---------------------------------------------------------------------------
   // Outputs

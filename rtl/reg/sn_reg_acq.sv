@@ -12,7 +12,7 @@ module sn_reg_acq
     input  logic                rst_ni,
     input  sn_reg_req_t         bus_req_i,
     output sn_reg_block_rsp_t   block_o,
-    input  logic                soft_reset_i,
+    input  logic [ACQ_CLEARS-1:0] soft_reset_i,
     output logic                job_valid_o,
     output sn_acq_job_t         job_o,
     input  logic                job_accept_i,
@@ -115,36 +115,61 @@ module sn_reg_acq
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       job_q <= '0;
-    end else if (soft_reset_i) begin
-      job_q <= '0;
-    end else if (write) begin
-      case (addr)
-        REG_ACQ_TAG:            job_q.tag <= wdata[15:0];
-        REG_ACQ_SNAPSHOT_LO:    job_q.snapshot_addr[31:0] <= {wdata[31:3], 3'b000};
-        REG_ACQ_SNAPSHOT_HI:    job_q.snapshot_addr[AXI_ADDR_W-1:32] <= wdata[ADDR_HI_W-1:0];
-        REG_ACQ_SNAPSHOT_BEATS: job_q.snapshot_beats <= wdata[23:0];
-        REG_ACQ_CODE: begin
-          job_q.code_pilot <= wdata[31];
-          job_q.code_addr  <= wdata[CODE_ADDR_W-1:0];
-        end
-        REG_ACQ_CODE_LENGTH:    job_q.code_length <= wdata[13:0];
-        REG_ACQ_MODE: begin
-          job_q.signal      <= sn_acq_signal_e'(wdata[1:0]);
-          job_q.log2_points <= wdata[7:4];
-          job_q.coherent    <= wdata[12:8];
-          job_q.noncoherent <= wdata[20:16];
-        end
-        REG_ACQ_CARRIER_RATE:   job_q.carrier_rate <= wdata;
-        REG_ACQ_RESAMPLE_RATE:  job_q.resample_rate <= wdata;
-        REG_ACQ_CODE_RATE:      job_q.code_rate <= wdata;
-        REG_ACQ_DOPPLER: begin
-          job_q.doppler_first <= wdata[13:0];
-          job_q.doppler_step  <= wdata[23:16];
-        end
-        REG_ACQ_BINS:           job_q.doppler_bins <= wdata[ACQ_BINS_W-1:0];
-        REG_ACQ_THRESHOLD:      job_q.threshold <= wdata;
-        default:                ;
-      endcase
+    end else begin
+      if (write) begin
+        case (addr)
+          REG_ACQ_TAG:            job_q.tag <= wdata[15:0];
+          REG_ACQ_SNAPSHOT_LO:    job_q.snapshot_addr[31:0] <= {wdata[31:3], 3'b000};
+          REG_ACQ_SNAPSHOT_HI:    job_q.snapshot_addr[AXI_ADDR_W-1:32] <= wdata[ADDR_HI_W-1:0];
+          REG_ACQ_SNAPSHOT_BEATS: job_q.snapshot_beats <= wdata[23:0];
+          REG_ACQ_CODE: begin
+            job_q.code_pilot <= wdata[31];
+            job_q.code_addr  <= wdata[CODE_ADDR_W-1:0];
+          end
+          REG_ACQ_CODE_LENGTH:    job_q.code_length <= wdata[13:0];
+          REG_ACQ_MODE: begin
+            job_q.signal      <= sn_acq_signal_e'(wdata[1:0]);
+            job_q.log2_points <= wdata[7:4];
+            job_q.coherent    <= wdata[12:8];
+            job_q.noncoherent <= wdata[20:16];
+          end
+          REG_ACQ_CARRIER_RATE:   job_q.carrier_rate <= wdata;
+          REG_ACQ_RESAMPLE_RATE:  job_q.resample_rate <= wdata;
+          REG_ACQ_CODE_RATE:      job_q.code_rate <= wdata;
+          REG_ACQ_DOPPLER: begin
+            job_q.doppler_first <= wdata[13:0];
+            job_q.doppler_step  <= wdata[23:16];
+          end
+          REG_ACQ_BINS:           job_q.doppler_bins <= wdata[ACQ_BINS_W-1:0];
+          REG_ACQ_THRESHOLD:      job_q.threshold <= wdata;
+          default:                ;
+        endcase
+      end
+
+      // The soft reset clears the fields in three groups, each by its own copy
+      if (soft_reset_i[0]) begin
+        job_q.tag            <= '0;
+        job_q.snapshot_addr  <= '0;
+        job_q.snapshot_beats <= '0;
+        job_q.code_pilot     <= '0;
+        job_q.code_addr      <= '0;
+        job_q.code_length    <= '0;
+      end
+      if (soft_reset_i[1]) begin
+        job_q.signal        <= sn_acq_signal_e'(0);
+        job_q.log2_points   <= '0;
+        job_q.carrier_rate  <= '0;
+        job_q.resample_rate <= '0;
+        job_q.code_rate     <= '0;
+        job_q.doppler_first <= '0;
+        job_q.doppler_step  <= '0;
+        job_q.doppler_bins  <= '0;
+        job_q.coherent      <= '0;
+        job_q.noncoherent   <= '0;
+      end
+      if (soft_reset_i[2]) begin
+        job_q.threshold <= '0;
+      end
     end
   end
 
@@ -156,7 +181,7 @@ module sn_reg_acq
   // response of the submission has been accepted.
   logic submit;
 
-  assign submit = write && !soft_reset_i && (addr == REG_ACQ_SUBMIT) && wdata[0];
+  assign submit = write && !soft_reset_i[2] && (addr == REG_ACQ_SUBMIT) && wdata[0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -166,7 +191,7 @@ module sn_reg_acq
       refused_q      <= 1'b0;
       accept_count_q <= '0;
       refuse_count_q <= '0;
-    end else if (soft_reset_i) begin
+    end else if (soft_reset_i[2]) begin
       submit_q       <= 1'b0;
       pending_q      <= 1'b0;
       accepted_q     <= 1'b0;
@@ -199,8 +224,9 @@ module sn_reg_acq
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
-  `SN_ASSERT(NoSubmitInSoftReset, soft_reset_i |=> !job_valid_o)
-  `SN_ASSERT(AnswerFollowsSubmit, (job_accept_i || job_refuse_i) |-> pending_q || soft_reset_i)
+  `SN_ASSERT(NoSubmitInSoftReset, soft_reset_i[2] |=> !job_valid_o)
+  `SN_ASSERT(AnswerFollowsSubmit, (job_accept_i || job_refuse_i) |-> pending_q || soft_reset_i[2])
+  `SN_ASSERT(ClearCopiesEqual, (soft_reset_i == '0) || (&soft_reset_i))
   `SN_ASSERT(OneAnswer, !(job_accept_i && job_refuse_i))
   `SN_ASSERT(NoWriteWhileSubmitting, job_valid_o |-> !write)
   `SN_ASSERT_KNOWN(SubmitKnown, job_valid_o)

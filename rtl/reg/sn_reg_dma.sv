@@ -12,7 +12,7 @@ module sn_reg_dma
     input  logic                           rst_ni,
     input  sn_reg_req_t                    bus_req_i,
     output sn_reg_block_rsp_t              block_o,
-    input  logic                           soft_reset_i,
+    input  logic                [  DMA_CLEARS-1:0] soft_reset_i,
     output sn_dma_ring_cfg_t    [     1:0] ring_cfg_o,
     input  sn_dma_ring_status_t [     1:0] ring_status_i,
     output sn_dma_capture_req_t            capture_req_o,
@@ -106,51 +106,57 @@ module sn_reg_dma
   // ---------------------------------------------------------------------------
   // Register update
   // ---------------------------------------------------------------------------
+  // The soft reset arrives as two equal copies, one for the ring registers and
+  // one for the capture registers, to halve the load on each.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      base_lo_q  <= '0;
-      base_hi_q  <= '0;
-      size_q     <= '0;
-      enable_q   <= '0;
-      ridx_q     <= '0;
+      base_lo_q <= '0;
+      base_hi_q <= '0;
+      size_q    <= '0;
+      enable_q  <= '0;
+      ridx_q    <= '0;
+    end else if (soft_reset_i[0]) begin
+      base_lo_q <= '0;
+      base_hi_q <= '0;
+      size_q    <= '0;
+      enable_q  <= '0;
+      ridx_q    <= '0;
+    end else if (write && in_ring) begin
+      case (ring_word)
+        3'd0:    base_lo_q[ring] <= bus_req_i.wdata[31:RECORD_SHIFT];
+        3'd1:    base_hi_q[ring] <= bus_req_i.wdata[BASE_HI_W-1:0];
+        3'd2:    size_q[ring] <= bus_req_i.wdata[RING_IDX_W-1:0];
+        3'd3:    enable_q[ring] <= bus_req_i.wdata[0];
+        3'd5:    ridx_q[ring] <= bus_req_i.wdata[RING_IDX_W-1:0];
+        default: ;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       start_lo_q <= '0;
       start_hi_q <= '0;
       length_q   <= '0;
       band_q     <= '0;
       next_q     <= 1'b0;
-    end else if (soft_reset_i) begin
-      base_lo_q  <= '0;
-      base_hi_q  <= '0;
-      size_q     <= '0;
-      enable_q   <= '0;
-      ridx_q     <= '0;
+    end else if (soft_reset_i[1]) begin
       start_lo_q <= '0;
       start_hi_q <= '0;
       length_q   <= '0;
       band_q     <= '0;
       next_q     <= 1'b0;
-    end else if (write) begin
-      if (in_ring) begin
-        case (ring_word)
-          3'd0:    base_lo_q[ring] <= bus_req_i.wdata[31:RECORD_SHIFT];
-          3'd1:    base_hi_q[ring] <= bus_req_i.wdata[BASE_HI_W-1:0];
-          3'd2:    size_q[ring] <= bus_req_i.wdata[RING_IDX_W-1:0];
-          3'd3:    enable_q[ring] <= bus_req_i.wdata[0];
-          3'd5:    ridx_q[ring] <= bus_req_i.wdata[RING_IDX_W-1:0];
-          default: ;
-        endcase
-      end else begin
-        case (addr)
-          REG_CAPTURE_CTRL: begin
-            next_q <= bus_req_i.wdata[1];
-            band_q <= bus_req_i.wdata[4+:BAND_W];
-          end
-          REG_CAPTURE_START_LO: start_lo_q <= bus_req_i.wdata;
-          REG_CAPTURE_START_HI: start_hi_q <= bus_req_i.wdata[START_HI_W-1:0];
-          REG_CAPTURE_LENGTH:   length_q <= bus_req_i.wdata[RING_IDX_W-1:0];
-          default: ;
-        endcase
-      end
+    end else if (write && !in_ring) begin
+      case (addr)
+        REG_CAPTURE_CTRL: begin
+          next_q <= bus_req_i.wdata[1];
+          band_q <= bus_req_i.wdata[4+:BAND_W];
+        end
+        REG_CAPTURE_START_LO: start_lo_q <= bus_req_i.wdata;
+        REG_CAPTURE_START_HI: start_hi_q <= bus_req_i.wdata[START_HI_W-1:0];
+        REG_CAPTURE_LENGTH:   length_q <= bus_req_i.wdata[RING_IDX_W-1:0];
+        default: ;
+      endcase
     end
   end
 
@@ -159,7 +165,7 @@ module sn_reg_dma
     if (!rst_ni) begin
       capture_req_o <= '0;
     end else begin
-      capture_req_o.valid      <= write && !soft_reset_i && (addr == REG_CAPTURE_CTRL)
+      capture_req_o.valid      <= write && !soft_reset_i[1] && (addr == REG_CAPTURE_CTRL)
                                && bus_req_i.wdata[0];
       capture_req_o.next       <= bus_req_i.wdata[1];
       capture_req_o.band       <= bus_req_i.wdata[4+:BAND_W];
@@ -178,7 +184,8 @@ module sn_reg_dma
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
-  `SN_ASSERT(NoCaptureInSoftReset, soft_reset_i |=> !capture_req_o.valid)
+  `SN_ASSERT(NoCaptureInSoftReset, soft_reset_i[1] |=> !capture_req_o.valid)
+  `SN_ASSERT(ClearCopiesEqual, soft_reset_i[0] == soft_reset_i[1])
   `SN_ASSERT_KNOWN(CaptureKnown, capture_req_o.valid)
 
 endmodule

@@ -6,7 +6,9 @@
 module sn_reg_irq
   import sn_pkg::*;
   import sn_reg_pkg::*;
-(
+#(
+    parameter int unsigned CLEAR_COPIES = 1
+) (
     input  logic                   clk_i,
     input  logic                   rst_ni,
     input  logic                   write_status_i,
@@ -21,6 +23,7 @@ module sn_reg_irq
     output logic       [IRQ_W-1:0] enable_o,
     output logic                   irq_o,
     output logic                   reset_active_o,
+    output logic  [CLEAR_COPIES-1:0] clear_o,
     output logic                   reset_armed_o,
     output logic                   reset_done_o,
     output logic       [     31:0] access_errors_o
@@ -99,12 +102,39 @@ module sn_reg_irq
   end
 
   // ---------------------------------------------------------------------------
+  // Soft reset clear copies
+  // ---------------------------------------------------------------------------
+  // Every register group that the soft reset clears takes its own copy of
+  // reset_active_q, kept apart from it in synthesis to bound the fanout.
+  logic                    reset_active_d;
+  logic [CLEAR_COPIES-1:0] clear_q;
+
+  always_comb begin
+    reset_active_d = reset_active_q;
+    if (reset_start_i) begin
+      reset_active_d = 1'b1;
+    end else if (reset_end) begin
+      reset_active_d = 1'b0;
+    end
+  end
+
+  (* keep *)
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clear_q <= '0;
+    end else begin
+      clear_q <= {CLEAR_COPIES{reset_active_d}};
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Outputs
   // ---------------------------------------------------------------------------
   assign status_o        = irq_status_q;
   assign enable_o        = irq_enable_q;
   assign irq_o           = irq_q;
   assign reset_active_o  = reset_active_q;
+  assign clear_o         = clear_q;
   assign reset_armed_o   = reset_armed_q;
   assign reset_done_o    = reset_done_q;
   assign access_errors_o = access_errors_q;
@@ -113,6 +143,7 @@ module sn_reg_irq
   // Assertions
   // ---------------------------------------------------------------------------
   `SN_ASSERT(DoneOnlyAfterReset, $rose(reset_done_q) |-> $past(reset_active_q))
+  `SN_ASSERT(ClearCopiesEqual, clear_q == {CLEAR_COPIES{reset_active_q}})
   `SN_COVER(ClearMeetsEvent, write_status_i && |(events & wdata_i))
 
 endmodule

@@ -14,6 +14,8 @@ module sn_reg_page
     input  logic                                clk_i,
     input  logic                                rst_ni,
     input  sn_reg_req_t                         bus_req_i,
+    input  sn_reg_addr_t                        addr_next_i,
+    input  sn_reg_addr_t                        band_addr_i,
     output sn_reg_rsp_t                         bus_rsp_o,
     output logic                                hold_o,
     input  sn_lock_cfg_t                        lock_cfg_i,
@@ -27,6 +29,8 @@ module sn_reg_page
     input  logic                [         15:0] mark_lost_i,
     output logic                                irq_o,
     output logic                                soft_reset_o,
+    output logic                [DMA_CLEARS-1:0] dma_clear_o,
+    output logic                [ACQ_CLEARS-1:0] acq_clear_o,
     input  logic                                soft_reset_idle_i,
     output sn_dma_ring_cfg_t                    dma_cfg_o,
     input  sn_dma_ring_status_t                 dma_status_i,
@@ -52,6 +56,7 @@ module sn_reg_page
   logic             [       IRQ_W-1:0] irq_status;
   logic             [       IRQ_W-1:0] irq_enable;
   logic                                reset_active;
+  logic             [ PAGE_CLEARS-1:0] clear;
   logic                                reset_armed;
   logic                                reset_done;
   logic             [            31:0] access_errors;
@@ -74,10 +79,6 @@ module sn_reg_page
   // Address fields
   // ---------------------------------------------------------------------------
   sn_reg_addr_t                    addr;
-  logic         [             7:0] band_offset;
-  logic         [      BAND_W-1:0] band_field;
-  logic         [  BAND_IDX_W-1:0] band;
-  logic                            band_exists;
   logic                            in_band_block;
   logic         [      CHAN_W-1:0] chan_field;
   logic         [  CHAN_IDX_W-1:0] chan;
@@ -87,15 +88,10 @@ module sn_reg_page
   sn_reg_addr_t                    tm_offset;
   logic         [  BAND_IDX_W-1:0] tm_band;
   logic                            in_tm_sample;
-  logic         [             3:0] peek_index;
   logic                            in_peek_data;
   logic                            peek_band_exists;
 
   assign addr             = bus_req_i.addr;
-  assign band_offset      = addr[7:0];
-  assign band_field       = addr[8+:BAND_W];
-  assign band             = addr[8+:BAND_IDX_W];
-  assign band_exists      = 32'(band_field) < NUM_BANDS;
   assign in_band_block    = (addr[AXIL_ADDR_W-1:12] == 6'h01) && (addr[11:10] == 2'b00);
 
   assign chan_field       = addr[10+:CHAN_W];
@@ -108,7 +104,6 @@ module sn_reg_page
   assign tm_band          = tm_offset[3+:BAND_IDX_W];
   assign in_tm_sample     = 32'(tm_offset) < TM_SAMPLE_STRIDE * NUM_BANDS;
 
-  assign peek_index       = addr[5:2];
   assign in_peek_data     = (addr[AXIL_ADDR_W-1:6] == REG_PEEK_DATA[AXIL_ADDR_W-1:6]);
 
   assign peek_band_exists = 32'(bus_req_i.wdata[BAND_W-1:0]) < NUM_BANDS;
@@ -116,12 +111,10 @@ module sn_reg_page
   // ---------------------------------------------------------------------------
   // Ownership of shared settings
   // ---------------------------------------------------------------------------
-  logic       band_owned;
   logic       meas_owned;
   logic       pps_owned;
   logic [3:0] bands_owned;
 
-  assign band_owned = (lock_cfg_i.band_owner[band] == PART);
   assign meas_owned = (lock_cfg_i.meas_owner == PART);
   assign pps_owned  = (lock_cfg_i.pps_owner == PART);
 
@@ -149,23 +142,61 @@ module sn_reg_page
   logic           [31:0] rdata;
   logic                  latch_load;
   logic           [31:0] latch_value;
-  sn_fe_cfg_t            fe_cfg;
-  sn_im_cfg_t            im_cfg;
-  sn_im_notch_cfg_t      notch;
-  sn_fe_status_t         fe_status;
-  sn_im_status_t         im_status;
   sn_meas_cfg_t          meas_cfg;
   sn_time_mark_t         tm;
   logic                  code_allowed;
   logic           [31:0] code_rdata;
+  logic                  band_mapped;
+  logic                  band_allowed;
+  logic                  band_shared;
+  logic           [31:0] band_rdata;
+  logic                  band_latch_load;
+  logic           [31:0] band_latch_value;
+  logic           [31:0] peek_word;
 
-  assign fe_cfg    = shared_i.fe_cfg[band];
-  assign im_cfg    = shared_i.im_cfg[band];
-  assign fe_status = fe_status_i[band];
-  assign im_status = im_status_i[band];
-  assign notch     = im_cfg.notch[band_offset[2]];
-  assign meas_cfg  = shared_i.meas_cfg;
-  assign tm        = shared_i.tm;
+  assign meas_cfg = shared_i.meas_cfg;
+  assign tm       = shared_i.tm;
+
+  sn_reg_band u_band (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .addr_i       (band_addr_i),
+      .addr_next_i  (addr_next_i),
+      .bands_owned_i(bands_owned[NUM_BANDS-1:0]),
+      .fe_cfg_i     (shared_i.fe_cfg),
+      .im_cfg_i     (shared_i.im_cfg),
+      .fe_status_i  (fe_status_i),
+      .im_status_i  (im_status_i),
+      .latch_i      (latch_q),
+      .mapped_o     (band_mapped),
+      .allowed_o    (band_allowed),
+      .shared_o     (band_shared),
+      .rdata_o      (band_rdata),
+      .latch_load_o (band_latch_load),
+      .latch_value_o(band_latch_value)
+  );
+
+  // Ring peek words by a registered one-hot decode of the next address, kept
+  // apart from the equal decodes of the band block
+  localparam int unsigned PEEK_WORDS = RING_WORD_W / 32;
+
+  logic [PEEK_WORDS-1:0] peek_hit_q;
+
+  (* keep *)
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      peek_hit_q <= PEEK_WORDS'(1);
+    end else begin
+      peek_hit_q <= PEEK_WORDS'(1) << addr_next_i[5:2];
+    end
+  end
+
+  always_comb begin
+    peek_word = '0;
+    for (int w = 0; w < PEEK_WORDS; w++) begin
+      peek_word = peek_word | ({32{peek_hit_q[w]}} & peek_data[32*w+:32]);
+    end
+  end
 
   always_comb begin
     mapped       = 1'b1;
@@ -181,101 +212,12 @@ module sn_reg_page
       allowed = chan_owned;
 
     end else if (in_band_block) begin
-      mapped = band_exists;
-      case (band_offset)
-        BAND_FE_CTRL: begin
-          rdata = {
-            8'h00,
-            fe_cfg.agc_gain_manual,
-            fe_cfg.agc_shift,
-            3'b000,
-            fe_cfg.agc_enable,
-            3'b000,
-            fe_cfg.hist_window_log2
-          };
-          allowed = band_owned;
-          write_kind = WRITE_SHARED;
-        end
-        BAND_FE_AGC_TARGET: begin
-          rdata      = {16'h0000, fe_cfg.agc_target};
-          allowed    = band_owned;
-          write_kind = WRITE_SHARED;
-        end
-        BAND_FE_CMD: begin
-          allowed    = band_owned;
-          write_kind = WRITE_SHARED;
-        end
-        BAND_IM_CTRL: begin
-          rdata = {
-            19'h00000, im_cfg.rq_window_log2, 3'b000, im_cfg.rq_adaptive, 1'b0, im_cfg.rq_threshold
-          };
-          allowed = band_owned;
-          write_kind = WRITE_SHARED;
-        end
-        BAND_IM_TARGET: begin
-          rdata      = {16'h0000, im_cfg.rq_target};
-          allowed    = band_owned;
-          write_kind = WRITE_SHARED;
-        end
-        BAND_IM_BLANK: begin
-          rdata = {
-            8'h00,
-            im_cfg.blank_post,
-            5'h00,
-            im_cfg.blank_pre,
-            im_cfg.blank_threshold,
-            3'b000,
-            im_cfg.blank_enable
-          };
-          allowed = band_owned;
-          write_kind = WRITE_SHARED;
-        end
-        BAND_IM_NOTCH, BAND_IM_NOTCH + 8'h04: begin
-          rdata = {notch.start, notch.step, 1'b0, notch.radius, 2'b00, notch.freeze, notch.enable};
-          allowed = band_owned;
-          write_kind = WRITE_SHARED;
-        end
-        BAND_IM_BLANK_COUNT: rdata = im_status.blank_count;
-        BAND_IM_NOTCH_STATUS, BAND_IM_NOTCH_STATUS + 8'h04: begin
-          rdata = {
-            im_status.notch_converged[band_offset[2]],
-            11'h000,
-            im_status.notch_freq[band_offset[2]]
-          };
-        end
-        BAND_FE_STATUS: begin
-          rdata = {
-            fe_status.hist_seq,
-            fe_status.gain,
-            1'b0,
-            im_status.rq_threshold,
-            2'b00,
-            fe_status.cadence_error,
-            fe_status.started
-          };
-        end
-        BAND_SAMPLE_LO: begin
-          rdata       = fe_status.sample_index[31:0];
-          latch_load  = 1'b1;
-          latch_value = 32'(fe_status.sample_index[SIDX_W-1:32]);
-        end
-        BAND_SAMPLE_HI:    rdata = latch_q;
-        BAND_RING_WIDX_LO: begin
-          rdata       = im_status.ring_write_index[31:0];
-          latch_load  = 1'b1;
-          latch_value = 32'(im_status.ring_write_index[SIDX_W-1:32]);
-        end
-        BAND_RING_WIDX_HI: rdata = latch_q;
-        default: begin
-          if (band_offset[7:6] == BAND_HIST_I[7:6]) begin
-            rdata = 32'(fe_status.hist_i[band_offset[5:2]]);
-          end else if (band_offset[7:6] == BAND_HIST_Q[7:6]) begin
-            rdata = 32'(fe_status.hist_q[band_offset[5:2]]);
-          end else begin
-            mapped = 1'b0;
-          end
-        end
-      endcase
+      mapped      = band_mapped;
+      allowed     = band_allowed;
+      write_kind  = band_shared ? WRITE_SHARED : WRITE_NONE;
+      rdata       = band_rdata;
+      latch_load  = band_latch_load;
+      latch_value = band_latch_value;
 
     end else if (in_tm_sample) begin
       if (tm_offset[2]) begin
@@ -287,7 +229,7 @@ module sn_reg_page
       end
 
     end else if (in_peek_data) begin
-      rdata = peek_data[32*peek_index+:32];
+      rdata = peek_word;
     end else if (dma_block_i.hit) begin
       mapped = dma_block_i.mapped;
       rdata  = dma_block_i.rdata;
@@ -499,7 +441,9 @@ module sn_reg_page
 
   assign access_error = bus_req_i.valid && error;
 
-  sn_reg_irq u_irq (
+  sn_reg_irq #(
+      .CLEAR_COPIES(PAGE_CLEARS)
+  ) u_irq (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .write_status_i   (local_write && (addr == REG_IRQ_STATUS)),
@@ -514,6 +458,7 @@ module sn_reg_page
       .enable_o         (irq_enable),
       .irq_o            (irq_o),
       .reset_active_o   (reset_active),
+      .clear_o          (clear),
       .reset_armed_o    (reset_armed),
       .reset_done_o     (reset_done),
       .access_errors_o  (access_errors)
@@ -541,7 +486,7 @@ module sn_reg_page
       dump_size_q    <= '0;
       dump_enable_q  <= 1'b0;
       dump_ridx_q    <= '0;
-    end else if (reset_active) begin
+    end else if (clear[CLEAR_PAGE]) begin
       tm_enable_q    <= 1'b0;
       dump_base_lo_q <= '0;
       dump_base_hi_q <= '0;
@@ -622,17 +567,24 @@ module sn_reg_page
       .code_rsp_i   (code_rsp_i)
   );
 
-  // Only the lock fields that a page checks are read here, and the time-mark
-  // valid bit is not shown.
+  // Only the lock fields that a page checks are read here, the time-mark valid
+  // bit is not shown, and the next address feeds only the peek word decode.
   logic unused_fields;
 
-  assign unused_fields        = ^{lock_cfg_i, tm.valid};
+  assign unused_fields        = ^{
+    lock_cfg_i,
+    tm.valid,
+    addr_next_i[AXIL_ADDR_W-1:6],
+    addr_next_i[1:0]
+  };
 
   // ---------------------------------------------------------------------------
   // Outputs
   // ---------------------------------------------------------------------------
   assign hold_o               = reset_active;
   assign soft_reset_o         = reset_active;
+  assign dma_clear_o          = clear[CLEAR_DMA+:DMA_CLEARS];
+  assign acq_clear_o          = clear[CLEAR_ACQ+:ACQ_CLEARS];
   assign tm_enable_o          = tm_enable_q;
 
   assign dma_cfg_o.enable     = dump_enable_q;
@@ -650,6 +602,7 @@ module sn_reg_page
   `SN_ASSERT(OneForwardedResponse, !(chan_rsp_i.valid && code_rsp_i.valid))
   `SN_ASSERT(NoCodeWriteInSoftReset, reset_active |-> !code_req_o.valid)
   `SN_ASSERT(NoAccessInSoftReset, reset_armed |-> !bus_req_i.valid)
+  `SN_ASSERT(PeekWordMatchesAddress, peek_hit_q == PEEK_WORDS'(1) << addr[5:2])
   `SN_ASSERT_KNOWN(IrqKnown, irq_o)
 
 endmodule

@@ -175,6 +175,21 @@ package sn_reg_pkg;
   } sn_dma_ring_status_t;
 
   // ---------------------------------------------------------------------------
+  // Address and soft reset copies of a partition page
+  // ---------------------------------------------------------------------------
+  localparam int unsigned COPY_BAND = 0;
+  localparam int unsigned COPY_DMA = 1;
+  localparam int unsigned COPY_ACQ = 2;
+  localparam int unsigned PAGE_ADDR_COPIES = 3;
+
+  localparam int unsigned DMA_CLEARS = 2;
+  localparam int unsigned ACQ_CLEARS = 3;
+  localparam int unsigned CLEAR_PAGE = 0;
+  localparam int unsigned CLEAR_DMA = 1;
+  localparam int unsigned CLEAR_ACQ = CLEAR_DMA + DMA_CLEARS;
+  localparam int unsigned PAGE_CLEARS = CLEAR_ACQ + ACQ_CLEARS;
+
+  // ---------------------------------------------------------------------------
   // Internal register bus between a port and its page decoder
   // ---------------------------------------------------------------------------
   typedef struct packed {

@@ -6,14 +6,18 @@
 module sn_reg_port
   import sn_pkg::*;
   import sn_reg_pkg::*;
-(
-    input  logic         clk_i,
-    input  logic         rst_ni,
-    input  logic         hold_i,
-    input  sn_axil_req_t axil_req_i,
-    output sn_axil_rsp_t axil_rsp_o,
-    output sn_reg_req_t  bus_req_o,
-    input  sn_reg_rsp_t  bus_rsp_i
+#(
+    parameter int unsigned COPIES = 1
+) (
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
+    input  logic                      hold_i,
+    input  sn_axil_req_t              axil_req_i,
+    output sn_axil_rsp_t              axil_rsp_o,
+    output sn_reg_req_t               bus_req_o,
+    output sn_reg_addr_t              addr_next_o,
+    output sn_reg_addr_t [COPIES-1:0] addr_copy_o,
+    input  sn_reg_rsp_t               bus_rsp_i
 );
 
   typedef enum logic [1:0] {
@@ -31,6 +35,7 @@ module sn_reg_port
   logic                             issue_q;
   logic                             write_q;
   logic                             full_strobe_q;
+  sn_reg_addr_t                     addr_d;
   sn_reg_addr_t                     addr_q;
   logic           [AXIL_DATA_W-1:0] wdata_q;
   logic                             error_q;
@@ -77,6 +82,16 @@ module sn_reg_port
     endcase
   end
 
+  // Next address, also the source of the copies and the registered decodes
+  always_comb begin
+    addr_d = addr_q;
+    if (take_write) begin
+      addr_d = {axil_req_i.awaddr[AXIL_ADDR_W-1:2], 2'b00};
+    end else if (take_read) begin
+      addr_d = {axil_req_i.araddr[AXIL_ADDR_W-1:2], 2'b00};
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // State and transfer registers
   // ---------------------------------------------------------------------------
@@ -97,21 +112,37 @@ module sn_reg_port
       run_q        <= 1'b1;
       last_write_q <= last_write_d;
       issue_q      <= take_write || take_read;
+      addr_q       <= addr_d;
       if (take_write) begin
         write_q       <= 1'b1;
         full_strobe_q <= &axil_req_i.wstrb;
-        addr_q        <= {axil_req_i.awaddr[AXIL_ADDR_W-1:2], 2'b00};
         wdata_q       <= axil_req_i.wdata;
       end else if (take_read) begin
         write_q       <= 1'b0;
         full_strobe_q <= 1'b1;
-        addr_q        <= {axil_req_i.araddr[AXIL_ADDR_W-1:2], 2'b00};
         wdata_q       <= '0;
       end
       if (state_q == PORT_PERFORM && bus_rsp_i.valid) begin
         error_q <= bus_rsp_i.error;
         rdata_q <= (write_q || bus_rsp_i.error) ? '0 : bus_rsp_i.rdata;
       end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Address copies
+  // ---------------------------------------------------------------------------
+  // Each decoder group reads its own copy of the address, so no address bit
+  // drives more than one group's loads. The keep attribute stops synthesis
+  // from merging the copies back into addr_q.
+  sn_reg_addr_t [COPIES-1:0] addr_copy_q;
+
+  (* keep *)
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      addr_copy_q <= '0;
+    end else begin
+      addr_copy_q <= {COPIES{addr_d}};
     end
   end
 
@@ -133,6 +164,8 @@ module sn_reg_port
   assign bus_req_o.full_strobe = full_strobe_q;
   assign bus_req_o.addr = addr_q;
   assign bus_req_o.wdata = wdata_q;
+  assign addr_next_o = addr_d;
+  assign addr_copy_o = addr_copy_q;
 
   assign axil_rsp_o.awready = take_write;
   assign axil_rsp_o.wready = take_write;
@@ -157,5 +190,6 @@ module sn_reg_port
   `SN_ASSERT(NoTakeWhileHeld, hold_i |-> !(axil_rsp_o.awready || axil_rsp_o.arready))
   `SN_ASSERT(AddressWithWrite, axil_rsp_o.awready |-> axil_req_i.wvalid)
   `SN_ASSERT_KNOWN(StateKnown, state_q)
+  `SN_ASSERT(AddressCopiesEqual, addr_copy_q == {COPIES{addr_q}})
 
 endmodule
