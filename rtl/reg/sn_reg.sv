@@ -77,13 +77,15 @@ module sn_reg
   // ---------------------------------------------------------------------------
   // Lock page
   // ---------------------------------------------------------------------------
-  sn_reg_req_t  lock_bus_req;
-  sn_reg_addr_t lock_addr_next;
-  sn_reg_addr_t lock_addr_copy;
-  sn_reg_rsp_t  lock_bus_rsp;
-  sn_lock_cfg_t lock_cfg;
+  sn_reg_req_t                         lock_bus_req;
+  sn_reg_addr_t                        lock_addr_next;
+  sn_reg_addr_t [LOCK_ADDR_COPIES-1:0] lock_addr_copy;
+  sn_reg_rsp_t                         lock_bus_rsp;
+  sn_lock_cfg_t                        lock_cfg;
 
-  sn_reg_port u_lock_port (
+  sn_reg_port #(
+      .COPIES(LOCK_ADDR_COPIES)
+  ) u_lock_port (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .hold_i     (1'b0),
@@ -98,12 +100,14 @@ module sn_reg
   sn_reg_block_rsp_t lock_block;
 
   sn_reg_lock u_lock (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .bus_req_i (lock_bus_req),
-      .bus_rsp_o (lock_bus_rsp),
-      .block_i   (lock_block),
-      .lock_cfg_o(lock_cfg)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .bus_req_i        (lock_bus_req),
+      .chan_read_addr_i (lock_addr_copy[LOCK_COPY_CHAN_READ]),
+      .chan_write_addr_i(lock_addr_copy[LOCK_COPY_CHAN_WRITE]),
+      .bus_rsp_o        (lock_bus_rsp),
+      .block_i          (lock_block),
+      .lock_cfg_o       (lock_cfg)
   );
 
   // ---------------------------------------------------------------------------
@@ -160,18 +164,18 @@ module sn_reg
   sn_reg_code_rsp_t [NUM_PARTS-1:0] page_code_rsp;
 
   for (genvar p = 0; p < NUM_PARTS; p++) begin : g_page
-    sn_reg_req_t                                bus_req;
-    sn_reg_addr_t                               addr_next;
+    sn_reg_req_t                              bus_req;
+    sn_reg_addr_t                             addr_next;
     sn_reg_addr_t      [PAGE_ADDR_COPIES-1:0] addr_copy;
-    sn_reg_req_t                                dma_bus_req;
-    sn_reg_req_t                                acq_bus_req;
-    sn_reg_rsp_t                                bus_rsp;
-    logic                                       hold;
+    sn_reg_req_t                              dma_bus_req;
+    sn_reg_req_t                              acq_bus_req;
+    sn_reg_rsp_t                              bus_rsp;
+    logic                                     hold;
     logic              [      DMA_CLEARS-1:0] dma_clear;
     logic              [      ACQ_CLEARS-1:0] acq_clear;
-    sn_events_t                                 events;
-    sn_reg_block_rsp_t                          dma_block;
-    sn_reg_block_rsp_t                          acq_block;
+    sn_events_t                               events;
+    sn_reg_block_rsp_t                        dma_block;
+    sn_reg_block_rsp_t                        acq_block;
 
     always_comb begin
       events               = events_i[p];
@@ -273,7 +277,7 @@ module sn_reg
 
   always_comb begin
     lock_dma_bus_req      = lock_bus_req;
-    lock_dma_bus_req.addr = lock_addr_copy;
+    lock_dma_bus_req.addr = lock_addr_copy[LOCK_COPY_DMA];
   end
 
   sn_reg_lock_dma u_lock_dma (

@@ -8,17 +8,17 @@ module sn_reg_acq
   import sn_reg_pkg::*;
   import sn_acq_pkg::*;
 (
-    input  logic                clk_i,
-    input  logic                rst_ni,
-    input  sn_reg_req_t         bus_req_i,
-    output sn_reg_block_rsp_t   block_o,
-    input  logic [ACQ_CLEARS-1:0] soft_reset_i,
-    output logic                job_valid_o,
-    output sn_acq_job_t         job_o,
-    input  logic                job_accept_i,
-    input  logic                job_refuse_i,
-    input  sn_acq_refuse_e      refuse_code_i,
-    input  sn_acq_part_status_t status_i
+    input  logic                                 clk_i,
+    input  logic                                 rst_ni,
+    input  sn_reg_req_t                          bus_req_i,
+    output sn_reg_block_rsp_t                    block_o,
+    input  logic                [ACQ_CLEARS-1:0] soft_reset_i,
+    output logic                                 job_valid_o,
+    output sn_acq_job_t                          job_o,
+    input  logic                                 job_accept_i,
+    input  logic                                 job_refuse_i,
+    input  sn_acq_refuse_e                       refuse_code_i,
+    input  sn_acq_part_status_t                  status_i
 );
 
   localparam int unsigned ADDR_HI_W = AXI_ADDR_W - 32;

@@ -8,22 +8,22 @@ module sn_reg_band
   import sn_pkg::*;
   import sn_reg_pkg::*;
 (
-    input  logic                                 clk_i,
-    input  logic                                 rst_ni,
-    input  sn_reg_addr_t                         addr_i,
-    input  sn_reg_addr_t                         addr_next_i,
-    input  logic          [     NUM_BANDS-1:0]   bands_owned_i,
-    input  sn_fe_cfg_t    [     NUM_BANDS-1:0]   fe_cfg_i,
-    input  sn_im_cfg_t    [     NUM_BANDS-1:0]   im_cfg_i,
-    input  sn_fe_status_t [     NUM_BANDS-1:0]   fe_status_i,
-    input  sn_im_status_t [     NUM_BANDS-1:0]   im_status_i,
-    input  logic          [              31:0]   latch_i,
-    output logic                                 mapped_o,
-    output logic                                 allowed_o,
-    output logic                                 shared_o,
-    output logic          [              31:0]   rdata_o,
-    output logic                                 latch_load_o,
-    output logic          [              31:0]   latch_value_o
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    input  sn_reg_addr_t                  addr_i,
+    input  sn_reg_addr_t                  addr_next_i,
+    input  logic          [NUM_BANDS-1:0] bands_owned_i,
+    input  sn_fe_cfg_t    [NUM_BANDS-1:0] fe_cfg_i,
+    input  sn_im_cfg_t    [NUM_BANDS-1:0] im_cfg_i,
+    input  sn_fe_status_t [NUM_BANDS-1:0] fe_status_i,
+    input  sn_im_status_t [NUM_BANDS-1:0] im_status_i,
+    input  logic          [         31:0] latch_i,
+    output logic                          mapped_o,
+    output logic                          allowed_o,
+    output logic                          shared_o,
+    output logic          [         31:0] rdata_o,
+    output logic                          latch_load_o,
+    output logic          [         31:0] latch_value_o
 );
 
   localparam int unsigned BAND_IDX_W = (NUM_BANDS > 1) ? $clog2(NUM_BANDS) : 1;
@@ -44,15 +44,15 @@ module sn_reg_band
   logic                  low_word;
   logic                  hist;
 
-  assign offset      = addr_i[7:0];
-  assign band_field  = addr_i[8+:BAND_W];
-  assign band        = addr_i[8+:BAND_IDX_W];
-  assign band_exists = 32'(band_field) < NUM_BANDS;
+  assign offset       = addr_i[7:0];
+  assign band_field   = addr_i[8+:BAND_W];
+  assign band         = addr_i[8+:BAND_IDX_W];
+  assign band_exists  = 32'(band_field) < NUM_BANDS;
 
-  assign setting     = offset < BAND_IM_NOTCH + 8'h08;
-  assign latch_read  = (offset == BAND_SAMPLE_HI) || (offset == BAND_RING_WIDX_HI);
-  assign low_word    = (offset == BAND_SAMPLE_LO) || (offset == BAND_RING_WIDX_LO);
-  assign hist        = (offset[7:6] == BAND_HIST_I[7:6]) || (offset[7:6] == BAND_HIST_Q[7:6]);
+  assign setting      = offset < BAND_IM_NOTCH + 8'h08;
+  assign latch_read   = (offset == BAND_SAMPLE_HI) || (offset == BAND_RING_WIDX_HI);
+  assign low_word     = (offset == BAND_SAMPLE_LO) || (offset == BAND_RING_WIDX_LO);
+  assign hist         = (offset[7:6] == BAND_HIST_I[7:6]) || (offset[7:6] == BAND_HIST_Q[7:6]);
 
   // Every word below the histograms is mapped, the top quarter is not
   assign mapped_o     = band_exists && ((offset < BAND_HIST_I) || hist);
@@ -96,10 +96,10 @@ module sn_reg_band
   for (genvar b = 0; b < NUM_BANDS; b++) begin : g_band
     logic          [QUARTERS-1:0][BINS-1:0][31:0] value;
     logic          [QUARTERS-1:0][    31:0]       part;
-    sn_fe_cfg_t                                    fe_cfg;
-    sn_im_cfg_t                                    im_cfg;
-    sn_fe_status_t                                 fe_status;
-    sn_im_status_t                                 im_status;
+    sn_fe_cfg_t                                   fe_cfg;
+    sn_im_cfg_t                                   im_cfg;
+    sn_fe_status_t                                fe_status;
+    sn_im_status_t                                im_status;
 
     assign fe_cfg    = fe_cfg_i[b];
     assign im_cfg    = im_cfg_i[b];
@@ -133,7 +133,7 @@ module sn_reg_band
         im_cfg.blank_enable
       };
       for (int n = 0; n < NUM_NOTCHES; n++) begin
-        value[0][32'(BAND_IM_NOTCH[5:2]) + n] = {
+        value[0][32'(BAND_IM_NOTCH[5:2])+n] = {
           im_cfg.notch[n].start,
           im_cfg.notch[n].step,
           1'b0,
@@ -142,7 +142,7 @@ module sn_reg_band
           im_cfg.notch[n].freeze,
           im_cfg.notch[n].enable
         };
-        value[0][32'(BAND_IM_NOTCH_STATUS[5:2]) + n] = {
+        value[0][32'(BAND_IM_NOTCH_STATUS[5:2])+n] = {
           im_status.notch_converged[n], 11'h000, im_status.notch_freq[n]
         };
       end

@@ -12,7 +12,7 @@ module sn_reg_dma
     input  logic                           rst_ni,
     input  sn_reg_req_t                    bus_req_i,
     output sn_reg_block_rsp_t              block_o,
-    input  logic                [  DMA_CLEARS-1:0] soft_reset_i,
+    input  logic                [DMA_CLEARS-1:0] soft_reset_i,
     output sn_dma_ring_cfg_t    [     1:0] ring_cfg_o,
     input  sn_dma_ring_status_t [     1:0] ring_status_i,
     output sn_dma_capture_req_t            capture_req_o,

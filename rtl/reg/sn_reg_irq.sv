@@ -9,24 +9,24 @@ module sn_reg_irq
 #(
     parameter int unsigned CLEAR_COPIES = 1
 ) (
-    input  logic                   clk_i,
-    input  logic                   rst_ni,
-    input  logic                   write_status_i,
-    input  logic                   write_enable_i,
-    input  logic       [IRQ_W-1:0] wdata_i,
-    input  logic                   reset_start_i,
-    input  logic                   soft_reset_idle_i,
-    input  sn_events_t             events_i,
-    input  logic                   access_error_i,
-    input  logic                   time_mark_i,
-    output logic       [IRQ_W-1:0] status_o,
-    output logic       [IRQ_W-1:0] enable_o,
-    output logic                   irq_o,
-    output logic                   reset_active_o,
-    output logic  [CLEAR_COPIES-1:0] clear_o,
-    output logic                   reset_armed_o,
-    output logic                   reset_done_o,
-    output logic       [     31:0] access_errors_o
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    input  logic                          write_status_i,
+    input  logic                          write_enable_i,
+    input  logic       [       IRQ_W-1:0] wdata_i,
+    input  logic                          reset_start_i,
+    input  logic                          soft_reset_idle_i,
+    input  sn_events_t                    events_i,
+    input  logic                          access_error_i,
+    input  logic                          time_mark_i,
+    output logic       [       IRQ_W-1:0] status_o,
+    output logic       [       IRQ_W-1:0] enable_o,
+    output logic                          irq_o,
+    output logic                          reset_active_o,
+    output logic       [CLEAR_COPIES-1:0] clear_o,
+    output logic                          reset_armed_o,
+    output logic                          reset_done_o,
+    output logic       [            31:0] access_errors_o
 );
 
   logic [IRQ_W-1:0] irq_status_d;

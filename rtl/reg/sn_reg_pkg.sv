@@ -175,12 +175,17 @@ package sn_reg_pkg;
   } sn_dma_ring_status_t;
 
   // ---------------------------------------------------------------------------
-  // Address and soft reset copies of a partition page
+  // Address and soft reset copies of the pages
   // ---------------------------------------------------------------------------
   localparam int unsigned COPY_BAND = 0;
   localparam int unsigned COPY_DMA = 1;
   localparam int unsigned COPY_ACQ = 2;
   localparam int unsigned PAGE_ADDR_COPIES = 3;
+
+  localparam int unsigned LOCK_COPY_DMA = 0;
+  localparam int unsigned LOCK_COPY_CHAN_READ = 1;
+  localparam int unsigned LOCK_COPY_CHAN_WRITE = 2;
+  localparam int unsigned LOCK_ADDR_COPIES = 3;
 
   localparam int unsigned DMA_CLEARS = 2;
   localparam int unsigned ACQ_CLEARS = 3;
