@@ -100,14 +100,14 @@ module sn_reg
   sn_reg_block_rsp_t lock_block;
 
   sn_reg_lock u_lock (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .bus_req_i        (lock_bus_req),
-      .chan_read_addr_i (lock_addr_copy[LOCK_COPY_CHAN_READ]),
-      .chan_write_addr_i(lock_addr_copy[LOCK_COPY_CHAN_WRITE]),
-      .bus_rsp_o        (lock_bus_rsp),
-      .block_i          (lock_block),
-      .lock_cfg_o       (lock_cfg)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .bus_req_i      (lock_bus_req),
+      .owner_addr_i   (lock_addr_copy[LOCK_COPY_OWNER]),
+      .assigned_addr_i(lock_addr_copy[LOCK_COPY_ASSIGNED]),
+      .bus_rsp_o      (lock_bus_rsp),
+      .block_i        (lock_block),
+      .lock_cfg_o     (lock_cfg)
   );
 
   // ---------------------------------------------------------------------------

@@ -151,9 +151,6 @@ module sn_reg_acq
         job_q.tag            <= '0;
         job_q.snapshot_addr  <= '0;
         job_q.snapshot_beats <= '0;
-        job_q.code_pilot     <= '0;
-        job_q.code_addr      <= '0;
-        job_q.code_length    <= '0;
       end
       if (soft_reset_i[1]) begin
         job_q.signal        <= sn_acq_signal_e'(0);
@@ -168,7 +165,10 @@ module sn_reg_acq
         job_q.noncoherent   <= '0;
       end
       if (soft_reset_i[2]) begin
-        job_q.threshold <= '0;
+        job_q.code_pilot  <= '0;
+        job_q.code_addr   <= '0;
+        job_q.code_length <= '0;
+        job_q.threshold   <= '0;
       end
     end
   end

@@ -11,8 +11,8 @@ module sn_reg_lock
     input  logic              clk_i,
     input  logic              rst_ni,
     input  sn_reg_req_t       bus_req_i,
-    input  sn_reg_addr_t      chan_read_addr_i,
-    input  sn_reg_addr_t      chan_write_addr_i,
+    input  sn_reg_addr_t      owner_addr_i,
+    input  sn_reg_addr_t      assigned_addr_i,
     output sn_reg_rsp_t       bus_rsp_o,
     input  sn_reg_block_rsp_t block_i,
     output sn_lock_cfg_t      lock_cfg_o
@@ -37,8 +37,8 @@ module sn_reg_lock
   logic                          in_lane_owner;
   logic                          in_lane_share;
   logic         [           7:0] chan_field;
-  logic         [CHAN_IDX_W-1:0] chan_read;
-  logic         [CHAN_IDX_W-1:0] chan_write;
+  logic         [CHAN_IDX_W-1:0] owner_chan;
+  logic         [CHAN_IDX_W-1:0] assigned_chan;
   logic                          in_chan;
   logic                          in_window;
   logic                          window_part;
@@ -55,9 +55,9 @@ module sn_reg_lock
   assign in_lane_share = (addr[AXIL_ADDR_W-1:6] == LOCK_LANE_SHARE[AXIL_ADDR_W-1:6]);
 
   assign chan_field = addr[9:2];
-  // The channel read select and write decode take their own address copies
-  assign chan_read  = chan_read_addr_i[2+:CHAN_IDX_W];
-  assign chan_write = chan_write_addr_i[2+:CHAN_IDX_W];
+  // The owner and assigned bits of the channels take their own address copies
+  assign owner_chan    = owner_addr_i[2+:CHAN_IDX_W];
+  assign assigned_chan = assigned_addr_i[2+:CHAN_IDX_W];
   assign in_chan    = (addr[AXIL_ADDR_W-1:10] == LOCK_CHAN_ASSIGN[AXIL_ADDR_W-1:10])
                    && (32'(chan_field) < NUM_CHANNELS);
 
@@ -91,7 +91,7 @@ module sn_reg_lock
       mapped = lane_exists;
       rdata  = {5'h00, cfg_q.lane_share_b[lane], 5'h00, cfg_q.lane_share_a[lane]};
     end else if (in_chan) begin
-      rdata = {30'h0, cfg_q.chan_owner[chan_read], cfg_q.chan_assigned[chan_read]};
+      rdata = {30'h0, cfg_q.chan_owner[owner_chan], cfg_q.chan_assigned[assigned_chan]};
     end else if (in_window) begin
       case (window_word)
         2'd0: rdata = cfg_q.window_base[window_part][31:0];
@@ -155,8 +155,8 @@ module sn_reg_lock
           cfg_q.lane_share_a[lane] <= wdata[LOAD_W-1:0];
           cfg_q.lane_share_b[lane] <= wdata[16+:LOAD_W];
         end else if (in_chan) begin
-          cfg_q.chan_assigned[chan_write] <= wdata[0];
-          cfg_q.chan_owner[chan_write]    <= wdata[1];
+          cfg_q.chan_assigned[assigned_chan] <= wdata[0];
+          cfg_q.chan_owner[owner_chan]       <= wdata[1];
         end else if (in_window) begin
           case (window_word)
             2'd0: cfg_q.window_base[window_part][31:0] <= wdata;
@@ -195,16 +195,16 @@ module sn_reg_lock
   logic unused_copies;
 
   assign unused_copies = ^{
-    chan_read_addr_i[AXIL_ADDR_W-1:2+CHAN_IDX_W],
-    chan_read_addr_i[1:0],
-    chan_write_addr_i[AXIL_ADDR_W-1:2+CHAN_IDX_W],
-    chan_write_addr_i[1:0]
+    owner_addr_i[AXIL_ADDR_W-1:2+CHAN_IDX_W],
+    owner_addr_i[1:0],
+    assigned_addr_i[AXIL_ADDR_W-1:2+CHAN_IDX_W],
+    assigned_addr_i[1:0]
   };
 
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
-  `SN_ASSERT(ChanCopiesEqual, (chan_read_addr_i == addr) && (chan_write_addr_i == addr))
+  `SN_ASSERT(ChanCopiesEqual, (owner_addr_i == addr) && (assigned_addr_i == addr))
   `SN_ASSERT(LockedHolds, cfg_q.locked |=> cfg_q.locked)
   `SN_ASSERT(LockedFrozen, cfg_q.locked |=> $stable(cfg_q))
   `SN_ASSERT_KNOWN(LockCfgKnown, cfg_q)

@@ -183,8 +183,8 @@ package sn_reg_pkg;
   localparam int unsigned PAGE_ADDR_COPIES = 3;
 
   localparam int unsigned LOCK_COPY_DMA = 0;
-  localparam int unsigned LOCK_COPY_CHAN_READ = 1;
-  localparam int unsigned LOCK_COPY_CHAN_WRITE = 2;
+  localparam int unsigned LOCK_COPY_OWNER = 1;
+  localparam int unsigned LOCK_COPY_ASSIGNED = 2;
   localparam int unsigned LOCK_ADDR_COPIES = 3;
 
   localparam int unsigned DMA_CLEARS = 2;
