@@ -128,6 +128,7 @@ Unit   Make target             Yosys    Yosys    Cells    Area   SRAM    Worst  
 fe     ``make synth-fe``        93,390   50,734   93,411  1.201       0    0.566          0      6.6
 ring   ``make synth-ring``       7,276    3,405    9,185  4.531       9    0.537          0      0.4
 meas   ``make synth-meas``      22,036    3,168   23,152  0.386       0    0.476          0      1.8
+reg    ``make synth-reg``       46,265   16,479   46,314  0.702       0    0.308          0      9.5
 ctx    ``make synth-ctx``      188,145   79,596  195,137  6.538      28   -2.669      5,138     52.4
 sched  ``make synth-sched``     77,375   41,790   78,838  1.239       3    1.794          0      5.6
 =====  ======================  =======  =======  =======  =====  ======  =======  =========  =======
@@ -148,6 +149,15 @@ is listed as a known issue.
 ``sn_sched``, one lane's scheduler at full size (64 slots) with its flags and keys in flops and
 the comparator tree, meets the slow corner by 1.794 ns, and without buffers it holds 37,048 cells
 against its budget of 40,000.
+
+``sn_reg`` at full size (two partition pages and the lock page) meets the slow corner by 0.308 ns,
+against -20.617 ns at 3,702 endpoints before its decoders were restructured, when one address flop
+of a page drove 1,128 loads. Each decoder group of a page now reads its own kept copy of the address
+register, the band words and the ring peek words are picked by one-hot decodes registered in the
+clock that the port takes the transfer, and every register group that the soft reset clears has
+its own copy of the clear. No net other than the clock and the reset drives more than 90 loads in
+the floorplan database of that run (read with a short OpenROAD script, not a make target). The worst
+path runs from a page port input (``page_req_i``) straight to a page port output (``page_rsp_o``).
 
 The other units run so far meet the slow corner. The worst paths of ``sn_meas`` and ``sn_fe`` start
 at an input port. In ``sn_meas`` it runs from the sample tick ``band_tick_i`` into the index
