@@ -128,9 +128,11 @@ Unit   Make target             Yosys    Yosys    Cells    Area   SRAM    Worst  
 fe     ``make synth-fe``        93,390   50,734   93,411  1.201       0    0.566          0      6.6
 ring   ``make synth-ring``       7,276    3,405    9,185  4.531       9    0.537          0      0.4
 meas   ``make synth-meas``      22,036    3,168   23,152  0.386       0    0.476          0      1.8
-reg    ``make synth-reg``       46,265   16,479   46,314  0.702       0    0.308          0      9.5
 ctx    ``make synth-ctx``      188,145   79,596  195,137  6.538      28   -2.669      5,138     52.4
 sched  ``make synth-sched``     77,375   41,790   78,838  1.239       3    1.794          0      5.6
+lane   ``make synth-lane``     224,676   80,962  223,110  3.162       0    0.650          0     18.4
+im     ``make synth-im``        41,862   12,078   42,839  0.490       0    0.966          0      4.8
+reg    ``make synth-reg``       46,265   16,479   46,314  0.702       0    0.308          0      9.5
 =====  ======================  =======  =======  =======  =====  ======  =======  =========  =======
 
 Units without a row have not been run in the stock flow. Their figures from the earlier scripts
@@ -146,9 +148,9 @@ floorplan database of that run with ``report_checks`` from register clock pins t
 pins (a check by hand, not a make target). It is the first stock-flow run of the store, and it
 is listed as a known issue.
 
-``sn_sched``, one lane's scheduler at full size (64 slots) with its flags and keys in flops and
-the comparator tree, meets the slow corner by 1.794 ns, and without buffers it holds 37,048 cells
-against its budget of 40,000.
+``sn_lane``, one lane at full size with its per-group registered enables and registered block
+prompts, meets the slow corner by 0.650 ns, and without buffers it holds 143,115 cells against its
+budget of 200,000.
 
 ``sn_reg`` at full size (two partition pages and the lock page) meets the slow corner by 0.308 ns,
 against -20.617 ns at 3,702 endpoints before its decoders were restructured, when one address flop
@@ -158,6 +160,24 @@ clock that the port takes the transfer, and every register group that the soft r
 its own copy of the clear. No net other than the clock and the reset drives more than 90 loads in
 the floorplan database of that run (read with a short OpenROAD script, not a make target). The worst
 path runs from a page port input (``page_req_i``) straight to a page port output (``page_rsp_o``).
+The run was made before the capture buffer address registers (``CAPTURE_BUFFER_LO`` and
+``CAPTURE_BUFFER_HI``) were added to the page, and it has not been repeated since.
+
+``sn_sched``, one lane's scheduler at full size (64 slots) with its flags and keys in flops and
+the comparator tree, meets the slow corner by 1.794 ns, and without buffers it holds 37,048 cells
+against its budget of 40,000.
+
+The loop arithmetic of ``sn_trk`` no longer depends on how the mapper builds a wide adder. Every
+64-bit sum of the loop engine takes two clocks. The low halves are added and registered with their
+carry in the first, and the high halves are added in the second, when the destination is written.
+The rate, frequency and code sums take three operands, so they pass a 3:2 compressor before the
+split adder. The signal power in front of the divider is formed in three registered steps while
+the phase product is computed, and the 48-bit phase lock compare is split at bit 40 and joined a
+clock later. The loop's multiplier operands, the aiding subtraction included, are registered in
+the loop, so only the datapath's two-way select lies in front of the multiplier. The datapath's
+accumulator adds the high half of a MAC in the clock after the low half. A dump takes 362 clocks
+with every loop enabled (``make test-trk_burst``), against 347 before and the limit of 400.
+This RTL has not been through ``make synth-trk`` yet, so the unit has no row in the table.
 
 The other units run so far meet the slow corner. The worst paths of ``sn_meas`` and ``sn_fe`` start
 at an input port. In ``sn_meas`` it runs from the sample tick ``band_tick_i`` into the index
@@ -184,6 +204,41 @@ failing endpoints at both corners to ``6_units.rpt``. ``syn/flow_report.py`` rea
 router's DRC report (``5_route_drc.rpt``) and the final report (``6_finish.rpt``), and fails on an
 unrouted net, a DRC violation, negative setup or hold slack at either corner, a missing report or
 an unparsed line.
+
+Gate Level
+==========
+
+``make gate-<unit>`` checks the netlist of the last ``make synth-<unit>`` (``1_2_yosys.v``) in two
+ways, and ``make gate`` runs every unit of ``dv/gate/units.txt``. First, Icarus Verilog runs the
+netlist with the PDK's own cell models and SRAM macro models, from X in every flop and macro, with
+the inputs held at zero, the reset asserted for eight clocks and released on a falling edge. From
+the second clock after the release, the control outputs that ``dv/gate/units.txt`` names must be
+known in each of 64 clocks (``dv/gate/xbench.py`` writes the bench from the netlist's ports).
+Second, the unit's own bench runs on the netlist in Verilator. The PDK's cell models rely on
+timing checks that Verilator ignores, so ``dv/gate/cells.py`` writes a model of every cell that
+the netlist uses from the functions, flip-flop and latch groups of the slow-corner Liberty file.
+The SRAM macros use the PDK's functional models. The bench and its reference model are the ones of
+the RTL test, and a bench that reads internal state leaves those reads out under
+``SN_GATE_LEVEL``, so only ports are compared.
+
+The following table gives the results of ``make gate-<unit>`` on the netlists of the stock-flow
+runs of section 3.
+
+=====  ==========================  ==========================  ================================
+Unit   Control outputs             Icarus reset from X          Gate-level tests in Verilator
+=====  ==========================  ==========================  ================================
+sched  ``job_o``, ``claim_o`` and  pass                        ``gate_sched_flags`` and
+       ``miss_o`` valid bits                                   ``gate_sched_churn`` pass
+im     ``stream_o`` valid bit and  pass                        ``gate_im_chain`` passes
+       every bit of ``status_o``
+=====  ==========================  ==========================  ================================
+
+The check from X holds the inputs at zero, so it shows that reset leaves no unknown value on the
+named outputs of an idle unit. It does not show that every flop that needs a reset has one: a copy
+of the scheduler netlist with the reset of every flop tied off also passes it, because every
+control output of an idle scheduler is forced by its inputs. The tests in Verilator start every
+flop from a random value instead of X. The other units and the whole ``sn_top`` have no
+gate-level run yet.
 
 Earlier Results
 ===============
@@ -256,9 +311,8 @@ Path (start to end)                                     Slack      Depth  Endpoi
 
 The code sum (``code_q - product_q[6] + aid_q``) and the rate sum take three operands, and the
 signal power is a compare, a subtraction and a limit in front of the divider. Their depth of 62
-to 71 cells shows that they were mapped as ripple chains, like the multiplier before. The next
-step is to write them as the multiplier is written, with an explicit carry-save stage and a
-two-operand add, and to register the signal power before the divider. This has not been done.
+to 71 cells shows that they were mapped as ripple chains, like the multiplier before. They were
+later split into registered halves, as section `Results`_ describes.
 
 The secondary fields of step 6 no longer fail. The chips at the index and the index before it,
 the next index with and without the skip, and the count compare are registered while the

@@ -293,7 +293,9 @@ module tb_sn_sched;
 
     t = tick;
 
-    // Flags of every allocated slot
+    // Flags of every allocated slot, which a netlist does not name, so a
+    // gate-level run checks the ports only
+`ifndef SN_GATE_LEVEL
     for (int s = 0; s < S; s++) begin
       check(u_sched.valid_q[s] == m_valid[s], $sformatf("slot %0d valid", s));
       if (m_valid[s]) begin
@@ -317,6 +319,7 @@ module tb_sn_sched;
         end
       end
     end
+`endif
 
     // Jobs, claims and misses
     check(job.valid == m_job, $sformatf("job valid %0b, model %0b", job.valid, m_job));
@@ -977,6 +980,9 @@ module tb_sn_sched;
   task automatic test_flags();
     int              c;
     longint          offsets[$];
+    // The run takes about 130,000 ticks. A stall must reach the watchdog well
+    // inside the wall-clock limit, which the bench's default of 2,000,000 does not.
+    watchdog       = tick + 64'd300_000;
     job_min        = 40;
     job_max        = 60;
     hold_per_mille = 0;

@@ -66,7 +66,8 @@ The following units are built and run together in `sn_top` in both builds:
   coherent and noncoherent sums, a four-entry peak list per job, and refusal of jobs whose code
   words lie outside the partition's code region.
 - A DMA engine with dump, peak and snapshot rings per partition, 32-record queues, token buckets
-  per class and partition with dumps served first, snapshot capture from the ring, a
+  per class and partition with dumps served first, snapshot capture from the ring into a sample
+  buffer that acquisition reads in place, with a capture record in the snapshot ring, a
   window-checked read engine for acquisition, per-channel release of stale records, AXI error halt
   and a soft-reset fence.
 - Three AXI4-Lite pages (partition A, partition B, lock) with ownership checks, interrupts, soft
@@ -81,7 +82,7 @@ Each figure below names the make target that measured it.
 | Lane samples per clock while a job streams | 16.00 | 16 | `make test-lane_rate` |
 | Context switch overhead per job at the rated job length, mean | 8.13 clocks | at most 16 | `make test-lane_rate` |
 | Ring read rate per lane | 16.000 samples per clock | 16 | `make test-ring_l1` |
-| Tracking processor time per dump, every loop enabled | 347 clocks | at most 400 | `make test-trk_burst` |
+| Tracking processor time per dump, every loop enabled | 362 clocks | at most 400 | `make test-trk_burst` |
 | Loop accuracy, 1,000 epochs at 45 dB-Hz, E1 pilot, against the NumPy model | code 0.00009 chip, carrier 0.25 degree rms | 0.002 chip, 2 degrees | `make loops-long` (`loops_accuracy_e1`) |
 | Loop accuracy, 1,000 epochs at 45 dB-Hz, E5 AltBOC, against the NumPy model | code 0.00016 chip, carrier 0.23 degree rms | 0.002 chip, 2 degrees | `make loops-long` (`loops_accuracy_e5`) |
 | FLL pull-in from a 250 Hz carrier error, E5 AltBOC, against the NumPy model from epoch 200 | pulled in, phase lock from epoch 266, code 0.00059 chip, carrier 1.57 degree rms | 0.002 chip, 2 degrees | `make test-loops_fll_e5` |
@@ -92,6 +93,8 @@ Each figure below names the make target that measured it.
 | The same with the first switch entry lost to an open-loop epoch, the state initialized again and synchronized again from wiped dumps | code 0.00129 chip, carrier 1.00 degree rms over 25 epochs of 20 ms, synchronized again at epoch 58 | 0.002 chip, 2 degrees | `make test-loops_sec_switch_lost_e1` |
 | The same over 100 epochs of 20 ms, E1 pilot and L5 Q | code 0.00009 and 0.00086 chip, carrier 0.18 and 0.35 degree rms | 0.002 chip, 2 degrees | `make loops-long` |
 | Closed-loop records through `sn_top`, 50 epochs | E1 pilot bit-exact (small build). E5 AltBOC bit-exact (large build), rerun after the FLL, phase-lock and C/N0 changes, and 20 epochs bit-exact with the secondary-code switch in the design | bit-exact | `make loops-long` (`e2e_e1_pilot_closed_long_small`, `e2e_e5_altboc_closed_long`, `e2e_e5_altboc_closed_20`) |
+| Cold start from the acquisition's or the handover's worst-case error to phase lock, 45 dB-Hz, records bit-exact against the model | phase lock at dump 89 (E1 pilot), 85 (E1 data), 163 (L5), 200 (E6), 155 (E5a), 98 (E5 AltBOC) | 125, 125, 300, 450, 450, 200 dumps | `make test-loops_cold_e1_pilot_45` and the other `loops_cold_*_45` |
+| The same at 35 dB-Hz | 131 (E1 pilot), 97 (E1 data), 216 (E5 AltBOC); L5, E6 and E5a known issues | 200, 200, 250 dumps | `make loops-long` (`loops_cold_*_35`) |
 | C/N0 estimate at 35 dB-Hz, mean of 100 dumps | 35.57 (E1), 34.70 (E5) dB-Hz | within 1 dB | `make test-loops_cn0_e1_35`, `make test-loops_cn0_e5_35` |
 | C/N0 estimate at 45 dB-Hz, mean of 100 dumps | 44.51 (E1), 45.33 (E5) dB-Hz | within 1 dB | `make test-loops_cn0_e1_45`, `make test-loops_cn0_e5_45` |
 | Acquisition clocks per Doppler bin and per job (16,384 points, 17 bins) | 16,385 and 426,512 | 16,388 and 426,700 | `make test-acq_e1` |
@@ -113,7 +116,7 @@ Each figure below names the make target that measured it.
 | A/B isolation: B churns, slews, floods acquisition and has its ring halted | A's 24 records bit-exact and on time, B's freed channel released 18 clocks after FREE | bit-exact, 2.0 ms | `make test-e2e_isolation_large` |
 | Admission at the reachable boundary | 816 units accepted, 832 refused | 819 accepted, 820 refused | `make test-e2e_admission_large`, `make test-sched_admission` |
 | Release of a freed channel under a halted ring, unit | 1 clock | at most 2 | `make test-dma_release` |
-| Snapshot captured through `sn_top`, acquired, peak record against the job model and the truth | delay 1,361 (truth 1,360.996), bin 1 (truth 1.2) | half a sample, one bin | `make test-top_acq_large`, `make test-top_acq_small` |
+| Snapshot captured through `sn_top` into a buffer and acquired in place, peak record against the job model and the truth | small build: delay 335 (truth 335.295), bin -2 (truth -1.7). Large build: delay 1,361 (truth 1,360.996), bin 1 (truth 1.2), measured before the buffer format and not run since | half a sample, one bin | `make test-top_acq_small`, `make test-top_acq_large` |
 | Every epoch of a channel over a slew that spans two measurement epochs | 5 of 5 captured once, the two in the slewed span flagged without phases | once each | `make test-cluster_slew_epochs` |
 | Commits for the next epoch beside an epoch-start take | every commit applied by the job of its target epoch, offsets -2 to +2 from the issue | specified answers | `make test-ctx_commit_next_race` |
 | Secondary-code switch | A channel is synchronized by the tracking processor only when it starts with `sec_wait` set, because the processor stops comparing once a dump reports its codes on. A state initialized again after the switch synchronizes again from wiped dumps (`loops_sec_switch_lost_e1`). The store refuses a START that breaks a host rule of the switch and a commit that stages a `sec_length` that a secondary length does not divide, but it cannot see when the switch has happened, so a longer dump interval staged before it is accepted. Gains for 20 ms dumps need a PLL noise bandwidth of about 5 Hz, because an update applies two epochs after its dump and 10 Hz rings. The switch is not run through `sn_top` |
@@ -121,11 +124,12 @@ Each figure below names the make target that measured it.
 | One partition's held record output with dumps of both partitions on one lane, at the tracking processor's ports | A's record after 691 clocks, no lane stall | 0.52 ms | `make test-trk_held_partition` |
 | Gains of the dumps around a dump-interval command, empty queue and 96 dumps queued | the last old dump takes the old gains, the first new dump the new ones | as specified | `make test-trk_settings_queue` |
 | Acquisition soft reset of one partition in every part of a job | the other partition's records bit-exact, none from the reset partition | as specified | `make test-acq_reset_replica`, `-acq_reset_flush`, `-acq_reset_turn_end`, `-acq_reset_record` |
-| Dump order through the tracking mailbox, two lanes and four channels | proved to depth 30 before the waiting registers were added; with them undecided within the time limit (known issue) | proof | `make formal` |
+| Dump order through the tracking mailbox, two lanes and four channels | proved by induction (depth 3) with invariants over the lane registers, both RAMs and the checker; a fetch with three dumps of the channel held covered within 16 clocks | proof | `make formal` |
+| Deadline of every issued job under admitted load, one lane's scheduler, four channels | B(b) + R(b)(s + 4,096) proved by induction (depth 1) for ticks below 2^50; issue time and miss report not proved (known issue) | proof | `make formal` |
 | Partition isolation at the channel state store, two lanes and four channels | proved to depth 24; START lies beyond that depth and is checked by the bound checker in simulation (`ctx_isolation_sva`) | proof | `make formal` |
 | Memory windows and ring isolation in the DMA engine, two lanes and four channels | reads and ring state proved to depth 16 with all traffic; dump write windows to depth 24 with dump records only (`FORMAL_LONG=1 make formal`, 15 minutes, outside `ci`) | proof | `make formal` |
 | Partition isolation at the register pages, two lanes and four channels | proved to depth 24 for each partition, a write of the other partition covered | proof | `make formal` |
-| Mutants, 59 rows | 53 killed, 3 proved equivalent, 2 waived, 1 known survivor (m71), run on a clean clone before landing with m34 run again on its moved line | every row killed or proved equivalent | `make mutants` |
+| Mutants, 75 rows | The 16 faults that had left the table or were drawn again are back as m84 to m99, and the fault of m41 as m100: 14 killed, m87 proved equivalent, m88 and m94 known survivors. m71 is killed by the cycle watchdog of `ctx_soft_reset`. The other 57 rows were last run as a whole before the previous landing (killed, m07, m17 and m30 proved equivalent, m12 and m28 waived) | every row killed or proved equivalent | `make mutants`, single rows by `dv/mutants/run.sh ID` |
 | Cells and worst slack at the slow corner, per unit, stock OpenROAD flow after its floorplan step | `sn_fe` 93,411 cells +0.566 ns, `sn_ring` 9,185 cells and 9 SRAM macros +0.537 ns, `sn_meas` 23,152 cells +0.476 ns; `sn_sched` 78,838 cells (37,048 without buffers, budget 40,000), 3 SRAM macros, +1.794 ns; `sn_ctx` 195,137 cells (115,548 without buffers), 28 SRAM macros, -2.669 ns at 5,138 endpoints. The other units are not yet run in the stock flow (known issues) | 0 at 10.183 ns, cell budgets | `make synth-fe`, `make synth-ring`, `make synth-meas`, `make synth-sched`, `make synth-ctx` |
 | Whole large-build `sn_top`, earlier scripts, RTL of an earlier round | 2,562,163 cells, 60.626 mm², 134 SRAM macros, worst slack -71.619 ns on the reset net; -20.017 ns from any other register, in a lane's fetch stage | 0 at 10.183 ns | earlier `make synth-top` (see `doc/synthesis.rst`) |
 
@@ -135,27 +139,27 @@ These features are not built yet, or these checks are unmet. Each line gives its
 
 | Item | Reason |
 |---|---|
-| Slow-corner timing and cell budgets | `make synth` now runs the stock OpenROAD flow through its floorplan step from `syn/config.mk` and `syn/sn_top.sdc`. `sn_fe`, `sn_ring`, `sn_meas` and `sn_sched` meet the slow corner there. The other units have no stock-flow figure yet, and their last figures come from the earlier scripts (Yosys and ABC's speed script, OpenROAD repair without placement), on RTL that has changed since. `sn_lane` was 277,605 cells against 200,000 and -10.596 ns with sizing skipped. Its fill, issue, fetch pop and accumulator enables now come from registered copies per group and every block prompt is registered, which is not yet synthesized; mapped for area without buffers the lane is 128,862 cells (`make breakdown-gates-lane`). `sn_cs` was 284,637 cells and -0.197 ns on the lane's start bit, which now only selects between two precomputed flags at the flop (141,035 cells without buffers, `make breakdown-gates-cs`), not yet synthesized. `sn_trk` with the staged Booth multiplier, earlier scripts: 177,083 cells and -2.064 ns at 359 endpoints, in 64-bit loop sums mapped as ripple chains and the multiplier's operand select (-0.816 ns). `sn_sched` meets in the stock flow (+1.794 ns, 37,048 cells without buffers against 40,000). `sn_ctx` (split and with a registered late check) is 195,137 cells in the stock flow at full size and misses by 2.669 ns at 5,138 endpoints, worst from the lock page's settings port into the partition late counter, and by 0.05 ns between registers (`make synth-ctx`, first stock-flow run). `sn_acq`, `sn_dma`, `sn_reg` and `sn_im` met with the earlier scripts. In the stock flow the floorplan step keeps ABC's buffers on paths that meet, so the budget is compared with the cells less the buffers (`syn/flow_report.py`) |
+| Slow-corner timing and cell budgets | `make synth` now runs the stock OpenROAD flow through its floorplan step from `syn/config.mk` and `syn/sn_top.sdc`. `sn_fe`, `sn_ring`, `sn_meas` and `sn_sched` meet the slow corner there. The other units have no stock-flow figure yet, and their last figures come from the earlier scripts (Yosys and ABC's speed script, OpenROAD repair without placement), on RTL that has changed since. `sn_lane` was 277,605 cells against 200,000 and -10.596 ns with sizing skipped. Its fill, issue, fetch pop and accumulator enables now come from registered copies per group and every block prompt is registered, which is not yet synthesized; mapped for area without buffers the lane is 128,862 cells (`make breakdown-gates-lane`). `sn_cs` was 284,637 cells and -0.197 ns on the lane's start bit, which now only selects between two precomputed flags at the flop (141,035 cells without buffers, `make breakdown-gates-cs`), not yet synthesized. `sn_trk` with the staged Booth multiplier, earlier scripts: 177,083 cells and -2.064 ns at 359 endpoints, in 64-bit loop sums mapped as ripple chains and the multiplier's operand select (-0.816 ns). The loop now forms those sums in registered halves and registers its multiplier operands, which has not been through `make synth-trk` yet. `sn_sched` meets in the stock flow (+1.794 ns, 37,048 cells without buffers against 40,000). `sn_ctx` (split and with a registered late check) is 195,137 cells in the stock flow at full size and misses by 2.669 ns at 5,138 endpoints, worst from the lock page's settings port into the partition late counter, and by 0.05 ns between registers (`make synth-ctx`, first stock-flow run). `sn_acq`, `sn_dma`, `sn_reg` and `sn_im` met with the earlier scripts. In the stock flow the floorplan step keeps ABC's buffers on paths that meet, so the budget is compared with the cells less the buffers (`syn/flow_report.py`) |
 | Synthesis of the whole large-build `sn_top`, and `make pnr` | `make synth-top` now runs the stock flow with the larger modules kept and has not been run. Its only earlier figure is from the earlier scripts on older RTL: 2,562,163 cells, 60.626 mm² and 134 SRAM macros, with -71.619 ns on the single synchronized-reset net and -20.017 ns on the worst other path. `make pnr` (whole stock flow, `syn/flow_report.py pnr`) is ready and has not been run, so no layout, DRC, hold or gate-level result exists |
 | Secondary-code switch | A channel is synchronized by the tracking processor only when it starts with `sec_wait` set, because the processor stops comparing once a dump reports its codes on. A loop state that is initialized again after the switch, for example after a switch entry lost to an open-loop epoch, has no sync and no polarity, so its PLL stays two-quadrant until the channel is restarted (`loops_sec_switch_lost_e1` shows it within the accuracy bound). The store does not check the host rules of the switch (equal primary lengths, no CM/CL interleave, secondary lengths that divide `sec_length`, one period per dump until the switch). The last dump before a dump-interval command may be processed with the new gains, depending on the tracking queue. Gains for 20 ms dumps need a PLL noise bandwidth of about 5 Hz, because an update applies two epochs after its dump and 10 Hz rings. The switch is not run through `sn_top`. With the switch merged, `sn_trk` misses the slow corner (first row) |
-| FLL pull-in before secondary-code sync | The FLL uses the four-quadrant error (range 1/(2T)) only when the prompt is unambiguous. Until a pilot with a secondary code is synchronized, its error is folded into a quarter cycle per dump, so such a channel pulls in from at most 1/(4T), 62.5 Hz on the 4 ms E1 pilot, and sync itself needs frequency lock first. A sync that ignores frequency error is not built. `loops_fll_e5` pulls in from 250 Hz on E5 at 1 ms. How a channel goes from an acquisition peak (a half bin, 125 Hz, from a 4 ms job) to phase lock is not specified or built, so no cold start from acquisition to lock is run |
+| Cold start at 35 dB-Hz | The host's cold start (`doc/interface/tracking.rst`, Cold Start) searches the Doppler on open-loop channels and starts the channel within 0.1/T. At 45 dB-Hz it locks E1 pilot and data, E5 AltBOC, E5a, L5 and E6 in the loop bench, and at 35 dB-Hz E1 pilot, E1 data and E5 AltBOC (`make loops-long`). At 35 dB-Hz the double-precision loops of L5 do not lock within 600 dumps and those of E6 only at dump 599 from the search's residual error, so their bench runs are known issues (`loops_cold_l5_35`, `loops_cold_e6_35`), and the E5a search misses its 0.1/T bound (`loops_cold_e5a_35`). An L5 or E5 period does not fit a transform, so these bands start from a fix on another band. The E5 AltBOC start from the E5a lobe is assumed within 0.03 chip and 10 Hz, not measured. No cold start runs through `sn_top` |
 | C/N0 estimate | The requantizer loss is removed by the `snr_scale` setting, which the host must set for its threshold. One noise value per dump spreads a 100-dump estimate by about 0.4 dB (one sigma), so the 1 dB bound does not hold for every seed |
 | BOC check tap offset | The check jumps the right way only with the very-early and very-late taps at half a chip (found by reasoning and checked numerically). The specification does not state the offset |
 | Closed loop through `sn_top` | The 50-epoch E1 pilot run is through the small build's top. The 50-epoch E5 AltBOC run took 104 minutes and was made before the secondary-code switch was merged, and its 20-epoch run with the switch 61 minutes, both on a loaded machine. An open-to-closed switch under traffic through `sn_top` is not built (the loop bench runs it) |
 | Tracking wait at the processor's own ports | `trk_held_partition` passes: a dump whose mailbox entry is still occupied waits in one register per lane and partition, so the lane stays free. A second such dump of the same partition on the same lane still stalls the lane. In `sn_top` the scheduler's hold on the update entry prevents it (`trk_held_with_hold`), which is argued from the specification |
 | Settings of a dump | A dump takes the gains copied by the restore of its epoch, and a restore while the channel has a dump in the processor copies nothing. The rule assumes that a lane delivers a job's dump before the channel's next job is issued, which is not checked at the top level |
 | Top-level runs not built or not run | The rated-mix isolation run has no churn, slews or ring halt of B (the few-channel isolation run has them), so use case 2 at the rated mix is not run. Submissions to a full acquisition queue are not made at the top level. Random churn in the rated runs never met a job, a dump and a record in flight at once, so that case is staged in `e2e_free_in_flight_large` only. The three staged rated-mix cases run under `make rated`, not in `make test`. An open-to-closed loop switch under traffic, a secondary-code switch and a slew across two measurement epochs are run in the unit and cluster benches, not through `sn_top` |
-| Acquisition | The peak list holds the four largest cells, which can be adjacent cells of one peak, as specified. A code read error (status 3) arises only when the lock split moves under a queued job and is tested at unit level only, like a read refused by the memory window. Twenty noise trials bound the ratio bias but cannot resolve a 1% false-alarm rate, and single-trial ratios differ from the float model by up to 8%. The sharing bound at 3:1 is reached in the start-up transient. Top-level acquisition tests run with no channel tracked. Software copies the sample words out of the snapshot records before it submits a job, so acquisition does not read a snapshot in place |
+| Acquisition | The peak list holds the four largest cells, which can be adjacent cells of one peak, as specified. A code read error (status 3) arises only when the lock split moves under a queued job and is tested at unit level only, like a read refused by the memory window. Twenty noise trials bound the ratio bias but cannot resolve a 1% false-alarm rate, and single-trial ratios differ from the float model by up to 8%. The sharing bound at 3:1 is reached in the start-up transient. Top-level acquisition tests run with no channel tracked |
 | Notch prompt-to-noise without the notch | `e2e_cw_open_small` is known. Five dumps spread the noise-tap estimate by several dB, so the 1 dB bound is not resolved at the top level. The notch bounds of the specification were set after the first unit runs |
 | Blanker and notch limits | The guard before a burst is at most 7 samples, so pulse edges below the threshold reach the notches. The convergence flag is also set on noise alone. Blanked samples pull the requantizer threshold down in long bursts (not tested) |
-| File sizes | `sn_ctx_host.sv` holds 628 and `sn_trk_loop.sv` 614 lines of logic after their splits, a little past the 600 of the house style |
+| File sizes | `sn_ctx_host.sv` holds 628 lines of logic after its split, a little past the 600 of the house style |
 | Time marks closer than 18 clocks | Queued four deep, then lost and counted in `TM_LOST`. That the DMA engine loses none at 18 clocks is argued from its staging time, not tested at the top level |
 | Scheduler tick base | Late and stale follow a 16-bit key after the record write, which is exact while the band keeps its cadence. A START before the band's first ring word, or a strobe gap between a record write and its release, leaves them set from the key alone. Not tested. The scheduler bench's cycle model was written by the scheduler's designer, not independently |
-| DMA engine limits | Generations count modulo 256 in the per-channel release. Only one partition's acquisition reads are on the bus at a time. Each snapshot record holds one 64-byte ring word in 128 bytes |
+| DMA engine limits | Generations count modulo 256 in the per-channel release. Only one partition's acquisition reads are on the bus at a time. A capture keeps a count of blank flags in its record, not the flags of each word |
 | Admission at exactly 819 and 820 units, and the SLOTS refusal | Cannot occur, because every channel costs a multiple of 16 units. The tests check 816 accepted and 832 refused |
-| Mutant m71 is a known survivor, m12 and m28 are waived | m71 fixes bit 0 of the store's write-back generation select, and `ctx_soft_reset` then runs past its wall-clock limit with no output, where the unmutated test takes 29 s, so the bench's cycle watchdog does not stop it; it was killed before this round's store and scheduler changes. m12 and m28 are waived by argument, not proved: each register is loaded before every use and otherwise drives only an AXI address or bank addresses that nothing reads. m07, m17 and m30 are proved equivalent in every mutant run (`dv/mutants/table.csv`). m68 is killed by `sched_flags` |
+| Mutants m88 and m94 are known survivors, m12 and m28 are waived | m94 lets a scheduler slot evaluate release, late and stale while it waits for its record and survives `sched_flags` and `sched_churn`; whether a write-back's miss check can see this was not analysed. m88 drops the reset of the store's restore queue and survives `sched_busy_churn`; `equiv.sh` reports outputs that differ from reset, which was not analysed. m12 and m28 are waived by argument, not proved: each register is loaded before every use and otherwise drives only an AXI address or bank addresses that nothing reads. A proof of m12 with the address masked by its valid did not finish within 600 s, and induction cannot model the SRAM macros. m07, m17, m30 and m87 are proved equivalent in every run. The rows that came back are listed in `dv/mutants/README.rst` |
 | Coverage | `make coverage` counts the suite's line and branch points as Verilator 5.052 places them, merged over instances and benches, against 90% of each in every unit under `rtl/` and in total (`dv/coverage/report.py`). An `if` arm whose body returns from a function is never counted by Verilator 5.052, so such arms without hits are counted apart. Merging over instances hides a point missed in one instance only. The whole `make coverage` has not been run, and it is not part of `make ci`. The unit tests of `sn_fe`, `sn_im`, `sn_ring`, `sn_meas`, `sn_reg`, `sn_dma` and `sn_acq`, run one at a time with coverage, reach at least 90% of their lines and branches each, counting a point hit once |
-| Proofs | Bounded proofs: partition isolation at the register pages (depth 24), at the channel state store (depth 24) and at the DMA engine's windows and rings (depth 16, write windows to depth 24 outside `ci`). Dump order from the lane's retire through the tracking processor to the DMA ring write is checked by bound checkers in simulation (`trk_dump_order_sva`, `dma_isolation_sva`), not proved. The deadline invariant is not proved: its induction (`sched_deadline`, a known proof task) fails on table contents that reset never reaches, and no bounded depth reaches a release. `trk_mailbox bmc` (dump order through the tracking mailbox to depth 30) is a known proof task: with the waiting registers per lane and partition it reaches step 28 in 10 to 18 minutes and ends undecided at the time limit, so the mailbox order is checked in simulation only (`trk_dump_order_sva`, `trk_stale_queue`). `ctx_isolation reset_word` is a known proof task: a configuration word of a channel not allocated since core reset reads the configuration bank's old contents, although the channel section clears every register at core reset. By reading the specification, the new owner of a reassigned channel may read the old owner's configuration words until it allocates (not checked) |
+| Proofs | Bounded proofs: partition isolation at the register pages (depth 24), at the channel state store (depth 24) and at the DMA engine's windows and rings (depth 16, write windows to depth 24 outside `ci`). Proofs by induction: dump order through the tracking mailbox (`trk_mailbox prove`) and the deadline that every issued job carries (`sched_deadline prove`). Dump order from the tracking processor's intake to its records and from the DMA input to the ring writes is checked by bound checkers in simulation only (`trk_dump_order_sva`, `dma_isolation_sva`), because the tracking datapath takes up to 400 clocks per dump and the DMA engine's first record write leaves 22 clocks after reset. `sched_deadline issue` is a known proof task: the check that every job is issued early enough for the lane to finish it, and that no miss is reported, needs a bound on how long a released job waits, which no invariant states yet, so its induction fails. The deadline proof holds for ticks below 2^50 (133 days after core reset), where the 48-bit sample index wraps. `ctx_isolation reset_word` is a known proof task: a configuration word of a channel not allocated since core reset reads the configuration bank's old contents, although the channel section clears every register at core reset. By reading the specification, the new owner of a reassigned channel may read the old owner's configuration words until it allocates (not checked) |
 | Test run time | `make test` prints each test's build (Verilator and C++ apart) and simulation seconds with their totals and the stage's wall time. One compiler cache serves every build of a run, so a mutant's copy recompiles only the C++ that its line touches, and lint and elaboration of both builds run side by side. The three top-level benches still build `sn_top` three times per block size, the store's bench builds at full size (its admission test needs 104 channels on four lanes), and mutants build full-size unit benches, so `make ci` misses the half-hour aim and `.ci/run` held to two cores was not measured. In the check before landing, from a clean clone on this 8-core machine with a synthesis run, the proofs and the mutants running beside it, the test stage of `.ci/run` took 5,976 s for 182 tests, with 2,554 s of Verilator, 11,066 s of C++ compilation and 14,122 s of simulation summed over the tests (`make test`). Before the tests of every distinct build were started first, eight job slots waited on the large top bench's build for about 15 minutes of that run |
 
 ## Builds
@@ -187,6 +191,7 @@ The test command is `make ci`, which runs `lint`, `elab`, `test`, `formal` and `
 | `test` | Every manifest in `dv/tests/` under Verilator with assertions on and random initial state |
 | `formal` | SymbiYosys proofs of `dv/formal/` at two lanes and four channels, in parallel (`FORMAL_JOBS`); known proof tasks in `dv/formal/known_issues.txt`, long tasks only with `FORMAL_LONG=1` |
 | `mutants` | The planted faults of `dv/mutants/table.csv`, each against its catching test |
+| `gate`, `gate-<unit>` | The netlist of the last `make synth-<unit>`: reset from X in Icarus, then the unit's gate-level tests in Verilator (`dv/gate/units.txt`, not in `ci`) |
 | `coverage` | The suite with line and branch coverage, merged and reported for the RTL against 90% (not in `ci`) |
 | `loops-long` | The 1,000-epoch loop accuracy runs and the long closed-loop runs through `sn_top` (not in `ci`) |
 | `rated` | The 45 ms rated-mix runs of both builds (not in `ci`) |
