@@ -132,7 +132,7 @@ ctx    ``make synth-ctx``      188,145   79,596  195,137  6.538      28   -2.669
 sched  ``make synth-sched``     77,375   41,790   78,838  1.239       3    1.794          0      5.6
 lane   ``make synth-lane``     224,676   80,962  223,110  3.162       0    0.650          0     18.4
 im     ``make synth-im``        41,862   12,078   42,839  0.490       0    0.966          0      4.8
-reg    ``make synth-reg``       65,569   39,613   65,622  0.923       0  -20.617      3,702     18.0
+reg    ``make synth-reg``       46,265   16,479   46,314  0.702       0    0.308          0      9.5
 dma    ``make synth-dma``      133,311   75,485  140,919  2.880      12   -1.116          2     13.8
 =====  ======================  =======  =======  =======  =====  ======  =======  =========  =======
 
@@ -153,15 +153,22 @@ is listed as a known issue.
 prompts, meets the slow corner by 0.650 ns, and without buffers it holds 143,115 cells against its
 budget of 200,000.
 
-``sn_reg`` misses by 20.617 ns at 3,702 endpoints. Its worst paths start at the page port's
-address register, whose band bits drive over 1,100 loads each into the read and write decode of
-the page. The floorplan step removes the mapper's buffers and repairs only by sizing and
-swapping, so such a net is left unbuffered until placement. This is listed as a known issue.
+``sn_reg`` at full size (two partition pages and the lock page) meets the slow corner by 0.308 ns,
+against -20.617 ns at 3,702 endpoints before its decoders were restructured, when one address flop
+of a page drove 1,128 loads. Each decoder group of a page now reads its own kept copy of the address
+register, the band words and the ring peek words are picked by one-hot decodes registered in the
+clock that the port takes the transfer, and every register group that the soft reset clears has
+its own copy of the clear. No net other than the clock and the reset drives more than 90 loads in
+the floorplan database of that run (read with a short OpenROAD script, not a make target). The worst
+path runs from a page port input (``page_req_i``) straight to a page port output (``page_rsp_o``).
+The run was made before the capture buffer address registers (``CAPTURE_BUFFER_LO`` and
+``CAPTURE_BUFFER_HI``) were added to the page, and it has not been repeated since.
 
 ``sn_dma`` was run on the RTL before snapshots were captured into a contiguous buffer, and it
 misses by 1.116 ns at two endpoints, the ready outputs of partition B's peak and dump queues.
 Both paths start at bit 0 of a queue's word pointer, which drives about 260 loads in the queue's
-read select, for the reason given above for ``sn_reg``. The capture rework has not been run in
+read select. The floorplan step removes the mapper's buffers and repairs only by sizing and
+swapping, so such a net is left unbuffered until placement. The capture rework has not been run in
 the stock flow. This is listed as a known issue.
 
 ``sn_sched``, one lane's scheduler at full size (64 slots) with its flags and keys in flops and
