@@ -134,6 +134,7 @@ lane   ``make synth-lane``     224,676   80,962  223,110  3.162       0    0.650
 im     ``make synth-im``        41,862   12,078   42,839  0.490       0    0.966          0      4.8
 reg    ``make synth-reg``       46,265   16,479   46,314  0.702       0    0.308          0      9.5
 dma    ``make synth-dma``      133,311   75,485  140,919  2.880      12   -1.116          2     13.8
+trk    ``make synth-trk``      129,285   53,175  147,654  3.158      11    0.614          0     16.0
 =====  ======================  =======  =======  =======  =====  ======  =======  =========  =======
 
 Units without a row have not been run in the stock flow. Their figures from the earlier scripts
@@ -163,6 +164,10 @@ the floorplan database of that run (read with a short OpenROAD script, not a mak
 path runs from a page port input (``page_req_i``) straight to a page port output (``page_rsp_o``).
 The run was made before the capture buffer address registers (``CAPTURE_BUFFER_LO`` and
 ``CAPTURE_BUFFER_HI``) were added to the page, and it has not been repeated since.
+
+``sn_trk`` with its 64-bit loop sums formed in registered halves, its multiplier operands
+registered and the accumulator's high half added a clock after the low half meets the slow
+corner by 0.614 ns, against -2.064 ns in its last run with the earlier scripts.
 
 ``sn_dma`` was run on the RTL before snapshots were captured into a contiguous buffer, and it
 misses by 1.116 ns at two endpoints, the ready outputs of partition B's peak and dump queues.
