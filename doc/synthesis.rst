@@ -165,10 +165,6 @@ path runs from a page port input (``page_req_i``) straight to a page port output
 The run was made before the capture buffer address registers (``CAPTURE_BUFFER_LO`` and
 ``CAPTURE_BUFFER_HI``) were added to the page, and it has not been repeated since.
 
-``sn_trk`` with its 64-bit loop sums formed in registered halves, its multiplier operands
-registered and the accumulator's high half added a clock after the low half meets the slow
-corner by 0.614 ns, against -2.064 ns in its last run with the earlier scripts.
-
 ``sn_dma`` was run on the RTL before snapshots were captured into a contiguous buffer, and it
 misses by 1.116 ns at two endpoints, the ready outputs of partition B's peak and dump queues.
 Both paths start at bit 0 of a queue's word pointer, which drives about 260 loads in the queue's
@@ -190,7 +186,8 @@ clock later. The loop's multiplier operands, the aiding subtraction included, ar
 the loop, so only the datapath's two-way select lies in front of the multiplier. The datapath's
 accumulator adds the high half of a MAC in the clock after the low half. A dump takes 362 clocks
 with every loop enabled (``make test-trk_burst``), against 347 before and the limit of 400.
-This RTL has not been through ``make synth-trk`` yet, so the unit has no row in the table.
+The unit meets the slow corner by 0.614 ns, against -2.064 ns in its last run with the earlier
+scripts.
 
 The other units run so far meet the slow corner. The worst paths of ``sn_meas`` and ``sn_fe`` start
 at an input port. In ``sn_meas`` it runs from the sample tick ``band_tick_i`` into the index
