@@ -697,8 +697,8 @@ per-landing suite allows and are run by ``make loops-long``.
        each switch to closed loop the bench writes the current NCO rates as the seeds.
    * - ``loops_switch_seeds_e5``
      - The same switches with the loops closed again on the seeds written before the start.
-   * - ``loops_cold_e1_pilot_45``, ``loops_cold_e1_data_45``, ``loops_cold_l5_45``,
-       ``loops_cold_e6_45``, ``loops_cold_e5a_45``
+   * - ``loops_cold_e1_pilot_45``, ``loops_cold_e6_45``, and ``loops_cold_e1_data_45``,
+       ``loops_cold_l5_45``, ``loops_cold_e5a_45`` (long)
      - Cold start (tracking section, Cold Start) at 45 dB-Hz. The generator first runs the
        frequency search over 200 seeded trials (``dv/model/sn_cold_model.py``) and fails when a
        residual Doppler error exceeds 0.1/T. The channel then starts in closed loop from the
@@ -706,7 +706,7 @@ per-landing suite allows and are run by ``make loops-long``.
        model and the RTL must both meet the section's lock criterion. Records and update entries
        are bit-exact. The estimates are not compared, because during the pull-in the two models
        take different paths.
-   * - ``loops_cold_e5_45``
+   * - ``loops_cold_e5_45`` (long)
      - E5 AltBOC started from the E5a lobe, in step with its secondary codes, from 0.03 chip and
        10 Hz, checked as above.
    * - ``loops_cold_*_35`` (long)
@@ -756,11 +756,11 @@ that the test's generator runs. Every record and update entry of these runs was 
 Run                         Search          Lock, RTL (model)        Limit      Make target
 ==========================  ==============  =======================  =========  ===================================
 E1 pilot, 45 dB-Hz          0.027/T         89 (89), sync 81         125        ``make test-loops_cold_e1_pilot_45``
-E1 data, 45 dB-Hz           0.027/T         85 (83)                  125        ``make test-loops_cold_e1_data_45``
-L5 pilot, 45 dB-Hz          0.018/T         163 (168), sync 186      300        ``make test-loops_cold_l5_45``
+E1 data, 45 dB-Hz           0.027/T         85 (83)                  125        ``make long-loops_cold_e1_data_45``
+L5 pilot, 45 dB-Hz          0.018/T         163 (168), sync 186      300        ``make long-loops_cold_l5_45``
 E6 pilot, 45 dB-Hz          0.017/T         200 (171), sync 292      450        ``make test-loops_cold_e6_45``
-E5a lobe, 45 dB-Hz          0.020/T         155 (150), sync 350      450        ``make test-loops_cold_e5a_45``
-E5 AltBOC, 45 dB-Hz         none            98 (97)                  200        ``make test-loops_cold_e5_45``
+E5a lobe, 45 dB-Hz          0.020/T         155 (150), sync 350      450        ``make long-loops_cold_e5a_45``
+E5 AltBOC, 45 dB-Hz         none            98 (97)                  200        ``make long-loops_cold_e5_45``
 E1 pilot, 35 dB-Hz          0.068/T         131 (134), sync 148      200        ``make loops-long``
 E1 data, 35 dB-Hz           0.068/T         97 (82)                  200        ``make loops-long``
 E5 AltBOC, 35 dB-Hz         none            216 (218)                250        ``make loops-long``

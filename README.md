@@ -93,7 +93,7 @@ Each figure below names the make target that measured it.
 | The same with the first switch entry lost to an open-loop epoch, the state initialized again and synchronized again from wiped dumps | code 0.00129 chip, carrier 1.00 degree rms over 25 epochs of 20 ms, synchronized again at epoch 58 | 0.002 chip, 2 degrees | `make test-loops_sec_switch_lost_e1` |
 | The same over 100 epochs of 20 ms, E1 pilot and L5 Q | code 0.00009 and 0.00086 chip, carrier 0.18 and 0.35 degree rms | 0.002 chip, 2 degrees | `make loops-long` |
 | Closed-loop records through `sn_top`, 50 epochs | E1 pilot bit-exact (small build). E5 AltBOC bit-exact (large build), rerun after the FLL, phase-lock and C/N0 changes, and 20 epochs bit-exact with the secondary-code switch in the design | bit-exact | `make loops-long` (`e2e_e1_pilot_closed_long_small`, `e2e_e5_altboc_closed_long`, `e2e_e5_altboc_closed_20`) |
-| Cold start from the acquisition's or the handover's worst-case error to phase lock, 45 dB-Hz, records bit-exact against the model | phase lock at dump 89 (E1 pilot), 85 (E1 data), 163 (L5), 200 (E6), 155 (E5a), 98 (E5 AltBOC) | 125, 125, 300, 450, 450, 200 dumps | `make test-loops_cold_e1_pilot_45` and the other `loops_cold_*_45` |
+| Cold start from the acquisition's or the handover's worst-case error to phase lock, 45 dB-Hz, records bit-exact against the model | phase lock at dump 89 (E1 pilot), 85 (E1 data), 163 (L5), 200 (E6), 155 (E5a), 98 (E5 AltBOC) | 125, 125, 300, 450, 450, 200 dumps | `make test-loops_cold_e1_pilot_45`, `make test-loops_cold_e6_45`, the other four under `make loops-long` |
 | The same at 35 dB-Hz | 131 (E1 pilot), 97 (E1 data), 216 (E5 AltBOC); L5, E6 and E5a known issues | 200, 200, 250 dumps | `make loops-long` (`loops_cold_*_35`) |
 | C/N0 estimate at 35 dB-Hz, mean of 100 dumps | 35.57 (E1), 34.70 (E5) dB-Hz | within 1 dB | `make test-loops_cn0_e1_35`, `make test-loops_cn0_e5_35` |
 | C/N0 estimate at 45 dB-Hz, mean of 100 dumps | 44.51 (E1), 45.33 (E5) dB-Hz | within 1 dB | `make test-loops_cn0_e1_45`, `make test-loops_cn0_e5_45` |
