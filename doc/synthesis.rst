@@ -149,6 +149,9 @@ port. Between registers the worst slack is -0.05 ns, into the same counter, read
 floorplan database of that run with ``report_checks`` from register clock pins to register data
 pins (a check by hand, not a make target). It is the first stock-flow run of the store, and it
 is listed as a known issue.
+Since that run the store takes the lock page's settings through a register and increments the
+late count from its own register. ``make synth-ctx`` on that RTL had not finished its floorplan
+repair when these results were written, so the row above is the earlier RTL's.
 
 ``sn_lane``, one lane at full size with its per-group registered enables and registered block
 prompts, meets the slow corner by 0.650 ns, and without buffers it holds 143,115 cells against its
