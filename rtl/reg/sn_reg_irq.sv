@@ -38,8 +38,18 @@ module sn_reg_irq
   logic             reset_done_q;
   logic [     31:0] access_errors_q;
   logic             reset_end;
+  logic             reset_active_d;
 
   assign reset_end = reset_active_q && reset_armed_q && soft_reset_idle_i;
+
+  always_comb begin
+    reset_active_d = reset_active_q;
+    if (reset_start_i) begin
+      reset_active_d = 1'b1;
+    end else if (reset_end) begin
+      reset_active_d = 1'b0;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Interrupt status
@@ -84,12 +94,11 @@ module sn_reg_irq
         irq_enable_q <= wdata_i;
       end
 
+      reset_active_q <= reset_active_d;
       if (reset_start_i) begin
-        reset_active_q <= 1'b1;
-        reset_done_q   <= 1'b0;
+        reset_done_q <= 1'b0;
       end else if (reset_end) begin
-        reset_active_q <= 1'b0;
-        reset_done_q   <= 1'b1;
+        reset_done_q <= 1'b1;
       end
       reset_armed_q <= reset_active_q && !reset_end;
 
@@ -106,17 +115,7 @@ module sn_reg_irq
   // ---------------------------------------------------------------------------
   // Every register group that the soft reset clears takes its own copy of
   // reset_active_q, kept apart from it in synthesis to bound the fanout.
-  logic                    reset_active_d;
   logic [CLEAR_COPIES-1:0] clear_q;
-
-  always_comb begin
-    reset_active_d = reset_active_q;
-    if (reset_start_i) begin
-      reset_active_d = 1'b1;
-    end else if (reset_end) begin
-      reset_active_d = 1'b0;
-    end
-  end
 
   (* keep *)
   always_ff @(posedge clk_i or negedge rst_ni) begin
