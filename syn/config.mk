@@ -53,6 +53,11 @@ SN_HIERARCHICAL_UNITS          = trk trk_core lane cs ctx acq top
 export SYNTH_HIERARCHICAL      = $(if $(filter $(SN_UNIT),$(SN_HIERARCHICAL_UNITS)),1,0)
 export SYNTH_MINIMUM_KEEP_SIZE = 10000
 
+# The transform's twiddle tables are constant ROMs of 4,096 x 29 bits, which
+# are mapped to logic, so the memory check must let them through
+SN_ROM_UNITS                   = acq top
+export SYNTH_MEMORY_MAX_BITS   = $(if $(filter $(SN_UNIT),$(SN_ROM_UNITS)),131072,4096)
+
 # -----------------------------------------------------------------------------
 # Corners and SRAM macros
 # -----------------------------------------------------------------------------
