@@ -223,6 +223,20 @@ The scenarios are listed in the following table.
    * - ``e2e_e5_altboc_closed_large``
      - One E5 AltBOC channel started in closed loop at a fixed sample, six records bit-exact
        against the loop model.
+   * - ``top_acq_start_small``
+     - The cold start of one E1 signal (PRN 11, 50 dB-Hz, -870 Hz) through ``sn_top``. 770 ring
+       words are captured into partition A's window, and a job of 2^14 points and 9 bins of
+       250 Hz on the E1-C code reads them in place. Its largest peak must lie within half a
+       point and one bin of the delay and Doppler computed from the signal parameters. From the
+       peak the host script (``dv/tb/e2e/acq_start_host.py``) starts the wide search, five
+       open-loop channels at the peak's code phase with offsets of -1 to 1 times 1/T, and fits
+       the frequency from their records. Each search channel delivers one dump instead of 25,
+       and the fine search is left out, because at 50 dB-Hz the wide fit alone must meet the
+       start bound. The tracking channel is then started in closed loop with the E1 pilot
+       settings of the cold-start procedure and ``sec_wait`` set. Its frequency must lie within
+       25 Hz and its code phase within 0.125 chip of the signal. Every search record and the
+       first three tracking records are compared bit-exact with the model, which is started
+       from the same words.
 
 The long rated-mix runs (``rated_long_large``, ``rated_long_small``) are the same scenario with
 45 ms of traffic, 12 slews and the same churn. Their manifests are in ``dv/tests/rated/`` with those
