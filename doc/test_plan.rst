@@ -340,6 +340,7 @@ Small build (7 + 202 + 706 s)          --          922 s      --          built
 ``e2e_admission_large``                3 ms        132 s      94 s        pass
 ``e2e_core_reset_small``               6 ms        108 s      50 s        pass
 ``e2e_core_reset_large``               6 ms        247 s      170 s       pass
+``top_acq_start_small``                28 ms       885 s      427 s       pass
 ``e2e_cw_open_small``                  5 ms        --         --          known issue
 =====================================  ==========  =========  ==========  ==========
 

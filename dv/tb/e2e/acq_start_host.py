@@ -2,15 +2,7 @@
 # =============================================================================
 # acq_start_host.py : host steps from an E1 peak to a tracking START
 # =============================================================================
-"""Host side of the cold start of one E1 pilot channel on the small build.
-
-"plan" runs after siggen and writes channel.txt (five open-loop search
-channels and one closed-loop tracking channel), acq_job.txt (capture and job
-registers), truth.txt (expected peak delay and bin from the signal
-parameters) and host.sh, the command that the bench runs for the later steps.
-"start" reads peak.txt and the write index and places the wide search.
-"fit" reads the search records and places the tracking channel.
-"""
+"""Host steps of an E1 cold start for the top-level bench."""
 import argparse
 import json
 import math
