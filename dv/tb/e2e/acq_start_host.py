@@ -90,7 +90,7 @@ def write_json(path, value):
 # =============================================================================
 # Plan
 # =============================================================================
-def plan(out, seed_name):
+def plan(out):
     info = read_json(os.path.join(out, "siggen.json"))
     signals = [s for s in info["signals"] if s["kind"] == "gal_e1"]
     if len(signals) != 1 or len(info["signals"]) != 1:
@@ -143,8 +143,7 @@ def plan(out, seed_name):
         handle.write(f"{delay:.4f} {signal['doppler_hz'] / bin_hz:.4f}\n")
     write_json(os.path.join(out, "host_state.json"),
                dict(truth_doppler_hz=signal["doppler_hz"],
-                    truth_code_phase=signal["code_phase_chips"], bin_hz=bin_hz,
-                    seed_name=seed_name))
+                    truth_code_phase=signal["code_phase_chips"], bin_hz=bin_hz))
 
     with open(os.path.join(out, "host.sh"), "w", encoding="ascii") as handle:
         handle.write(f'exec python3 "{os.path.abspath(__file__)}" "$@" --dir .\n')
@@ -282,11 +281,10 @@ def main(argv):
     parser.add_argument("widx", nargs="?", type=int, default=0)
     parser.add_argument("--out", default=".")
     parser.add_argument("--dir", default=None)
-    parser.add_argument("--seed-name", default="top_acq_start_small")
     args = parser.parse_args(argv)
     directory = args.dir or args.out
     if args.step == "plan":
-        plan(directory, args.seed_name)
+        plan(directory)
     elif args.step == "start":
         start(directory, args.widx)
     else:
