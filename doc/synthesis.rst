@@ -474,6 +474,38 @@ between the short-distance flags computed for the loaded context and for the run
 longer masks the step count, which the lane holds at zero in a start clock. This has not been
 synthesized either.
 
+The code unit was then changed so that no net other than the clock and the reset drives more
+than about 100 loads, because the floorplan step removes the mapper's buffers and repair before
+placement only sizes and swaps cells. The changes are listed below.
+
+* The generators load and the retiring state is saved in the start clock, and ``ready`` rises in
+  the third clock after it, as the code chapter of the interface specifies. The start bit is
+  therefore not registered. Each group of flops takes it through a gate of its own whose other
+  input is a flop copy with the keep attribute. The 24 parts of 64 bits of the active
+  configuration take copies of ``next_loaded``. Each generator load and each 32-bit part of a
+  saved record takes a flag that is set in the first clock after reset, when every register it
+  gates still holds its reset value.
+* Each 64-bit part of a restore beat takes its write enable from its own copy of the beat
+  counters. The position fields of the load records and the fetch buffers take the restored
+  started bits from copies of their own.
+* Each generator reads the steps of its position and of each half of each register chain from
+  five copies of the advance, each gated by its own flop copy of ``ready``. The advance is 0
+  while ``ready`` is low, so the gates change no step. ``sn_cs_generator`` carries the
+  keep_hierarchy attribute, so that the mapper cannot fold these gates back into the chain
+  selects, and the hierarchical synthesis of the code unit keeps every generator as a module
+  whatever its size.
+* Each quarter of a memory-code window selects its chips with its own flop copy of the word
+  offset.
+* The fetch buffers read their stored words through one-hot selects of buffer and head, so the
+  active-buffer flag no longer selects every bit of both words.
+* Each generator of the CM/CL pair takes its own copies of the window's interleave and slot
+  flags.
+* Only the fields of a generator record are saved, so its reserved bits need no flops.
+
+The window, ``ready`` and ``save`` keep their clock behaviour, and the copies are checked against
+the flops they copy by assertions in simulation. These changes have not been run in the stock
+flow.
+
 The cs row holds four code engines and two code SRAMs of 6,144 words. It was measured on the code
 unit with the registered ownership check of a host write, and it misses the budget of 240,000
 cells (60,000 per lane) by 44,637 cells. Of its cells, 152,645 are buffers that ABC inserts and

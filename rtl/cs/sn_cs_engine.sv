@@ -19,18 +19,30 @@ module sn_cs_engine
   localparam int unsigned CFG_BEAT_W  = $clog2(CHAN_CFG_BEATS);
   localparam int unsigned LANE_BEAT_W = $clog2(LANE_CTX_BEATS);
   localparam int unsigned FILL_WORDS  = 3;
+  localparam int unsigned PART_W      = 64;
+  localparam int unsigned BEAT_PARTS  = CTX_BEAT_W / PART_W;
+  localparam int unsigned CFG_PARTS   = CS_CFG_W / PART_W;
+  localparam int unsigned STATE_PARTS = CS_CTX_W / PART_W;
+  localparam int unsigned STEP_COPIES = 5;
+  localparam int unsigned SAVE_PARTS  = CS_RECORD_W / 32;
+  localparam int unsigned SAVE_PART_W = CS_RECORD_W / SAVE_PARTS;
 
   // ---------------------------------------------------------------------------
   // Next context capture from the restore stream
   // ---------------------------------------------------------------------------
-  sn_ctx_beat_t                   beat;
-  logic         [ CFG_BEAT_W-1:0] cfg_beat_q;
-  logic         [LANE_BEAT_W-1:0] lane_beat_q;
-  logic         [   CS_CFG_W-1:0] next_words_q;
-  logic         [   CS_CTX_W-1:0] next_state_q;
-  logic                           next_loaded_q;
-  logic                           start;
-  logic                           arm;
+  sn_ctx_beat_t                                    beat;
+  logic         [ BEAT_PARTS-1:0][ CFG_BEAT_W-1:0] cfg_beat_q;
+  logic         [ BEAT_PARTS-1:0][LANE_BEAT_W-1:0] lane_beat_q;
+  logic         [ CFG_BEAT_W-1:0]                  cfg_beat_d;
+  logic         [LANE_BEAT_W-1:0]                  lane_beat_d;
+  logic         [   CS_CFG_W-1:0]                  next_words_q;
+  logic         [   CS_CTX_W-1:0]                  next_state_q;
+  logic                                            next_loaded_d;
+  logic                                            next_loaded_q;
+  logic                                            start;
+  logic                                            arm;
+  logic                                            cfg_beat;
+  logic                                            lane_beat;
 
   assign beat = lane_req_i.restore;
 
@@ -40,45 +52,123 @@ module sn_cs_engine
   assign unused_index = beat.index;
   assign start        = lane_req_i.start;
   assign arm          = beat.valid && (beat.kind == BEAT_CMD);
+  assign cfg_beat     = beat.valid && (beat.kind == BEAT_CFG);
+  assign lane_beat    = beat.valid && (beat.kind == BEAT_LANE);
+
+  always_comb begin
+    cfg_beat_d    = cfg_beat_q[0];
+    lane_beat_d   = lane_beat_q[0];
+    next_loaded_d = next_loaded_q;
+    if (cfg_beat) begin
+      cfg_beat_d = cfg_beat_q[0] + CFG_BEAT_W'(1);
+    end
+    if (lane_beat) begin
+      lane_beat_d = (32'(lane_beat_q[0]) == LANE_CTX_BEATS - 1) ? '0 :
+          lane_beat_q[0] + LANE_BEAT_W'(1);
+    end
+    if (arm) begin
+      cfg_beat_d    = '0;
+      lane_beat_d   = '0;
+      next_loaded_d = 1'b1;
+    end else if (start) begin
+      next_loaded_d = 1'b0;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cfg_beat_q    <= '0;
-      lane_beat_q   <= '0;
       next_loaded_q <= 1'b0;
     end else begin
-      if (beat.valid && (beat.kind == BEAT_CFG)) begin
-        cfg_beat_q <= cfg_beat_q + CFG_BEAT_W'(1);
-      end
-      if (beat.valid && (beat.kind == BEAT_LANE)) begin
-        lane_beat_q <= (32'(lane_beat_q) == LANE_CTX_BEATS - 1) ? '0 :
-            lane_beat_q + LANE_BEAT_W'(1);
-      end
-      if (arm) begin
-        cfg_beat_q    <= '0;
-        lane_beat_q   <= '0;
-        next_loaded_q <= 1'b1;
-      end else if (start) begin
-        next_loaded_q <= 1'b0;
+      next_loaded_q <= next_loaded_d;
+    end
+  end
+
+  // A beat writes 256 flops, so each 64-bit part of it takes its write enable
+  // from its own copy of the beat counters. The keep attribute stops synthesis
+  // from merging the copies and the enables.
+  for (genvar c = 0; c < BEAT_PARTS; c++) begin : g_beat_copy
+    (* keep *)
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        cfg_beat_q[c]  <= '0;
+        lane_beat_q[c] <= '0;
+      end else begin
+        cfg_beat_q[c]  <= cfg_beat_d;
+        lane_beat_q[c] <= lane_beat_d;
       end
     end
   end
 
-  // Context payload needs no reset, next_loaded_q qualifies it. Each beat has
-  // its own enable, so no beat is shifted into place.
+  (* keep *) logic [  CFG_PARTS-1:0] cfg_write;
+  (* keep *) logic [STATE_PARTS-1:0] state_write;
+
+  for (genvar p = 0; p < CFG_PARTS; p++) begin : g_cfg_write
+    assign cfg_write[p] = cfg_beat &&
+        (32'(cfg_beat_q[p%BEAT_PARTS]) == CS_CFG_FIRST_BEAT + p / BEAT_PARTS);
+  end
+
+  for (genvar p = 0; p < STATE_PARTS; p++) begin : g_state_write
+    assign state_write[p] = lane_beat &&
+        (32'(lane_beat_q[p%BEAT_PARTS]) == CS_CTX_FIRST_BEAT + p / BEAT_PARTS);
+  end
+
+  // Context payload needs no reset, next_loaded_q qualifies it
   always_ff @(posedge clk_i) begin
-    for (int unsigned b = 0; b < CS_CFG_W / CTX_BEAT_W; b++) begin
-      if (beat.valid && (beat.kind == BEAT_CFG) &&
-          (32'(cfg_beat_q) == CS_CFG_FIRST_BEAT + b)) begin
-        next_words_q[CTX_BEAT_W*b+:CTX_BEAT_W] <= beat.data;
+    for (int unsigned p = 0; p < CFG_PARTS; p++) begin
+      if (cfg_write[p]) begin
+        next_words_q[PART_W*p+:PART_W] <= beat.data[PART_W*(p%BEAT_PARTS)+:PART_W];
       end
     end
-    for (int unsigned b = 0; b < CS_CTX_BEATS; b++) begin
-      if (beat.valid && (beat.kind == BEAT_LANE) &&
-          (32'(lane_beat_q) == CS_CTX_FIRST_BEAT + b)) begin
-        next_state_q[CTX_BEAT_W*b+:CTX_BEAT_W] <= beat.data;
+    for (int unsigned p = 0; p < STATE_PARTS; p++) begin
+      if (state_write[p]) begin
+        next_state_q[PART_W*p+:PART_W] <= beat.data[PART_W*(p%BEAT_PARTS)+:PART_W];
       end
     end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Start copies
+  // ---------------------------------------------------------------------------
+  // The generators load in the start clock, so the start bit is not registered.
+  // Each group of flops takes it through its own gate with a kept flop copy,
+  // of next_loaded_q for the configuration words and otherwise of a flag set
+  // in the first clock after reset, when every register it gates still holds
+  // its reset value.
+  logic [CFG_PARTS-1:0]                 loaded_copy_q;
+  logic [  CS_GENS-1:0]                 load_awake_q;
+  logic [  CS_GENS-1:0][SAVE_PARTS-1:0] save_awake_q;
+
+  (* keep *) logic [CFG_PARTS-1:0]                 word_take;
+  (* keep *) logic [  CS_GENS-1:0]                 gen_load;
+  (* keep *) logic [  CS_GENS-1:0][SAVE_PARTS-1:0] record_take;
+
+  for (genvar p = 0; p < CFG_PARTS; p++) begin : g_loaded_copy
+    (* keep *)
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        loaded_copy_q[p] <= 1'b0;
+      end else begin
+        loaded_copy_q[p] <= next_loaded_d;
+      end
+    end
+
+    assign word_take[p] = start && loaded_copy_q[p];
+  end
+
+  for (genvar g = 0; g < CS_GENS; g++) begin : g_awake
+    (* keep *)
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        load_awake_q[g] <= 1'b0;
+        save_awake_q[g] <= '0;
+      end else begin
+        load_awake_q[g] <= 1'b1;
+        save_awake_q[g] <= '1;
+      end
+    end
+
+    assign gen_load[g]    = start && load_awake_q[g];
+    assign record_take[g] = {SAVE_PARTS{start}} & save_awake_q[g];
   end
 
   // ---------------------------------------------------------------------------
@@ -105,8 +195,10 @@ module sn_cs_engine
   // A start without a restored context only retires the active one. Its words
   // stay, and the cleared valid turns every generator off.
   always_ff @(posedge clk_i) begin
-    if (start && next_loaded_q) begin
-      active_words_q <= next_words_q;
+    for (int unsigned p = 0; p < CFG_PARTS; p++) begin
+      if (word_take[p]) begin
+        active_words_q[PART_W*p+:PART_W] <= next_words_q[PART_W*p+:PART_W];
+      end
     end
   end
 
@@ -135,8 +227,22 @@ module sn_cs_engine
   // beat on
   logic [1:0][CS_CHIP_W-1:0] restored_chip;
 
+  // The position fields of the load records and the fetch buffers take the
+  // started bits from copies of their own, and the register fields from the
+  // restored state
+  logic [CS_GENS-1:0] restored_started_q;
+
+  (* keep *)
+  always_ff @(posedge clk_i) begin
+    for (int unsigned g = 0; g < CS_GENS; g++) begin
+      if (state_write[CS_RECORD_W*g/PART_W]) begin
+        restored_started_q[g] <= beat.data[(CS_RECORD_W*g)%CTX_BEAT_W];
+      end
+    end
+  end
+
   for (genvar g = 0; g < 2; g++) begin : g_restored_chip
-    assign restored_chip[g] = restored[g].started ? restored[g].chip : '0;
+    assign restored_chip[g] = restored_started_q[g] ? restored[g].chip : '0;
   end
 
   // Reserved record bits are ignored on restore
@@ -155,11 +261,13 @@ module sn_cs_engine
       load_record[g] = '0;
       if (next_loaded_q && (next_cfg.gen[g].mode != CS_MODE_OFF)) begin
         load_record[g].started = 1'b1;
-        if (restored[g].started) begin
+        if (restored_started_q[g]) begin
           load_record[g].slot      = restored[g].slot;
           load_record[g].sec_index = lane_req_i.sec_load ? lane_req_i.sec_index[g] :
               restored[g].sec_index;
           load_record[g].chip      = restored[g].chip;
+        end
+        if (restored[g].started) begin
           load_record[g].reg_a     = restored[g].reg_a;
           load_record[g].reg_b     = restored[g].reg_b;
         end else begin
@@ -204,6 +312,34 @@ module sn_cs_engine
       slot_q <= 1'b0;
     end else begin
       slot_q <= slot_d;
+    end
+  end
+
+  // Each generator reads the steps of its position and of each half of each
+  // register chain from its own copy, gated by its own flop copy of ready, so
+  // no step bit drives more than about 100 selects. The advance is 0 while
+  // ready is low, so the gate changes no step.
+  logic                                                        ready_stage_q;
+  logic                                                        ready_d;
+  logic                                                        ready_q;
+  logic [CS_GENS-1:0][STEP_COPIES-1:0]                         ready_copy_q;
+
+  (* keep *) logic [CS_GENS-1:0][STEP_COPIES-1:0][CS_ADVANCE_W-1:0] gen_steps;
+
+  assign ready_d = ready_stage_q && !start;
+
+  for (genvar g = 0; g < CS_GENS; g++) begin : g_step_copy
+    for (genvar c = 0; c < STEP_COPIES; c++) begin : g_copy
+      (* keep *)
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          ready_copy_q[g][c] <= 1'b0;
+        end else begin
+          ready_copy_q[g][c] <= ready_d;
+        end
+      end
+
+      assign gen_steps[g][c] = ready_copy_q[g][c] ? steps[g] : '0;
     end
   end
 
@@ -272,13 +408,15 @@ module sn_cs_engine
         .clk_i            (clk_i),
         .rst_ni           (rst_ni),
         .cfg_i            (active_cfg.gen[g]),
-        .load_i           (start),
+        .load_i           (gen_load[g]),
         .load_record_i    (load_record[g]),
         .sec_hold_i       (sec_hold_q),
         .next_period_i    (next_cfg.gen[g].period),
         .next_restart_a_i (next_cfg.gen[g].restart_a),
         .next_restart_b_i (next_cfg.gen[g].restart_b),
-        .steps_i          (steps[g]),
+        .steps_i          (gen_steps[g][0]),
+        .steps_a_i        (gen_steps[g][2:1]),
+        .steps_b_i        (gen_steps[g][4:3]),
         .word_current_i   (gen_word_current),
         .word_next_i      (gen_word_next),
         .words_i          (gen_words),
@@ -295,8 +433,6 @@ module sn_cs_engine
   // Fill and ready
   // ---------------------------------------------------------------------------
   logic fill_ok;
-  logic ready_stage_q;
-  logic ready_q;
 
   assign fill_ok = active_valid_q && !start && (filled_q || (&memory_ok));
 
@@ -308,48 +444,78 @@ module sn_cs_engine
     end else begin
       filled_q      <= fill_ok;
       ready_stage_q <= fill_ok;
-      ready_q       <= ready_stage_q && !start;
+      ready_q       <= ready_d;
     end
   end
 
   // ---------------------------------------------------------------------------
   // Saved state of the retiring context
   // ---------------------------------------------------------------------------
-  logic [CS_CTX_W-1:0] save_q;
-  logic                save_valid_q;
+  logic          [CS_CTX_W-1:0] save_q;
+  logic                         save_valid_q;
+  sn_cs_record_t [ CS_GENS-1:0] saved;
+
+  // Only the fields of a record are taken, so its reserved bits need no flops
+  always_comb begin
+    saved = '0;
+    for (int g = 0; g < CS_GENS; g++) begin
+      saved[g].started   = record[g].started;
+      saved[g].sec_index = record[g].sec_index;
+      saved[g].chip      = record[g].chip;
+      saved[g].reg_a     = record[g].reg_a;
+      saved[g].reg_b     = record[g].reg_b;
+    end
+    saved[0].slot = active_cfg.interleave && slot_q;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       save_q       <= '0;
       save_valid_q <= 1'b0;
-    end else if (start) begin
+    end else begin
       for (int g = 0; g < CS_GENS; g++) begin
-        save_q[CS_RECORD_W*g+:CS_RECORD_W] <= record[g];
+        for (int p = 0; p < SAVE_PARTS; p++) begin
+          if (record_take[g][p]) begin
+            save_q[CS_RECORD_W*g+SAVE_PART_W*p+:SAVE_PART_W] <=
+                saved[g][SAVE_PART_W*p+:SAVE_PART_W];
+          end
+        end
       end
-      save_q[1]    <= active_cfg.interleave && slot_q;
-      save_valid_q <= active_valid_q;
+      if (start) begin
+        save_valid_q <= active_valid_q;
+      end
     end
   end
 
   // ---------------------------------------------------------------------------
   // Windows, with the CM/CL pair spread over combined chips
   // ---------------------------------------------------------------------------
-  logic slot_near_q;
-  logic slot_window_q;
-  logic interleave_near_q;
-  logic interleave_window_q;
+  logic       slot_near_q;
+  logic       interleave_near_q;
+  logic [1:0] slot_window_q;
+  logic [1:0] interleave_window_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      slot_near_q         <= 1'b0;
-      slot_window_q       <= 1'b0;
-      interleave_near_q   <= 1'b0;
-      interleave_window_q <= 1'b0;
+      slot_near_q       <= 1'b0;
+      interleave_near_q <= 1'b0;
     end else begin
-      slot_near_q         <= slot_q;
-      slot_window_q       <= slot_near_q;
-      interleave_near_q   <= active_cfg.interleave;
-      interleave_window_q <= interleave_near_q;
+      slot_near_q       <= slot_q;
+      interleave_near_q <= active_cfg.interleave;
+    end
+  end
+
+  // One copy per generator of the pair, each selecting 64 window bits
+  for (genvar g = 0; g < 2; g++) begin : g_window_copy
+    (* keep *)
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        slot_window_q[g]       <= 1'b0;
+        interleave_window_q[g] <= 1'b0;
+      end else begin
+        slot_window_q[g]       <= slot_near_q;
+        interleave_window_q[g] <= interleave_near_q;
+      end
     end
   end
 
@@ -365,11 +531,11 @@ module sn_cs_engine
       lane_rsp_o.window[g].primary_start   = own_primary_start[g];
       lane_rsp_o.window[g].secondary_start = own_secondary_start[g];
     end
-    if (interleave_window_q) begin
-      for (int g = 0; g < 2; g++) begin
+    for (int g = 0; g < 2; g++) begin
+      if (interleave_window_q[g]) begin
         for (int i = 0; i < CS_WINDOW; i++) begin
           // Generator 0 owns even combined chips, generator 1 odd ones
-          if (!(1'(i) ^ slot_window_q ^ 1'(g))) begin
+          if (!(1'(i) ^ slot_window_q[g] ^ 1'(g))) begin
             lane_rsp_o.window[g].chip[i]            = own_chip[g][i>>1];
             lane_rsp_o.window[g].primary_start[i]   = own_primary_start[g][i>>1];
             lane_rsp_o.window[g].secondary_start[i] = own_secondary_start[g][i>>1];
@@ -401,6 +567,15 @@ module sn_cs_engine
   `SN_ASSERT(RestoreOrder, beat.valid && (beat.kind == BEAT_CMD) |-> beat.last)
   `SN_ASSERT(CfgBeatsBeforeLane, beat.valid && (beat.kind == BEAT_LANE) |-> (cfg_beat_q == '0))
   `SN_COVER(StartWhilePrefetched, start && (&memory_ok))
+  `SN_ASSERT(LoadedCopies, loaded_copy_q == {CFG_PARTS{next_loaded_q}})
+  `SN_ASSERT(StartedCopies, next_loaded_q |->
+             (restored_started_q == {restored[3].started, restored[2].started,
+                                     restored[1].started, restored[0].started}))
+  `SN_ASSERT(ReadyCopies, ready_copy_q == {(CS_GENS * STEP_COPIES) {ready_q}})
+  `SN_ASSERT(BeatCopies, (cfg_beat_q == {BEAT_PARTS{cfg_beat_q[0]}}) &&
+             (lane_beat_q == {BEAT_PARTS{lane_beat_q[0]}}))
+  `SN_ASSERT(StartAsleepIdle, start && !(&{load_awake_q, save_awake_q}) |->
+             !next_loaded_q && !active_valid_q && (save_q == '0))
   `SN_STATIC_ASSERT(TwoBeatsOfState, CS_CTX_W == CS_RECORD_W * CS_GENS)
   `SN_STATIC_ASSERT(StateThenTwoStages, CS_ADVANCE_LATENCY == 3)
 

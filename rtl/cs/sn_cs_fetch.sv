@@ -180,10 +180,35 @@ module sn_cs_fetch
   logic arriving;
 
   assign arriving = arrived_q && (arrived_buffer_q == active_q);
-  assign word_current_o = (arriving && (count_q[active_q] == '0)) ? arrived_word :
-      data_q[active_q][head_q[active_q]];
+
+  // Stored words are read through one-hot selects, so the buffer and head
+  // flops drive a few gates and each select drives one word
+  (* keep *) logic [1:0][CS_FIFO_WORDS-1:0] read_current;
+  (* keep *) logic [1:0][CS_FIFO_WORDS-1:0] read_next;
+  logic [CS_WORD_W-1:0] stored_current;
+  logic [CS_WORD_W-1:0] stored_next;
+
+  for (genvar b = 0; b < 2; b++) begin : g_read
+    for (genvar w = 0; w < CS_FIFO_WORDS; w++) begin : g_word
+      assign read_current[b][w] = (active_q == 1'(b)) && (head_q[b] == SLOT_W'(w));
+      assign read_next[b][w] = (active_q == 1'(b)) && (head_q[b] + SLOT_W'(1) == SLOT_W'(w));
+    end
+  end
+
+  always_comb begin
+    stored_current = '0;
+    stored_next    = '0;
+    for (int b = 0; b < 2; b++) begin
+      for (int w = 0; w < CS_FIFO_WORDS; w++) begin
+        stored_current |= {CS_WORD_W{read_current[b][w]}} & data_q[b][w];
+        stored_next |= {CS_WORD_W{read_next[b][w]}} & data_q[b][w];
+      end
+    end
+  end
+
+  assign word_current_o = (arriving && (count_q[active_q] == '0)) ? arrived_word : stored_current;
   assign word_next_o = (arriving && (count_q[active_q] == COUNT_W'(1))) ? arrived_word :
-      data_q[active_q][head_q[active_q]+SLOT_W'(1)];
+      stored_next;
   assign words_o = count_q[active_q] + COUNT_W'(arriving);
 
   // ---------------------------------------------------------------------------

@@ -3,6 +3,9 @@
 // =============================================================================
 `include "sn_assert.svh"
 
+// Kept as a module in synthesis, so that the mapper cannot fold the engine's
+// gated copies of the steps back into the chain selects of every generator
+(* keep_hierarchy *)
 module sn_cs_generator
   import sn_build_pkg::*;
   import sn_pkg::*;
@@ -10,25 +13,27 @@ module sn_cs_generator
 #(
     parameter bit MEMORY = 1'b0
 ) (
-    input  logic                               clk_i,
-    input  logic                               rst_ni,
-    input  sn_cs_gen_cfg_t                     cfg_i,
-    input  logic                               load_i,
-    input  sn_cs_record_t                      load_record_i,
-    input  logic                               sec_hold_i,
-    input  logic            [   CS_CHIP_W-1:0] next_period_i,
-    input  logic            [   CS_CHIP_W-1:0] next_restart_a_i,
-    input  logic            [   CS_CHIP_W-1:0] next_restart_b_i,
-    input  logic            [CS_ADVANCE_W-1:0] steps_i,
-    input  logic            [   CS_WORD_W-1:0] word_current_i,
-    input  logic            [   CS_WORD_W-1:0] word_next_i,
-    input  logic            [             2:0] words_i,
-    input  logic                               words_checked_i,
-    output logic                               pop_o,
-    output sn_cs_record_t                      record_o,
-    output logic            [   CS_WINDOW-1:0] chip_o,
-    output logic            [   CS_WINDOW-1:0] primary_start_o,
-    output logic            [   CS_WINDOW-1:0] secondary_start_o
+    input  logic                                                clk_i,
+    input  logic                                                rst_ni,
+    input  sn_cs_gen_cfg_t                                      cfg_i,
+    input  logic                                                load_i,
+    input  sn_cs_record_t                                       load_record_i,
+    input  logic                                                sec_hold_i,
+    input  logic           [   CS_CHIP_W-1:0]                   next_period_i,
+    input  logic           [   CS_CHIP_W-1:0]                   next_restart_a_i,
+    input  logic           [   CS_CHIP_W-1:0]                   next_restart_b_i,
+    input  logic           [CS_ADVANCE_W-1:0]                   steps_i,
+    input  logic           [             1:0][CS_ADVANCE_W-1:0] steps_a_i,
+    input  logic           [             1:0][CS_ADVANCE_W-1:0] steps_b_i,
+    input  logic           [   CS_WORD_W-1:0]                   word_current_i,
+    input  logic           [   CS_WORD_W-1:0]                   word_next_i,
+    input  logic           [             2:0]                   words_i,
+    input  logic                                                words_checked_i,
+    output logic                                                pop_o,
+    output sn_cs_record_t                                       record_o,
+    output logic           [   CS_WINDOW-1:0]                   chip_o,
+    output logic           [   CS_WINDOW-1:0]                   primary_start_o,
+    output logic           [   CS_WINDOW-1:0]                   secondary_start_o
 );
 
   localparam int unsigned POS_W    = CS_OFFSET_W + 1;
@@ -180,6 +185,17 @@ module sn_cs_generator
     return count[3] ? states[CS_BLOCK] : octet;
   endfunction
 
+  // The low and high halves of a register take their state through selects
+  // with their own copies of the step count
+  localparam logic [CS_LFSR_W-1:0] LOW_HALF = CS_LFSR_W'((1 << (CS_LFSR_W / 2)) - 1);
+
+  function automatic logic [CS_LFSR_W-1:0] after_split(
+      input logic [CS_BLOCK:0][CS_LFSR_W-1:0] states,
+      input logic [1:0][CS_ADVANCE_W-1:0] counts);
+    return (after_steps(states, counts[0]) & LOW_HALF) |
+        (after_steps(states, counts[1]) & ~LOW_HALF);
+  endfunction
+
   assign sec_index_next = ((32'(sec_index_q) + 1) >= 32'(cfg_i.sec_length)) ? '0 :
       sec_index_q + CS_SEC_W'(1);
   assign wrap_beyond  = steps_i - CS_ADVANCE_W'(low_wrap);
@@ -196,8 +212,8 @@ module sn_cs_generator
       reg_a_d     = load_record_i.reg_a;
       reg_b_d     = load_record_i.reg_b;
     end else if ((steps_i != '0) && (cfg_i.mode != CS_MODE_OFF)) begin
-      reg_a_d = is_lfsr ? after_steps(near_a, steps_i) : '0;
-      reg_b_d = is_lfsr ? after_steps(near_b, steps_i) : '0;
+      reg_a_d = is_lfsr ? after_split(near_a, steps_a_i) : '0;
+      reg_b_d = is_lfsr ? after_split(near_b, steps_b_i) : '0;
       if (wrap_reached) begin
         chip_d      = CS_CHIP_W'(wrap_beyond);
         sec_index_d = sec_index_next;
@@ -310,26 +326,48 @@ module sn_cs_generator
         {1'b0, cfg_i.period[CS_OFFSET_W-1:0]} : POS_W'(CS_WORD_CHIPS);
 
     // Chips past the segment come from the first 15 chips of the next word
-    logic [          POS_W-1:0] remaining;
     logic [      CS_WINDOW-1:0] next_head;
     logic [CS_WORD_W-1:CS_WINDOW] unused_next_tail;
 
-    assign remaining        = segment - POS_W'(offset);
     assign next_head        = word_next_i[CS_WINDOW-1:0];
     assign unused_next_tail = word_next_i[CS_WORD_W-1:CS_WINDOW];
+
+    // Each quarter of the window selects its chips with its own copy of the
+    // offset, so no offset bit drives the selects of the whole window
+    localparam int unsigned QUARTERS = 4;
+    localparam int unsigned QUARTER  = CS_WINDOW / QUARTERS;
+
+    logic [QUARTERS-1:0][CS_OFFSET_W-1:0] window_offset_q;
+    logic [QUARTERS-1:0][      POS_W-1:0] remaining;
+
+    for (genvar q = 0; q < QUARTERS; q++) begin : g_quarter
+      (* keep *)
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          window_offset_q[q] <= '0;
+        end else begin
+          window_offset_q[q] <= chip_d[CS_OFFSET_W-1:0];
+        end
+      end
+
+      assign remaining[q] = segment - POS_W'(window_offset_q[q]);
+    end
 
     always_comb begin
       for (int k = 0; k < CS_WINDOW; k++) begin
         logic [CS_OFFSET_W-1:0] position;
         logic [   WINDOW_W-1:0] beyond;
-        position       = offset + CS_OFFSET_W'(k);
-        beyond         = WINDOW_W'(k) - WINDOW_W'(remaining);
-        memory_chip[k] = (POS_W'(k) < remaining) ? word_current_i[position] : next_head[beyond];
+        position       = window_offset_q[k/QUARTER] + CS_OFFSET_W'(k);
+        beyond         = WINDOW_W'(k) - WINDOW_W'(remaining[k/QUARTER]);
+        memory_chip[k] = (POS_W'(k) < remaining[k/QUARTER]) ? word_current_i[position] :
+            next_head[beyond];
       end
     end
 
     // Leaving the segment moves to the next word, and at the wrap to word 0
     assign pop_o = is_memory && !load_i && ((POS_W'(offset) + POS_W'(steps_i)) >= segment);
+
+    `SN_ASSERT(OffsetCopies, window_offset_q == {QUARTERS{offset}})
   end else begin : g_lfsr_only
     logic [CS_WORD_W-1:0] unused_word_current;
     logic [CS_WORD_W-1:0] unused_word_next;
@@ -437,6 +475,7 @@ module sn_cs_generator
 
   `SN_ASSERT_KNOWN(StepsKnown, steps_i)
   `SN_ASSERT(StepsInRange, 32'(steps_i) <= CS_MAX_ADVANCE)
+  `SN_ASSERT(StepCopiesAgree, (steps_a_i == {2{steps_i}}) && (steps_b_i == {2{steps_i}}))
   logic [CS_CHIP_W:0] exact_wrap;
   logic [CS_CHIP_W:0] exact_a;
   logic [CS_CHIP_W:0] exact_b;
