@@ -486,8 +486,8 @@ placement only sizes and swaps cells. The changes are listed below.
   saved record takes a flag that is set in the first clock after reset, when every register it
   gates still holds its reset value.
 * Each 64-bit part of a restore beat takes its write enable from its own copy of the beat
-  counters. The position fields of the load records and the fetch buffers take the restored
-  started bits from copies of their own.
+  counters. The load records and the fetch buffers read each restored started bit from it
+  and from a reset copy of it, each for about half of their fields.
 * Each generator reads the steps of its position and of each half of each register chain from
   five copies of the advance, each gated by its own flop copy of ``ready``. The advance is 0
   while ``ready`` is low, so the gates change no step. ``sn_cs_generator`` carries the

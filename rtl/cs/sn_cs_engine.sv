@@ -227,16 +227,19 @@ module sn_cs_engine
   // beat on
   logic [1:0][CS_CHIP_W-1:0] restored_chip;
 
-  // The position fields of the load records and the fetch buffers take the
-  // started bits from copies of their own, and the register fields from the
-  // restored state
+  // Register A of each load record takes the restored started bit, and the
+  // other fields and the fetch buffers take a copy of it. The copies are reset,
+  // so that synthesis cannot merge them with the restored state.
   logic [CS_GENS-1:0] restored_started_q;
 
-  (* keep *)
-  always_ff @(posedge clk_i) begin
-    for (int unsigned g = 0; g < CS_GENS; g++) begin
-      if (state_write[CS_RECORD_W*g/PART_W]) begin
-        restored_started_q[g] <= beat.data[(CS_RECORD_W*g)%CTX_BEAT_W];
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      restored_started_q <= '0;
+    end else begin
+      for (int unsigned g = 0; g < CS_GENS; g++) begin
+        if (state_write[CS_RECORD_W*g/PART_W]) begin
+          restored_started_q[g] <= beat.data[(CS_RECORD_W*g)%CTX_BEAT_W];
+        end
       end
     end
   end
@@ -269,9 +272,12 @@ module sn_cs_engine
         end
         if (restored[g].started) begin
           load_record[g].reg_a     = restored[g].reg_a;
-          load_record[g].reg_b     = restored[g].reg_b;
         end else begin
           load_record[g].reg_a = next_cfg.gen[g].start_a;
+        end
+        if (restored_started_q[g]) begin
+          load_record[g].reg_b     = restored[g].reg_b;
+        end else begin
           load_record[g].reg_b = next_cfg.gen[g].start_b;
         end
         if (next_cfg.gen[g].mode != CS_MODE_LFSR) begin
