@@ -646,8 +646,9 @@ stage and the replicas (about 900 bits each) hold the tap indexes of every sampl
 the prompt fraction instead, with the taps formed after the delay, would save about 600 flops.
 This has not been done.
 
-The breakdown of ``sn_cs`` was measured by ``make breakdown-cs`` and is given in the following
-table for the large build, per instance.
+The breakdown of ``sn_cs`` was measured by ``make breakdown-cs`` before the fan-out changes
+listed in section `Earlier Results`_ and is given in the following table for the large build, per
+instance.
 
 ====================================  =========  ======  ==========  ===========  ============
 Module                                Instances   Cells   Flop bits   Arithmetic   Select bits
@@ -674,27 +675,31 @@ configuration words (about 1,100 bits each), the restored and the saved state. T
 hold four code words for the active and four for the next context. The code SRAM wrapper holds the
 bank flops of the registered read data.
 
-The standard cells of ``sn_cs`` were measured by ``make breakdown-gates-cs`` and are given in the
-following table, per instance and per lane.
+The standard cells of ``sn_cs`` were measured by ``make breakdown-gates-cs`` with the fan-out
+changes listed in section `Earlier Results`_ and are given in the following table, per instance
+and per lane.
 
 ====================================  =========  ===========  ==========
 Module                                Instances   Cells each    Per lane
 ====================================  =========  ===========  ==========
-``sn_cs_block``                              32        1,701      13,608
-``sn_cs_engine``                              4        7,309       7,309
-``sn_cs_generator`` (memory codes)            8        2,701       5,402
-``sn_cs_generator`` (LFSR only)               8        2,144       4,288
-``sn_cs_fetch``                               8        2,159       4,318
+``sn_cs_block``                              32        1,724      13,792
+``sn_cs_engine``                              4        7,216       7,216
+``sn_cs_generator`` (memory codes)            8        3,217       6,434
+``sn_cs_generator`` (LFSR only)               8        1,847       3,694
+``sn_cs_fetch``                               8        2,423       4,846
 ``sn_cs_code_ram`` with ``sn_ram_sp``         2          655
 ``sn_cs``                                     1           83
-Total                                                141,035      34,925
+Total                                                145,403      35,982
 ====================================  =========  ===========  ==========
 
-The register chains are the largest part, about 39% of each lane's cells. The far chain of each
+The register chains are the largest part, about 38% of each lane's cells. The far chain of each
 generator keeps all its bits in this count, and the flat run removes its unused high bits. The
-unit holds 21,257 flops. At 141,035 cells without buffers it lies below the budget of 240,000
-cells, but, as for the lane, only the stock flow gives the budget's figure. No logic of the code
-unit was removed in this round.
+unit holds 20,965 flops. At 145,403 cells without buffers it lies below the budget of 240,000
+cells, but, as for the lane, only the stock flow gives the budget's figure. The same target gave
+141,035 cells and 21,257 flops before the fan-out changes. The memory-code generators grew by
+their offset copies and window selects per quarter, and the fetch buffers by their one-hot reads.
+Cells each are those of lanes 1 to 3, because ABC's result for lane 0 differs by a few dozen
+cells.
 
 The breakdown of ``sn_ctx`` was measured by ``make breakdown-ctx`` on the store with its channel
 decodes in flops, split into the modules below, with the secondary-code switch checks and the
