@@ -482,9 +482,9 @@ placement only sizes and swaps cells. The changes are listed below.
   the third clock after it, as the code chapter of the interface specifies. The start bit is
   therefore not registered. Each group of flops takes it through a gate of its own whose other
   input is a flop copy with the keep attribute. The 24 parts of 64 bits of the active
-  configuration take copies of ``next_loaded``. Each generator load and each 32-bit part of a
-  saved record takes a flag that is set in the first clock after reset, when every register it
-  gates still holds its reset value.
+  configuration take copies of ``next_loaded``. The position and the registers of each generator
+  and each 32-bit part of a saved record take a flag that is set in the first clock after reset,
+  when every register it gates still holds its reset value.
 * Each 64-bit part of a restore beat takes its write enable from its own copy of the beat
   counters. The load records and the fetch buffers read each restored started bit from it
   and from a reset copy of it, each for about half of their fields.
@@ -676,8 +676,8 @@ hold four code words for the active and four for the next context. The code SRAM
 bank flops of the registered read data.
 
 The standard cells of ``sn_cs`` were measured by ``make breakdown-gates-cs`` with the fan-out
-changes listed in section `Earlier Results`_ and are given in the following table, per instance
-and per lane.
+changes listed in section `Earlier Results`_, except the separate load flags of the generator
+registers, and are given in the following table, per instance and per lane.
 
 ====================================  =========  ===========  ==========
 Module                                Instances   Cells each    Per lane

@@ -135,11 +135,11 @@ module sn_cs_engine
   // in the first clock after reset, when every register it gates still holds
   // its reset value.
   logic [CFG_PARTS-1:0]                 loaded_copy_q;
-  logic [  CS_GENS-1:0]                 load_awake_q;
+  logic [  CS_GENS-1:0][           1:0] load_awake_q;
   logic [  CS_GENS-1:0][SAVE_PARTS-1:0] save_awake_q;
 
   (* keep *) logic [CFG_PARTS-1:0]                 word_take;
-  (* keep *) logic [  CS_GENS-1:0]                 gen_load;
+  (* keep *) logic [  CS_GENS-1:0][           1:0] gen_load;
   (* keep *) logic [  CS_GENS-1:0][SAVE_PARTS-1:0] record_take;
 
   for (genvar p = 0; p < CFG_PARTS; p++) begin : g_loaded_copy
@@ -159,15 +159,15 @@ module sn_cs_engine
     (* keep *)
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        load_awake_q[g] <= 1'b0;
+        load_awake_q[g] <= '0;
         save_awake_q[g] <= '0;
       end else begin
-        load_awake_q[g] <= 1'b1;
+        load_awake_q[g] <= '1;
         save_awake_q[g] <= '1;
       end
     end
 
-    assign gen_load[g]    = start && load_awake_q[g];
+    assign gen_load[g]    = {2{start}} & load_awake_q[g];
     assign record_take[g] = {SAVE_PARTS{start}} & save_awake_q[g];
   end
 
@@ -414,7 +414,8 @@ module sn_cs_engine
         .clk_i            (clk_i),
         .rst_ni           (rst_ni),
         .cfg_i            (active_cfg.gen[g]),
-        .load_i           (gen_load[g]),
+        .load_i           (gen_load[g][0]),
+        .load_registers_i (gen_load[g][1]),
         .load_record_i    (load_record[g]),
         .sec_hold_i       (sec_hold_q),
         .next_period_i    (next_cfg.gen[g].period),

@@ -17,6 +17,7 @@ module sn_cs_generator
     input  logic                                                rst_ni,
     input  sn_cs_gen_cfg_t                                      cfg_i,
     input  logic                                                load_i,
+    input  logic                                                load_registers_i,
     input  sn_cs_record_t                                       load_record_i,
     input  logic                                                sec_hold_i,
     input  logic           [   CS_CHIP_W-1:0]                   next_period_i,
@@ -209,17 +210,22 @@ module sn_cs_generator
     if (load_i) begin
       chip_d      = load_record_i.chip;
       sec_index_d = load_record_i.sec_index;
-      reg_a_d     = load_record_i.reg_a;
-      reg_b_d     = load_record_i.reg_b;
     end else if ((steps_i != '0) && (cfg_i.mode != CS_MODE_OFF)) begin
-      reg_a_d = is_lfsr ? after_split(near_a, steps_a_i) : '0;
-      reg_b_d = is_lfsr ? after_split(near_b, steps_b_i) : '0;
       if (wrap_reached) begin
         chip_d      = CS_CHIP_W'(wrap_beyond);
         sec_index_d = sec_index_next;
       end else begin
         chip_d = chip_q + CS_CHIP_W'(steps_i);
       end
+    end
+
+    // The registers load on their own copy of the load
+    if (load_registers_i) begin
+      reg_a_d = load_record_i.reg_a;
+      reg_b_d = load_record_i.reg_b;
+    end else if ((steps_i != '0) && (cfg_i.mode != CS_MODE_OFF)) begin
+      reg_a_d = is_lfsr ? after_split(near_a, steps_a_i) : '0;
+      reg_b_d = is_lfsr ? after_split(near_b, steps_b_i) : '0;
     end
   end
 
@@ -488,6 +494,7 @@ module sn_cs_generator
   `SN_ASSERT(OffStateZero, (cfg_i.mode == CS_MODE_OFF) |->
              ({chip_q, sec_index_q, reg_a_q, reg_b_q} == '0))
   `SN_ASSERT(NoStepsAtLoad, load_i |-> (steps_i == '0))
+  `SN_ASSERT(LoadCopiesAgree, load_registers_i == load_i)
   `SN_ASSERT(NearWrapExact, running |-> (near_wrap_q == (exact_wrap < 32)))
   `SN_ASSERT(NearRestartExact, running && is_lfsr |->
              (near_a_q == ((cfg_i.restart_a != '0) && (exact_a >= 1) && (exact_a < 32))) &&
