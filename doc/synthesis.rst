@@ -481,10 +481,11 @@ placement only sizes and swaps cells. The changes are listed below.
 * The generators load and the retiring state is saved in the start clock, and ``ready`` rises in
   the third clock after it, as the code chapter of the interface specifies. The start bit is
   therefore not registered. Each group of flops takes it through a gate of its own whose other
-  input is a flop copy with the keep attribute. The 24 parts of 64 bits of the active
-  configuration take copies of ``next_loaded``. The position and the registers of each generator
-  and each 32-bit part of a saved record take a flag that is set in the first clock after reset,
-  when every register it gates still holds its reset value.
+  input is a flop copy with the keep attribute. Every copy is written in an always block of its
+  own, because Yosys merges equal bits of one register even with the attribute. The 24 parts of
+  64 bits of the active configuration take copies of ``next_loaded``. The position and the
+  registers of each generator and each 32-bit part of a saved record take a flag that is set in
+  the first clock after reset, when every register it gates still holds its reset value.
 * Each 64-bit part of a restore beat takes its write enable from its own copy of the beat
   counters. The load records and the fetch buffers read each restored started bit from it
   and from a reset copy of it, each for about half of their fields.
@@ -497,7 +498,8 @@ placement only sizes and swaps cells. The changes are listed below.
 * Each quarter of a memory-code window selects its chips with its own flop copy of the word
   offset.
 * The fetch buffers read their stored words through one-hot selects of buffer and head, so the
-  active-buffer flag no longer selects every bit of both words.
+  active-buffer flag no longer selects every bit of both words. Each output word takes the
+  arriving word on its own copy of the arrival flag.
 * Each generator of the CM/CL pair takes its own copies of the window's interleave and slot
   flags.
 * Only the fields of a generator record are saved, so its reserved bits need no flops.

@@ -155,20 +155,33 @@ module sn_cs_engine
     assign word_take[p] = start && loaded_copy_q[p];
   end
 
+  // One flop per block, because synthesis merges equal bits of one flop block
   for (genvar g = 0; g < CS_GENS; g++) begin : g_awake
-    (* keep *)
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        load_awake_q[g] <= '0;
-        save_awake_q[g] <= '0;
-      end else begin
-        load_awake_q[g] <= '1;
-        save_awake_q[g] <= '1;
+    for (genvar c = 0; c < 2; c++) begin : g_load
+      (* keep *)
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          load_awake_q[g][c] <= 1'b0;
+        end else begin
+          load_awake_q[g][c] <= 1'b1;
+        end
       end
+
+      assign gen_load[g][c] = start && load_awake_q[g][c];
     end
 
-    assign gen_load[g]    = {2{start}} & load_awake_q[g];
-    assign record_take[g] = {SAVE_PARTS{start}} & save_awake_q[g];
+    for (genvar p = 0; p < SAVE_PARTS; p++) begin : g_save
+      (* keep *)
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          save_awake_q[g][p] <= 1'b0;
+        end else begin
+          save_awake_q[g][p] <= 1'b1;
+        end
+      end
+
+      assign record_take[g][p] = start && save_awake_q[g][p];
+    end
   end
 
   // ---------------------------------------------------------------------------

@@ -206,9 +206,26 @@ module sn_cs_fetch
     end
   end
 
-  assign word_current_o = (arriving && (count_q[active_q] == '0)) ? arrived_word : stored_current;
-  assign word_next_o = (arriving && (count_q[active_q] == COUNT_W'(1))) ? arrived_word :
-      stored_next;
+  // Each output word takes the arriving word on its own copy of arrived_q
+  logic [1:0] arrived_copy_q;
+  logic [1:0] bypass;
+
+  for (genvar c = 0; c < 2; c++) begin : g_arrived_copy
+    (* keep *)
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        arrived_copy_q[c] <= 1'b0;
+      end else begin
+        arrived_copy_q[c] <= returned;
+      end
+    end
+
+    assign bypass[c] = arrived_copy_q[c] && (arrived_buffer_q == active_q) &&
+        (count_q[active_q] == COUNT_W'(c));
+  end
+
+  assign word_current_o = bypass[0] ? arrived_word : stored_current;
+  assign word_next_o    = bypass[1] ? arrived_word : stored_next;
   assign words_o = count_q[active_q] + COUNT_W'(arriving);
 
   // ---------------------------------------------------------------------------
@@ -220,6 +237,7 @@ module sn_cs_fetch
   assign room = (count_q[arrived_buffer_q] < COUNT_W'(CS_FIFO_WORDS));
 
   `SN_ASSERT(NoOverflow, arrived_q |-> room)
+  `SN_ASSERT(ArrivedCopies, arrived_copy_q == {2{arrived_q}})
   `SN_ASSERT(DataOnlyWhenAsked, fetch_rsp_i.rvalid |-> $past(inflight_q))
   `SN_ASSERT(DataWithArrival, arrived_q |-> fetch_rsp_i.rvalid)
   `SN_ASSERT(GrantOnlyWhenAsked, fetch_rsp_i.grant |-> fetch_req_o.valid)
