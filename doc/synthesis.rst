@@ -474,6 +474,40 @@ between the short-distance flags computed for the loaded context and for the run
 longer masks the step count, which the lane holds at zero in a start clock. This has not been
 synthesized either.
 
+The code unit was then changed so that no net other than the clock and the reset drives more
+than about 100 loads, because the floorplan step removes the mapper's buffers and repair before
+placement only sizes and swaps cells. The changes are listed below.
+
+* The generators load and the retiring state is saved in the start clock, and ``ready`` rises in
+  the third clock after it, as the code chapter of the interface specifies. The start bit is
+  therefore not registered. Each group of flops takes it through a gate of its own whose other
+  input is a flop copy with the keep attribute. Every copy is written in an always block of its
+  own, because Yosys merges equal bits of one register even with the attribute. The 24 parts of
+  64 bits of the active configuration take copies of ``next_loaded``. The position and the
+  registers of each generator and each 32-bit part of a saved record take a flag that is set in
+  the first clock after reset, when every register it gates still holds its reset value.
+* Each 64-bit part of a restore beat takes its write enable from its own copy of the beat
+  counters. The load records and the fetch buffers read each restored started bit from it
+  and from a reset copy of it, each for about half of their fields.
+* Each generator reads the steps of its position and of each half of each register chain from
+  five copies of the advance, each gated by its own flop copy of ``ready``. The advance is 0
+  while ``ready`` is low, so the gates change no step. ``sn_cs_generator`` carries the
+  keep_hierarchy attribute, so that the mapper cannot fold these gates back into the chain
+  selects, and the hierarchical synthesis of the code unit keeps every generator as a module
+  whatever its size.
+* Each quarter of a memory-code window selects its chips with its own flop copy of the word
+  offset.
+* The fetch buffers read their stored words through one-hot selects of buffer and head, so the
+  active-buffer flag no longer selects every bit of both words. Each output word takes the
+  arriving word on its own copy of the arrival flag.
+* Each generator of the CM/CL pair takes its own copies of the window's interleave and slot
+  flags.
+* Only the fields of a generator record are saved, so its reserved bits need no flops.
+
+The window, ``ready`` and ``save`` keep their clock behaviour, and the copies are checked against
+the flops they copy by assertions in simulation. These changes have not been run in the stock
+flow.
+
 The cs row holds four code engines and two code SRAMs of 6,144 words. It was measured on the code
 unit with the registered ownership check of a host write, and it misses the budget of 240,000
 cells (60,000 per lane) by 44,637 cells. Of its cells, 152,645 are buffers that ABC inserts and
@@ -614,8 +648,9 @@ stage and the replicas (about 900 bits each) hold the tap indexes of every sampl
 the prompt fraction instead, with the taps formed after the delay, would save about 600 flops.
 This has not been done.
 
-The breakdown of ``sn_cs`` was measured by ``make breakdown-cs`` and is given in the following
-table for the large build, per instance.
+The breakdown of ``sn_cs`` was measured by ``make breakdown-cs`` before the fan-out changes
+listed in section `Earlier Results`_ and is given in the following table for the large build, per
+instance.
 
 ====================================  =========  ======  ==========  ===========  ============
 Module                                Instances   Cells   Flop bits   Arithmetic   Select bits
@@ -642,27 +677,31 @@ configuration words (about 1,100 bits each), the restored and the saved state. T
 hold four code words for the active and four for the next context. The code SRAM wrapper holds the
 bank flops of the registered read data.
 
-The standard cells of ``sn_cs`` were measured by ``make breakdown-gates-cs`` and are given in the
-following table, per instance and per lane.
+The standard cells of ``sn_cs`` were measured by ``make breakdown-gates-cs`` with the fan-out
+changes listed in section `Earlier Results`_, except the separate load flags of the generator
+registers, and are given in the following table, per instance and per lane.
 
 ====================================  =========  ===========  ==========
 Module                                Instances   Cells each    Per lane
 ====================================  =========  ===========  ==========
-``sn_cs_block``                              32        1,701      13,608
-``sn_cs_engine``                              4        7,309       7,309
-``sn_cs_generator`` (memory codes)            8        2,701       5,402
-``sn_cs_generator`` (LFSR only)               8        2,144       4,288
-``sn_cs_fetch``                               8        2,159       4,318
+``sn_cs_block``                              32        1,724      13,792
+``sn_cs_engine``                              4        7,216       7,216
+``sn_cs_generator`` (memory codes)            8        3,217       6,434
+``sn_cs_generator`` (LFSR only)               8        1,847       3,694
+``sn_cs_fetch``                               8        2,423       4,846
 ``sn_cs_code_ram`` with ``sn_ram_sp``         2          655
 ``sn_cs``                                     1           83
-Total                                                141,035      34,925
+Total                                                145,403      35,982
 ====================================  =========  ===========  ==========
 
-The register chains are the largest part, about 39% of each lane's cells. The far chain of each
+The register chains are the largest part, about 38% of each lane's cells. The far chain of each
 generator keeps all its bits in this count, and the flat run removes its unused high bits. The
-unit holds 21,257 flops. At 141,035 cells without buffers it lies below the budget of 240,000
-cells, but, as for the lane, only the stock flow gives the budget's figure. No logic of the code
-unit was removed in this round.
+unit holds 20,965 flops. At 145,403 cells without buffers it lies below the budget of 240,000
+cells, but, as for the lane, only the stock flow gives the budget's figure. The same target gave
+141,035 cells and 21,257 flops before the fan-out changes. The memory-code generators grew by
+their offset copies and window selects per quarter, and the fetch buffers by their one-hot reads.
+Cells each are those of lanes 1 to 3, because ABC's result for lane 0 differs by a few dozen
+cells.
 
 The breakdown of ``sn_ctx`` was measured by ``make breakdown-ctx`` on the store with its channel
 decodes in flops, split into the modules below, with the secondary-code switch checks and the
