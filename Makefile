@@ -27,7 +27,7 @@ TEST_FIRST    = $(eval TEST_FIRST := $(shell dv/build_leaders.sh $(wildcard dv/t
 TEST_LONG     = $(filter-out $(TEST_FIRST),$(filter e2e_% rated_% loops_% top_%,$(TEST_NAMES)))
 TEST_ORDER    = $(TEST_FIRST) $(TEST_LONG) $(filter-out $(TEST_FIRST) $(TEST_LONG),$(TEST_NAMES))
 
-.PHONY: ci lint elab test rated coverage coverage-report formal mutants synth synth-top clean top-present \
+.PHONY: ci lint elab test rated coverage coverage-small coverage-report formal mutants synth synth-top clean top-present \
         loops-long
 
 # Lint and elaboration of both builds run side by side, then the suite, then
@@ -115,19 +115,29 @@ long-%:
 # Coverage
 # -----------------------------------------------------------------------------
 export COVERAGE
-COVERAGE_DIR := build/coverage
+COVERAGE_DIR   := build/coverage
+COVERAGE_TESTS ?= $(TEST_NAMES)
+# Unit benches and the small build of sn_top, without the large sn_top
+# builds and the loop runs
+COVERAGE_SMALL := $(filter-out %_large loops_% top_acq_reset,$(TEST_NAMES))
 
 coverage:
 	$(MAKE) --no-print-directory test COVERAGE=1
 	$(MAKE) --no-print-directory coverage-report
 
+coverage-small:
+	@$(MAKE) --no-print-directory -k -j2 $(addprefix suite-,$(COVERAGE_SMALL)) COVERAGE=1; true
+	$(MAKE) --no-print-directory coverage-report COVERAGE_TESTS="$(COVERAGE_SMALL)"
+
 coverage-report:
 	@rm -rf $(COVERAGE_DIR) && mkdir -p $(COVERAGE_DIR)
-	@missing=0; for t in $(TEST_NAMES); do \
+	@missing=0; for t in $(COVERAGE_TESTS); do \
 	  [ -f build/tests/$$t/coverage.dat ] || { echo "coverage: no data from $$t"; missing=1; }; \
+	  grep -qs '^\(PASS\|KNOWN\)' build/tests/$$t/status || echo "coverage: $$t did not pass, its data is merged"; \
 	done; [ $$missing -eq 0 ]
+	@echo "coverage: $(words $(COVERAGE_TESTS)) tests merged"
 	verilator_coverage --write $(COVERAGE_DIR)/merged.dat \
-	  $(foreach t,$(TEST_NAMES),build/tests/$(t)/coverage.dat) > /dev/null
+	  $(foreach t,$(COVERAGE_TESTS),build/tests/$(t)/coverage.dat) > /dev/null
 	verilator_coverage --annotate-all --annotate-min 1 --annotate-points \
 	  --annotate $(COVERAGE_DIR)/annotated $(COVERAGE_DIR)/merged.dat > /dev/null
 	@dv/coverage/report.py $(COVERAGE_DIR)/merged.dat --rtl rtl --exclusions dv/coverage/exclusions.txt \

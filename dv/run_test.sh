@@ -26,7 +26,7 @@ command -v ccache > /dev/null && export OBJCACHE=ccache
 [ -n "$FLISTS" ] || FLISTS=rtl/sn_$BUILD.f
 
 # Line and branch coverage, written by the simulation to coverage.dat
-[ -n "${COVERAGE:-}" ] && VFLAGS="$VFLAGS --coverage-line"
+[ -n "${COVERAGE:-}" ] && VFLAGS="$VFLAGS --coverage-line --coverage-user"
 
 log=$out/run.log
 status=$out/status

@@ -13,6 +13,8 @@ RECORD = re.compile(r"^C '(.*)' (\d+)$")
 PROCEDURAL = re.compile(r"^\s*(always|always_ff|always_comb|always_latch)\b", re.MULTILINE)
 RETURN = re.compile(r"^\s*return\b")
 KINDS = ("line", "branch")
+COVER = "user"
+COVER_MACRO = re.compile(r"`SN_COVER\(\s*(\w+)\s*,")
 PLURAL = {"line": "lines", "branch": "branches"}
 BELOW_GOAL = 3
 
@@ -50,6 +52,7 @@ def load_points(path, rtl):
     if not path.is_file():
         fail(f"no coverage data {path}")
     points = {}
+    covers = {}
     for number, line in enumerate(path.read_text(errors="replace").splitlines(), 1):
         if not line.strip() or line.startswith("#"):
             continue
@@ -68,6 +71,12 @@ def load_points(path, rtl):
         if not source.is_relative_to(rtl):
             continue
         kind = fields.get("t", "")
+        if kind == COVER:
+            if not fields.get("o"):
+                fail(f"cover point without a name at {fields['f']}:{fields['l']}")
+            key = (source.relative_to(rtl).as_posix(), fields["o"])
+            covers[key] = covers.get(key, 0) + int(match.group(2))
+            continue
         if kind not in KINDS:
             fail(f"point of type '{kind}' at {fields['f']}:{fields['l']}, only line and branch are counted")
 
@@ -75,7 +84,7 @@ def load_points(path, rtl):
                kind, fields.get("o", ""))
         hits, spans = points.get(key, (0, fields.get("S", "")))
         points[key] = (hits + int(match.group(2)), spans)
-    return points
+    return points, covers
 
 
 def span_lines(spans, line):
@@ -104,7 +113,7 @@ def main():
 
     rtl = pathlib.Path(args.rtl).resolve()
     rules = load_exclusions(pathlib.Path(args.exclusions))
-    points = load_points(pathlib.Path(args.data), rtl)
+    points, covers = load_points(pathlib.Path(args.data), rtl)
     if not points:
         fail(f"no points of {args.rtl}/ in {args.data}, nothing was measured")
 
@@ -129,8 +138,19 @@ def main():
     for unit in units:
         for path in sorted((rtl / unit).rglob("*.sv")):
             name = path.relative_to(rtl).as_posix()
-            if name not in sources and PROCEDURAL.search(path.read_text(errors="replace")):
+            text = path.read_text(errors="replace")
+            if name not in sources and PROCEDURAL.search(text):
                 errors.append(f"coverage: no data for {args.rtl}/{name}")
+
+    # Cover points named in the RTL, each to be hit at least once
+    declared = []
+    for unit in units:
+        for path in sorted((rtl / unit).rglob("*.sv")):
+            name = path.relative_to(rtl).as_posix()
+            for cover in COVER_MACRO.findall(path.read_text(errors="replace")):
+                declared.append((name, cover))
+                if (name, cover) not in covers:
+                    errors.append(f"coverage: no data for cover point {cover} of {args.rtl}/{name}")
 
     # Sort the points
     counts = {unit: {kind: [0, 0] for kind in KINDS} for unit in units}
@@ -187,6 +207,18 @@ def main():
                 below.append(f"{unit} {PLURAL[kind]}")
         print(f"{unit:10s} {cells(*row['line'])}    {cells(*row['branch'])}")
     print(f"{'total':10s} {cells(*total['line'])}    {cells(*total['branch'])}")
+    cover_misses = [f"{args.rtl}/{name}: cover {cover}" for name, cover in declared
+                    if covers.get((name, cover), 0) == 0]
+    print()
+    print(f"{'unit':10s} {'covers hit':>10s} {'of':>7s}")
+    for unit in units:
+        mine = [key for key in declared if key[0].split("/", 1)[0] == unit]
+        if mine:
+            hit = sum(1 for key in mine if covers.get(key, 0))
+            print(f"{unit:10s} {hit:10d} {len(mine):7d}")
+    if cover_misses:
+        below.append("cover points")
+
     for kind in KINDS:
         if not total[kind][1]:
             errors.append(f"coverage: no {kind} points in the measured units")
@@ -194,19 +226,22 @@ def main():
             below.append(f"total {PLURAL[kind]}")
 
     # Listing of misses, left-out returns and exclusions
-    listing = ["# Points without hits"] + misses
+    listing = ["# Cover points without hits"] + cover_misses
+    listing += ["", "# Points without hits"] + misses
     listing += ["", "# Points without hits over a return in a function, left out"] + returns
     listing += ["", "# Excluded points"] + excluded
     pathlib.Path(args.uncovered).write_text("\n".join(listing) + "\n")
 
     # Summary
     print(f"coverage: a point is covered when it is hit at least once, goal {args.goal:.0f}%"
-          f" of the lines and of the branches of every unit and of the total")
+          f" of the lines and of the branches of every unit and of the total, and every cover point")
     print(f"coverage: {len(returns)} points without hits over a return in a function left out,"
           f" because Verilator 5.052 never counts them")
     for (pattern, needle, reason), hits in zip(rules, rule_hits):
         print(f"coverage: {hits} points excluded in {pattern} at '{needle}': {reason}")
     print(f"coverage: {len(misses)} points without hits, listed with the rest in {args.uncovered}")
+    print(f"coverage: {len(cover_misses)} of {len(declared)} cover points without hits,"
+          f" a cover point counting as hit when any instance hits it")
     for error in errors:
         print(error)
     if errors:
