@@ -117,6 +117,8 @@ long-%:
 export COVERAGE
 COVERAGE_DIR   := build/coverage
 COVERAGE_TESTS ?= $(TEST_NAMES)
+# Units to report, comma-separated, all by default
+COVERAGE_UNITS ?=
 # Unit benches and the small build of sn_top, without the large sn_top
 # builds and the loop runs
 COVERAGE_SMALL := $(filter-out %_large loops_% top_acq_reset,$(TEST_NAMES))
@@ -141,7 +143,7 @@ coverage-report:
 	verilator_coverage --annotate-all --annotate-min 1 --annotate-points \
 	  --annotate $(COVERAGE_DIR)/annotated $(COVERAGE_DIR)/merged.dat > /dev/null
 	@dv/coverage/report.py $(COVERAGE_DIR)/merged.dat --rtl rtl --exclusions dv/coverage/exclusions.txt \
-	  --uncovered $(COVERAGE_DIR)/uncovered.txt | tee $(COVERAGE_DIR)/summary.txt; rc=$$?; \
+	  --uncovered $(COVERAGE_DIR)/uncovered.txt $(if $(COVERAGE_UNITS),--units $(COVERAGE_UNITS)) | tee $(COVERAGE_DIR)/summary.txt; rc=$$?; \
 	if [ $$rc -eq 3 ] && [ -s dv/coverage/known_issue.txt ]; then \
 	  echo "coverage: KNOWN, below the goal: $$(cat dv/coverage/known_issue.txt)"; \
 	else exit $$rc; fi
