@@ -11,7 +11,8 @@ import sys
 
 RECORD = re.compile(r"^C '(.*)' (\d+)$")
 PROCEDURAL = re.compile(r"^\s*(always|always_ff|always_comb|always_latch)\b", re.MULTILINE)
-RETURN = re.compile(r"^\s*return\b")
+# A return, alone or as the body of a case item
+RETURN = re.compile(r"^\s*(?:[^:;]+:\s*)?return\b")
 KINDS = ("line", "branch")
 COVER = "user"
 COVER_MACRO = re.compile(r"`SN_COVER\(\s*(\w+)\s*,")
@@ -175,8 +176,8 @@ def main():
             continue
 
         # Verilator 5.052 never counts a point whose lines hold a return in a
-        # function, even when it runs, so such a point without hits is left
-        # out of the figures and listed on its own
+        # function, even when it runs (an if arm or a case item), so such a
+        # point without hits is left out of the figures and listed on its own
         if hits == 0 and any(RETURN.match(lines[number - 1]) for number in counted):
             returns.append(where)
             continue
