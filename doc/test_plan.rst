@@ -1072,3 +1072,139 @@ Test               Case and check
                    record writes and park a START behind a write-back.
 =================  ==========================================================================
 
+
+Coverage
+========
+
+Line and branch points are counted by Verilator 5.052 (``--coverage-line``), and the cover points
+of the RTL (``SN_COVER``) by ``--coverage-user``. With ``COVERAGE=1``, ``dv/run_test.sh`` builds
+with both options and every test writes ``coverage.dat`` into its own folder.
+``dv/coverage/report.py`` sums the hits of each point over every instance and bench. A point
+missed in one instance but hit in another is therefore counted as hit, and a cover point is hit
+when any instance hits it. A line point is one of Verilator's blocks of straight-line code, not a
+source line. The goal is 90% of the line points and of the branch points of every unit (one folder
+under ``rtl/``) and of the total, and at least one hit on every cover point.
+
+Verilator 5.052 never counts a point whose lines hold a ``return`` in a function, even when it
+runs (an ``if`` arm or a case item). Such a point without hits is left out of the figures and
+listed apart in ``build/coverage/uncovered.txt``. The case items of the acquisition mixer's
+carrier table are an example, since none of its sixteen items has a hit although acquisition
+passes.
+
+The coverage targets are listed in the following table.
+
+==================================  ============================================================
+Target                              Runs and reports
+==================================  ============================================================
+``make coverage``                   Every test of the suite with coverage, then the report over
+                                    all of them
+``make coverage-small``             The unit benches and the small build of ``sn_top``
+                                    (``COVERAGE_SMALL`` in the Makefile) two at a time, then the
+                                    report over them
+``make coverage-report``            The report over data already written, for the tests named by
+                                    ``COVERAGE_TESTS`` and the units named by ``COVERAGE_UNITS``
+                                    (all by default)
+==================================  ============================================================
+
+A test named in ``COVERAGE_TESTS`` without ``coverage.dat`` fails the report, and a test that did
+not pass is named but its data is merged. A unit named in the report must have data for every file
+that holds procedural code and for every cover point, or the report fails. Neither target is part
+of ``make ci``.
+
+Exclusions
+----------
+
+Every exclusion is a line of ``dv/coverage/exclusions.txt`` that names a file, the source text of
+the excluded lines and the reason. The report prints each with its count of excluded points. The
+exclusions are listed in the following table.
+
+=======================  ===========================================================================
+File                     Excluded points and reason
+=======================  ===========================================================================
+``sn_acq.sv``            Default arm of the sequencer state. The seven named states are the only
+                         values held from reset on.
+``sn_reg_chan_arb.sv``   Default arm of the arbiter state. Three named states are held from reset
+                         on.
+``sn_reg_port.sv``       Default arm of the port state. All four codes are named states.
+``sn_ram_sp.sv``         Branches of the macro geometry functions. They run only at elaboration,
+                         where they set local parameters.
+=======================  ===========================================================================
+
+Measured Figures
+----------------
+
+The first figures were measured on the unit benches of nine units, each test run alone by
+``dv/run_test.sh`` with ``COVERAGE=1``, two at a time, on a machine at a load average of 17 to 28
+from other jobs. Every one of these 49 tests passed. The report was then made by the following
+command.
+
+.. code-block:: text
+
+   make coverage-report COVERAGE_UNITS=acq,common,fe,im,lane,meas,reg,ring,trk \
+     COVERAGE_TESTS="acq_e1 acq_false_alarm acq_fft acq_fft_model acq_rate acq_region acq_reset \
+     acq_reset_flush acq_reset_prologue acq_reset_record acq_reset_replica acq_reset_turn_end \
+     acq_share common_ram_sp common_ram_sp_ihp fe_agc_limits fe_agc_loop fe_cadence im_chain \
+     im_chain_e5 im_requantizer im_requantizer_e5 lane_altboc lane_bpsk lane_cboc lane_commands \
+     lane_masks lane_overrun lane_rate lane_reset lane_saturation meas_epochs reg_map_large \
+     ring_chain ring_e5 ring_l1 trk_alternate trk_burst trk_busy trk_copy trk_dump_order_sva \
+     trk_held_partition trk_held_with_hold trk_loop_busy trk_loops trk_records trk_reset \
+     trk_sec trk_settings_queue"
+
+The figures are listed in the following table. Line and branch columns give the points hit and
+the points counted.
+
+==========  ======================  ======================  ============
+Unit        Line points             Branch points           Cover points
+==========  ======================  ======================  ============
+``acq``     2,247 of 2,248 (99.9%)  336 of 352 (95.4%)      none
+``common``  10 of 10 (100%)         8 of 8 (100%)           none
+``fe``      27 of 27 (100%)         38 of 38 (100%)         6 of 6
+``im``      55 of 55 (100%)         82 of 82 (100%)         7 of 7
+``lane``    172 of 178 (96.6%)      354 of 375 (94.4%)      4 of 4
+``meas``    28 of 28 (100%)         58 of 58 (100%)         4 of 4
+``reg``     273 of 274 (99.6%)      183 of 184 (99.4%)      4 of 4
+``ring``    25 of 25 (100%)         32 of 32 (100%)         2 of 2
+``trk``     223 of 227 (98.2%)      345 of 352 (98.0%)      none
+Total       3,060 of 3,072 (99.6%)  1,436 of 1,481 (96.9%)  27 of 27
+==========  ======================  ======================  ============
+
+Every measured unit is above 90%, so no directed test was added for these figures. The
+``cs``, ``ctx``, ``dma``, ``sched`` and ``top`` units have no figures yet, and the first four of
+them hold 22 of the 49 cover points. The following runs were not made or did not finish.
+
+* The store's bench (``tb_sn_chan``, the ``ctx_`` tests and most ``sched_`` tests) was stopped
+  with 9 of its 118 C++ files compiled after 40 minutes. Its largest generated file is 18.8 MB.
+* The end-to-end bench of the small build (``e2e_l5_small``) stopped at its 3,600 s build limit
+  with coverage, so the other ``e2e_`` and ``top_`` tests of the small build were not started.
+  No large-build test of ``sn_top`` was run with coverage.
+* The benches of ``sn_cs``, ``sn_dma`` and ``sn_sched``, the cluster bench (``cluster_``), the
+  loop bench (``loops_``), the small-build variants of the unit tests, ``reg_header`` and
+  ``trk_stale_queue`` were not run with coverage.
+
+The ``lane`` figures leave out the cluster tests, which drive the same lane through the code unit.
+
+Gaps
+----
+
+The points without hits in the measured units belong mainly to the following behaviours.
+
+=========  ==================================================================================
+Unit       Behaviour without hits
+=========  ==================================================================================
+``acq``    A partition weight of zero read as one, a job that finds its replica already
+           loaded for the same partition and skips the prologue, an input scale below the 13-bit
+           clamp, three arms of the transform's stage geometry functions that return on the line
+           of their condition, a queue refusal for a full queue or for zero bins or code length, a read burst
+           cut at the end of a page, the E1-B replica (``SIGNAL_CBOC_DATA``), the clamps of the
+           spectrum at full scale, and a noncoherent group that is not the last of its job.
+``lane``   The switch of the secondary code as the state is restored (``REST_REDUCE`` and
+           ``REST_PLACE``), a code jump past its limit in either direction, the interleave of
+           a restore with generation 0, a hold request at or above its limit and the saturation
+           of the sample count. The cluster tests (``cluster_sec_switch``, ``cluster_jumps``)
+           switch secondary codes and jump the code, but they were not run with coverage.
+``reg``    The lock register written with bit 0 clear, and a channel request that completes
+           while the channel arbiter is still in its request state.
+``trk``    The wrap of a discriminator angle into the other half plane, the saturation of the
+           stale-drop counter, a check that finds its channel no longer current, and the default
+           arms of three state cases.
+=========  ==================================================================================
