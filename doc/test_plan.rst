@@ -1133,20 +1133,23 @@ File                     Excluded points and reason
 Measured Figures
 ----------------
 
-The first figures were measured on the unit benches of nine units, each test run alone by
-``dv/run_test.sh`` with ``COVERAGE=1``, two at a time, on a machine at a load average of 17 to 28
-from other jobs. Every one of these 49 tests passed. The report was then made by the following
-command.
+The first figures were measured on the unit benches of ten units, each test run alone by
+``dv/run_test.sh`` with ``COVERAGE=1``, two at a time, on a machine at a load average of 15 to 28
+from other jobs. Every one of these 55 tests passed. The report was then made by the following
+command. It prints the figures below and then fails, because the reset synchronizer
+(``sn_rst_sync.sv``) is used only by ``sn_top`` and has no data, so the ``common`` figures
+count the RAM wrapper alone.
 
 .. code-block:: text
 
-   make coverage-report COVERAGE_UNITS=acq,common,fe,im,lane,meas,reg,ring,trk \
+   make coverage-report COVERAGE_UNITS=acq,common,dma,fe,im,lane,meas,reg,ring,trk \
      COVERAGE_TESTS="acq_e1 acq_false_alarm acq_fft acq_fft_model acq_rate acq_region acq_reset \
      acq_reset_flush acq_reset_prologue acq_reset_record acq_reset_replica acq_reset_turn_end \
-     acq_share common_ram_sp common_ram_sp_ihp fe_agc_limits fe_agc_loop fe_cadence im_chain \
-     im_chain_e5 im_requantizer im_requantizer_e5 lane_altboc lane_bpsk lane_cboc lane_commands \
-     lane_masks lane_overrun lane_rate lane_reset lane_saturation meas_epochs reg_map_large \
-     ring_chain ring_e5 ring_l1 trk_alternate trk_burst trk_busy trk_copy trk_dump_order_sva \
+     acq_share common_ram_sp common_ram_sp_ihp dma_capture dma_classes dma_isolation_sva \
+     dma_reads dma_release dma_rings fe_agc_limits fe_agc_loop fe_cadence im_chain im_chain_e5 \
+     im_requantizer im_requantizer_e5 lane_altboc lane_bpsk lane_cboc lane_commands lane_masks \
+     lane_overrun lane_rate lane_reset lane_saturation meas_epochs reg_map_large ring_chain \
+     ring_e5 ring_l1 trk_alternate trk_burst trk_busy trk_copy trk_dump_order_sva \
      trk_held_partition trk_held_with_hold trk_loop_busy trk_loops trk_records trk_reset \
      trk_sec trk_settings_queue"
 
@@ -1158,6 +1161,7 @@ Unit        Line points             Branch points           Cover points
 ==========  ======================  ======================  ============
 ``acq``     2,247 of 2,248 (99.9%)  336 of 352 (95.4%)      none
 ``common``  10 of 10 (100%)         8 of 8 (100%)           none
+``dma``     85 of 86 (98.8%)        204 of 206 (99.0%)      6 of 7
 ``fe``      27 of 27 (100%)         38 of 38 (100%)         6 of 6
 ``im``      55 of 55 (100%)         82 of 82 (100%)         7 of 7
 ``lane``    172 of 178 (96.6%)      354 of 375 (94.4%)      4 of 4
@@ -1165,21 +1169,24 @@ Unit        Line points             Branch points           Cover points
 ``reg``     273 of 274 (99.6%)      183 of 184 (99.4%)      4 of 4
 ``ring``    25 of 25 (100%)         32 of 32 (100%)         2 of 2
 ``trk``     223 of 227 (98.2%)      345 of 352 (98.0%)      none
-Total       3,060 of 3,072 (99.6%)  1,436 of 1,481 (96.9%)  27 of 27
+Total       3,145 of 3,158 (99.5%)  1,640 of 1,687 (97.2%)  33 of 34
 ==========  ======================  ======================  ============
 
-Every measured unit is above 90%, so no directed test was added for these figures. The
-``cs``, ``ctx``, ``dma``, ``sched`` and ``top`` units have no figures yet, and the first four of
-them hold 22 of the 49 cover points. The following runs were not made or did not finish.
+Every measured unit is above 90% of its line and branch points, so no directed test was added
+for these figures. The cover point ``CaptureCutInBlock`` of ``sn_dma_capture.sv`` was not hit.
+The ``cs``, ``ctx``, ``sched`` and ``top`` units have no figures yet, and the first three of them
+hold 15 of the 49 cover points. The following runs were not made or did not finish.
 
 * The store's bench (``tb_sn_chan``, the ``ctx_`` tests and most ``sched_`` tests) was stopped
   with 9 of its 118 C++ files compiled after 40 minutes. Its largest generated file is 18.8 MB.
 * The end-to-end bench of the small build (``e2e_l5_small``) stopped at its 3,600 s build limit
   with coverage, so the other ``e2e_`` and ``top_`` tests of the small build were not started.
   No large-build test of ``sn_top`` was run with coverage.
-* The benches of ``sn_cs``, ``sn_dma`` and ``sn_sched``, the cluster bench (``cluster_``), the
-  loop bench (``loops_``), the small-build variants of the unit tests, ``reg_header`` and
-  ``trk_stale_queue`` were not run with coverage.
+* The builds of the code unit's bench (``cs_``) and of the loop bench (``loops_``) were stopped
+  before they finished, to keep within the time of the run.
+* The scheduler bench (``sched_churn``, ``sched_flags``), the cluster bench (``cluster_``), the
+  small-build variants of the unit tests, ``reg_header`` and ``trk_stale_queue`` were not run
+  with coverage.
 
 The ``lane`` figures leave out the cluster tests, which drive the same lane through the code unit.
 
@@ -1197,6 +1204,9 @@ Unit       Behaviour without hits
            of their condition, a queue refusal for a full queue or for zero bins or code length, a read burst
            cut at the end of a page, the E1-B replica (``SIGNAL_CBOC_DATA``), the clamps of the
            spectrum at full scale, and a noncoherent group that is not the last of its job.
+``dma``    A token bucket that holds less than one record as it is charged, an occupancy that
+           would fall below zero, the saturation of the ring's drop counter, and a capture cut
+           inside a block (``CaptureCutInBlock``).
 ``lane``   The switch of the secondary code as the state is restored (``REST_REDUCE`` and
            ``REST_PLACE``), a code jump past its limit in either direction, the interleave of
            a restore with generation 0, a hold request at or above its limit and the saturation
