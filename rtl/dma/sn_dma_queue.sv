@@ -9,7 +9,7 @@ module sn_dma_queue
   import sn_reg_pkg::*;
   import sn_dma_pkg::*;
 #(
-    parameter sn_part_e  PART = PART_A,
+    parameter sn_part_e  PART  = PART_A,
     parameter sn_class_e CLASS = CLASS_DUMP
 ) (
     input logic clk_i,
@@ -26,11 +26,11 @@ module sn_dma_queue
     output logic          tm_lost_o,
 
     // Head of the queue
-    output logic              head_valid_o,
-    output logic [SLOT_W-1:0] head_slot_o,
-    output sn_dma_tag_t       head_tag_o,
-    input  logic              head_issue_i,
-    input  logic              head_drop_i,
+    output logic                     head_valid_o,
+    output logic        [SLOT_W-1:0] head_slot_o,
+    output sn_dma_tag_t              head_tag_o,
+    input  logic                     head_issue_i,
+    input  logic                     head_drop_i,
 
     // Record data for the write channel
     input  logic                    read_i,
@@ -63,10 +63,19 @@ module sn_dma_queue
   // ---------------------------------------------------------------------------
   // Registers
   // ---------------------------------------------------------------------------
+  localparam int unsigned WRITE_GROUPS = 16;
+  localparam int unsigned GROUP_W = QUEUE_WORD_W / WRITE_GROUPS;
+  localparam logic [WORD_W-1:0] LAST_WORD = WORD_W'(RECORD_WORDS - 1);
+
   logic                            run_q;
   logic                            writing_q;
   logic                            mark_q;
   logic          [     WORD_W-1:0] word_q;
+  logic                            last_write_q;
+  logic                            last_record_q;
+  logic                            writing_d;
+  logic                            mark_d;
+  logic          [     WORD_W-1:0] word_d;
   logic                            tm_pending_q;
   sn_time_mark_t                   tm_q;
   sn_time_mark_t                   mark_data_q;
@@ -86,52 +95,67 @@ module sn_dma_queue
   sn_dma_tag_t                     record_tag;
 
   assign occupancy = commit_ptr_q - free_ptr_q;
-  assign space     = 32'(occupancy) < QUEUE_SLOTS;
-  assign start     = run_q && !soft_reset_i && !writing_q && space
-                  && (tm_pending_q || record_i.valid);
+  assign space = 32'(occupancy) < QUEUE_SLOTS;
+  assign start = run_q && !soft_reset_i && !writing_q && space && (tm_pending_q || record_i.valid);
   assign ram_write = writing_q && write_slot_i;
-  assign commit    = ram_write && (word_q == WORD_W'(RECORD_WORDS - 1));
+  assign commit = write_slot_i && last_write_q;
   assign head_take = head_issue_i || head_drop_i;
-  assign free      = (free_ptr_q != issue_ptr_q) && done_q[free_ptr_q[SLOT_W-1:0]];
+  assign free = (free_ptr_q != issue_ptr_q) && done_q[free_ptr_q[SLOT_W-1:0]];
 
   // A record stays on its port while its words are written, so it is taken with
   // the last word. Records arriving in a soft reset are taken and discarded at once.
-  assign record_ready_o = run_q && (soft_reset_i || (commit && !mark_q));
+  // The last word is flagged by flops of its own, so the ready does not load the
+  // word pointer.
+  assign record_ready_o = run_q && (soft_reset_i || (write_slot_i && last_record_q));
 
   // ---------------------------------------------------------------------------
   // Record write
   // ---------------------------------------------------------------------------
   // A waiting time-mark record goes before a waiting record, and a record whose
   // write has started is finished first.
+  always_comb begin
+    writing_d = writing_q;
+    mark_d    = mark_q;
+    word_d    = word_q;
+    if (soft_reset_i) begin
+      writing_d = 1'b0;
+      mark_d    = 1'b0;
+      word_d    = '0;
+    end else begin
+      if (start) begin
+        writing_d = 1'b1;
+        mark_d    = tm_pending_q;
+      end else if (commit) begin
+        writing_d = 1'b0;
+      end
+      if (ram_write) begin
+        word_d = word_q + 1'b1;
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      run_q        <= 1'b0;
-      writing_q    <= 1'b0;
-      mark_q       <= 1'b0;
-      word_q       <= '0;
-      tm_pending_q <= 1'b0;
+      run_q         <= 1'b0;
+      writing_q     <= 1'b0;
+      mark_q        <= 1'b0;
+      word_q        <= '0;
+      last_write_q  <= 1'b0;
+      last_record_q <= 1'b0;
+      tm_pending_q  <= 1'b0;
     end else begin
-      run_q <= 1'b1;
+      run_q         <= 1'b1;
+      writing_q     <= writing_d;
+      mark_q        <= mark_d;
+      word_q        <= word_d;
+      last_write_q  <= writing_d && (word_d == LAST_WORD);
+      last_record_q <= writing_d && !mark_d && (word_d == LAST_WORD);
       if (soft_reset_i) begin
-        writing_q    <= 1'b0;
-        mark_q       <= 1'b0;
-        word_q       <= '0;
         tm_pending_q <= 1'b0;
-      end else begin
-        if (start) begin
-          writing_q <= 1'b1;
-          mark_q    <= tm_pending_q;
-        end else if (commit) begin
-          writing_q <= 1'b0;
-        end
-        if (ram_write) begin
-          word_q <= word_q + 1'b1;
-        end
-        if (time_mark_i.valid && tm_enable_i && !tm_pending_q) begin
-          tm_pending_q <= 1'b1;
-        end else if (start && tm_pending_q) begin
-          tm_pending_q <= 1'b0;
-        end
+      end else if (time_mark_i.valid && tm_enable_i && !tm_pending_q) begin
+        tm_pending_q <= 1'b1;
+      end else if (start && tm_pending_q) begin
+        tm_pending_q <= 1'b0;
       end
     end
   end
@@ -206,14 +230,43 @@ module sn_dma_queue
   // ---------------------------------------------------------------------------
   // Record RAM
   // ---------------------------------------------------------------------------
-  logic [$clog2(QUEUE_RAM_WORDS)-1:0] ram_addr;
-  logic [           QUEUE_WORD_W-1:0] ram_wdata;
-  logic [               RECORD_W-1:0] source_data;
+  logic [$clog2(QUEUE_RAM_WORDS)-1:0]                   ram_addr;
+  logic [           QUEUE_WORD_W-1:0]                   ram_wdata;
+  logic [           RECORD_WORDS-1:0][QUEUE_WORD_W-1:0] record_words;
+  logic [           RECORD_WORDS-1:0][QUEUE_WORD_W-1:0] mark_words;
 
-  assign source_data = mark_q ? time_mark_record(mark_data_q) : record_i.data;
-  assign ram_addr    = ram_write ? {commit_ptr_q[SLOT_W-1:0], word_q}
-                                 : {read_slot_i, read_word_i};
-  assign ram_wdata   = source_data[QUEUE_WORD_W*word_q+:QUEUE_WORD_W];
+  assign record_words = record_i.data;
+  assign mark_words   = time_mark_record(mark_data_q);
+  assign ram_addr     = ram_write ? {commit_ptr_q[SLOT_W-1:0], word_q} : {read_slot_i, read_word_i};
+
+  // Word select copies
+  // Each group of the write data reads its own copy of the word pointer and
+  // the mark flag, because one pointer bit would otherwise drive about 260
+  // loads. The keep attribute stops synthesis from merging the copies.
+  for (genvar g = 0; g < WRITE_GROUPS; g++) begin : g_write
+    logic [ WORD_W-1:0] word_copy_q;
+    logic               mark_copy_q;
+    logic [GROUP_W-1:0] record_part;
+    logic [GROUP_W-1:0] mark_part;
+
+    (* keep *)
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        word_copy_q <= '0;
+        mark_copy_q <= 1'b0;
+      end else begin
+        word_copy_q <= word_d;
+        mark_copy_q <= mark_d;
+      end
+    end
+
+    assign record_part = record_words[word_copy_q][g*GROUP_W+:GROUP_W];
+    assign mark_part = mark_words[word_copy_q][g*GROUP_W+:GROUP_W];
+    assign ram_wdata[g*GROUP_W+:GROUP_W] = mark_copy_q ? mark_part : record_part;
+
+    `SN_ASSERT(WordCopyEqual, word_copy_q == word_q)
+    `SN_ASSERT(MarkCopyEqual, mark_copy_q == mark_q)
+  end
 
   sn_ram_sp #(
       .WORDS(QUEUE_RAM_WORDS),
@@ -254,8 +307,9 @@ module sn_dma_queue
     `SN_ASSERT(MarksOnlyInDumpQueue, !tm_pending_q)
   end
   `SN_ASSERT_HANDSHAKE(RecordHeld, record_i.valid, record_ready_o, {block_i, record_i.data})
-  `SN_ASSERT(RecordStaysWhileWritten,
-             writing_q && !mark_q && !soft_reset_i |-> record_i.valid)
+  `SN_ASSERT(RecordStaysWhileWritten, writing_q && !mark_q && !soft_reset_i |-> record_i.valid)
   `SN_ASSERT_KNOWN(ReadyKnown, record_ready_o)
+  `SN_ASSERT(LastWriteFlag, last_write_q == (writing_q && (word_q == LAST_WORD)))
+  `SN_ASSERT(LastRecordFlag, last_record_q == (last_write_q && !mark_q))
 
 endmodule
