@@ -46,6 +46,8 @@ module sn_dma_capture
   localparam int unsigned END_W = AXI_ADDR_W + 1;
   localparam int unsigned BLANKED_W = RING_IDX_W + $clog2(RING_BLANK_W);
   localparam int unsigned BLANK_ONES_W = $clog2(RING_BLANK_W + 1);
+  localparam int unsigned BLOCK_GROUPS = 32;
+  localparam int unsigned BLOCK_GROUP_W = RECORD_W / BLOCK_GROUPS;
 
   // ---------------------------------------------------------------------------
   // Memory windows
@@ -203,6 +205,9 @@ module sn_dma_capture
     logic                         emit_block;
     logic                         ending;
     logic                         handed;
+    logic                         pending_d;
+    logic                         half_d;
+    logic                         held_block_d;
 
     assign written      = ring_widx_i[req_i[p].band[BAND_IDX_W-1:0]][SIDX_W-1:WORD_SHIFT];
     assign band_present = 32'(req_i[p].band) < NUM_BANDS;
@@ -230,6 +235,34 @@ module sn_dma_capture
     assign ending       = flagged || final_word;
     assign handed       = held_q && record_ready_i[p];
 
+    // Next values of the flags that are also kept in copies
+    always_comb begin
+      pending_d    = pending_q;
+      half_d       = half_q;
+      held_block_d = held_block_q;
+      if (soft_reset_i[p]) begin
+        pending_d = 1'b0;
+        half_d    = 1'b0;
+      end else begin
+        if (start) begin
+          half_d = 1'b0;
+        end
+        if (band_grant[band_q[BAND_IDX_W-1:0]][p] && want[p]) begin
+          pending_d = 1'b1;
+        end
+        if (answered) begin
+          pending_d = 1'b0;
+          half_d    = !flagged && !half_q && !final_word;
+          if (emit_block || ending) begin
+            held_block_d = emit_block;
+          end
+        end
+        if (handed && held_block_q && closing_q) begin
+          held_block_d = 1'b0;
+        end
+      end
+    end
+
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         run_q        <= 1'b0;
@@ -255,18 +288,22 @@ module sn_dma_capture
         closing_q    <= 1'b0;
       end else if (soft_reset_i[p]) begin
         run_q        <= 1'b0;
-        pending_q    <= 1'b0;
+        pending_q    <= pending_d;
         open_q       <= 1'b0;
         count_q      <= '0;
         seq_q        <= '0;
         done_q       <= 1'b0;
         truncated_q  <= 1'b0;
         refused_q    <= 1'b0;
-        half_q       <= 1'b0;
+        half_q       <= half_d;
         held_q       <= 1'b0;
         closing_q    <= 1'b0;
         blank_ones_q <= '0;
       end else begin
+        pending_q    <= pending_d;
+        half_q       <= half_d;
+        held_block_q <= held_block_d;
+
         if (req_i[p].valid) begin
           refused_q <= refuse;
         end
@@ -291,20 +328,12 @@ module sn_dma_capture
           done_q       <= 1'b0;
           truncated_q  <= 1'b0;
           cut_q        <= 1'b0;
-          half_q       <= 1'b0;
         end
 
-        // Ring read
-        if (|band_grant[band_q[BAND_IDX_W-1:0]] && want[p]
-            && band_grant[band_q[BAND_IDX_W-1:0]][p]) begin
-          pending_q <= 1'b1;
-        end
-
+        // Ring answer
         if (answered) begin
-          pending_q   <= 1'b0;
           word_q      <= word_q + RING_WIDX_W'(1);
           remaining_q <= remaining_q - RING_IDX_W'(1);
-          half_q      <= !flagged && !half_q && !final_word;
           cut_q       <= flagged;
           closing_q   <= ending;
           if (!flagged) begin
@@ -312,8 +341,7 @@ module sn_dma_capture
             blank_ones_q <= BLANK_ONES_W'($countones(answer_rsp[p].blank));
           end
           if (emit_block || ending) begin
-            held_q       <= 1'b1;
-            held_block_q <= emit_block;
+            held_q <= 1'b1;
           end
           if (ending) begin
             run_q <= 1'b0;
@@ -321,13 +349,9 @@ module sn_dma_capture
         end
 
         // Hand-over to the snapshot queue, the capture record after the last block
-        if (handed) begin
-          if (held_block_q && closing_q) begin
-            held_block_q <= 1'b0;
-          end else begin
-            held_q    <= 1'b0;
-            closing_q <= 1'b0;
-          end
+        if (handed && !(held_block_q && closing_q)) begin
+          held_q    <= 1'b0;
+          closing_q <= 1'b0;
         end
 
         // Queue head
@@ -342,16 +366,60 @@ module sn_dma_capture
       end
     end
 
-    // Sample words carry no control state. The high word is cleared with the
-    // low one, so a block cut short by an overrun ends in zeros.
-    always_ff @(posedge clk_i) begin
-      if (answered && !flagged) begin
-        if (half_q) begin
-          block_data_q[RECORD_W-1:RING_WORD_W] <= answer_rsp[p].data;
+    // Block groups
+    // Each 32-bit group of the block register and of the record select reads
+    // its own copies of the pending, half and block flags, because one flag
+    // would otherwise drive about 1,024 loads. The keep attribute stops
+    // synthesis from merging the copies. Sample words carry no control state.
+    // The high word is cleared with the low one, so a block cut short by an
+    // overrun ends in zeros.
+    logic [RECORD_W-1:0] beat_bits;
+    logic [RECORD_W-1:0] record_data;
+
+    for (genvar g = 0; g < BLOCK_GROUPS; g++) begin : g_block
+      localparam int unsigned LOW = g * BLOCK_GROUP_W;
+
+      logic pending_copy_q;
+      logic half_copy_q;
+      logic held_block_copy_q;
+      logic write;
+
+      (* keep *)
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          pending_copy_q    <= 1'b0;
+          half_copy_q       <= 1'b0;
+          held_block_copy_q <= 1'b0;
         end else begin
-          block_data_q <= RECORD_W'(answer_rsp[p].data);
+          pending_copy_q    <= pending_d;
+          half_copy_q       <= half_d;
+          held_block_copy_q <= held_block_d;
         end
       end
+
+      assign write = answer[p] && pending_copy_q && !flagged;
+
+      if (LOW < RING_WORD_W) begin : g_low
+        always_ff @(posedge clk_i) begin
+          if (write && !half_copy_q) begin
+            block_data_q[LOW+:BLOCK_GROUP_W] <= answer_rsp[p].data[LOW+:BLOCK_GROUP_W];
+          end
+        end
+      end else begin : g_high
+        always_ff @(posedge clk_i) begin
+          if (write) begin
+            block_data_q[LOW+:BLOCK_GROUP_W] <= half_copy_q
+                ? answer_rsp[p].data[LOW-RING_WORD_W+:BLOCK_GROUP_W] : '0;
+          end
+        end
+      end
+
+      assign record_data[LOW+:BLOCK_GROUP_W] = held_block_copy_q
+          ? block_data_q[LOW+:BLOCK_GROUP_W] : beat_bits[LOW+:BLOCK_GROUP_W];
+
+      `SN_ASSERT(PendingCopyEqual, pending_copy_q == pending_q)
+      `SN_ASSERT(HalfCopyEqual, half_copy_q == half_q)
+      `SN_ASSERT(BlockCopyEqual, held_block_copy_q == held_block_q)
     end
 
     // Capture record layout
@@ -368,7 +436,8 @@ module sn_dma_capture
       record_o[p].valid = held_q;
       record_o[p].part  = sn_part_e'(p);
       record_o[p].cls   = CLASS_SNAPSHOT;
-      record_o[p].data  = held_block_q ? block_data_q : beats;
+      record_o[p].data  = record_data;
+      beat_bits         = beats;
     end
 
     assign record_block_o[p] = held_block_q;
