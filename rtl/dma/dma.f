@@ -6,4 +6,5 @@ rtl/dma/sn_dma_bucket.sv
 rtl/dma/sn_dma_read.sv
 rtl/dma/sn_dma_capture.sv
 rtl/dma/sn_dma_occupancy.sv
+rtl/dma/sn_dma_write.sv
 rtl/dma/sn_dma.sv

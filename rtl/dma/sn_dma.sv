@@ -132,7 +132,7 @@ module sn_dma
   logic        [NUM_PARTS-1:0][OUTSTANDING_W-1:0]        outstanding_q;
   logic        [NUM_PARTS-1:0][READS_W-1:0]              reads_open;
   logic        [   SLOT_W-1:0]                           read_slot;
-  logic        [   WORD_W-1:0]                           read_word_q;
+  logic        [   WORD_W-1:0]                           read_word;
   logic        [   SLOT_W-1:0]                           done_slot;
   logic                                                  response_error;
   logic                                                  response_block;
@@ -191,7 +191,7 @@ module sn_dma
           .head_drop_i     (head_drop[p][k]),
           .read_i          (queue_read[p][k]),
           .read_slot_i     (read_slot),
-          .read_word_i     (read_word_q),
+          .read_word_i     (read_word),
           .read_data_o     (queue_data[p][k]),
           .read_done_i     (read_done[p][k]),
           .read_done_slot_i(done_slot),
@@ -523,125 +523,37 @@ module sn_dma
   );
 
   // ---------------------------------------------------------------------------
-  // Write data order
+  // Write data
   // ---------------------------------------------------------------------------
   sn_dma_order_t                                   order_in;
-  sn_dma_order_t                                   order_head;
-  logic                                            order_empty;
-  logic                                            order_pop;
+  logic                                            w_valid;
+  logic          [                 AXI_DATA_W-1:0] w_data;
+  logic                                            w_last;
   logic          [$clog2(OUTSTANDING_MAX + 1)-1:0] order_count;
 
   assign order_in.part = aw_part_q;
   assign order_in.cls  = aw_class_q;
   assign order_in.slot = aw_slot_q;
 
-  sn_dma_fifo #(
-      .WIDTH($bits(sn_dma_order_t)),
-      .DEPTH(OUTSTANDING_MAX)
-  ) u_order (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .push_i (aw_accepted),
-      .data_i (order_in),
-      .pop_i  (order_pop),
-      .data_o (order_head),
-      .empty_o(order_empty),
-      .full_o (order_full),
-      .count_o(order_count)
+  sn_dma_write u_write (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .write_slot_i    (write_slot_q),
+      .burst_i         (aw_accepted),
+      .burst_order_i   (order_in),
+      .order_full_o    (order_full),
+      .order_count_o   (order_count),
+      .read_o          (queue_read),
+      .read_slot_o     (read_slot),
+      .read_word_o     (read_word),
+      .read_data_i     (queue_data),
+      .read_done_o     (read_done),
+      .read_done_slot_o(done_slot),
+      .w_valid_o       (w_valid),
+      .w_data_o        (w_data),
+      .w_last_o        (w_last),
+      .w_ready_i       (mem_rsp_i.wready)
   );
-
-  // ---------------------------------------------------------------------------
-  // Record reader
-  // ---------------------------------------------------------------------------
-  localparam int unsigned WDATA_COUNT_W = $clog2(WDATA_DEPTH + 1);
-
-  typedef struct packed {
-    logic                    last;
-    logic [QUEUE_WORD_W-1:0] data;
-  } sn_dma_word_t;
-
-  logic                             read;
-  logic                             read_last;
-  logic                             pending_q;
-  logic                             pending_last_q;
-  sn_part_e                         pending_part_q;
-  sn_class_e                        pending_class_q;
-  sn_dma_word_t                     word_in;
-  sn_dma_word_t                     word_head;
-  logic                             word_empty;
-  logic                             word_pop;
-  logic         [WDATA_COUNT_W-1:0] word_count;
-  logic                             word_full;
-
-  assign read = !order_empty && !write_slot_q && (32'(word_count) + 32'(pending_q) < WDATA_DEPTH);
-  assign read_last = (read_word_q == WORD_W'(RECORD_WORDS - 1));
-  assign read_slot = order_head.slot;
-  assign done_slot = order_head.slot;
-  assign order_pop = read && read_last;
-
-  always_comb begin
-    for (int p = 0; p < NUM_PARTS; p++) begin
-      for (int k = 0; k < K; k++) begin
-        queue_read[p][k] = read && (order_head.part == sn_part_e'(p))
-                        && (order_head.cls == sn_class_e'(k));
-        read_done[p][k]  = order_pop && (order_head.part == sn_part_e'(p))
-                        && (order_head.cls == sn_class_e'(k));
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      read_word_q    <= '0;
-      pending_q      <= 1'b0;
-      pending_last_q <= 1'b0;
-      pending_part_q <= PART_A;
-      pending_class_q <= CLASS_DUMP;
-    end else begin
-      pending_q <= read;
-      if (read) begin
-        read_word_q    <= read_last ? '0 : read_word_q + 1'b1;
-        pending_last_q <= read_last;
-        pending_part_q <= order_head.part;
-        pending_class_q <= order_head.cls;
-      end
-    end
-  end
-
-  assign word_in.last = pending_last_q;
-  assign word_in.data = queue_data[pending_part_q][pending_class_q];
-
-  sn_dma_fifo #(
-      .WIDTH($bits(sn_dma_word_t)),
-      .DEPTH(WDATA_DEPTH)
-  ) u_wdata (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .push_i (pending_q),
-      .data_i (word_in),
-      .pop_i  (word_pop),
-      .data_o (word_head),
-      .empty_o(word_empty),
-      .full_o (word_full),
-      .count_o(word_count)
-  );
-
-  // ---------------------------------------------------------------------------
-  // Write channel, two beats per queue word
-  // ---------------------------------------------------------------------------
-  logic high_half_q;
-  logic w_accepted;
-
-  assign w_accepted = !word_empty && mem_rsp_i.wready;
-  assign word_pop   = w_accepted && high_half_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      high_half_q <= 1'b0;
-    end else if (w_accepted) begin
-      high_half_q <= !high_half_q;
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // Memory port
@@ -654,11 +566,10 @@ module sn_dma
     mem_req_o.awlen = AXI_LEN_RECORD;
     mem_req_o.awsize = AXI_SIZE_8_BYTES;
     mem_req_o.awburst = AXI_BURST_INCR;
-    mem_req_o.wvalid = !word_empty;
-    mem_req_o.wdata   = high_half_q ? word_head.data[QUEUE_WORD_W-1:AXI_DATA_W]
-                                    : word_head.data[AXI_DATA_W-1:0];
+    mem_req_o.wvalid = w_valid;
+    mem_req_o.wdata = w_data;
     mem_req_o.wstrb = '1;
-    mem_req_o.wlast = word_head.last && high_half_q;
+    mem_req_o.wlast = w_last;
     mem_req_o.bready = 1'b1;
     mem_req_o.arvalid = ar_valid;
     mem_req_o.arid = ar_id;
@@ -680,8 +591,6 @@ module sn_dma
   `SN_ASSERT_HANDSHAKE(AwHeld, mem_req_o.awvalid, mem_rsp_i.awready, {
                        mem_req_o.awid, mem_req_o.awaddr, mem_req_o.awlen, mem_req_o.awsize,
                        mem_req_o.awburst})
-  `SN_ASSERT_HANDSHAKE(WHeld, mem_req_o.wvalid, mem_rsp_i.wready, {
-                       mem_req_o.wdata, mem_req_o.wstrb, mem_req_o.wlast})
   `SN_ASSERT(NoBurstAcross4k,
              mem_req_o.awvalid |-> ({1'b0, mem_req_o.awaddr[11:0]} + 13'(RECORD_BYTES) <= 13'h1000))
   `SN_ASSERT(ResponseOnlyWhenOutstanding, mem_rsp_i.bvalid |-> (outstanding_q[response_part] != '0))
@@ -698,7 +607,6 @@ module sn_dma
              ({1'b0, mem_req_o.araddr[11:0]} + {2'b00, mem_req_o.arlen, 3'b000} + 13'd8 <= 13'h1000))
   `SN_ASSERT(OutstandingBounded, 32'(outstanding_total) <= OUTSTANDING_MAX)
   `SN_ASSERT(OrderWithinOutstanding, 32'(order_count) <= 32'(outstanding_total))
-  `SN_ASSERT(ReadDataHasRoom, pending_q |-> !word_full)
   `SN_ASSERT(OneIssuePerClock, $onehot0(head_issue))
   `SN_ASSERT(IssueNotInSoftReset,
              !(|head_issue[PART_A] && soft_reset_i[PART_A]) && !(|head_issue[PART_B] && soft_reset_i[PART_B]))
@@ -706,34 +614,5 @@ module sn_dma
              (|head_issue[PART_A][K-1:1] || |head_issue[PART_B][K-1:1])
              |-> !(want[PART_A][CLASS_DUMP] || want[PART_B][CLASS_DUMP]))
   `SN_ASSERT_KNOWN(AwValidKnown, mem_req_o.awvalid)
-  `SN_ASSERT_KNOWN(WValidKnown, mem_req_o.wvalid)
-
-`ifdef SN_ASSERTIONS_ON
-  // W data follows AW: a burst's first beat is sent only after its address
-  int unsigned aw_bursts_q;
-  int unsigned w_bursts_q;
-  logic        w_in_burst_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      aw_bursts_q  <= 0;
-      w_bursts_q   <= 0;
-      w_in_burst_q <= 1'b0;
-    end else begin
-      if (aw_accepted) begin
-        aw_bursts_q <= aw_bursts_q + 1;
-      end
-      if (w_accepted && !w_in_burst_q) begin
-        w_bursts_q <= w_bursts_q + 1;
-      end
-      if (w_accepted) begin
-        w_in_burst_q <= !mem_req_o.wlast;
-      end
-    end
-  end
-
-  `SN_ASSERT(WriteDataAfterAddress,
-             (mem_req_o.wvalid && !w_in_burst_q) |-> (aw_bursts_q > w_bursts_q))
-`endif
 
 endmodule
