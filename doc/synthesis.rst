@@ -170,10 +170,24 @@ The run was made before the capture buffer address registers (``CAPTURE_BUFFER_L
 
 ``sn_dma`` was run on the RTL before snapshots were captured into a contiguous buffer, and it
 misses by 1.116 ns at two endpoints, the ready outputs of partition B's peak and dump queues.
-Both paths start at bit 0 of a queue's word pointer, which drives about 260 loads in the queue's
-read select. The floorplan step removes the mapper's buffers and repairs only by sizing and
-swapping, so such a net is left unbuffered until placement. The capture rework has not been run in
-the stock flow. This is listed as a known issue.
+Both paths start at bit 0 of a queue's word pointer, which drives about 260 loads in the select
+of the record word written to the queue's SRAM. The floorplan step removes the mapper's buffers
+and repairs only by sizing and swapping, so such a net is left unbuffered until placement.
+
+Since that run every register that drove such a select is kept in copies, one for each group of the
+bits it selects, and each copy is a flop of its own with the keep attribute. A queue selects its
+record word in 16 groups of 8 bits, each with its own copy of the word pointer and the time-mark
+flag. Its ready output is formed from two last-word flags that are registered for it alone, so it
+no longer loads the pointer and is still asserted in the clock of the last word. The capture engine
+writes its block register and selects its record in 32 groups of 32 bits, each with its own copies
+of the pending, half and block flags. The block flag alone drove about 1,030 loads and the half
+flag about 520. The write data path selects the queue read data with a one-hot register kept in
+four copies, where the partition flop drove about 260 loads. These load counts were read from an
+area mapping without buffers (a short Yosys script, not a make target). Three nets were left as
+they are, because they met timing in the run above: the event decode of the channel occupancy (at
+most 80 loads), the read pointer of the write data FIFO (about 130 loads) and the flag that lets a
+queue copy its waiting time-mark stamp (about 270). This RTL has not been run in the stock flow, so
+the miss stays listed as a known issue.
 
 ``sn_sched``, one lane's scheduler at full size (64 slots) with its flags and keys in flops and
 the comparator tree, meets the slow corner by 1.794 ns, and without buffers it holds 37,048 cells
