@@ -755,6 +755,8 @@ selects and the one-hot selects of the write-back's slot.
 
 The breakdown of ``sn_dma`` was measured by ``make breakdown-dma`` and is given in the following
 table for the large build, per instance. Of the queues, the figures are those of a dump queue.
+It was measured before the capture rework, the select copies and the split of the write data
+path into ``sn_dma_write``, and it has not been repeated since.
 
 ====================================  =========  ======  ==========  ===========  ============
 Module                                Instances   Cells   Flop bits   Arithmetic   Select bits
