@@ -150,8 +150,19 @@ floorplan database of that run with ``report_checks`` from register clock pins t
 pins (a check by hand, not a make target). It is the first stock-flow run of the store, and it
 is listed as a known issue.
 Since that run the store takes the lock page's settings through a register and increments the
-late count from its own register. ``make synth-ctx`` on that RTL had not finished its floorplan
-repair when these results were written, so the row above is the earlier RTL's.
+late count from its own register. ``make synth-ctx`` on that RTL was run twice, and both runs
+were stopped in the floorplan step's repair, the second after 70 minutes and about 1,400 repair
+iterations. Through the last 40 minutes of that run the worst slack stayed between -0.659 and
+-0.688 ns with 2,185 failing endpoints, the worst into the partition late counter
+(``u_chan/u_count.late_count_o``), whose enable is the host's late decision. These are not results
+of a finished run, so the row above is still the earlier RTL's. The synthesized netlist of that
+run, read in OpenROAD with the mapper's buffers removed (a check by hand, not a make target),
+holds about 60 signal nets of more than 250 loads. Among them are the lane slot registers that
+select a restore read (``read_slot_lane_q``, 569 loads each), fields of the host's operation
+(up to 558), one-hot write decodes of the per-channel registers (about 530 each) and the bank read
+flag (364). Repair can only size their drivers, so the store needs kept register copies per group
+of readers, as the register pages got, before it can meet the slow corner in this step. It is
+listed as a known issue with the figures above.
 
 ``sn_lane``, one lane at full size with its per-group registered enables and registered block
 prompts, meets the slow corner by 0.650 ns, and without buffers it holds 143,115 cells against its

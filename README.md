@@ -117,6 +117,7 @@ Each figure below names the make target that measured it.
 | Admission at the reachable boundary | 816 units accepted, 832 refused | 819 accepted, 820 refused | `make test-e2e_admission_large`, `make test-sched_admission` |
 | Release of a freed channel under a halted ring, unit | 1 clock | at most 2 | `make test-dma_release` |
 | Snapshot captured through `sn_top` into a buffer and acquired in place, peak record against the job model and the truth | small build: delay 335 (truth 335.295), bin -2 (truth -1.7). Large build: delay 1,361 (truth 1,360.996), bin 1 (truth 1.2), measured before the buffer format and not run since | half a sample, one bin | `make test-top_acq_small`, `make test-top_acq_large` |
+| Snapshot through `sn_top` to acquisition, Doppler search and a closed-loop START at the peak, E1 at 50 dB-Hz, small build | peak delay 14,602 (truth 14,601.894), bin -3 (truth -3.48), search estimate -873.5 Hz (truth -870 Hz), code error -0.027 chip, 5 search and 3 tracking records bit-exact | half a point, one bin, 25 Hz, 0.125 chip, bit-exact | `make test-top_acq_start_small` |
 | Every epoch of a channel over a slew that spans two measurement epochs | 5 of 5 captured once, the two in the slewed span flagged without phases | once each | `make test-cluster_slew_epochs` |
 | Commits for the next epoch beside an epoch-start take | every commit applied by the job of its target epoch, offsets -2 to +2 from the issue | specified answers | `make test-ctx_commit_next_race` |
 | Secondary-code switch | A channel is synchronized by the tracking processor only when it starts with `sec_wait` set, because the processor stops comparing once a dump reports its codes on. A state initialized again after the switch synchronizes again from wiped dumps (`loops_sec_switch_lost_e1`). The store refuses a START that breaks a host rule of the switch and a commit that stages a `sec_length` that a secondary length does not divide, but it cannot see when the switch has happened, so a longer dump interval staged before it is accepted. Gains for 20 ms dumps need a PLL noise bandwidth of about 5 Hz, because an update applies two epochs after its dump and 10 Hz rings. The switch is not run through `sn_top` |
@@ -143,14 +144,14 @@ These features are not built yet, or these checks are unmet. Each line gives its
 | Slow-corner timing and cell budgets | `make synth` runs the stock OpenROAD flow through its floorplan step from `syn/config.mk` and `syn/sn_top.sdc`. `sn_lane`, `sn_fe`, `sn_im`, `sn_ring`, `sn_meas`, `sn_sched`, `sn_reg` and `sn_trk` meet the slow corner there and their budgets (`sn_reg` after its decoders read kept address copies, in a run made before the capture buffer registers were added). The floorplan step removes the mapper's buffers and repairs only by sizing and swapping, so a register with hundreds of loads misses until placement buffers it: `sn_dma` misses by 1.116 ns at 2 endpoints, from a queue's word pointer (about 260 loads) to the ready outputs; `sn_dma` was run before the capture rework. `sn_ctx` missed by 2.669 ns at 5,138 endpoints, from the lock page's settings port into the partition late counter, and by 0.05 ns between registers; the settings are now taken through a register and the late count is incremented from its own register, which has not been through the stock flow. `sn_trk` meets (+0.614 ns) with its 64-bit loop sums formed in registered halves and its multiplier operands registered (362 clocks per dump). `sn_cs` (141,035 cells without buffers, `make breakdown-gates-cs`) and `sn_acq` have no stock-flow run. `make synth-top` has not been run. In the stock flow the budget is compared with the cells less the buffers that remain (`syn/flow_report.py`) |
 | Synthesis of the whole large-build `sn_top`, and `make pnr` | `make synth-top` now runs the stock flow with the larger modules kept and has not been run. Its only earlier figure is from the earlier scripts on older RTL: 2,562,163 cells, 60.626 mm² and 134 SRAM macros, with -71.619 ns on the single synchronized-reset net and -20.017 ns on the worst other path. `make pnr` (whole stock flow, `syn/flow_report.py pnr`) is ready. `make pnr-ring` was started and stopped in global routing, to free the machine for the check before landing, so no layout, DRC or hold result exists. Gate-level runs exist for the netlists of `sn_sched` and `sn_im` only, each in its own unit bench, because no netlist of `sn_top` exists. The check from X holds the inputs at zero, and a copy of the scheduler netlist with every reset tied off passes it too, so it does not show that every flop that needs a reset has one |
 | Secondary-code switch | A channel is synchronized by the tracking processor only when it starts with `sec_wait` set, because the processor stops comparing once a dump reports its codes on. A loop state that is initialized again after the switch, for example after a switch entry lost to an open-loop epoch, has no sync and no polarity, so its PLL stays two-quadrant until the channel is restarted (`loops_sec_switch_lost_e1` shows it within the accuracy bound). The store does not check the host rules of the switch (equal primary lengths, no CM/CL interleave, secondary lengths that divide `sec_length`, one period per dump until the switch). The last dump before a dump-interval command may be processed with the new gains, depending on the tracking queue. Gains for 20 ms dumps need a PLL noise bandwidth of about 5 Hz, because an update applies two epochs after its dump and 10 Hz rings. The switch is not run through `sn_top`. With the switch merged, `sn_trk` misses the slow corner (first row) |
-| Cold start at 35 dB-Hz | The host's cold start (`doc/interface/tracking.rst`, Cold Start) searches the Doppler on open-loop channels and starts the channel within 0.1/T. At 45 dB-Hz it locks E1 pilot and data, E5 AltBOC, E5a, L5 and E6 in the loop bench, and at 35 dB-Hz E1 pilot, E1 data and E5 AltBOC (`make loops-long`). At 35 dB-Hz the double-precision loops of L5 do not lock within 600 dumps and those of E6 only at dump 599 from the search's residual error, so their bench runs are known issues (`loops_cold_l5_35`, `loops_cold_e6_35`), and the E5a search misses its 0.1/T bound (`loops_cold_e5a_35`). An L5 or E5 period does not fit a transform, so these bands start from a fix on another band. The E5 AltBOC start from the E5a lobe is assumed within 0.03 chip and 10 Hz, not measured. No cold start runs through `sn_top` |
+| Cold start at 35 dB-Hz | The host's cold start (`doc/interface/tracking.rst`, Cold Start) searches the Doppler on open-loop channels and starts the channel within 0.1/T. At 45 dB-Hz it locks E1 pilot and data, E5 AltBOC, E5a, L5 and E6 in the loop bench, and at 35 dB-Hz E1 pilot, E1 data and E5 AltBOC (`make loops-long`). At 35 dB-Hz the double-precision loops of L5 do not lock within 600 dumps and those of E6 only at dump 599 from the search's residual error, so their bench runs are known issues (`loops_cold_l5_35`, `loops_cold_e6_35`), and the E5a search misses its 0.1/T bound (`loops_cold_e5a_35`). An L5 or E5 period does not fit a transform, so these bands start from a fix on another band. The E5 AltBOC start from the E5a lobe is assumed within 0.03 chip and 10 Hz, not measured. One cold start runs through `sn_top` (`top_acq_start_small`), for E1 at 50 dB-Hz, with one dump per search channel instead of 25 and no fine search, because the wide fit alone meets the start bound at that level |
 | C/N0 estimate | The requantizer loss is removed by the `snr_scale` setting, which the host must set for its threshold. One noise value per dump spreads a 100-dump estimate by about 0.4 dB (one sigma), so the 1 dB bound does not hold for every seed |
 | BOC check tap offset | The check jumps the right way only with the very-early and very-late taps at half a chip (found by reasoning and checked numerically). The specification does not state the offset |
 | Closed loop through `sn_top` | The 50-epoch E1 pilot run is through the small build's top. The 50-epoch E5 AltBOC run took 104 minutes and was made before the secondary-code switch was merged, and its 20-epoch run with the switch 61 minutes, both on a loaded machine. An open-to-closed switch under traffic through `sn_top` is not built (the loop bench runs it) |
 | Tracking wait at the processor's own ports | `trk_held_partition` passes: a dump whose mailbox entry is still occupied waits in one register per lane and partition, so the lane stays free. A second such dump of the same partition on the same lane still stalls the lane. In `sn_top` the scheduler's hold on the update entry prevents it (`trk_held_with_hold`), which is argued from the specification |
 | Settings of a dump | A dump takes the gains copied by the restore of its epoch, and a restore while the channel has a dump in the processor copies nothing. The rule assumes that a lane delivers a job's dump before the channel's next job is issued, which is not checked at the top level |
 | Top-level runs not built or not run | The rated-mix isolation run has no churn, slews or ring halt of B (the few-channel isolation run has them), so use case 2 at the rated mix is not run. Submissions to a full acquisition queue are not made at the top level. Random churn in the rated runs never met a job, a dump and a record in flight at once, so that case is staged in `e2e_free_in_flight_large` only. The three staged rated-mix cases run under `make rated`, not in `make test`. An open-to-closed loop switch under traffic, a secondary-code switch and a slew across two measurement epochs are run in the unit and cluster benches, not through `sn_top` |
-| Acquisition | The peak list holds the four largest cells, which can be adjacent cells of one peak, as specified. A code read error (status 3) arises only when the lock split moves under a queued job and is tested at unit level only, like a read refused by the memory window. Twenty noise trials bound the ratio bias but cannot resolve a 1% false-alarm rate, and single-trial ratios differ from the float model by up to 8%. The sharing bound at 3:1 is reached in the start-up transient. Top-level acquisition tests run with no channel tracked |
+| Acquisition | The peak list holds the four largest cells, which can be adjacent cells of one peak, as specified. A code read error (status 3) arises only when the lock split moves under a queued job and is tested at unit level only, like a read refused by the memory window. Twenty noise trials bound the ratio bias but cannot resolve a 1% false-alarm rate, and single-trial ratios differ from the float model by up to 8%. The sharing bound at 3:1 is reached in the start-up transient. Top-level acquisition tests run with no channel tracked during the job (`top_acq_start_small` tracks channels after it) |
 | Notch prompt-to-noise without the notch | `e2e_cw_open_small` is known. Five dumps spread the noise-tap estimate by several dB, so the 1 dB bound is not resolved at the top level. The notch bounds of the specification were set after the first unit runs |
 | Blanker and notch limits | The guard before a burst is at most 7 samples, so pulse edges below the threshold reach the notches. The convergence flag is also set on noise alone. Blanked samples pull the requantizer threshold down in long bursts (not tested) |
 | Time marks closer than 18 clocks | Queued four deep, then lost and counted in `TM_LOST`. That the DMA engine loses none at 18 clocks is argued from its staging time, not tested at the top level |
@@ -158,7 +159,7 @@ These features are not built yet, or these checks are unmet. Each line gives its
 | DMA engine limits | Generations count modulo 256 in the per-channel release. Only one partition's acquisition reads are on the bus at a time. A capture keeps a count of blank flags in its record, not the flags of each word |
 | Admission at exactly 819 and 820 units, and the SLOTS refusal | Cannot occur, because every channel costs a multiple of 16 units. The tests check 816 accepted and 832 refused |
 | Mutant m94 is a known survivor, m12 and m28 are waived | m94 lets a scheduler slot evaluate release, late and stale while it is free or waits for its record, and survives `sched_flags` and `sched_churn`. Only the stale flag in the miss check of a write-back can show it, when the write-back meets a slot allocated after its job was issued. If that slot holds the job's own key, both sides report the same miss, because the store passes a header to the scheduler fewer than 2^14 ticks after taking it. If the channel was freed and allocated again in another slot, on any lane, before its accepted write-back arrives, the miss is checked against that slot's old key, for which the specification gives no expected value, so no test was written and no proof was tried. m12 and m28 are waived by argument, not proved: each register is loaded before every use and otherwise drives only an AXI address or bank addresses that nothing reads. A proof of m12 with the address masked by its valid did not finish within 600 s, and induction cannot model the SRAM macros. m07, m17, m30, m87 and m88 are proved equivalent in every run, m88 by k-induction with the invariants in `dv/mutants/invariants/m88.sv`. The rows that came back are listed in `dv/mutants/README.rst` |
-| Coverage | `make coverage` counts the suite's line and branch points as Verilator 5.052 places them, merged over instances and benches, against 90% of each in every unit under `rtl/` and in total (`dv/coverage/report.py`). An `if` arm whose body returns from a function is never counted by Verilator 5.052, so such arms without hits are counted apart. Merging over instances hides a point missed in one instance only. The whole `make coverage` has not been run, and it is not part of `make ci`. The unit tests of `sn_fe`, `sn_im`, `sn_ring`, `sn_meas`, `sn_reg`, `sn_dma` and `sn_acq`, run one at a time with coverage, reach at least 90% of their lines and branches each, counting a point hit once |
+| Coverage | `make coverage` counts line, branch and cover points (Verilator 5.052) against 90% of each in every unit under `rtl/` and in total, merged over instances and benches, so a point missed in one instance only is hidden. It has not been run as a whole. On the unit benches of ten units (55 tests, `make coverage-report` with `COVERAGE_TESTS` and `COVERAGE_UNITS`, the command in `doc/test_plan.rst`) every one of them is above 90%: total 99.5% of line and 97.2% of branch points, lowest `lane` at 94.4% of branches, 33 of 34 cover points (`CaptureCutInBlock` missed). That run was made on the RTL before the DMA engine's and the code unit's fan-out copies. `cs`, `ctx`, `sched` and the `sn_top` benches have no figures, because their coverage builds did not finish within their limits on a loaded machine. `make coverage-small` has not been run as a whole, and coverage is not part of `make ci` |
 | Proofs | Bounded proofs: partition isolation at the register pages (depth 24), at the channel state store (depth 24) and at the DMA engine's windows and rings (depth 16, write windows to depth 24 outside `ci`). Proofs by induction: dump order through the tracking mailbox (`trk_mailbox prove`) and the deadline that every issued job carries (`sched_deadline prove`). Dump order from the tracking processor's intake to its records and from the DMA input to the ring writes is checked by bound checkers in simulation only (`trk_dump_order_sva`, `dma_isolation_sva`), because the tracking datapath takes up to 400 clocks per dump and the DMA engine's first record write leaves 22 clocks after reset. `sched_deadline issue` is a known proof task: the check that every job is issued early enough for the lane to finish it, and that no miss is reported, needs a bound on how long a released job waits, which no invariant states yet, so its induction fails. The deadline proof holds for ticks below 2^50 (133 days after core reset), where the 48-bit sample index wraps. By reading the specification, the new owner of a reassigned channel may read the old owner's configuration words until it allocates (not checked) |
 | Test run time | `make test` prints each test's build (Verilator and C++ apart) and simulation seconds with their totals and the stage's wall time. One compiler cache serves every build of a run, and lint and elaboration of both builds run side by side. The three top-level benches still build `sn_top` three times per block size: one build per block size, chosen at run time by `+bench=`, passes every small-build top-level test but was not merged, because its large build did not finish within an hour on the loaded machine and no large test ran on it. The store's bench builds at full size. The previous landing's `.ci/run` took 6,136 s. The check before this landing, on a clean clone with a store synthesis and a layout running beside it, was stopped in its test stage after 95 minutes with 182 tests passed, one known, `top_cadence_large` failed by its 1,800 s build limit under that load (every large top-level test now has 3,600 s, as the end-to-end tests had) and the other seven large `tb_sn_top` tests waiting for that bench's second build, so the proofs and the mutants of `make ci` were not reached in it. `make ci` misses the half-hour aim, and `.ci/run` held to two cores was not measured |
 
