@@ -27,6 +27,8 @@ struct Stream {
   LoopSettings                       settings;
   LoopState                          loop;
   std::map<uint32_t, Command>        commands;
+  std::map<int, uint32_t>            staged;
+  std::map<uint32_t, std::map<int, uint32_t>> command_words;
   std::vector<Update>                updates;
   std::vector<Dump>                  dumps;
   std::vector<std::vector<uint64_t>> records;
@@ -79,6 +81,14 @@ MeasEpoch meas_for(uint32_t band, uint64_t start) {
   meas.seq    = static_cast<uint32_t>(k & 0xFFFF);
   meas.sample = sample_at(band, tick);
   return meas;
+}
+
+// The claiming restore carries the staged words, so its dump and every later one use them
+void apply_staged(Stream& s, const std::map<int, uint32_t>& words) {
+  if (words.empty()) return;
+  for (const auto& word : words) s.cfg[word.first] = word.second;
+  s.settings = decode_loop_settings(s.cfg);
+  if (words.count(6) != 0) s.lane->set_dump_periods(s.cfg[6]);
 }
 
 }  // namespace
@@ -172,6 +182,8 @@ void sn_e2e_start(int stream, int chan, int gen, int part, int lane, int band, l
   s.settings         = decode_loop_settings(s.cfg);
   s.loop             = LoopState();
   s.commands.clear();
+  s.staged.clear();
+  s.command_words.clear();
   s.updates.clear();
   s.dumps.clear();
   s.records.clear();
@@ -207,7 +219,15 @@ void sn_e2e_command(int stream, int epoch, int flags, int carr_rate, int code_ra
   cmd.jump_sixteenths = static_cast<int32_t>((f >> 16) & 0x1FF);
   if (cmd.jump_sixteenths >= 0x100) cmd.jump_sixteenths -= 0x200;
   cmd.slew_samples   = static_cast<uint32_t>(slew);
-  streams[stream].commands[cmd.epoch] = cmd;
+  streams[stream].commands[cmd.epoch]      = cmd;
+  streams[stream].command_words[cmd.epoch] = streams[stream].staged;
+}
+
+// Loop word written on a running channel, copied into the configuration by every later command
+void sn_e2e_stage(int stream, int word, int value) {
+  if (valid_stream(stream) && word >= 0 && word < kCfgWords) {
+    streams[stream].staged[word] = static_cast<uint32_t>(value);
+  }
 }
 
 // START with bit 16 set: the job that starts epoch 0 sets closed loop
@@ -241,6 +261,7 @@ int sn_e2e_predict(int stream) {
       auto found = s.commands.find(e);
       if (found != s.commands.end()) {
         cmd = found->second;
+        apply_staged(s, s.command_words[e]);
       } else if (e == 0 && s.closed) {
         cmd.valid    = true;
         cmd.epoch    = 0;

@@ -9,6 +9,11 @@ Each channel gets its lane configuration words (0..15), its code words
 codes. The bench writes these through the registers and hands the same words
 to the reference model. A channel with the closed field set also gets the
 loop settings of the loop benches and is started in closed loop.
+
+Two further modes write the words that the host stages later to switch.txt.
+A switch channel starts in open loop with a carrier error, and the host
+corrects its rates and then closes the loops on them. A sec channel starts in
+closed loop with sec_wait set and lengthens its dumps after the switch.
 """
 
 import argparse
@@ -70,6 +75,13 @@ MIXES = {
 LOOP_SIGNAL = {"e1_pilot": "e1", "e5": "e5"}
 LOOP_BANDWIDTHS = {"e1": dict(pll_bw=10.0, dll_bw=1.0), "e5": dict(pll_bw=15.0, dll_bw=2.0)}
 
+# Switch channels: the open-loop carrier error at the start, and after the
+# secondary-code switch the periods per dump and the PLL bandwidth for them
+SWITCH_CARRIER_ERROR_HZ = 40.0
+SWITCH_SEC_LENGTH = 25
+SWITCH_PERIODS = 5
+SWITCH_PLL_BW = 5.0
+
 
 def signed_word(value):
     return int(value) & 0xFFFFFFFF
@@ -89,31 +101,46 @@ def lane_words(plan, fs, doppler_hz, lobe_hz, offsets, seed):
     return words
 
 
-def loop_words(kind, fs):
+def loop_words(kind, fs, sec_length=0, periods=1, pll_bw=None):
     """Loop settings (words 8 to 15) of a closed-loop channel."""
     if kind not in LOOP_SIGNAL:
         raise SystemExit(f"e2e_channel: no loop settings for {kind}")
     signal = LOOP_SIGNAL[kind]
-    args = SimpleNamespace(signal=signal, fll_bw=0.0, boc=False, sec_length=0, pll_order=2,
-                           sync_data=False,
+    args = SimpleNamespace(signal=signal, fll_bw=0.0, boc=False, sec_length=sec_length,
+                           pll_order=2, sync_data=False,
                            **LOOP_BANDWIDTHS[signal])
-    return loopsig.loop_words(loopsig.SIGNALS[signal], args, fs)
+    return loopsig.loop_words(loopsig.SIGNALS[signal], args, fs, periods, pll_bw)
 
 
-def channel_lines(slot, kind, prn, chan, lane, band, part, doppler, bases, build, closed=False):
+def channel_lines(slot, kind, prn, chan, lane, band, part, doppler, bases, build, closed=False,
+                  mode="", staged=None):
     plan = PLANS[kind]
     fs = CORE_HZ / RATE_DIV[build][band]
     lobe = E5A_LOBE_HZ if kind == "e5a" else 0.0
     entries = [(name, prn, base) for name, base in zip(plan["generators"], bases)]
     words = lane_words(plan, fs, doppler, lobe, (0x1000, 0x4000), 0x5A5A5 + 977 * slot)
-    if closed:
-        words[8:16] = loop_words(kind, fs)
+    if closed or mode:
+        sec_length = SWITCH_SEC_LENGTH if mode == "sec" else 0
+        loop = loop_words(kind, fs, sec_length)
         spec = loopsig.SIGNALS[LOOP_SIGNAL[kind]]
-        words[3] = int(spec["chip_rate"] * (1.0 + doppler / spec["carrier_hz"]) / fs * UNITS)
+        code_rate = int(spec["chip_rate"] * (1.0 + doppler / spec["carrier_hz"]) / fs * UNITS)
+    if closed or mode == "sec":
+        words[8:16] = loop
+        words[3] = code_rate
+    if mode == "sec":
+        words[0] |= 1 << 17
+        longer = loop_words(kind, fs, sec_length, SWITCH_PERIODS, SWITCH_PLL_BW)
+        staged.append(f"lengthen {slot} 6 {SWITCH_PERIODS:08x}")
+        staged += [f"lengthen {slot} {10 + k} {longer[2 + k]:08x}" for k in range(4)]
+    if mode == "switch":
+        words[1] = signed_word(round((doppler + SWITCH_CARRIER_ERROR_HZ) / fs * UNITS))
+        carr_rate = signed_word(round(doppler / fs * UNITS))
+        staged.append(f"rates {slot} {carr_rate:08x} {code_rate:08x}")
+        staged += [f"loop {slot} {8 + k} {value:08x}" for k, value in enumerate(loop)]
     words += codes.code_config_words(entries, interleave=plan.get("interleave", False))
 
     lines = [f"chan {slot} {chan} {lane} {band} {part}"]
-    if closed:
+    if closed or mode == "sec":
         lines.append(f"closed {slot}")
     for w, value in enumerate(words):
         lines.append(f"cfg {slot} {w} {value:08x}")
@@ -166,7 +193,7 @@ def parse_args(argv):
     parser.add_argument("--build", choices=sorted(RATE_DIV), default="large")
     parser.add_argument("--channel", action="append", default=[],
                         help="SIGNAL:PRN:CHAN:LANE:BAND:PART:DOPPLER_HZ:DATA_BASE:PILOT_BASE"
-                             "[:closed]")
+                             "[:closed|switch|sec]; a channel number of the mix takes its slot")
     parser.add_argument("--mix", action="store_true", help="every channel of the rated mix")
     parser.add_argument("--seed-name", default="e2e_channel")
     return parser.parse_args(argv)
@@ -176,17 +203,33 @@ def main(argv):
     args = parse_args(argv)
     os.makedirs(args.out, exist_ok=True)
     lines = mix_lines(args.build, args.seed_name) if args.mix else []
-    for slot, text in enumerate(args.channel, start=len({ln.split()[1] for ln in lines})):
+    staged = []
+    slot = len({ln.split()[1] for ln in lines})
+    for text in args.channel:
         fields = text.split(":")
-        closed = len(fields) == 10 and fields[9] == "closed"
-        if len(fields) != 9 and not closed:
-            raise SystemExit(f"e2e_channel: '{text}' needs 9 fields and an optional 'closed'")
+        mode = fields[9] if len(fields) == 10 else ""
+        if len(fields) not in (9, 10) or mode not in ("", "closed", "switch", "sec"):
+            raise SystemExit(f"e2e_channel: '{text}' needs 9 fields and an optional mode")
         kind = fields[0]
         prn, chan, lane, band, part = (int(x) for x in fields[1:6])
-        lines += channel_lines(slot, kind, prn, chan, lane, band, part, float(fields[6]),
-                               (int(fields[7]), int(fields[8]), 0, 0), args.build, closed)
+
+        # A channel of the mix with the same number is replaced in its own slot
+        taken = [ln.split()[1] for ln in lines
+                 if ln.startswith("chan ") and int(ln.split()[2]) == chan]
+        if taken:
+            lines = [ln for ln in lines if ln.split()[1] != taken[0]]
+            number = int(taken[0])
+        else:
+            number = slot
+            slot += 1
+        lines += channel_lines(number, kind, prn, chan, lane, band, part, float(fields[6]),
+                               (int(fields[7]), int(fields[8]), 0, 0), args.build,
+                               mode == "closed", "" if mode == "closed" else mode, staged)
     if not lines:
         raise SystemExit("e2e_channel: no channel given")
+    if staged:
+        with open(os.path.join(args.out, "switch.txt"), "w", encoding="ascii") as handle:
+            handle.write("\n".join(staged) + "\n")
 
     path = os.path.join(args.out, "channel.txt")
     with open(path, "w", encoding="ascii") as handle:

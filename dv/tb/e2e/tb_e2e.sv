@@ -2384,6 +2384,7 @@ module tb_e2e
   endtask
 
 `include "dv/tb/e2e/tb_e2e_cases.svh"
+`include "dv/tb/e2e/tb_e2e_switch.svh"
 
   // ===========================================================================
   // Test
@@ -2438,6 +2439,8 @@ module tb_e2e
       "free_in_flight": scenario_free_in_flight(longint'(run_us) * TICKS_PER_MS / 1000, count);
       "ring_full":      scenario_ring_full(longint'(run_us) * TICKS_PER_MS / 1000);
       "reset_waiting":  scenario_reset_waiting(longint'(run_us) * TICKS_PER_MS / 1000);
+      "loop_switch":    scenario_switch("loop");
+      "sec_switch":     scenario_switch("sec");
       default:       $fatal(1, "unknown scenario %s", scenario);
     endcase
 
