@@ -30,7 +30,7 @@ The first review produced the following findings.
      - High
      - Every dump produces an update entry, a null entry in open loop. Start presets the entries
        of epochs -2 and -1 as null. The mode latched at the epoch start travels with the dump.
-     - ``ctx_start_null`` (closed-loop start on null entries), ``sched_hold``, ``cluster_jumps`` (open and closed loop with entries), ``trk_loops`` (an entry for every dump through closed, lost-lock, open and reopened loop, at the tracking processor alone), ``loops_e1_closed`` and ``loops_e5_closed`` (closed-loop start with loop updates), ``loops_switch_seeds_e5`` (eight switches by command on one channel, bit-exact), ``loops_switch_e5`` (open and closed loop switched at random epochs with the seeds rewritten on the running channel, in the loop bench). A switch under traffic through ``sn_top`` is not built.
+     - ``ctx_start_null`` (closed-loop start on null entries), ``sched_hold``, ``cluster_jumps`` (open and closed loop with entries), ``trk_loops`` (an entry for every dump through closed, lost-lock, open and reopened loop, at the tracking processor alone), ``loops_e1_closed`` and ``loops_e5_closed`` (closed-loop start with loop updates), ``loops_switch_seeds_e5`` (eight switches by command on one channel, bit-exact), ``loops_switch_e5`` (open and closed loop switched at random epochs with the seeds rewritten on the running channel, in the loop bench). ``e2e_loop_switch_small`` (open to closed loop and back through ``sn_top`` under the small build's rated mix).
    * - 2
      - On an idle lane the update of dump 41 lands before epoch 42 starts and overwrites the update
        of dump 40 that epoch 42 needs, so the applied update depends on queue depth.

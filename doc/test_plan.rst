@@ -327,6 +327,7 @@ Small build (7 + 202 + 706 s)          --          922 s      --          built
 ``e2e_core_reset_small``               6 ms        108 s      50 s        pass
 ``e2e_core_reset_large``               6 ms        247 s      170 s       pass
 ``e2e_cw_open_small``                  5 ms        --         --          known issue
+``e2e_loop_switch_small``              37 ms       2,123 s    635 s       pass
 =====================================  ==========  =========  ==========  ==========
 
 The large build simulates at about 27 us of signal per second of CPU and the small build at about
@@ -334,6 +335,8 @@ The large build simulates at about 27 us of signal per second of CPU and the sma
 the small-build tests above except ``e2e_e1_pilot_small`` were run on it with the results
 shown, and ``e2e_admission_large`` and ``e2e_core_reset_large`` were run only on it. After the
 last merge, ``rated_small``, ``e2e_core_reset_small`` and ``e2e_soft_reset_small`` passed again.
+``e2e_loop_switch_small`` was run once, on its own build of 1,990 s (213 s Verilator and 1,777 s
+C++) at a load average of about 25.
 The rows of ``e2e_soft_reset_large`` and ``e2e_commit_race_large`` were measured later, on a build
 that took 979 s, after the change of the tracking processor's busy bits. The tests that were not run are listed in the README's known
 issues.
@@ -692,6 +695,20 @@ per-landing suite allows and are run by ``make loops-long``.
    * - ``e2e_e5_altboc_closed_20`` (long)
      - The E5 AltBOC case for 20 closed-loop epochs, because the 50-epoch run takes more than 90
        minutes on a loaded machine.
+   * - ``e2e_loop_switch_small``
+     - The small build's rated mix of 48 channels on both partitions, 75% of its lane. Channel 0
+       (E1 pilot, 45 dB-Hz) starts in open loop with its carrier word 40 Hz off the signal. The
+       host corrects both NCO rates by a command for epoch 1, stages the same rates as the seeds
+       with the loop settings on the running channel and closes the loops from epoch 2, and opens
+       them again from epoch 6 with its own rates. Every record of every channel is bit-exact and
+       on time, and the mode bit of channel 0 follows the host's commands through epoch 7.
+   * - ``e2e_e1_sec_switch_long_small`` (long)
+     - E1 pilot through ``sn_top`` started in closed loop with ``sec_wait`` set and a 25-chip
+       code, which the signal leads by three periods. The codes must come on by epoch 30. Once
+       the first record with ``sec_on`` has been checked, the host stages K = 5 with its gains
+       and commits them for the next epoch that has not started, and two epochs of 20 ms follow.
+       Records are bit-exact with ``sec_on`` included, ``sec_on`` is clear before that record and
+       set from it on, and every sample count is within 64 samples of its K periods.
    * - ``loops_switch_e5``
      - Open and closed loop switched by commands at eight seeded epochs over 300 epochs. Before
        each switch to closed loop the bench writes the current NCO rates as the seeds.
@@ -817,9 +834,9 @@ The following tests wait for features that are not built or for runs that are no
      - ``e2e_isolation_large`` on all 128 channels, with B's churn, slews and ring halt, and
        submissions past a full acquisition queue. ``e2e_ring_full_large`` covers the rated mix
        with B's ring full and its acquisition queue kept full, without churn, slews or a halt.
-   * - Closed loop switch under traffic
-     - Open to closed loop and back with other channels running, on a lane at 80% load. The loop
-       bench switches one channel alone (``loops_switch_e5``).
+   * - Closed loop switch at the admission limit
+     - The switch of ``e2e_loop_switch_small`` on a lane loaded to 816 units. The small build
+       runs it at 768 units (75%), its rated load, and the large build's run is not set up.
    * - Top-level closed loop, E1 pilot
      - 50 closed-loop epochs of the E1 pilot through ``sn_top`` (``e2e_e1_pilot_closed_long``).
        The manifest exists, but 200 ms of signal through ``sn_top`` takes hours in Verilator and
