@@ -704,7 +704,7 @@ per-landing suite allows and are run by ``make loops-long``.
        on time, and the mode bit of channel 0 follows the host's commands through epoch 7.
    * - ``e2e_e1_sec_switch_long_small`` (long)
      - E1 pilot through ``sn_top`` started in closed loop with ``sec_wait`` set and a 25-chip
-       code, which the signal leads by three periods. The codes must come on by epoch 30. Once
+       code, which the signal leads by three periods. The codes must come on by epoch 47, the loop bench's bound. Once
        the first record with ``sec_on`` has been checked, the host stages K = 5 with its gains
        and commits them for the next epoch that has not started, and two epochs of 20 ms follow.
        Records are bit-exact with ``sec_on`` included, ``sec_on`` is clear before that record and
