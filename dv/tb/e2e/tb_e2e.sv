@@ -2385,6 +2385,7 @@ module tb_e2e
 
 `include "dv/tb/e2e/tb_e2e_cases.svh"
 `include "dv/tb/e2e/tb_e2e_acq_start.svh"
+`include "dv/tb/e2e/tb_e2e_switch.svh"
 
   // ===========================================================================
   // Test
@@ -2440,6 +2441,8 @@ module tb_e2e
       "ring_full":      scenario_ring_full(longint'(run_us) * TICKS_PER_MS / 1000);
       "reset_waiting":  scenario_reset_waiting(longint'(run_us) * TICKS_PER_MS / 1000);
       "acq_start":      scenario_acq_start(want_records);
+      "loop_switch":    scenario_switch("loop");
+      "sec_switch":     scenario_switch("sec");
       default:       $fatal(1, "unknown scenario %s", scenario);
     endcase
 
