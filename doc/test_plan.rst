@@ -180,6 +180,40 @@ The scenarios are listed in the following table.
        in the first read after the FREE and busy must clear, and the channel is allocated on
        another lane and started. Partition A's records are checked in full, and B's records that
        land are checked word for word with missing ones allowed.
+   * - ``rated_isolation_small``, ``rated_isolation_large``
+     - Rated mix with every channel of a band started on one sample. Partition A only reads its
+       ring, while B takes one step every 0.2 ms (small, 5 ms) or 0.25 ms (large, 8 ms) in the
+       order churn, command, probe and slew, and keeps its acquisition queue full. Its dump ring
+       of 16 records is not read for the first half of the run, and it must then read active and
+       not halted with ``DUMP_WIDX`` at 15, drops counted and ``dma_ring_full`` set. B then
+       reads its ring again, and an error response on the ring's address range halts it. B frees
+       and reallocates a random running channel. Before the FREE, ALLOC, START, a code word
+       write and a write to ``STATUS`` must answer STATE, STATE, STATE and ADDRESS. After it,
+       FREE, START and a commit must answer STATE, an ALLOC on A's lane or past the last lane
+       LANE, and in the small build an ALLOC on band 2 BAND. Each command is preceded by a
+       commit for the started epoch (``EPOCH``), which must answer LATE, and sets new carrier
+       and code rates, a carrier phase and in half the cases a code jump for the epoch after
+       next, or slews by 30,000 samples. An accepted command must make a second commit and a
+       staging word write answer PENDING. Each probe writes word 3 and ``FREE`` of one of A's
+       channels, reads its ``STATUS`` and writes A's first code word, and all four must return
+       SLVERR while A's word 3 and ``RESULT`` keep their values. Acquisition jobs of 1,024
+       points and four bins are submitted in bursts until three are refused, and every answer is
+       read from ``ACQ_STATUS``. A refusal must have code FULL with at least three jobs queued,
+       because the specification does not say whether the job in service counts as held. A job
+       must be accepted with at most two queued and refused with four, and when no job ended
+       around the submission the queue count must not move on a refusal and rise by one on an
+       acceptance. While the queue has room, a job over A's code words must be refused with
+       REGION and one of 512 points with SIZE. After the halt, B frees a running channel, whose
+       DMA bit must read 0 in the first read after the FREE, and starts it again. At the end
+       every record of A must be bit-exact and within 2.0 ms, none missing, and A's
+       ``IRQ_STATUS``, ``ACCESS_ERRORS``, ``LATE_COUNT``, ``STALE_COUNT``, ``MISS_COUNT``,
+       ``DUMP_DROPS`` and acquisition counters must read 0 with its ring active and not halted.
+       B's ``ACCESS_ERRORS`` must equal the decoder refusals, its ``LATE_COUNT`` the LATE
+       answers and its acquisition counters the answers read. Its ring must read halted with
+       ``DUMP_WIDX`` at the value read at the halt and ``DUMP_DROPS`` above it, and
+       ``access_error``, ``command_late``, ``dma_ring_full``, ``dma_error`` and ``acq_done``
+       must be set in its ``IRQ_STATUS``. B's records that land are checked word for word with
+       missing ones allowed.
    * - ``e2e_free_in_flight_large``
      - Rated mix. After the records of an aligned epoch have landed, the lock page stops B's
        dump class (``REGULATOR_B_DUMP`` set to 0). B's records of the next epoch then fill its
@@ -226,8 +260,9 @@ The scenarios are listed in the following table.
 
 The long rated-mix runs (``rated_long_large``, ``rated_long_small``) are the same scenario with
 45 ms of traffic, 12 slews and the same churn. Their manifests are in ``dv/tests/rated/`` with those
-of ``e2e_free_in_flight_large``, ``e2e_ring_full_large`` and ``e2e_reset_waiting_large``, which
-configure all 128 channels and take over ten minutes each, and of ``e2e_e1_pilot_records_large``.
+of ``e2e_free_in_flight_large``, ``e2e_ring_full_large``, ``e2e_reset_waiting_large`` and
+``rated_isolation_large`` (8 ms), which configure all 128 channels and take over ten minutes
+each, and of ``e2e_e1_pilot_records_large``.
 ``make test`` does not run them, and
 ``make rated`` runs them two at a time and prints the run time of each.
 
@@ -813,10 +848,6 @@ The following tests wait for features that are not built or for runs that are no
 
    * - Test
      - Case
-   * - Partition isolation at the rated mix
-     - ``e2e_isolation_large`` on all 128 channels, with B's churn, slews and ring halt, and
-       submissions past a full acquisition queue. ``e2e_ring_full_large`` covers the rated mix
-       with B's ring full and its acquisition queue kept full, without churn, slews or a halt.
    * - Closed loop switch under traffic
      - Open to closed loop and back with other channels running, on a lane at 80% load. The loop
        bench switches one channel alone (``loops_switch_e5``).

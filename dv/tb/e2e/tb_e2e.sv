@@ -2384,6 +2384,7 @@ module tb_e2e
   endtask
 
 `include "dv/tb/e2e/tb_e2e_cases.svh"
+`include "dv/tb/e2e/tb_e2e_rated_isolation.svh"
 
   // ===========================================================================
   // Test
@@ -2395,6 +2396,7 @@ module tb_e2e
     int unsigned     churn_us;
     int unsigned     slew_count;
     int unsigned     count;
+    int unsigned     step_us;
 
     seed = seed_name("e2e");
     rng  = new({seed, "/tb_e2e"});
@@ -2406,6 +2408,7 @@ module tb_e2e
     if (!$value$plusargs("churn_us=%d", churn_us)) churn_us = 0;
     if (!$value$plusargs("slews=%d", slew_count)) slew_count = 0;
     if (!$value$plusargs("count=%d", count)) count = 8;
+    if (!$value$plusargs("step_us=%d", step_us)) step_us = 300;
     verbose = $test$plusargs("verbose");
     share   = '{SHARE_DEFAULT, SHARE_DEFAULT};
     // One write beat in four clocks, the acceptance of the latency guarantee
@@ -2438,6 +2441,8 @@ module tb_e2e
       "free_in_flight": scenario_free_in_flight(longint'(run_us) * TICKS_PER_MS / 1000, count);
       "ring_full":      scenario_ring_full(longint'(run_us) * TICKS_PER_MS / 1000);
       "reset_waiting":  scenario_reset_waiting(longint'(run_us) * TICKS_PER_MS / 1000);
+      "rated_isolation": scenario_rated_isolation(longint'(run_us) * TICKS_PER_MS / 1000,
+                                                  longint'(step_us) * TICKS_PER_MS / 1000);
       default:       $fatal(1, "unknown scenario %s", scenario);
     endcase
 
