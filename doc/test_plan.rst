@@ -358,6 +358,7 @@ Small build (7 + 202 + 706 s)          --          922 s      --          built
 ``e2e_soft_reset_small``               4 ms        67 s       39 s        pass
 ``rated_small``                        8 ms        304 s      85 s        pass
 ``rated_large``                        7 ms        861 s      309 s       pass
+``rated_isolation_small``              7 ms        174 s      113 s       pass
 ``e2e_admission_large``                3 ms        132 s      94 s        pass
 ``e2e_core_reset_small``               6 ms        108 s      50 s        pass
 ``e2e_core_reset_large``               6 ms        247 s      170 s       pass
@@ -370,8 +371,10 @@ the small-build tests above except ``e2e_e1_pilot_small`` were run on it with th
 shown, and ``e2e_admission_large`` and ``e2e_core_reset_large`` were run only on it. After the
 last merge, ``rated_small``, ``e2e_core_reset_small`` and ``e2e_soft_reset_small`` passed again.
 The rows of ``e2e_soft_reset_large`` and ``e2e_commit_race_large`` were measured later, on a build
-that took 979 s, after the change of the tracking processor's busy bits. The tests that were not run are listed in the README's known
-issues.
+that took 979 s, after the change of the tracking processor's busy bits. The row of
+``rated_isolation_small`` was measured on a small build that took 1,990 s at a load average of
+about 25, and no other test was run on that build. The tests that were not run are listed in the
+README's known issues.
 
 Rated Mixes
 -----------
