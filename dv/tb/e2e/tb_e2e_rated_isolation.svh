@@ -69,7 +69,7 @@
     aggressor_refusals++;
   endtask
 
-  // Running slots of a partition whose first epoch has ended in the model
+  // Running slots of a partition with at least least_records records in the model
   function automatic void running_slots(int unsigned part, int unsigned least_records,
                                         output int unsigned slots[$]);
     slots.delete();
