@@ -310,6 +310,14 @@ the CPU time is the steadier figure. Latencies are the worst of partitions A and
        records are bit-exact, worst latency 0.240 ms (A) and 0.243 ms (B)
      - 542 s build, 299 s simulation
 
+   * - ``rated_isolation_large``
+     - pass
+     - 444 records bit-exact (A 428, B 16), worst latency 0.298 ms (A) and 0.074 ms (B), lane
+       loads 640 units each, 8 churns, 6 commands, 6 slews, 12 LATE commits, 100 refused
+       channel writes, 28 decoder refusals, 87 acquisition jobs accepted and 559 refused
+       (557 FULL, all with four queued), B's ring full with 114 drops, then halted
+     - 11 ms, 1,132 s, 804 s (build 3,061 s at a load average of about 25)
+
 After a later merge that changed the tracking processor, ``e2e_free_in_flight_large`` and
 ``e2e_ring_full_large`` passed again with the same figures, in 355 s and 313 s of simulation at a
 lower load. ``e2e_reset_waiting_large`` first answered BUSY to two STARTs after the reset, the

@@ -115,6 +115,7 @@ Each figure below names the make target that measured it.
 | Partition soft reset while 34 of B's aligned dumps wait in the tracking mailboxes | 61 clocks, every START after it answered OK, 423 records bit-exact | bound of `doc/interface/dma.rst` | `make rated` (`e2e_reset_waiting_large`) |
 | A/B isolation: B churns, slews, floods acquisition and has its ring halted | A's 24 records bit-exact and on time, B's freed channel released 18 clocks after FREE | bit-exact, 2.0 ms | `make test-e2e_isolation_large` |
 | A/B isolation at the rated mix, small build, 5 ms: B churns, reprograms and slews channels, is refused on A's resources, submits to a full acquisition queue and fills, then halts its ring | A's 104 records bit-exact, none missing, worst latency 10,509 clocks (0.107 ms), A's event, error, late, stale, miss, drop and acquisition counters 0. Every answer to B as specified: 66 refused channel writes, 7 LATE commits, 20 decoder refusals, 347 FULL, 1 REGION and 1 SIZE refusal, ring full at 15 records, then halted | bit-exact, 2.0 ms | `make test-rated_isolation_small` |
+| A/B isolation at the rated mix, large build, 8 ms, the same scenario | lane loads 640 units each, A's 428 records bit-exact, none missing, worst latency 29,226 clocks (0.298 ms), A's counters 0. Every answer to B as specified: 100 refused channel writes, 12 LATE commits, 28 decoder refusals, 557 FULL, 1 REGION and 1 SIZE refusal, ring full at 15 records, then halted | bit-exact, 2.0 ms | `make rated` (`rated_isolation_large`) |
 | Admission at the reachable boundary | 816 units accepted, 832 refused | 819 accepted, 820 refused | `make test-e2e_admission_large`, `make test-sched_admission` |
 | Release of a freed channel under a halted ring, unit | 1 clock | at most 2 | `make test-dma_release` |
 | Snapshot captured through `sn_top` into a buffer and acquired in place, peak record against the job model and the truth | small build: delay 335 (truth 335.295), bin -2 (truth -1.7). Large build: delay 1,361 (truth 1,360.996), bin 1 (truth 1.2), measured before the buffer format and not run since | half a sample, one bin | `make test-top_acq_small`, `make test-top_acq_large` |
@@ -150,7 +151,7 @@ These features are not built yet, or these checks are unmet. Each line gives its
 | Closed loop through `sn_top` | The 50-epoch E1 pilot run is through the small build's top. The 50-epoch E5 AltBOC run took 104 minutes and was made before the secondary-code switch was merged, and its 20-epoch run with the switch 61 minutes, both on a loaded machine. An open-to-closed switch under traffic through `sn_top` is not built (the loop bench runs it) |
 | Tracking wait at the processor's own ports | `trk_held_partition` passes: a dump whose mailbox entry is still occupied waits in one register per lane and partition, so the lane stays free. A second such dump of the same partition on the same lane still stalls the lane. In `sn_top` the scheduler's hold on the update entry prevents it (`trk_held_with_hold`), which is argued from the specification |
 | Settings of a dump | A dump takes the gains copied by the restore of its epoch, and a restore while the channel has a dump in the processor copies nothing. The rule assumes that a lane delivers a job's dump before the channel's next job is issued, which is not checked at the top level |
-| Top-level runs not built or not run | Use case 2 at the rated mix runs in the small build (`rated_isolation_small`). Its large-build run (`rated_isolation_large`, under `make rated`) has not been run. The isolation runs do not check B's peak records, because their snapshots are not generated. Random churn in the rated runs never met a job, a dump and a record in flight at once, so that case is staged in `e2e_free_in_flight_large` only. The three staged rated-mix cases run under `make rated`, not in `make test`. An open-to-closed loop switch under traffic, a secondary-code switch and a slew across two measurement epochs are run in the unit and cluster benches, not through `sn_top` |
+| Top-level runs not built or not run | Use case 2 at the rated mix runs in the small build (`rated_isolation_small`). Its large-build run (`rated_isolation_large`) is under `make rated`, not in `make test`. The isolation runs do not check B's peak records, because their snapshots are not generated. Random churn in the rated runs never met a job, a dump and a record in flight at once, so that case is staged in `e2e_free_in_flight_large` only. The three staged rated-mix cases run under `make rated`, not in `make test`. An open-to-closed loop switch under traffic, a secondary-code switch and a slew across two measurement epochs are run in the unit and cluster benches, not through `sn_top` |
 | Acquisition | The peak list holds the four largest cells, which can be adjacent cells of one peak, as specified. A code read error (status 3) arises only when the lock split moves under a queued job and is tested at unit level only, like a read refused by the memory window. Twenty noise trials bound the ratio bias but cannot resolve a 1% false-alarm rate, and single-trial ratios differ from the float model by up to 8%. The sharing bound at 3:1 is reached in the start-up transient. Top-level acquisition tests run with no channel tracked |
 | Notch prompt-to-noise without the notch | `e2e_cw_open_small` is known. Five dumps spread the noise-tap estimate by several dB, so the 1 dB bound is not resolved at the top level. The notch bounds of the specification were set after the first unit runs |
 | Blanker and notch limits | The guard before a burst is at most 7 samples, so pulse edges below the threshold reach the notches. The convergence flag is also set on noise alone. Blanked samples pull the requantizer threshold down in long bursts (not tested) |
