@@ -931,9 +931,10 @@ proofs are listed in the following table.
        allocated within the admission limit and jobs of at most 144 clocks. Every job is issued
        with the deadline B(b) + R(b)(s + 4,096). The tick is held below 2^50.
    * - ``sched_deadline issue``
-     - induction, 1 clock
-     - The same bench. Every job is also issued early enough for the lane to finish it, and no
-       miss is reported. Fails, see below.
+     - induction, 2 clocks
+     - The same bench, with the lane's job time a free input of 1 to 144 clocks. Every job is
+       also issued at least 144 clocks before its deadline, and no deadline miss is reported.
+       The tick is held below 2^50 - 2^20. Undecided, see below, and run only as a long task.
 
 The bounded depths are set by what a proof must reach. An ALLOC and a following write of a
 configuration word are answered within 15 clocks of reset, so 24 clocks cover an ALLOC followed
@@ -959,7 +960,7 @@ Proof and tasks                     Time
 ``dma_isolation dump_writes``       910 s
 ``dma_isolation reach``             555 s
 ``sched_deadline prove``            135 s
-``sched_deadline issue``            128 s
+``sched_deadline issue``            undecided after 8 minutes, stopped
 ``trk_mailbox prove``               155 s
 ``trk_mailbox reach``               126 s
 ==================================  ==========
@@ -983,7 +984,7 @@ taken in. In the DMA engine a record's word 0 identifies it, and the ring writes
 must follow the order in which the records were taken, skipping the ones dropped at the queue
 head.
 
-The two proofs by induction carry helper invariants in their benches, which are proved with the
+The proofs by induction carry helper invariants in their benches, which are proved with the
 property. In ``fv_trk_mailbox.sv`` they list every dump of the watched channel in the order in
 which it will be fetched (the dump being handed out, the entry being read, the queued entries
 from the head, the write in flight, and the lane's waiting and holding registers) and require
@@ -994,8 +995,37 @@ tick, keep the allocated slots to the four lowest, and require the record of eve
 be read, the record being written, the record read and the issued job to carry the deadline of
 their start sample.
 
+The task ``sched_deadline issue`` states a bound on the wait of every released job as
+invariants of the bench. The wait is the time since the job's last sample reached the ring,
+t + 8,192 - D. The bench keeps ghost state for each slot: the other slots whose jobs were issued
+while its job waits, and the deadline of its last issued job. It also counts the clocks since the
+last issue while any job waits, and the clocks in which the lane is idle while a job waits. The
+invariants state that the lane is handed a job at least once every 160 clocks while a job waits
+(144 clocks of job, two of hand-over and at most 14 idle), so that a job waits for at most one
+ring word of 512 ticks for its release, one turn for each other slot issued ahead of it and one
+for the turn under way, 1,152 ticks in all. A slot that was issued ahead cannot be issued again
+during that wait, because its next job is released at least 8,192 - 1,152 ticks after the
+waiting one. A job would therefore be issued at least 7,040 ticks before its deadline, and its
+write-back header taken before the deadline. The idle clocks are bounded by five for the
+comparator tree, the record read and the decision, plus one for every record write that takes
+the table in that time, counted against the STARTs of the same stretch. Every state that lives
+longer than one clock is tied down by an invariant: the slot flags and keys, the records, the
+entries of the record pipeline, the winners in the registered levels of the comparator tree, the
+record read, the lane's job and the ghost state. The induction runs over 2 clocks because the
+issue and miss checks are sampled at the clock edge, so they see the state of the clock before.
+None of this is proved while the induction step is undecided.
+
+Admission is decided per lane, and a lane's scheduler takes only the store controls addressed to
+its own lane, so no job's deadline depends on another lane. The task therefore proves one lane's
+scheduler, with all four channels of the formal build on that lane. Four channels load the lane
+with 64 of its 1,024 units, far below the admission limit of 819, so the proof does not reach the
+limit. The store model of the bench never stops or frees a channel and never sends a control in the
+cycle of a write-back, so no START is parked. Every write-back writes the update entry of its
+next epoch, so no channel is held, and the rings keep their cadence, so B(b) stays 0.
+
 The model's rings wrap their 48-bit write index at tick 2^50, 133 days after core reset, where
-B(b) leaves 0, so ``sched_deadline`` assumes a tick below 2^50. A copy of the mailbox in which a
+B(b) leaves 0, so ``sched_deadline`` assumes a tick below 2^50. The task ``issue`` stops at
+2^50 - 2^20, because a START within 2^18 samples of the wrap places its first job past it. A copy of the mailbox in which a
 held dump may pass a waiting dump of its own channel fails ``trk_mailbox prove``, with a trace from
 reset of 10 clocks in the bounded run of the same bench. A copy of the register page that takes
 every band as its own fails ``reg_isolation``.
@@ -1018,12 +1048,17 @@ The proofs leave the following open.
   after reset and a bounded run to that depth already takes 15 minutes, so an order check over two
   records of a partition is out of reach. The order from the tracking processor's intake to its
   records, and from the DMA input to the ring writes, is checked only in simulation.
-* The issue time and the miss report are not proved (``sched_deadline issue``). A job is
-  released 2,048 R(b) ticks after its start sample and its deadline is 2,048 R(b) ticks later, so
-  no bounded proof of a practical depth reaches a release. An induction needs a bound on how long
-  a released job waits for the lane, which depends on the jobs of the other channels on the lane.
-  No invariant states that bound yet, so the induction fails on the miss check in a state that
-  reset never reaches.
+* The issue time and the miss report are not proved. The invariants of ``sched_deadline issue``
+  described above close every counterexample that the induction returned, but with all of them
+  the solver (yices) had not decided the induction step after 8 minutes on the shared machine at a
+  load of about 25, and the run was stopped. An undecided task fails, so the task stays in
+  ``dv/formal/known_issues.txt``, and it is listed in ``dv/formal/long_tasks.txt`` so that
+  ``make formal`` does not wait for its time-out. Once decided it would cover only four channels on one lane, far
+  below the admission limit, with no STOP, FREE, soft reset or held channel and with B(b) at 0.
+  Deadlines with more
+  channels on a lane and under reallocation are checked only in simulation, by the checker bound
+  into ``sched_deadline_sva`` (twelve channels freed and allocated again under load). No run
+  checks them at the admission limit.
 
 Interference Results
 ====================

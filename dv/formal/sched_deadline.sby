@@ -6,7 +6,7 @@ issue
 prove: mode prove
 prove: depth 1
 issue: mode prove
-issue: depth 1
+issue: depth 2
 multiclock off
 vcd off
 
