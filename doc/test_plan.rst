@@ -960,7 +960,7 @@ Proof and tasks                     Time
 ``dma_isolation dump_writes``       910 s
 ``dma_isolation reach``             555 s
 ``sched_deadline prove``            135 s
-``sched_deadline issue``            undecided after 8 minutes, stopped
+``sched_deadline issue``            undecided after 19 minutes, stopped
 ``trk_mailbox prove``               155 s
 ``trk_mailbox reach``               126 s
 ==================================  ==========
@@ -1050,8 +1050,8 @@ The proofs leave the following open.
   records, and from the DMA input to the ring writes, is checked only in simulation.
 * The issue time and the miss report are not proved. The invariants of ``sched_deadline issue``
   described above close every counterexample that the induction returned, but with all of them
-  the solver (yices) had not decided the induction step after 8 minutes on the shared machine at a
-  load of about 25, and the run was stopped. An undecided task fails, so the task stays in
+  yices had not decided the induction step after 8 minutes, and bitwuzla not after 19 minutes on
+  the same model, on the shared machine at a load of about 25, and both runs were stopped. An undecided task fails, so the task stays in
   ``dv/formal/known_issues.txt``, and it is listed in ``dv/formal/long_tasks.txt`` so that
   ``make formal`` does not wait for its time-out. Once decided it would cover only four channels on one lane, far
   below the admission limit, with no STOP, FREE, soft reset or held channel and with B(b) at 0.
