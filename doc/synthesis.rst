@@ -120,22 +120,23 @@ in its logic column and fails a unit over its budget. Worst
 slack and failing endpoints are those of the setup check at the slow corner. Run time is the sum
 of the flow's step times on four cores, so it leaves out any wait for the lock.
 
-=====  ======================  =======  =======  =======  =====  ======  =======  =========  =======
-Unit   Make target             Yosys    Yosys    Cells    Area   SRAM    Worst    Failing    Run
-                               cells    buffers           (mm²)  macros  slack    endpoints  time
-                                                                         (ns)                (min)
-=====  ======================  =======  =======  =======  =====  ======  =======  =========  =======
-fe     ``make synth-fe``        93,390   50,734   93,411  1.201       0    0.566          0      6.6
-ring   ``make synth-ring``       7,276    3,405    9,185  4.531       9    0.537          0      0.4
-meas   ``make synth-meas``      22,036    3,168   23,152  0.386       0    0.476          0      1.8
-ctx    ``make synth-ctx``      188,145   79,596  195,137  6.538      28   -2.669      5,138     52.4
-sched  ``make synth-sched``     77,375   41,790   78,838  1.239       3    1.794          0      5.6
-lane   ``make synth-lane``     224,676   80,962  223,110  3.162       0    0.650          0     18.4
-im     ``make synth-im``        41,862   12,078   42,839  0.490       0    0.966          0      4.8
-reg    ``make synth-reg``       46,265   16,479   46,314  0.702       0    0.308          0      9.5
-dma    ``make synth-dma``      133,311   75,485  140,919  2.880      12   -1.116          2     13.8
-trk    ``make synth-trk``      129,285   53,175  147,654  3.158      11    0.614          0     16.0
-=====  ======================  =======  =======  =======  =====  ======  =======  =========  =======
+=====  ======================  =======  =======  =======  ======  ======  =======  =========  =======
+Unit   Make target             Yosys    Yosys    Cells    Area    SRAM    Worst    Failing    Run
+                               cells    buffers           (mm²)   macros  slack    endpoints  time
+                                                                          (ns)                (min)
+=====  ======================  =======  =======  =======  ======  ======  =======  =========  =======
+fe     ``make synth-fe``        93,390   50,734   93,411  1.201        0    0.566          0      6.6
+ring   ``make synth-ring``       7,276    3,405    9,185  4.531        9    0.537          0      0.4
+meas   ``make synth-meas``      22,036    3,168   23,152  0.386        0    0.476          0      1.8
+ctx    ``make synth-ctx``      188,145   79,596  195,137  6.538       28   -2.669      5,138     52.4
+sched  ``make synth-sched``     77,375   41,790   78,838  1.239        3    1.794          0      5.6
+lane   ``make synth-lane``     224,676   80,962  223,110  3.162        0    0.650          0     18.4
+im     ``make synth-im``        41,862   12,078   42,839  0.490        0    0.966          0      4.8
+reg    ``make synth-reg``       46,265   16,479   46,314  0.702        0    0.308          0      9.5
+dma    ``make synth-dma``      133,311   75,485  140,919  2.880       12   -1.116          2     13.8
+trk    ``make synth-trk``      129,285   53,175  147,654  3.158       11    0.614          0     16.0
+acq    ``make synth-acq``      182,805   32,390  201,059  10.675      21    0.443          0     27.6
+=====  ======================  =======  =======  =======  ======  ======  =======  =========  =======
 
 Units without a row have not been run in the stock flow. Their figures from the earlier scripts
 are given in section `Earlier Results`_.
@@ -199,6 +200,12 @@ they are, because they met timing in the run above: the event decode of the chan
 most 80 loads), the read pointer of the write data FIFO (about 130 loads) and the flag that lets a
 queue copy its waiting time-mark stamp (about 270). This RTL has not been run in the stock flow, so
 the miss stays listed as a known issue.
+
+``sn_acq`` at full size (largest transform of 16,384 points, six rotation stages with their
+twiddle tables of 4,096 words mapped to logic) meets the slow corner by 0.443 ns with 21 SRAM
+macros. The flow's memory check (``SYNTH_MEMORY_MAX_BITS``) is raised for this unit and the top,
+because each twiddle table is a constant ROM of 118,784 bits that Yosys infers as a memory before
+it maps it to logic.
 
 ``sn_sched``, one lane's scheduler at full size (64 slots) with its flags and keys in flops and
 the comparator tree, meets the slow corner by 1.794 ns, and without buffers it holds 37,048 cells
