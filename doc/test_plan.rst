@@ -70,8 +70,9 @@ Prefix             Scope
 Top-Level Acceptance Runs
 =========================
 
-The ``e2e_`` and ``rated_`` tests share one bench (``dv/tb/e2e/tb_e2e.sv``) and one Verilator
-build per build of the block, and the manifest selects the scenario with ``+scenario=``. The host
+The ``e2e_`` and ``rated_`` tests share one bench (``dv/tb/e2e/tb_e2e.sv``). It is placed with
+the ``top_`` benches in ``dv/tb/top/tb_top.sv``, one Verilator build per build of the block, and
+the manifest selects the bench with ``+bench=`` and the scenario with ``+scenario=``. The host
 BFMs set up channels through the register pages as software would. Every sample accepted at a band
 port passes through the blanker and notch models of ``sn_im_model_pkg`` and the requantizer rule
 of the specification to the reference model (``dv/model/sn_model_e2e_dpi.cpp`` over the lane,

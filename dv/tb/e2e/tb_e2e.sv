@@ -9,7 +9,20 @@ module tb_e2e
   import sn_reg_pkg::*;
   import sn_top_tb_pkg::*;
   import sn_im_model_pkg::*;
-();
+(
+  input  logic                                       clk,
+  output logic                                       rst_n,
+  output logic           [NUM_BANDS-1:0]             band_valid,
+  output sn_raw_sample_t [NUM_BANDS-1:0]             band_sample,
+  input  logic           [NUM_BANDS-1:0][GAIN_W-1:0] band_gain,
+  output sn_axil_req_t                               host_req [3],
+  input  sn_axil_rsp_t                               host_rsp [3],
+  input  sn_axi_req_t                                mem_req,
+  output sn_axi_rsp_t                                mem_rsp,
+  input  logic           [1:0]                       irq,
+  input  logic                                       pps,
+  output logic                                       time_mark
+);
 
   localparam int unsigned NB          = NUM_BANDS;
   localparam int unsigned SLOTS       = NUM_CHANNELS;
@@ -84,15 +97,9 @@ module tb_e2e
   localparam int unsigned SHARE_DEFAULT = 400;
 
   // ===========================================================================
-  // Clock, reset and time base
+  // Reset and time base
   // ===========================================================================
-  logic clk;
-  logic rst_n;
-
-  initial begin
-    clk = 1'b0;
-    forever #(CLK_PERIOD_NS / 2.0) clk = ~clk;
-  end
+  bit selected = bench_selected("e2e");
 
   // The block leaves reset on the second rising edge after rst_ni rises
   logic            reset_sync;
@@ -134,38 +141,8 @@ module tb_e2e
   end
 
   // ===========================================================================
-  // Design under test and outside devices
+  // Outside devices
   // ===========================================================================
-  logic           [NB-1:0]             band_valid;
-  sn_raw_sample_t [NB-1:0]             band_sample;
-  logic           [NB-1:0][GAIN_W-1:0] band_gain;
-  sn_axil_req_t                        host_req[3];
-  sn_axil_rsp_t                        host_rsp[3];
-  sn_axi_req_t                         mem_req;
-  sn_axi_rsp_t                         mem_rsp;
-  logic           [1:0]                irq;
-  logic                                pps;
-  logic                                time_mark;
-
-  sn_top u_dut (
-    .clk_i        (clk),
-    .rst_ni       (rst_n),
-    .band_valid_i (band_valid),
-    .band_sample_i(band_sample),
-    .band_gain_o  (band_gain),
-    .host_a_req_i (host_req[0]),
-    .host_a_rsp_o (host_rsp[0]),
-    .host_b_req_i (host_req[1]),
-    .host_b_rsp_o (host_rsp[1]),
-    .lock_req_i   (host_req[2]),
-    .lock_rsp_o   (host_rsp[2]),
-    .mem_req_o    (mem_req),
-    .mem_rsp_i    (mem_rsp),
-    .irq_o        (irq),
-    .pps_o        (pps),
-    .time_mark_i  (time_mark)
-  );
-
   // Front ends are started and stopped through these flags
   bit          fe_go[NB];
   bit          fe_halt[NB];
@@ -2400,6 +2377,7 @@ module tb_e2e
     int unsigned     count;
     int unsigned     step_us;
 
+    wait (selected);
     seed = seed_name("e2e");
     rng  = new({seed, "/tb_e2e"});
     if (!$value$plusargs("scenario=%s", scenario)) scenario = "channels";

@@ -68,20 +68,6 @@ module sn_axi_mem_model
   // ---------------------------------------------------------------------------
   // Channel state
   // ---------------------------------------------------------------------------
-  typedef struct {
-    logic [AXI_DATA_W-1:0] data;
-    logic                  last;
-  } sn_w_beat_t;
-
-  typedef struct {
-    logic [AXI_ID_W-1:0]   id;
-    logic [AXI_ADDR_W-1:0] addr;
-    int unsigned           beats;
-    int unsigned           sent;
-    logic [1:0]            resp;
-    longint unsigned       due;
-  } sn_read_t;
-
   sn_rng           rng;
   sn_axi_burst     aw_queue[$];
   sn_w_beat_t      w_queue[$];

@@ -61,6 +61,12 @@ package sn_top_tb_pkg;
     return name;
   endfunction
 
+  // The bench of the shared build that +bench= names
+  function automatic bit bench_selected(string name);
+    string bench;
+    return $value$plusargs("bench=%s", bench) && bench == name;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // AXI4 protocol rules checked on the memory port
   // ---------------------------------------------------------------------------
@@ -79,6 +85,26 @@ package sn_top_tb_pkg;
     UNKNOWN,
     AXI_RULES
   } sn_axi_rule_e;
+
+  // ---------------------------------------------------------------------------
+  // Memory model queue entries
+  // ---------------------------------------------------------------------------
+  // They are declared here and not in the model, because Verilator 5.052 emits
+  // a module's own struct twice in C++ when the model is placed in more than one
+  // bench of a build.
+  typedef struct {
+    logic [AXI_DATA_W-1:0] data;
+    logic                  last;
+  } sn_w_beat_t;
+
+  typedef struct {
+    logic [AXI_ID_W-1:0]   id;
+    logic [AXI_ADDR_W-1:0] addr;
+    int unsigned           beats;
+    int unsigned           sent;
+    logic [1:0]            resp;
+    longint unsigned       due;
+  } sn_read_t;
 
   // ---------------------------------------------------------------------------
   // Completed AXI write bursts

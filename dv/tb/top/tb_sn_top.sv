@@ -3,28 +3,39 @@
 // =============================================================================
 `timescale 1ns / 1ps
 
-module tb_sn_top;
-
+module tb_sn_top
   import sn_pkg::*;
   import sn_build_pkg::*;
   import sn_top_tb_pkg::*;
   import sn_sample_model_pkg::*;
   import sn_reg_map_pkg::*;
+(
+  input  logic                                       clk,
+  output logic                                       rst_n,
+  output logic           [NUM_BANDS-1:0]             band_valid,
+  output sn_raw_sample_t [NUM_BANDS-1:0]             band_sample,
+  input  logic           [NUM_BANDS-1:0][GAIN_W-1:0] band_gain,
+  output sn_axil_req_t                               host_a_req,
+  input  sn_axil_rsp_t                               host_a_rsp,
+  output sn_axil_req_t                               host_b_req,
+  input  sn_axil_rsp_t                               host_b_rsp,
+  output sn_axil_req_t                               lock_req,
+  input  sn_axil_rsp_t                               lock_rsp,
+  input  sn_axi_req_t                                mem_req,
+  output sn_axi_rsp_t                                mem_rsp,
+  input  logic           [1:0]                       irq,
+  input  logic                                       pps,
+  output logic                                       time_mark
+);
 
   localparam int unsigned NB = NUM_BANDS;
 
   // ===========================================================================
-  // Clock, reset and watchdog
+  // Reset and watchdog
   // ===========================================================================
-  logic            clk;
-  logic            rst_n;
+  bit              selected = bench_selected("top");
   longint unsigned max_cycles;
   longint unsigned cycle;
-
-  initial begin
-    clk = 1'b0;
-    forever #(CLK_PERIOD_NS / 2.0) clk = ~clk;
-  end
 
   initial begin
     if (!$value$plusargs("max_cycles=%d", max_cycles)) begin
@@ -39,43 +50,6 @@ module tb_sn_top;
       end
     end
   end
-
-  // ===========================================================================
-  // Design under test
-  // ===========================================================================
-  logic           [NB-1:0]             band_valid;
-  sn_raw_sample_t [NB-1:0]             band_sample;
-  logic           [NB-1:0][GAIN_W-1:0] band_gain;
-  sn_axil_req_t                        host_a_req;
-  sn_axil_rsp_t                        host_a_rsp;
-  sn_axil_req_t                        host_b_req;
-  sn_axil_rsp_t                        host_b_rsp;
-  sn_axil_req_t                        lock_req;
-  sn_axil_rsp_t                        lock_rsp;
-  sn_axi_req_t                         mem_req;
-  sn_axi_rsp_t                         mem_rsp;
-  logic           [1:0]                irq;
-  logic                                pps;
-  logic                                time_mark;
-
-  sn_top u_dut (
-    .clk_i        (clk),
-    .rst_ni       (rst_n),
-    .band_valid_i (band_valid),
-    .band_sample_i(band_sample),
-    .band_gain_o  (band_gain),
-    .host_a_req_i (host_a_req),
-    .host_a_rsp_o (host_a_rsp),
-    .host_b_req_i (host_b_req),
-    .host_b_rsp_o (host_b_rsp),
-    .lock_req_i   (lock_req),
-    .lock_rsp_o   (lock_rsp),
-    .mem_req_o    (mem_req),
-    .mem_rsp_i    (mem_rsp),
-    .irq_o        (irq),
-    .pps_o        (pps),
-    .time_mark_i  (time_mark)
-  );
 
   // ===========================================================================
   // Outside devices
@@ -109,7 +83,7 @@ module tb_sn_top;
       .sample_o(band_sample[b])
     );
 
-    initial u_fe.load($sformatf("band%0d.txt", b));
+    initial if (selected) u_fe.load($sformatf("band%0d.txt", b));
 
     always @(negedge clk) begin
       while (fe_requests[b].size() != 0) begin
@@ -559,6 +533,7 @@ module tb_sn_top;
   endtask
 
   initial begin
+    wait (selected);
     if (!$value$plusargs("test=%s", test_name)) begin
       $fatal(1, "no +test= given");
     end

@@ -8,7 +8,19 @@ module tb_top_acq
   import sn_build_pkg::*;
   import sn_reg_pkg::*;
   import sn_top_tb_pkg::*;
-();
+(
+  input  logic                                       clk,
+  output logic                                       rst_n,
+  output logic           [NUM_BANDS-1:0]             band_valid,
+  output sn_raw_sample_t [NUM_BANDS-1:0]             band_sample,
+  input  logic           [NUM_BANDS-1:0][GAIN_W-1:0] band_gain,
+  output sn_axil_req_t                               host_req [3],
+  input  sn_axil_rsp_t                               host_rsp [3],
+  input  sn_axi_req_t                                mem_req,
+  output sn_axi_rsp_t                                mem_rsp,
+  input  logic           [1:0]                       irq,
+  input  logic                                       pps
+);
 
   localparam int unsigned NB          = NUM_BANDS;
   localparam int unsigned BAND        = 0;
@@ -47,15 +59,9 @@ module tb_top_acq
   localparam logic [AXI_ADDR_W-1:0] WINDOW_B_BASE = 40'h00_0090_0000;
 
   // ===========================================================================
-  // Clock, reset and watchdog
+  // Reset and watchdog
   // ===========================================================================
-  logic clk;
-  logic rst_n;
-
-  initial begin
-    clk = 1'b0;
-    forever #(CLK_PERIOD_NS / 2.0) clk = ~clk;
-  end
+  bit selected = bench_selected("acq");
 
   // The block leaves reset on the second rising edge after rst_ni rises
   logic            reset_sync;
@@ -96,37 +102,8 @@ module tb_top_acq
   end
 
   // ===========================================================================
-  // Design under test and outside devices
+  // Outside devices
   // ===========================================================================
-  logic           [NB-1:0]             band_valid;
-  sn_raw_sample_t [NB-1:0]             band_sample;
-  logic           [NB-1:0][GAIN_W-1:0] band_gain;
-  sn_axil_req_t                        host_req[3];
-  sn_axil_rsp_t                        host_rsp[3];
-  sn_axi_req_t                         mem_req;
-  sn_axi_rsp_t                         mem_rsp;
-  logic           [1:0]                irq;
-  logic                                pps;
-
-  sn_top u_dut (
-    .clk_i        (clk),
-    .rst_ni       (rst_n),
-    .band_valid_i (band_valid),
-    .band_sample_i(band_sample),
-    .band_gain_o  (band_gain),
-    .host_a_req_i (host_req[0]),
-    .host_a_rsp_o (host_rsp[0]),
-    .host_b_req_i (host_req[1]),
-    .host_b_rsp_o (host_rsp[1]),
-    .lock_req_i   (host_req[2]),
-    .lock_rsp_o   (host_rsp[2]),
-    .mem_req_o    (mem_req),
-    .mem_rsp_i    (mem_rsp),
-    .irq_o        (irq),
-    .pps_o        (pps),
-    .time_mark_i  (1'b0)
-  );
-
   bit fe_go;
 
   for (genvar b = 0; b < NB; b++) begin : g_fe
@@ -764,6 +741,7 @@ module tb_top_acq
     string       scenario;
     logic [63:0] record[REC_WORDS];
 
+    wait (selected);
     seed = seed_name("top_acq");
     if (!$value$plusargs("scenario=%s", scenario)) scenario = "capture";
     read_job("job.txt");
