@@ -2403,6 +2403,7 @@ module tb_e2e
     rst_n     = 1'b1;
     #1 rst_n = 1'b0;
     repeat (8) @(posedge clk);
+    @(negedge clk);
     rst_n = 1'b1;
     wait (!port_blocked);
     checking = 1'b1;

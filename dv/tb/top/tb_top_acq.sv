@@ -752,6 +752,7 @@ module tb_top_acq
     rst_n = 1'b1;
     #1 rst_n = 1'b0;
     repeat (8) @(posedge clk);
+    @(negedge clk);
     rst_n = 1'b1;
     wait (!port_blocked);
 
