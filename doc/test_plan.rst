@@ -342,8 +342,23 @@ channel busy during a dump fetch. The two long rated runs were not run again aft
 Build and Run Times
 -------------------
 
-Every ``e2e_`` and ``rated_`` manifest of one build names the same sources and options, so the
-first test of a build compiles the bench and the others reuse it. The large build was measured
+Every ``top_``, ``e2e_``, ``rated_`` and top-level acquisition manifest of one build of the block
+names the same sources and options, so the first test of a build compiles ``tb_top`` with all three
+benches and the others reuse it. Only the bench that ``+bench=`` names gets a clock, so the
+processes of the others stay at their first wait. The shared builds were measured with two jobs
+on the 8-core machine at a load average of about 25 from other work, as listed in the following
+table.
+
+=====================================  ==========  ==========  =================================
+Build                                  Verilator   C++         Result
+=====================================  ==========  ==========  =================================
+Small ``tb_top``                       116 s       1,914 s     built
+Large ``tb_top``                       --          --          stopped by the 3,600 s build
+                                                               limit in its C++ phase
+=====================================  ==========  ==========  =================================
+
+An earlier large ``tb_top`` build of the same benches on older RTL took 385 s and 2,564 s, so the
+large manifests of ``tb_top`` allow 5,400 s for the build. The large build was measured
 both ways on the same generated C++, compiled at the same time on one machine.
 
 =====================================  ================  ================
@@ -1046,7 +1061,8 @@ The concurrent assertions are run by the tests listed in the following table.
 Test                        Checkers bound in
 ==========================  ===============================================================
 ``trk_stale_queue``         Mailbox order (``fv_trk_order``)
-``reg_map_*``, ``top_*``    Register page isolation (``fv_reg_isolation``)
+``reg_map_*``, ``top_*``    Register page isolation (``fv_reg_isolation``), also in every
+                            ``e2e_`` and ``rated_`` test of the shared ``sn_top`` build
 ``ctx_isolation_sva``       Store isolation and lane deadlines, lock page reassignment
 ``sched_deadline_sva``      Store isolation and lane deadlines, allocation churn
 ``dma_isolation_sva``       Memory windows, ring isolation and dump record order in the DMA
