@@ -111,7 +111,7 @@ Each figure below names the make target that measured it.
 | FREE of a channel with its job, dump and record in flight, then a START on another lane | BUSY while the dump is held, then OK, the old record dropped as stale, 646 records bit-exact | specified answers, bit-exact | `make rated` (`e2e_free_in_flight_large`) |
 | B's dump ring full with every channel at its shortest interval and acquisition running | drop counts equal the model's, A's records bit-exact, worst 0.325 ms | bit-exact, 2.0 ms | `make rated` (`e2e_ring_full_large`) |
 | Measurement captures on common epochs, rated mix | every capture of 84 to 117 channels per epoch against the model, including 23 after reallocation, 4 after a slew and 86 on a job boundary, with PPS and two time marks | same tick on every channel | `make test-rated_large` |
-| Partition soft reset in traffic with a burst half sent | 71 and 111 clocks (large), 53 and 77 clocks (small), other partition bit-exact and on time | bound of `doc/interface/dma.rst` | `make test-e2e_soft_reset_large`, `make test-e2e_soft_reset_small` |
+| Partition soft reset in traffic with a burst half sent | 71 and 111 clocks (large), 60 and 38 clocks (small), other partition bit-exact and on time | bound of `doc/interface/dma.rst` | `make test-e2e_soft_reset_large`, `make test-e2e_soft_reset_small` |
 | Commits around the epoch-start prefetch, 8 per partition | 15 applied, 1 answered late, every raced record bit-exact | specified answers | `make test-e2e_commit_race_large` |
 | Partition soft reset while 34 of B's aligned dumps wait in the tracking mailboxes | 61 clocks, every START after it answered OK, 423 records bit-exact | bound of `doc/interface/dma.rst` | `make rated` (`e2e_reset_waiting_large`) |
 | A/B isolation: B churns, slews, floods acquisition and has its ring halted | A's 24 records bit-exact and on time, B's freed channel released 18 clocks after FREE | bit-exact, 2.0 ms | `make test-e2e_isolation_large` |
