@@ -345,21 +345,52 @@ Build and Run Times
 Every ``top_``, ``e2e_``, ``rated_`` and top-level acquisition manifest of one build of the block
 names the same sources and options, so the first test of a build compiles ``tb_top`` with all three
 benches and the others reuse it. Only the bench that ``+bench=`` names gets a clock, so the
-processes of the others stay at their first wait. The shared builds were measured with two jobs
-on the 8-core machine at a load average of about 25 from other work, as listed in the following
-table.
+processes of the others stay at their first wait. The shared builds were last measured with two
+compile jobs each on the 8-core machine at a load average of 23 to 27 from other work, as listed
+in the following table.
 
 =====================================  ==========  ==========  =================================
 Build                                  Verilator   C++         Result
 =====================================  ==========  ==========  =================================
-Small ``tb_top``                       116 s       1,914 s     built
-Large ``tb_top``                       --          --          stopped by the 3,600 s build
-                                                               limit in its C++ phase
+Small ``tb_top``                       608 s       1,261 s     built, second attempt
+Large ``tb_top``                       1,515 s     --          stopped after 14 minutes of C++,
+                                                               with 15 of 156 files compiled
+Small store bench (``tb_sn_chan``)     --          --          stopped by its 3,600 s limit
 =====================================  ==========  ==========  =================================
 
-An earlier large ``tb_top`` build of the same benches on older RTL took 385 s and 2,564 s, so the
-large manifests of ``tb_top`` allow 5,400 s for the build. The large build was measured
-both ways on the same generated C++, compiled at the same time on one machine.
+The first small ``tb_top`` build at this load was stopped by its 3,600 s limit with 82 of 103 files
+compiled, and the second reused those objects from the compiler cache. An earlier large ``tb_top``
+build of the same benches on older RTL took 385 s and 2,564 s. The manifests of ``tb_top`` at both
+sizes therefore allow 5,400 s for the build. The large ``tb_top`` build above was stopped by hand to
+leave the machine to the small builds, so no large test has run on it.
+
+The small-build tests were run on the second small ``tb_top`` build at the same load, four at a
+time, with the results listed in the following table. The simulation seconds are wall time.
+
+=====================================  ==========  ===========
+Test                                   Simulation  Result
+=====================================  ==========  ===========
+``e2e_core_reset_small``               157 s       pass
+``e2e_cw_notch_small``                 130 s       pass
+``e2e_cw_open_small``                  86 s        known issue
+``e2e_e1_pilot_small``                 674 s       pass
+``e2e_l5_small``                       148 s       pass
+``e2e_pulses_small``                   100 s       pass
+``e2e_soft_reset_small``               96 s        pass
+``rated_small``                        488 s       pass
+``top_acq_share``                      43 s        pass
+``top_acq_small``                      41 s        pass
+``top_cadence_small``                  1 s         pass
+``top_hist_agc_small``                 29 s        pass
+``top_isolation_small``                0 s         pass
+``top_reset_small``                    3 s         pass
+``top_ring_overrun_small``             141 s       pass
+``top_ring_small``                     8 s         pass
+``top_soft_reset_small``               2 s         pass
+``top_time_small``                     20 s        pass
+=====================================  ==========  ===========
+
+The large build of the separate end-to-end bench was measured both ways on the same generated C++, compiled at the same time on one machine.
 
 =====================================  ================  ================
 Measurement                            ``-O1``           ``-O0``

@@ -105,13 +105,13 @@ Each figure below names the make target that measured it.
 | Notch frequency word error after settling, largest and rms | 2,772 and 780 words | 8,192 and 2,048 | `make test-im_chain`, `make test-im_chain_e5` |
 | Notch prompt-to-noise with a CW jammer against the jammer-free run | 2.93 against 2.41 dB (small), 1.63 against 1.34 dB (large) | loss at most 1 dB | `make test-e2e_cw_notch_small`, `make test-e2e_cw_notch_large` |
 | Rated mix, large build, 7 ms with churn and backpressure | lane loads 640 units each, 466 records bit-exact, none missing, duplicated or late, worst latency 27,569 clocks (0.281 ms) | bit-exact, 2.0 ms | `make test-rated_large` |
-| Rated mix, small build, 7.5 ms with churn and backpressure | lane load 768 units, 231 records bit-exact, worst latency 9,639 clocks (0.098 ms) | bit-exact, 2.0 ms | `make test-rated_small` |
+| Rated mix, small build, 7.5 ms with churn and backpressure | lane load 768 units, 231 records bit-exact, worst latency 9,745 clocks (0.099 ms) | bit-exact, 2.0 ms | `make test-rated_small` |
 | Rated mix, large build, 45 ms with churn and backpressure | lane loads 640 units each, 4,231 records bit-exact, none missing, duplicated or late, worst latency 30,537 clocks (0.311 ms), 72 minutes | bit-exact, 2.0 ms | `make rated` (`rated_long_large`) |
 | Rated mix, small build, 45 ms with churn and backpressure | lane load 768 units, 1,531 records bit-exact, worst latency 0.109 ms, 32 minutes | bit-exact, 2.0 ms | `make rated` (`rated_long_small`) |
 | FREE of a channel with its job, dump and record in flight, then a START on another lane | BUSY while the dump is held, then OK, the old record dropped as stale, 646 records bit-exact | specified answers, bit-exact | `make rated` (`e2e_free_in_flight_large`) |
 | B's dump ring full with every channel at its shortest interval and acquisition running | drop counts equal the model's, A's records bit-exact, worst 0.325 ms | bit-exact, 2.0 ms | `make rated` (`e2e_ring_full_large`) |
 | Measurement captures on common epochs, rated mix | every capture of 84 to 117 channels per epoch against the model, including 23 after reallocation, 4 after a slew and 86 on a job boundary, with PPS and two time marks | same tick on every channel | `make test-rated_large` |
-| Partition soft reset in traffic with a burst half sent | 71 and 111 clocks (large), 60 and 38 clocks (small), other partition bit-exact and on time | bound of `doc/interface/dma.rst` | `make test-e2e_soft_reset_large`, `make test-e2e_soft_reset_small` |
+| Partition soft reset in traffic with a burst half sent | 71 and 111 clocks (large), 64 and 38 clocks (small), other partition bit-exact and on time | bound of `doc/interface/dma.rst` | `make test-e2e_soft_reset_large`, `make test-e2e_soft_reset_small` |
 | Commits around the epoch-start prefetch, 8 per partition | 15 applied, 1 answered late, every raced record bit-exact | specified answers | `make test-e2e_commit_race_large` |
 | Partition soft reset while 34 of B's aligned dumps wait in the tracking mailboxes | 61 clocks, every START after it answered OK, 423 records bit-exact | bound of `doc/interface/dma.rst` | `make rated` (`e2e_reset_waiting_large`) |
 | A/B isolation: B churns, slews, floods acquisition and has its ring halted | A's 24 records bit-exact and on time, B's freed channel released 18 clocks after FREE | bit-exact, 2.0 ms | `make test-e2e_isolation_large` |
@@ -164,7 +164,7 @@ These features are not built yet, or these checks are unmet. Each line gives its
 | Mutant m94 is a known survivor, m12 and m28 are waived | m94 lets a scheduler slot evaluate release, late and stale while it is free or waits for its record, and survives `sched_flags` and `sched_churn`. Only the stale flag in the miss check of a write-back can show it, when the write-back meets a slot allocated after its job was issued. If that slot holds the job's own key, both sides report the same miss, because the store passes a header to the scheduler fewer than 2^14 ticks after taking it. If the channel was freed and allocated again in another slot, on any lane, before its accepted write-back arrives, the miss is checked against that slot's old key, for which the specification gives no expected value, so no test was written and no proof was tried. m12 and m28 are waived by argument, not proved: each register is loaded before every use and otherwise drives only an AXI address or bank addresses that nothing reads. A proof of m12 with the address masked by its valid did not finish within 600 s, and induction cannot model the SRAM macros. m07, m17, m30, m87 and m88 are proved equivalent in every run, m88 by k-induction with the invariants in `dv/mutants/invariants/m88.sv`. The rows that came back are listed in `dv/mutants/README.rst` |
 | Coverage | `make coverage` counts line, branch and cover points (Verilator 5.052) against 90% of each in every unit under `rtl/` and in total, merged over instances and benches, so a point missed in one instance only is hidden. It has not been run as a whole. On the unit benches of ten units (55 tests, `make coverage-report` with `COVERAGE_TESTS` and `COVERAGE_UNITS`, the command in `doc/test_plan.rst`) every one of them is above 90%: total 99.5% of line and 97.2% of branch points, lowest `lane` at 94.4% of branches, 33 of 34 cover points (`CaptureCutInBlock` missed). That run was made on the RTL before the DMA engine's and the code unit's fan-out copies. `cs`, `ctx`, `sched` and the `sn_top` benches have no figures, because their coverage builds did not finish within their limits on a loaded machine. `make coverage-small` has not been run as a whole, and coverage is not part of `make ci` |
 | Proofs | Bounded proofs: partition isolation at the register pages (depth 24), at the channel state store (depth 24) and at the DMA engine's windows and rings (depth 16, write windows to depth 24 outside `ci`). Proofs by induction: dump order through the tracking mailbox (`trk_mailbox prove`) and the deadline that every issued job carries (`sched_deadline prove`). Dump order from the tracking processor's intake to its records and from the DMA input to the ring writes is checked by bound checkers in simulation only (`trk_dump_order_sva`, `dma_isolation_sva`), because the tracking datapath takes up to 400 clocks per dump and the DMA engine's first record write leaves 22 clocks after reset. `sched_deadline issue` is a known proof task, run only with `FORMAL_LONG=1`: the check that every job is issued early enough for the lane to finish it, and that no miss is reported, now has invariants for the bound on how long a released job waits (one turn of every other slot after its release, 1,152 ticks at most), and no counterexample is left, but neither yices (stopped at 8 minutes) nor bitwuzla (its own time-out at 19 minutes) decided the induction step on a loaded machine. When the dump order checker of the tracking mailbox and that of the whole processor were bound into one build, `trk_dump_order_sva` failed on `ChkAge` (`fv_trk_order.sv`, channel 101), so the two tests keep separate builds and the cause is not known. The deadline proof holds for ticks below 2^50 (133 days after core reset), where the 48-bit sample index wraps. By reading the specification, the new owner of a reassigned channel may read the old owner's configuration words until it allocates (not checked) |
-| Test run time | `make test` prints each test's build (Verilator and C++ apart) and simulation seconds with their totals and the stage's wall time. One compiler cache serves every build of a run, and lint and elaboration of both builds run side by side. The top-level, end-to-end and acquisition benches share one `sn_top` build per block size and are selected at run time by `+bench=`. `make ci` with the shared builds and `.ci/run` held to two cores were not measured. The previous landing's `.ci/run` took 6,136 s |
+| Test run time | `make test` prints each test's build (Verilator and C++ apart) and simulation seconds with their totals and the stage's wall time. One compiler cache serves every build of a run, and lint and elaboration of both builds run side by side. The top-level, end-to-end and acquisition benches share one `sn_top` build per block size and are selected at run time by `+bench=`, and most `ctx_` tests build the store's bench at two lanes and 32 channels. At a load average of 23 to 27 from other work, the small shared build first ran past its 3,600 s limit and then built in 608 s of Verilator and 1,261 s of C++ with the compiler cache of that attempt. The large shared build took 1,515 s in Verilator and was stopped early in its C++ phase, so no large top-level, end-to-end or acquisition test has run on it, and the store's bench at two lanes was not built again after the last merge of the RTL (section Build and Run Times of `doc/test_plan.rst`). `make ci` with the shared builds and `.ci/run` held to two cores were not measured. The previous landing's `.ci/run` took 6,136 s |
 
 ## Builds
 
