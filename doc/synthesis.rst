@@ -135,6 +135,7 @@ im     ``make synth-im``        41,862   12,078   42,839  0.490        0    0.96
 reg    ``make synth-reg``       46,265   16,479   46,314  0.702        0    0.308          0      9.5
 dma    ``make synth-dma``      133,311   75,485  140,919  2.880       12   -1.116          2     13.8
 trk    ``make synth-trk``      129,285   53,175  147,654  3.158       11    0.614          0     16.0
+cs     ``make synth-cs``       173,908   26,799  187,242  5.750        6    0.736          0     16.2
 acq    ``make synth-acq``      182,805   32,390  201,059  10.675      21    0.443          0     27.6
 =====  ======================  =======  =======  =======  ======  ======  =======  =========  =======
 
@@ -200,6 +201,12 @@ they are, because they met timing in the run above: the event decode of the chan
 most 80 loads), the read pointer of the write data FIFO (about 130 loads) and the flag that lets a
 queue copy its waiting time-mark stamp (about 270). This RTL has not been run in the stock flow, so
 the miss stays listed as a known issue.
+
+``sn_cs`` at full size (four code engines, two code SRAMs of three 2048x64 macros each) meets the
+slow corner by 0.736 ns, and without buffers it holds 161,347 cells against its budget of 240,000.
+The lane's start bit reaches each group of flops through its own gate with a kept flop copy, and
+the advance, restore beats, memory-code window and fetch selects have a copy per group, so no net
+other than the clock and the reset drives more than about 90 loads.
 
 ``sn_acq`` at full size (largest transform of 16,384 points, six rotation stages with their
 twiddle tables of 4,096 words mapped to logic) meets the slow corner by 0.443 ns with 21 SRAM

@@ -57,6 +57,8 @@ module tb_e2e
   localparam logic [17:0] BLOCK_WIDX_HI     = 18'h30;
   localparam logic [17:0] PAGE_CHAN         = 18'h2_0000;
   localparam int unsigned CHAN_CMD_FLAGS    = 'h40;
+  localparam int unsigned CHAN_CMD_CARR_RATE = 'h41;
+  localparam int unsigned CHAN_CMD_CODE_RATE = 'h42;
   localparam int unsigned CHAN_CMD_CARR     = 'h43;
   localparam int unsigned CHAN_CMD_SLEW     = 'h44;
   localparam int unsigned CHAN_CMD_COMMIT   = 'h7F;
@@ -68,6 +70,7 @@ module tb_e2e
   localparam int unsigned CHAN_STATUS       = 'h88;
   localparam int unsigned CHAN_RESULT       = 'h89;
   localparam int unsigned CHAN_GEN          = 'h8A;
+  localparam int unsigned CHAN_EPOCH        = 'h8B;
   localparam int unsigned CHAN_LANE_LOAD    = 'h90;
   localparam int unsigned CHAN_STALE_COUNT  = 'h98;
   localparam int unsigned CHAN_LATE_COUNT   = 'h99;

@@ -8,9 +8,6 @@
   localparam int unsigned RESULT_BAND        = 4;
   localparam int unsigned RESULT_PENDING     = 13;
   localparam int unsigned RESULT_ADDRESS     = 14;
-  localparam int unsigned CHAN_CMD_CARR_RATE = 'h41;
-  localparam int unsigned CHAN_CMD_CODE_RATE = 'h42;
-  localparam int unsigned CHAN_EPOCH         = 'h8B;
 
   localparam int unsigned ACQ_REFUSE_FULL    = 1;
   localparam int unsigned ACQ_REFUSE_SIZE    = 2;

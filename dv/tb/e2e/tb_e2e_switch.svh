@@ -4,9 +4,6 @@
 
   import "DPI-C" function void sn_e2e_stage(int stream, int word, int value);
 
-  localparam int unsigned CHAN_CMD_CARR_RATE = 'h41;
-  localparam int unsigned CHAN_CMD_CODE_RATE = 'h42;
-  localparam int unsigned CHAN_EPOCH         = 'h8B;
   localparam logic [31:0] FLAG_SET_RATES     = 32'h0000_0003;
   localparam logic [31:0] FLAG_SET_MODE      = 32'h0000_0008;
   localparam logic [31:0] FLAG_CLOSED        = 32'h0000_0100;

@@ -144,7 +144,7 @@ These features are not built yet, or these checks are unmet. Each line gives its
 
 | Item | Reason |
 |---|---|
-| Slow-corner timing and cell budgets | `make synth` runs the stock OpenROAD flow through its floorplan step from `syn/config.mk` and `syn/sn_top.sdc`. `sn_lane`, `sn_fe`, `sn_im`, `sn_ring`, `sn_meas`, `sn_sched`, `sn_reg` and `sn_trk` meet the slow corner there and their budgets (`sn_reg` after its decoders read kept address copies, in a run made before the capture buffer registers were added). The floorplan step removes the mapper's buffers and repairs only by sizing and swapping, so a register with hundreds of loads misses until placement buffers it: `sn_dma` misses by 1.116 ns at 2 endpoints, from a queue's word pointer (about 260 loads) to the ready outputs; `sn_dma` was run before the capture rework. `sn_ctx` missed by 2.669 ns at 5,138 endpoints, from the lock page's settings port into the partition late counter, and by 0.05 ns between registers; the settings are now taken through a register and the late count is incremented from its own register, which has not been through the stock flow. `sn_trk` meets (+0.614 ns) with its 64-bit loop sums formed in registered halves and its multiplier operands registered (362 clocks per dump). `sn_cs` (141,035 cells without buffers, `make breakdown-gates-cs`) and `sn_acq` have no stock-flow run. `make synth-top` has not been run. In the stock flow the budget is compared with the cells less the buffers that remain (`syn/flow_report.py`) |
+| Slow-corner timing and cell budgets | `make synth` runs the stock OpenROAD flow through its floorplan step from `syn/config.mk` and `syn/sn_top.sdc`. `sn_lane`, `sn_fe`, `sn_im`, `sn_ring`, `sn_meas`, `sn_sched`, `sn_reg`, `sn_trk` and `sn_acq` meet the slow corner there and their budgets (`sn_reg` in a run made before the capture buffer registers were added). The floorplan step removes the mapper's buffers and repairs only by sizing and swapping, so a register with hundreds of loads misses until placement buffers it. `sn_ctx` missed by 2.669 ns at 5,138 endpoints in its first run. After its settings port and late count were registered, two runs of `make synth-ctx` were stopped unfinished in the floorplan repair, the second after 70 minutes with the worst slack between -0.659 and -0.688 ns at 2,185 endpoints. Its netlist holds about 60 nets of more than 250 loads (restore slot registers, host operation fields, per-channel write decodes), which need kept register copies per group of readers. After two attempts this is listed as a known miss with that figure. SN_DMA_CS_PLACEHOLDER `make synth-top` has not been run. In the stock flow the budget is compared with the cells less the buffers that remain (`syn/flow_report.py`) |
 | Synthesis of the whole large-build `sn_top`, and `make pnr` | `make synth-top` now runs the stock flow with the larger modules kept and has not been run. Its only earlier figure is from the earlier scripts on older RTL: 2,562,163 cells, 60.626 mm² and 134 SRAM macros, with -71.619 ns on the single synchronized-reset net and -20.017 ns on the worst other path. `make pnr` (whole stock flow, `syn/flow_report.py pnr`) is ready. `make pnr-ring` was started and stopped in global routing, to free the machine for the check before landing, so no layout, DRC or hold result exists. Gate-level runs exist for the netlists of `sn_sched` and `sn_im` only, each in its own unit bench, because no netlist of `sn_top` exists. The check from X holds the inputs at zero, and a copy of the scheduler netlist with every reset tied off passes it too, so it does not show that every flop that needs a reset has one |
 | Secondary-code switch | A channel is synchronized by the tracking processor only when it starts with `sec_wait` set, because the processor stops comparing once a dump reports its codes on. A loop state that is initialized again after the switch, for example after a switch entry lost to an open-loop epoch, has no sync and no polarity, so its PLL stays two-quadrant until the channel is restarted (`loops_sec_switch_lost_e1` shows it within the accuracy bound). The store does not check the host rules of the switch (equal primary lengths, no CM/CL interleave, secondary lengths that divide `sec_length`, one period per dump until the switch). The last dump before a dump-interval command may be processed with the new gains, depending on the tracking queue. Gains for 20 ms dumps need a PLL noise bandwidth of about 5 Hz, because an update applies two epochs after its dump and 10 Hz rings. Through `sn_top` the switch has a long run on one E1 pilot channel (`e2e_e1_sec_switch_long_small`, a known issue). Its only run wanted the codes on by epoch 30 and saw none by epoch 31, with every record bit-exact up to then, so the bound is now epoch 47 as in the loop bench, and that run has not been made. With the switch merged, `sn_trk` misses the slow corner (first row) |
 | Cold start at 35 dB-Hz | The host's cold start (`doc/interface/tracking.rst`, Cold Start) searches the Doppler on open-loop channels and starts the channel within 0.1/T. At 45 dB-Hz it locks E1 pilot and data, E5 AltBOC, E5a, L5 and E6 in the loop bench, and at 35 dB-Hz E1 pilot, E1 data and E5 AltBOC (`make loops-long`). At 35 dB-Hz the double-precision loops of L5 do not lock within 600 dumps and those of E6 only at dump 599 from the search's residual error, so their bench runs are known issues (`loops_cold_l5_35`, `loops_cold_e6_35`), and the E5a search misses its 0.1/T bound (`loops_cold_e5a_35`). An L5 or E5 period does not fit a transform, so these bands start from a fix on another band. The E5 AltBOC start from the E5a lobe is assumed within 0.03 chip and 10 Hz, not measured. One cold start runs through `sn_top` (`top_acq_start_small`), for E1 at 50 dB-Hz, with one dump per search channel instead of 25 and no fine search, because the wide fit alone meets the start bound at that level |
