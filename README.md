@@ -144,7 +144,7 @@ These features are not built yet, or these checks are unmet. Each line gives its
 
 | Item | Reason |
 |---|---|
-| Slow-corner timing and cell budgets | `make synth` runs the stock OpenROAD flow through its floorplan step from `syn/config.mk` and `syn/sn_top.sdc`. `sn_lane`, `sn_fe`, `sn_im`, `sn_ring`, `sn_meas`, `sn_sched`, `sn_reg`, `sn_trk` and `sn_acq` meet the slow corner there and their budgets (`sn_reg` in a run made before the capture buffer registers were added). The floorplan step removes the mapper's buffers and repairs only by sizing and swapping, so a register with hundreds of loads misses until placement buffers it. `sn_ctx` missed by 2.669 ns at 5,138 endpoints in its first run. After its settings port and late count were registered, two runs of `make synth-ctx` were stopped unfinished in the floorplan repair, the second after 70 minutes with the worst slack between -0.659 and -0.688 ns at 2,185 endpoints. Its netlist holds about 60 nets of more than 250 loads (restore slot registers, host operation fields, per-channel write decodes), which need kept register copies per group of readers. After two attempts this is listed as a known miss with that figure. SN_DMA_CS_PLACEHOLDER `make synth-top` has not been run. In the stock flow the budget is compared with the cells less the buffers that remain (`syn/flow_report.py`) |
+| Slow-corner timing and cell budgets | `make synth` runs the stock OpenROAD flow through its floorplan step from `syn/config.mk` and `syn/sn_top.sdc`. `sn_lane`, `sn_fe`, `sn_im`, `sn_ring`, `sn_meas`, `sn_sched`, `sn_reg`, `sn_trk` and `sn_acq` meet the slow corner there and their budgets (`sn_reg` in a run made before the capture buffer registers were added). The floorplan step removes the mapper's buffers and repairs only by sizing and swapping, so a register with hundreds of loads misses until placement buffers it. `sn_ctx` missed by 2.669 ns at 5,138 endpoints in its first run. After its settings port and late count were registered, two runs of `make synth-ctx` were stopped unfinished in the floorplan repair, the second after 70 minutes with the worst slack between -0.659 and -0.688 ns at 2,185 endpoints. Its netlist holds about 60 nets of more than 250 loads (restore slot registers, host operation fields, per-channel write decodes), which need kept register copies per group of readers. After two attempts this is listed as a known miss with that figure. `sn_cs` meets by 0.736 ns with 161,347 cells without buffers (budget 240,000) after its start, advance and fetch nets were split into kept copies per group. `sn_dma` missed by 1.116 ns at 2 endpoints before the capture rework. Its queue pointers and capture flags now have kept copies per group, and `make synth-dma` on that RTL was still in its floorplan repair at -2.410 ns with 1,117 failing endpoints, the worst in the capture engine's band register (`u_capture.g_engine[0].band_q`), when these results were written. `make synth-top` has not been run. In the stock flow the budget is compared with the cells less the buffers that remain (`syn/flow_report.py`) |
 | Synthesis of the whole large-build `sn_top`, and `make pnr` | `make synth-top` now runs the stock flow with the larger modules kept and has not been run. Its only earlier figure is from the earlier scripts on older RTL: 2,562,163 cells, 60.626 mm² and 134 SRAM macros, with -71.619 ns on the single synchronized-reset net and -20.017 ns on the worst other path. `make pnr` (whole stock flow, `syn/flow_report.py pnr`) is ready. `make pnr-ring` was started and stopped in global routing, to free the machine for the check before landing, so no layout, DRC or hold result exists. Gate-level runs exist for the netlists of `sn_sched` and `sn_im` only, each in its own unit bench, because no netlist of `sn_top` exists. The check from X holds the inputs at zero, and a copy of the scheduler netlist with every reset tied off passes it too, so it does not show that every flop that needs a reset has one |
 | Secondary-code switch | A channel is synchronized by the tracking processor only when it starts with `sec_wait` set, because the processor stops comparing once a dump reports its codes on. A loop state that is initialized again after the switch, for example after a switch entry lost to an open-loop epoch, has no sync and no polarity, so its PLL stays two-quadrant until the channel is restarted (`loops_sec_switch_lost_e1` shows it within the accuracy bound). The store does not check the host rules of the switch (equal primary lengths, no CM/CL interleave, secondary lengths that divide `sec_length`, one period per dump until the switch). The last dump before a dump-interval command may be processed with the new gains, depending on the tracking queue. Gains for 20 ms dumps need a PLL noise bandwidth of about 5 Hz, because an update applies two epochs after its dump and 10 Hz rings. Through `sn_top` the switch has a long run on one E1 pilot channel (`e2e_e1_sec_switch_long_small`, a known issue). Its only run wanted the codes on by epoch 30 and saw none by epoch 31, with every record bit-exact up to then, so the bound is now epoch 47 as in the loop bench, and that run has not been made. With the switch merged, `sn_trk` misses the slow corner (first row) |
 | Cold start at 35 dB-Hz | The host's cold start (`doc/interface/tracking.rst`, Cold Start) searches the Doppler on open-loop channels and starts the channel within 0.1/T. At 45 dB-Hz it locks E1 pilot and data, E5 AltBOC, E5a, L5 and E6 in the loop bench, and at 35 dB-Hz E1 pilot, E1 data and E5 AltBOC (`make loops-long`). At 35 dB-Hz the double-precision loops of L5 do not lock within 600 dumps and those of E6 only at dump 599 from the search's residual error, so their bench runs are known issues (`loops_cold_l5_35`, `loops_cold_e6_35`), and the E5a search misses its 0.1/T bound (`loops_cold_e5a_35`). An L5 or E5 period does not fit a transform, so these bands start from a fix on another band. The E5 AltBOC start from the E5a lobe is assumed within 0.03 chip and 10 Hz, not measured. One cold start runs through `sn_top` (`top_acq_start_small`), for E1 at 50 dB-Hz, with one dump per search channel instead of 25 and no fine search, because the wide fit alone meets the start bound at that level |
@@ -164,7 +164,7 @@ These features are not built yet, or these checks are unmet. Each line gives its
 | Mutant m94 is a known survivor, m12 and m28 are waived | m94 lets a scheduler slot evaluate release, late and stale while it is free or waits for its record, and survives `sched_flags` and `sched_churn`. Only the stale flag in the miss check of a write-back can show it, when the write-back meets a slot allocated after its job was issued. If that slot holds the job's own key, both sides report the same miss, because the store passes a header to the scheduler fewer than 2^14 ticks after taking it. If the channel was freed and allocated again in another slot, on any lane, before its accepted write-back arrives, the miss is checked against that slot's old key, for which the specification gives no expected value, so no test was written and no proof was tried. m12 and m28 are waived by argument, not proved: each register is loaded before every use and otherwise drives only an AXI address or bank addresses that nothing reads. A proof of m12 with the address masked by its valid did not finish within 600 s, and induction cannot model the SRAM macros. m07, m17, m30, m87 and m88 are proved equivalent in every run, m88 by k-induction with the invariants in `dv/mutants/invariants/m88.sv`. The rows that came back are listed in `dv/mutants/README.rst` |
 | Coverage | `make coverage` counts line, branch and cover points (Verilator 5.052) against 90% of each in every unit under `rtl/` and in total, merged over instances and benches, so a point missed in one instance only is hidden. It has not been run as a whole. On the unit benches of ten units (55 tests, `make coverage-report` with `COVERAGE_TESTS` and `COVERAGE_UNITS`, the command in `doc/test_plan.rst`) every one of them is above 90%: total 99.5% of line and 97.2% of branch points, lowest `lane` at 94.4% of branches, 33 of 34 cover points (`CaptureCutInBlock` missed). That run was made on the RTL before the DMA engine's and the code unit's fan-out copies. `cs`, `ctx`, `sched` and the `sn_top` benches have no figures, because their coverage builds did not finish within their limits on a loaded machine. `make coverage-small` has not been run as a whole, and coverage is not part of `make ci` |
 | Proofs | Bounded proofs: partition isolation at the register pages (depth 24), at the channel state store (depth 24) and at the DMA engine's windows and rings (depth 16, write windows to depth 24 outside `ci`). Proofs by induction: dump order through the tracking mailbox (`trk_mailbox prove`) and the deadline that every issued job carries (`sched_deadline prove`). Dump order from the tracking processor's intake to its records and from the DMA input to the ring writes is checked by bound checkers in simulation only (`trk_dump_order_sva`, `dma_isolation_sva`), because the tracking datapath takes up to 400 clocks per dump and the DMA engine's first record write leaves 22 clocks after reset. `sched_deadline issue` is a known proof task, run only with `FORMAL_LONG=1`: the check that every job is issued early enough for the lane to finish it, and that no miss is reported, now has invariants for the bound on how long a released job waits (one turn of every other slot after its release, 1,152 ticks at most), and no counterexample is left, but neither yices (stopped at 8 minutes) nor bitwuzla (its own time-out at 19 minutes) decided the induction step on a loaded machine. When the dump order checker of the tracking mailbox and that of the whole processor were bound into one build, `trk_dump_order_sva` failed on `ChkAge` (`fv_trk_order.sv`, channel 101), so the two tests keep separate builds and the cause is not known. The deadline proof holds for ticks below 2^50 (133 days after core reset), where the 48-bit sample index wraps. By reading the specification, the new owner of a reassigned channel may read the old owner's configuration words until it allocates (not checked) |
-| Test run time | `make test` prints each test's build (Verilator and C++ apart) and simulation seconds with their totals and the stage's wall time. One compiler cache serves every build of a run, and lint and elaboration of both builds run side by side. The top-level, end-to-end and acquisition benches share one `sn_top` build per block size and are selected at run time by `+bench=`, and most `ctx_` tests build the store's bench at two lanes and 32 channels. At a load average of 23 to 27 from other work, the small shared build first ran past its 3,600 s limit and then built in 608 s of Verilator and 1,261 s of C++ with the compiler cache of that attempt. The large shared build took 1,515 s in Verilator and was stopped early in its C++ phase, so no large top-level, end-to-end or acquisition test has run on it, and the store's bench at two lanes was not built again after the last merge of the RTL (section Build and Run Times of `doc/test_plan.rst`). `make ci` with the shared builds and `.ci/run` held to two cores were not measured. The previous landing's `.ci/run` took 6,136 s |
+| Test run time | `make test` prints each test's build (Verilator and C++ apart) and simulation seconds with their totals and the stage's wall time. One compiler cache serves every build of a run, and lint and elaboration of both builds run side by side. The top-level, end-to-end and acquisition benches share one `sn_top` build per block size and are selected at run time by `+bench=`. On a machine at a load average of 5 to 8, with four compile jobs, the large shared build took 1,078 s (291 s Verilator, 787 s C++) and the small one 824 s, and all 22 large-build tests of `make test` passed on it. The store's bench still builds at full size: its build at two lanes and 32 channels was not run against the current RTL and is not merged. `.ci/run` held to two cores was not measured. The previous landing's `.ci/run` took 5,818 s in CI |
 
 ## Builds
 
