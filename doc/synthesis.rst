@@ -187,6 +187,17 @@ Both paths start at bit 0 of a queue's word pointer, which drives about 260 load
 of the record word written to the queue's SRAM. The floorplan step removes the mapper's buffers
 and repairs only by sizing and swapping, so such a net is left unbuffered until placement.
 
+The queue pointers, capture flags and write path select of ``sn_dma`` were then given kept copies
+per group. ``make synth-dma`` on that RTL was stopped in its floorplan repair after 40 minutes, with
+the worst slack at -2.410 ns and 1,117 failing endpoints, the worst into the capture engine's band
+register (``u_capture.g_engine[0].band_q``). This is not a result of a finished run, so the row
+above is still the earlier RTL's. In the synthesized netlist of that run, read in OpenROAD with the
+mapper's buffers removed (a check by hand, not a make target), the enable that loads a ring word
+into the capture engine is formed from the ring's response input (``snap_rsp_i``) and the band
+owner and drives about 1,050 loads, and five more decodes of the same signals drive about 550 each.
+The ring response must be registered before that enable is formed. After two attempts this is
+listed as a known issue.
+
 Since that run every register that drove such a select is kept in copies, one for each group of the
 bits it selects, and each copy is a flop of its own with the keep attribute. A queue selects its
 record word in 16 groups of 8 bits, each with its own copy of the word pointer and the time-mark

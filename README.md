@@ -134,7 +134,7 @@ Each figure below names the make target that measured it.
 | Memory windows and ring isolation in the DMA engine, two lanes and four channels | reads and ring state proved to depth 16 with all traffic; dump write windows to depth 24 with dump records only (`FORMAL_LONG=1 make formal`, 15 minutes, outside `ci`) | proof | `make formal` |
 | Partition isolation at the register pages, two lanes and four channels | proved to depth 24 for each partition, a write of the other partition covered | proof | `make formal` |
 | Mutants, 75 rows | The 16 faults that had left the table or were drawn again are back as m84 to m99, and the fault of m41 as m100: 14 killed, m87 and m88 proved equivalent, m94 a known survivor. m71 is killed by the cycle watchdog of `ctx_soft_reset`. The other 57 rows were last run as a whole before the previous landing (killed, m07, m17 and m30 proved equivalent, m12 and m28 waived) | every row killed or proved equivalent | `make mutants`, single rows by `dv/mutants/run.sh ID` |
-| Cells and worst slack at the slow corner, per unit, stock OpenROAD flow after its floorplan step | `sn_lane` 223,110 cells (143,115 without buffers, budget 200,000) +0.650 ns; `sn_fe` 93,411 cells +0.566 ns; `sn_im` 42,839 cells +0.966 ns; `sn_ring` 9,185 cells and 9 SRAM macros +0.537 ns; `sn_meas` 23,152 cells +0.476 ns; `sn_sched` 78,838 cells (37,048 without buffers, budget 40,000), 3 SRAM macros, +1.794 ns; `sn_reg` 46,314 cells +0.308 ns (run before the capture buffer registers were added); `sn_trk` 147,654 cells and 11 SRAM macros +0.614 ns. Misses: `sn_dma` 140,919 cells and 12 SRAM macros -1.116 ns at 2 endpoints (RTL before the capture rework), `sn_ctx` 195,137 cells and 28 SRAM macros -2.669 ns at 5,138 endpoints (RTL before its registered settings port). Not yet run: `sn_cs`, `sn_acq` (known issues) | 0 at 10.183 ns, cell budgets | `make synth-<unit>` |
+| Cells and worst slack at the slow corner, per unit, stock OpenROAD flow after its floorplan step | `sn_lane` 223,110 cells (143,115 without buffers, budget 200,000) +0.650 ns; `sn_fe` 93,411 cells +0.566 ns; `sn_im` 42,839 cells +0.966 ns; `sn_ring` 9,185 cells and 9 SRAM macros +0.537 ns; `sn_meas` 23,152 cells +0.476 ns; `sn_sched` 78,838 cells (37,048 without buffers, budget 40,000), 3 SRAM macros, +1.794 ns; `sn_reg` 46,314 cells +0.308 ns (run before the capture buffer registers were added); `sn_trk` 147,654 cells and 11 SRAM macros +0.614 ns; `sn_cs` 187,242 cells (161,347 without buffers, budget 240,000) and 6 SRAM macros +0.736 ns; `sn_acq` 201,059 cells and 21 SRAM macros +0.443 ns. Misses: `sn_dma` 140,919 cells and 12 SRAM macros -1.116 ns at 2 endpoints (RTL before the capture rework), `sn_ctx` 195,137 cells and 28 SRAM macros -2.669 ns at 5,138 endpoints (RTL before its registered settings port). Runs of the current `sn_dma` and `sn_ctx` were stopped unfinished in the floorplan repair (known issues) | 0 at 10.183 ns, cell budgets | `make synth-<unit>` |
 | Gate level, netlists of the stock-flow runs | `sn_sched` and `sn_im`: every named control output known from the second clock after reset, started from X in Icarus; `gate_sched_flags`, `gate_sched_churn` and `gate_im_chain` pass on the netlists in Verilator | reset from X, unit tests pass | `make gate-sched`, `make gate-im` |
 | Whole large-build `sn_top`, earlier scripts, RTL of an earlier round | 2,562,163 cells, 60.626 mm², 134 SRAM macros, worst slack -71.619 ns on the reset net; -20.017 ns from any other register, in a lane's fetch stage | 0 at 10.183 ns | earlier `make synth-top` (see `doc/synthesis.rst`) |
 
@@ -144,7 +144,7 @@ These features are not built yet, or these checks are unmet. Each line gives its
 
 | Item | Reason |
 |---|---|
-| Slow-corner timing and cell budgets | `make synth` runs the stock OpenROAD flow through its floorplan step from `syn/config.mk` and `syn/sn_top.sdc`. `sn_lane`, `sn_fe`, `sn_im`, `sn_ring`, `sn_meas`, `sn_sched`, `sn_reg`, `sn_trk` and `sn_acq` meet the slow corner there and their budgets (`sn_reg` in a run made before the capture buffer registers were added). The floorplan step removes the mapper's buffers and repairs only by sizing and swapping, so a register with hundreds of loads misses until placement buffers it. `sn_ctx` missed by 2.669 ns at 5,138 endpoints in its first run. After its settings port and late count were registered, two runs of `make synth-ctx` were stopped unfinished in the floorplan repair, the second after 70 minutes with the worst slack between -0.659 and -0.688 ns at 2,185 endpoints. Its netlist holds about 60 nets of more than 250 loads (restore slot registers, host operation fields, per-channel write decodes), which need kept register copies per group of readers. After two attempts this is listed as a known miss with that figure. `sn_cs` meets by 0.736 ns with 161,347 cells without buffers (budget 240,000) after its start, advance and fetch nets were split into kept copies per group. `sn_dma` missed by 1.116 ns at 2 endpoints before the capture rework. Its queue pointers and capture flags now have kept copies per group, and `make synth-dma` on that RTL was still in its floorplan repair at -2.410 ns with 1,117 failing endpoints, the worst in the capture engine's band register (`u_capture.g_engine[0].band_q`), when these results were written. `make synth-top` has not been run. In the stock flow the budget is compared with the cells less the buffers that remain (`syn/flow_report.py`) |
+| Slow-corner timing and cell budgets | `make synth` runs the stock OpenROAD flow through its floorplan step from `syn/config.mk` and `syn/sn_top.sdc`. `sn_lane`, `sn_fe`, `sn_im`, `sn_ring`, `sn_meas`, `sn_sched`, `sn_reg`, `sn_trk` and `sn_acq` meet the slow corner there and their budgets (`sn_reg` in a run made before the capture buffer registers were added). The floorplan step removes the mapper's buffers and repairs only by sizing and swapping, so a register with hundreds of loads misses until placement buffers it. `sn_ctx` missed by 2.669 ns at 5,138 endpoints in its first run. After its settings port and late count were registered, two runs of `make synth-ctx` were stopped unfinished in the floorplan repair, the second after 70 minutes with the worst slack between -0.659 and -0.688 ns at 2,185 endpoints. Its netlist holds about 60 nets of more than 250 loads (restore slot registers, host operation fields, per-channel write decodes), which need kept register copies per group of readers. After two attempts this is listed as a known miss with that figure. `sn_cs` meets by 0.736 ns with 161,347 cells without buffers (budget 240,000) after its start, advance and fetch nets were split into kept copies per group. `sn_dma` missed by 1.116 ns at 2 endpoints before the capture rework. Its queue pointers and capture flags now have kept copies per group, and `make synth-dma` on that RTL was stopped in its floorplan repair after 40 minutes, with the worst slack at -2.410 ns and 1,117 failing endpoints, the worst in the capture engine's band register (`u_capture.g_engine[0].band_q`). In its netlist the enable that loads a ring word into the capture engine is formed from the ring's response input and the band owner and drives about 1,050 loads, so the response needs a register before that enable. After two attempts this is listed as a known miss with the figure of the finished run (-1.116 ns). `make synth-top` has not been run. In the stock flow the budget is compared with the cells less the buffers that remain (`syn/flow_report.py`) |
 | Synthesis of the whole large-build `sn_top`, and `make pnr` | `make synth-top` now runs the stock flow with the larger modules kept and has not been run. Its only earlier figure is from the earlier scripts on older RTL: 2,562,163 cells, 60.626 mm² and 134 SRAM macros, with -71.619 ns on the single synchronized-reset net and -20.017 ns on the worst other path. `make pnr` (whole stock flow, `syn/flow_report.py pnr`) is ready. `make pnr-ring` was started and stopped in global routing, to free the machine for the check before landing, so no layout, DRC or hold result exists. Gate-level runs exist for the netlists of `sn_sched` and `sn_im` only, each in its own unit bench, because no netlist of `sn_top` exists. The check from X holds the inputs at zero, and a copy of the scheduler netlist with every reset tied off passes it too, so it does not show that every flop that needs a reset has one |
 | Secondary-code switch | A channel is synchronized by the tracking processor only when it starts with `sec_wait` set, because the processor stops comparing once a dump reports its codes on. A loop state that is initialized again after the switch, for example after a switch entry lost to an open-loop epoch, has no sync and no polarity, so its PLL stays two-quadrant until the channel is restarted (`loops_sec_switch_lost_e1` shows it within the accuracy bound). The store does not check the host rules of the switch (equal primary lengths, no CM/CL interleave, secondary lengths that divide `sec_length`, one period per dump until the switch). The last dump before a dump-interval command may be processed with the new gains, depending on the tracking queue. Gains for 20 ms dumps need a PLL noise bandwidth of about 5 Hz, because an update applies two epochs after its dump and 10 Hz rings. Through `sn_top` the switch has a long run on one E1 pilot channel (`e2e_e1_sec_switch_long_small`, a known issue). Its only run wanted the codes on by epoch 30 and saw none by epoch 31, with every record bit-exact up to then, so the bound is now epoch 47 as in the loop bench, and that run has not been made. With the switch merged, `sn_trk` misses the slow corner (first row) |
 | Cold start at 35 dB-Hz | The host's cold start (`doc/interface/tracking.rst`, Cold Start) searches the Doppler on open-loop channels and starts the channel within 0.1/T. At 45 dB-Hz it locks E1 pilot and data, E5 AltBOC, E5a, L5 and E6 in the loop bench, and at 35 dB-Hz E1 pilot, E1 data and E5 AltBOC (`make loops-long`). At 35 dB-Hz the double-precision loops of L5 do not lock within 600 dumps and those of E6 only at dump 599 from the search's residual error, so their bench runs are known issues (`loops_cold_l5_35`, `loops_cold_e6_35`), and the E5a search misses its 0.1/T bound (`loops_cold_e5a_35`). An L5 or E5 period does not fit a transform, so these bands start from a fix on another band. The E5 AltBOC start from the E5a lobe is assumed within 0.03 chip and 10 Hz, not measured. One cold start runs through `sn_top` (`top_acq_start_small`), for E1 at 50 dB-Hz, with one dump per search channel instead of 25 and no fine search, because the wide fit alone meets the start bound at that level |
