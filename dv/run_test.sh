@@ -107,7 +107,13 @@ build_start=$(date +%s)
     middle=$(date +%s)
     left=$((BUILD_TIMEOUT - (middle - start)))
     [ $left -gt 0 ] || { rm -rf "$obj"; exit 124; }
-    timeout "$left" make -C "$obj" -f "V$TOP.mk" -j "$BUILD_JOBS" "V$TOP" || { rc=$?; rm -rf "$obj"; exit $rc; }
+    # A bench module below the top (tb_e2e under tb_top) keeps its scenario tasks
+    # inlined into one process of about 100,000 lines, which the compiler takes
+    # some 40 minutes to optimize and about a minute to compile plain. Its objects
+    # are therefore built without optimization, at about 15% more simulation time.
+    printf 'V%s_tb_%%.o: CPPFLAGS += -O0\n' "$TOP" > "$obj/bench_objects.mk"
+    timeout "$left" make -C "$obj" -f "V$TOP.mk" -f bench_objects.mk -j "$BUILD_JOBS" "V$TOP" \
+      || { rc=$?; rm -rf "$obj"; exit $rc; }
     echo "$((middle - start)) $(($(date +%s) - middle))" > "$obj/phases"
     echo "build: verilator $((middle - start)) s, C++ $(($(date +%s) - middle)) s"
   fi
