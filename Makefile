@@ -24,8 +24,12 @@ TEST_NAMES   := $(sort $(patsubst dv/tests/%.test,%,$(wildcard dv/tests/*.test))
 # by the test target, and then once, because the leaders come from sourcing
 # every manifest.
 TEST_FIRST    = $(eval TEST_FIRST := $(shell dv/build_leaders.sh $(wildcard dv/tests/*.test)))$(TEST_FIRST)
-TEST_LONG     = $(filter-out $(TEST_FIRST),$(filter e2e_% rated_% loops_% top_%,$(TEST_NAMES)))
-TEST_ORDER    = $(TEST_FIRST) $(TEST_LONG) $(filter-out $(TEST_FIRST) $(TEST_LONG),$(TEST_NAMES))
+# The other top-level tests go last, because they all wait for the two shared
+# sn_top builds and would hold every job slot while those compile.
+TEST_LONG     = $(filter-out $(TEST_FIRST),$(filter loops_%,$(TEST_NAMES)))
+TEST_TOP      = $(filter-out $(TEST_FIRST),$(filter e2e_% rated_% top_%,$(TEST_NAMES)))
+TEST_ORDER    = $(TEST_FIRST) $(TEST_LONG) \
+                $(filter-out $(TEST_FIRST) $(TEST_LONG) $(TEST_TOP),$(TEST_NAMES)) $(TEST_TOP)
 
 .PHONY: ci lint elab test rated coverage coverage-small coverage-report formal mutants synth synth-top clean top-present \
         loops-long
