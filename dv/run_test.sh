@@ -110,8 +110,10 @@ build_start=$(date +%s)
     # A bench module below the top (tb_e2e under tb_top) keeps its scenario tasks
     # inlined into one process of about 100,000 lines, which the compiler takes
     # some 40 minutes to optimize and about a minute to compile plain. Its objects
-    # are therefore built without optimization, at about 15% more simulation time.
-    printf 'V%s_tb_%%.o: CPPFLAGS += -O0\n' "$TOP" > "$obj/bench_objects.mk"
+    # are therefore built without optimization, at about 15% more simulation time,
+    # and without the precompiled header, which holds only for the optimized flags.
+    printf 'V%s_tb_%%.o: %s\n' "$TOP" 'CPPFLAGS += -O0' "$TOP" 'VK_PCH_I_FAST =' "$TOP" 'VK_PCH_I_SLOW =' \
+      > "$obj/bench_objects.mk"
     timeout "$left" make -C "$obj" -f "V$TOP.mk" -f bench_objects.mk -j "$BUILD_JOBS" "V$TOP" \
       || { rc=$?; rm -rf "$obj"; exit $rc; }
     echo "$((middle - start)) $(($(date +%s) - middle))" > "$obj/phases"
