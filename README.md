@@ -123,7 +123,7 @@ Each figure below names the make target that measured it.
 | Snapshot through `sn_top` to acquisition, Doppler search and a closed-loop START at the peak, E1 at 50 dB-Hz, small build | peak delay 14,602 (truth 14,601.894), bin -3 (truth -3.48), search estimate -873.5 Hz (truth -870 Hz), code error -0.027 chip, 5 search and 3 tracking records bit-exact | half a point, one bin, 25 Hz, 0.125 chip, bit-exact | `make test-top_acq_start_small` |
 | Every epoch of a channel over a slew that spans two measurement epochs | 5 of 5 captured once, the two in the slewed span flagged without phases | once each | `make test-cluster_slew_epochs` |
 | Commits for the next epoch beside an epoch-start take | every commit applied by the job of its target epoch, offsets -2 to +2 from the issue | specified answers | `make test-ctx_commit_next_race` |
-| Secondary-code switch | A channel is synchronized by the tracking processor only when it starts with `sec_wait` set, because the processor stops comparing once a dump reports its codes on. A state initialized again after the switch synchronizes again from wiped dumps (`loops_sec_switch_lost_e1`). The store refuses a START that breaks a host rule of the switch and a commit that stages a `sec_length` that a secondary length does not divide, but it cannot see when the switch has happened, so a longer dump interval staged before it is accepted. Gains for 20 ms dumps need a PLL noise bandwidth of about 5 Hz, because an update applies two epochs after its dump and 10 Hz rings. The run through `sn_top` (`e2e_e1_sec_switch_long_small`) has not been run to its end |
+| Secondary-code switch | A channel is synchronized by the tracking processor only when it starts with `sec_wait` set, because the processor stops comparing once a dump reports its codes on. A state initialized again after the switch synchronizes again from wiped dumps (`loops_sec_switch_lost_e1`). The store refuses a START that breaks a host rule of the switch and a commit that stages a `sec_length` that a secondary length does not divide, but it cannot see when the switch has happened, so a longer dump interval staged before it is accepted. Gains for 20 ms dumps need a PLL noise bandwidth of about 5 Hz, because an update applies two epochs after its dump and 10 Hz rings. Through `sn_top` (`e2e_e1_sec_switch_long_small`, small build) the E1 pilot channel's codes came on from epoch 32, 5 periods per dump from epoch 33, and all 35 records were bit-exact against the model (5,961 checks, 49 minutes of simulation), measured with `make long-e2e_e1_sec_switch_long_small` |
 | Scheduler flags and decisions at their stated latencies, 64 slots, busy record port | every flag, job, claim and miss checked in every cycle against the bench's model, records placed at and beside the late and stale thresholds | fixed latency | `make test-sched_flags`, `make test-sched_churn` |
 | One partition's held record output with dumps of both partitions on one lane, at the tracking processor's ports | A's record after 691 clocks, no lane stall | 0.52 ms | `make test-trk_held_partition` |
 | Gains of the dumps around a dump-interval command, empty queue and 96 dumps queued | the last old dump takes the old gains, the first new dump the new ones | as specified | `make test-trk_settings_queue` |
@@ -146,14 +146,14 @@ These features are not built yet, or these checks are unmet. Each line gives its
 |---|---|
 | Slow-corner timing and cell budgets | `make synth` runs the stock OpenROAD flow through its floorplan step from `syn/config.mk` and `syn/sn_top.sdc`. `sn_lane`, `sn_fe`, `sn_im`, `sn_ring`, `sn_meas`, `sn_sched`, `sn_reg`, `sn_trk` and `sn_acq` meet the slow corner there and their budgets (`sn_reg` in a run made before the capture buffer registers were added). The floorplan step removes the mapper's buffers and repairs only by sizing and swapping, so a register with hundreds of loads misses until placement buffers it. `sn_ctx` missed by 2.669 ns at 5,138 endpoints in its first run. After its settings port and late count were registered, two runs of `make synth-ctx` were stopped unfinished in the floorplan repair, the second after 70 minutes with the worst slack between -0.659 and -0.688 ns at 2,185 endpoints. Its netlist holds about 60 nets of more than 250 loads (restore slot registers, host operation fields, per-channel write decodes), which need kept register copies per group of readers. After two attempts this is listed as a known miss with that figure. `sn_cs` meets by 0.736 ns with 161,347 cells without buffers (budget 240,000) after its start, advance and fetch nets were split into kept copies per group. `sn_dma` missed by 1.116 ns at 2 endpoints before the capture rework. Its queue pointers and capture flags now have kept copies per group, and `make synth-dma` on that RTL was stopped in its floorplan repair after 40 minutes, with the worst slack at -2.410 ns and 1,117 failing endpoints, the worst in the capture engine's band register (`u_capture.g_engine[0].band_q`). In its netlist the enable that loads a ring word into the capture engine is formed from the ring's response input and the band owner and drives about 1,050 loads, so the response needs a register before that enable. After two attempts this is listed as a known miss with the figure of the finished run (-1.116 ns). `make synth-top` has not been run. In the stock flow the budget is compared with the cells less the buffers that remain (`syn/flow_report.py`) |
 | Synthesis of the whole large-build `sn_top`, and `make pnr` | `make synth-top` now runs the stock flow with the larger modules kept and has not been run. Its only earlier figure is from the earlier scripts on older RTL: 2,562,163 cells, 60.626 mm² and 134 SRAM macros, with -71.619 ns on the single synchronized-reset net and -20.017 ns on the worst other path. `make pnr` (whole stock flow, `syn/flow_report.py pnr`) is ready. `make pnr-ring` was started and stopped in global routing, to free the machine for the check before landing, so no layout, DRC or hold result exists. Gate-level runs exist for the netlists of `sn_sched` and `sn_im` only, each in its own unit bench, because no netlist of `sn_top` exists. The check from X holds the inputs at zero, and a copy of the scheduler netlist with every reset tied off passes it too, so it does not show that every flop that needs a reset has one |
-| Secondary-code switch | A channel is synchronized by the tracking processor only when it starts with `sec_wait` set, because the processor stops comparing once a dump reports its codes on. A loop state that is initialized again after the switch, for example after a switch entry lost to an open-loop epoch, has no sync and no polarity, so its PLL stays two-quadrant until the channel is restarted (`loops_sec_switch_lost_e1` shows it within the accuracy bound). The store does not check the host rules of the switch (equal primary lengths, no CM/CL interleave, secondary lengths that divide `sec_length`, one period per dump until the switch). The last dump before a dump-interval command may be processed with the new gains, depending on the tracking queue. Gains for 20 ms dumps need a PLL noise bandwidth of about 5 Hz, because an update applies two epochs after its dump and 10 Hz rings. Through `sn_top` the switch has a long run on one E1 pilot channel (`e2e_e1_sec_switch_long_small`, a known issue). Its only run wanted the codes on by epoch 30 and saw none by epoch 31, with every record bit-exact up to then, so the bound is now epoch 47 as in the loop bench, and that run has not been made. With the switch merged, `sn_trk` misses the slow corner (first row) |
+| Secondary-code switch | A channel is synchronized by the tracking processor only when it starts with `sec_wait` set, because the processor stops comparing once a dump reports its codes on. A loop state that is initialized again after the switch, for example after a switch entry lost to an open-loop epoch, has no sync and no polarity, so its PLL stays two-quadrant until the channel is restarted (`loops_sec_switch_lost_e1` shows it within the accuracy bound). The store does not check the host rules of the switch (equal primary lengths, no CM/CL interleave, secondary lengths that divide `sec_length`, one period per dump until the switch). The last dump before a dump-interval command may be processed with the new gains, depending on the tracking queue. Gains for 20 ms dumps need a PLL noise bandwidth of about 5 Hz, because an update applies two epochs after its dump and 10 Hz rings. Through `sn_top` the switch runs on one E1 pilot channel in `make loops-long` (`e2e_e1_sec_switch_long_small`), and it passes. With the switch merged, `sn_trk` misses the slow corner (first row) |
 | Cold start at 35 dB-Hz | The host's cold start (`doc/interface/tracking.rst`, Cold Start) searches the Doppler on open-loop channels and starts the channel within 0.1/T. At 45 dB-Hz it locks E1 pilot and data, E5 AltBOC, E5a, L5 and E6 in the loop bench, and at 35 dB-Hz E1 pilot, E1 data and E5 AltBOC (`make loops-long`). At 35 dB-Hz the double-precision loops of L5 do not lock within 600 dumps and those of E6 only at dump 599 from the search's residual error, so their bench runs are known issues (`loops_cold_l5_35`, `loops_cold_e6_35`), and the E5a search misses its 0.1/T bound (`loops_cold_e5a_35`). An L5 or E5 period does not fit a transform, so these bands start from a fix on another band. The E5 AltBOC start from the E5a lobe is assumed within 0.03 chip and 10 Hz, not measured. One cold start runs through `sn_top` (`top_acq_start_small`), for E1 at 50 dB-Hz, with one dump per search channel instead of 25 and no fine search, because the wide fit alone meets the start bound at that level |
 | C/N0 estimate | The requantizer loss is removed by the `snr_scale` setting, which the host must set for its threshold. One noise value per dump spreads a 100-dump estimate by about 0.4 dB (one sigma), so the 1 dB bound does not hold for every seed |
 | BOC check tap offset | The check jumps the right way only with the very-early and very-late taps at half a chip (found by reasoning and checked numerically). The specification does not state the offset |
 | Closed loop through `sn_top` | The 50-epoch E1 pilot run is through the small build's top. The 50-epoch E5 AltBOC run took 104 minutes and was made before the secondary-code switch was merged, and its 20-epoch run with the switch 61 minutes, both on a loaded machine. An open-to-closed switch and back runs through the small build's top under its rated mix (`e2e_loop_switch_small`) |
 | Tracking wait at the processor's own ports | `trk_held_partition` passes: a dump whose mailbox entry is still occupied waits in one register per lane and partition, so the lane stays free. A second such dump of the same partition on the same lane still stalls the lane. In `sn_top` the scheduler's hold on the update entry prevents it (`trk_held_with_hold`), which is argued from the specification |
 | Settings of a dump | A dump takes the gains copied by the restore of its epoch, and a restore while the channel has a dump in the processor copies nothing. The rule assumes that a lane delivers a job's dump before the channel's next job is issued, which is not checked at the top level |
-| Top-level runs not built or not run | Use case 2 at the rated mix runs in the small build (`rated_isolation_small`). Its large-build run (`rated_isolation_large`) is under `make rated`, not in `make test`. The isolation runs do not check B's peak records, because their snapshots are not generated. Random churn in the rated runs never met a job, a dump and a record in flight at once, so that case is staged in `e2e_free_in_flight_large` only. The three staged rated-mix cases run under `make rated`, not in `make test`. A slew across two measurement epochs is run in the unit and cluster benches, not through `sn_top`. The secondary-code switch through `sn_top` (`e2e_e1_sec_switch_long_small`, long) has not been run to its end |
+| Top-level runs not built or not run | Use case 2 at the rated mix runs in the small build (`rated_isolation_small`). Its large-build run (`rated_isolation_large`) is under `make rated`, not in `make test`. The isolation runs do not check B's peak records, because their snapshots are not generated. Random churn in the rated runs never met a job, a dump and a record in flight at once, so that case is staged in `e2e_free_in_flight_large` only. The three staged rated-mix cases run under `make rated`, not in `make test`. A slew across two measurement epochs is run in the unit and cluster benches, not through `sn_top`. |
 | Acquisition | The peak list holds the four largest cells, which can be adjacent cells of one peak, as specified. A code read error (status 3) arises only when the lock split moves under a queued job and is tested at unit level only, like a read refused by the memory window. Twenty noise trials bound the ratio bias but cannot resolve a 1% false-alarm rate, and single-trial ratios differ from the float model by up to 8%. The sharing bound at 3:1 is reached in the start-up transient. Top-level acquisition tests run with no channel tracked during the job (`top_acq_start_small` tracks channels after it) |
 | Notch prompt-to-noise without the notch | `e2e_cw_open_small` is known. Five dumps spread the noise-tap estimate by several dB, so the 1 dB bound is not resolved at the top level. The notch bounds of the specification were set after the first unit runs |
 | Blanker and notch limits | The guard before a burst is at most 7 samples, so pulse edges below the threshold reach the notches. The convergence flag is also set on noise alone. Blanked samples pull the requantizer threshold down in long bursts (not tested) |
@@ -164,7 +164,7 @@ These features are not built yet, or these checks are unmet. Each line gives its
 | Mutant m94 is a known survivor, m12 and m28 are waived | m94 lets a scheduler slot evaluate release, late and stale while it is free or waits for its record, and survives `sched_flags` and `sched_churn`. Only the stale flag in the miss check of a write-back can show it, when the write-back meets a slot allocated after its job was issued. If that slot holds the job's own key, both sides report the same miss, because the store passes a header to the scheduler fewer than 2^14 ticks after taking it. If the channel was freed and allocated again in another slot, on any lane, before its accepted write-back arrives, the miss is checked against that slot's old key, for which the specification gives no expected value, so no test was written and no proof was tried. m12 and m28 are waived by argument, not proved: each register is loaded before every use and otherwise drives only an AXI address or bank addresses that nothing reads. A proof of m12 with the address masked by its valid did not finish within 600 s, and induction cannot model the SRAM macros. m07, m17, m30, m87 and m88 are proved equivalent in every run, m88 by k-induction with the invariants in `dv/mutants/invariants/m88.sv`. The rows that came back are listed in `dv/mutants/README.rst` |
 | Coverage | `make coverage` counts line, branch and cover points (Verilator 5.052) against 90% of each in every unit under `rtl/` and in total, merged over instances and benches, so a point missed in one instance only is hidden. It has not been run as a whole. On the unit benches of ten units (55 tests, `make coverage-report` with `COVERAGE_TESTS` and `COVERAGE_UNITS`, the command in `doc/test_plan.rst`) every one of them is above 90%: total 99.5% of line and 97.2% of branch points, lowest `lane` at 94.4% of branches, 33 of 34 cover points (`CaptureCutInBlock` missed). That run was made on the RTL before the DMA engine's and the code unit's fan-out copies. `cs`, `ctx`, `sched` and the `sn_top` benches have no figures, because their coverage builds did not finish within their limits on a loaded machine. `make coverage-small` has not been run as a whole, and coverage is not part of `make ci` |
 | Proofs | Bounded proofs: partition isolation at the register pages (depth 24), at the channel state store (depth 24) and at the DMA engine's windows and rings (depth 16, write windows to depth 24 outside `ci`). Proofs by induction: dump order through the tracking mailbox (`trk_mailbox prove`) and the deadline that every issued job carries (`sched_deadline prove`). Dump order from the tracking processor's intake to its records and from the DMA input to the ring writes is checked by bound checkers in simulation only (`trk_dump_order_sva`, `dma_isolation_sva`), because the tracking datapath takes up to 400 clocks per dump and the DMA engine's first record write leaves 22 clocks after reset. `sched_deadline issue` is a known proof task, run only with `FORMAL_LONG=1`: the check that every job is issued early enough for the lane to finish it, and that no miss is reported, now has invariants for the bound on how long a released job waits (one turn of every other slot after its release, 1,152 ticks at most), and no counterexample is left, but neither yices (stopped at 8 minutes) nor bitwuzla (its own time-out at 19 minutes) decided the induction step on a loaded machine. When the dump order checker of the tracking mailbox and that of the whole processor were bound into one build, `trk_dump_order_sva` failed on `ChkAge` (`fv_trk_order.sv`, channel 101), so the two tests keep separate builds and the cause is not known. The deadline proof holds for ticks below 2^50 (133 days after core reset), where the 48-bit sample index wraps. By reading the specification, the new owner of a reassigned channel may read the old owner's configuration words until it allocates (not checked) |
-| Test run time | `make test` prints each test's build (Verilator and C++ apart) and simulation seconds with their totals and the stage's wall time. One compiler cache serves every build of a run, and lint and elaboration of both builds run side by side. The top-level, end-to-end and acquisition benches share one `sn_top` build per block size and are selected at run time by `+bench=`. On a machine at a load average of 5 to 8, with four compile jobs, the large shared build took 1,078 s (291 s Verilator, 787 s C++) and the small one 824 s, and all 22 large-build tests of `make test` passed on it. The store's bench still builds at full size: its build at two lanes and 32 channels was not run against the current RTL and is not merged. The end-to-end bench's scenario tasks are inlined by Verilator into one process of about 100,000 lines of C++, which took about 40 minutes to compile optimized and set the critical path of the test stage, so the objects of a bench module below the top are compiled without optimization (about a minute, with about 15% more simulation time in `e2e_l5_small`). `.ci/run` held to two cores was not measured. The previous landing's `.ci/run` took 5,818 s in CI |
+| Test run time | `make test` prints each test's build (Verilator and C++ apart) and simulation seconds with their totals and the stage's wall time. One compiler cache serves every build of a run, and lint and elaboration of both builds run side by side. The top-level, end-to-end and acquisition benches share one `sn_top` build per block size and are selected at run time by `+bench=`. On a machine at a load average of 5 to 8, with four compile jobs, the large shared build took 1,078 s (291 s Verilator, 787 s C++) and the small one 824 s, and all 22 large-build tests of `make test` passed on it. The store's bench still builds at full size: its build at two lanes and 32 channels was not run against the current RTL and is not merged. The end-to-end bench's scenario tasks are inlined by Verilator into one process of about 100,000 lines of C++, which took about 40 minutes to compile optimized and set the critical path of the test stage, so the objects of a bench module below the top are compiled without optimization and without the precompiled header (about a minute, with about 15% more simulation time in `e2e_l5_small`). The two shared builds compile with four jobs, and the tests that wait for them are started after the other tests, so that they do not hold every job slot while the builds run. The check before landing ran the suite without these three changes and its test stage took well over an hour, because eight top-level tests held every job slot for about 45 minutes while the large build compiled; the changes were checked by building and running `top_cadence_small` and `e2e_l5_small` on a clean clone and by `make -n test`, not by a whole `.ci/run`. `.ci/run` held to two cores was not measured. The previous landing's `.ci/run` took 5,818 s in CI |
 
 ## Builds
 
