@@ -164,7 +164,7 @@ These features are not built yet, or these checks are unmet. Each line gives its
 | Mutant m94 is a known survivor, m12 and m28 are waived | m94 lets a scheduler slot evaluate release, late and stale while it is free or waits for its record, and survives `sched_flags` and `sched_churn`. Only the stale flag in the miss check of a write-back can show it, when the write-back meets a slot allocated after its job was issued. If that slot holds the job's own key, both sides report the same miss, because the store passes a header to the scheduler fewer than 2^14 ticks after taking it. If the channel was freed and allocated again in another slot, on any lane, before its accepted write-back arrives, the miss is checked against that slot's old key, for which the specification gives no expected value, so no test was written and no proof was tried. m12 and m28 are waived by argument, not proved: each register is loaded before every use and otherwise drives only an AXI address or bank addresses that nothing reads. A proof of m12 with the address masked by its valid did not finish within 600 s, and induction cannot model the SRAM macros. m07, m17, m30, m87 and m88 are proved equivalent in every run, m88 by k-induction with the invariants in `dv/mutants/invariants/m88.sv`. The rows that came back are listed in `dv/mutants/README.rst` |
 | Coverage | `make coverage` counts line, branch and cover points (Verilator 5.052) against 90% of each in every unit under `rtl/` and in total, merged over instances and benches, so a point missed in one instance only is hidden. It has not been run as a whole. On the unit benches of ten units (55 tests, `make coverage-report` with `COVERAGE_TESTS` and `COVERAGE_UNITS`, the command in `doc/test_plan.rst`) every one of them is above 90%: total 99.5% of line and 97.2% of branch points, lowest `lane` at 94.4% of branches, 33 of 34 cover points (`CaptureCutInBlock` missed). That run was made on the RTL before the DMA engine's and the code unit's fan-out copies. `cs`, `ctx`, `sched` and the `sn_top` benches have no figures, because their coverage builds did not finish within their limits on a loaded machine. `make coverage-small` has not been run as a whole, and coverage is not part of `make ci` |
 | Proofs | Bounded proofs: partition isolation at the register pages (depth 24), at the channel state store (depth 24) and at the DMA engine's windows and rings (depth 16, write windows to depth 24 outside `ci`). Proofs by induction: dump order through the tracking mailbox (`trk_mailbox prove`) and the deadline that every issued job carries (`sched_deadline prove`). Dump order from the tracking processor's intake to its records and from the DMA input to the ring writes is checked by bound checkers in simulation only (`trk_dump_order_sva`, `dma_isolation_sva`), because the tracking datapath takes up to 400 clocks per dump and the DMA engine's first record write leaves 22 clocks after reset. `sched_deadline issue` is a known proof task, run only with `FORMAL_LONG=1`: the check that every job is issued early enough for the lane to finish it, and that no miss is reported, now has invariants for the bound on how long a released job waits (one turn of every other slot after its release, 1,152 ticks at most), and no counterexample is left, but neither yices (stopped at 8 minutes) nor bitwuzla (its own time-out at 19 minutes) decided the induction step on a loaded machine. When the dump order checker of the tracking mailbox and that of the whole processor were bound into one build, `trk_dump_order_sva` failed on `ChkAge` (`fv_trk_order.sv`, channel 101), so the two tests keep separate builds and the cause is not known. The deadline proof holds for ticks below 2^50 (133 days after core reset), where the 48-bit sample index wraps. By reading the specification, the new owner of a reassigned channel may read the old owner's configuration words until it allocates (not checked) |
-| Test run time | `make test` prints each test's build (Verilator and C++ apart) and simulation seconds with their totals and the stage's wall time. One compiler cache serves every build of a run, and lint and elaboration of both builds run side by side. The top-level, end-to-end and acquisition benches share one `sn_top` build per block size and are selected at run time by `+bench=`. On a machine at a load average of 5 to 8, with four compile jobs, the large shared build took 1,078 s (291 s Verilator, 787 s C++) and the small one 824 s, and all 22 large-build tests of `make test` passed on it. The store's bench still builds at full size: its build at two lanes and 32 channels was not run against the current RTL and is not merged. The end-to-end bench's scenario tasks are inlined by Verilator into one process of about 100,000 lines of C++, which took about 40 minutes to compile optimized and set the critical path of the test stage, so the objects of a bench module below the top are compiled without optimization and without the precompiled header (about a minute, with about 15% more simulation time in `e2e_l5_small`). The two shared builds compile with four jobs, and the tests that wait for them are started after the other tests, so that they do not hold every job slot while the builds run. The check before landing ran the suite without these three changes and its test stage took well over an hour, because eight top-level tests held every job slot for about 45 minutes while the large build compiled; the changes were checked by building and running `top_cadence_small` and `e2e_l5_small` on a clean clone and by `make -n test`, not by a whole `.ci/run`. `.ci/run` held to two cores was not measured. The previous landing's `.ci/run` took 5,818 s in CI |
+| Test run time | `make test` prints each test's build (Verilator and C++ apart) and simulation seconds with their totals and the stage's wall time. One compiler cache serves every build of a run, and lint and elaboration of both builds run side by side. The top-level, end-to-end and acquisition benches share one `sn_top` build per block size and are selected at run time by `+bench=`. On a machine at a load average of 5 to 8, with four compile jobs, the large shared build took 1,078 s (291 s Verilator, 787 s C++) and the small one 824 s, and all 22 large-build tests of `make test` passed on it. The store's bench still builds at full size: its build at two lanes and 32 channels was not run against the current RTL and is not merged. The end-to-end bench's scenario tasks are inlined by Verilator into one process of about 100,000 lines of C++, which took about 40 minutes to compile optimized and set the critical path of the test stage, so the objects of a bench module below the top are compiled without optimization and without the precompiled header (about a minute, with about 15% more simulation time in `e2e_l5_small`). The two shared builds compile with four jobs, and the tests that wait for them are started after the other tests, so that they do not hold every job slot while the builds run. The check before landing (`.ci/run` on a clean clone) ran the suite without these three changes: all 188 tests ran (187 passed, `e2e_cw_open_small` known) in a test stage of 5,865 s, because the top-level tests held every job slot for about 45 minutes while the large build compiled. The changes were checked by building the small shared bench from a clean clone (309 s Verilator, 233 s C++, against 824 s before) and running `top_cadence_small` and `e2e_l5_small` on it, and by `make -n test`, not by a whole `.ci/run`. `.ci/run` held to two cores was not measured. The previous landing's `.ci/run` took 5,818 s in CI |
 
 ## Builds
 
