@@ -345,24 +345,29 @@ Build and Run Times
 Every ``top_``, ``e2e_``, ``rated_`` and top-level acquisition manifest of one build of the block
 names the same sources and options, so the first test of a build compiles ``tb_top`` with all three
 benches and the others reuse it. Only the bench that ``+bench=`` names gets a clock, so the
-processes of the others stay at their first wait. The shared builds were last measured with two
-compile jobs each on the 8-core machine at a load average of 23 to 27 from other work, as listed
-in the following table.
+processes of the others stay at their first wait. A bench module below ``tb_top`` is compiled
+without optimization and without the precompiled header (``dv/run_test.sh``), because Verilator
+inlines the end-to-end bench's scenario tasks into one process of about 100,000 lines of C++,
+which took about 40 minutes to compile optimized. The two shared builds compile with four jobs
+(``BUILD_JOBS`` in their manifests), and ``make test`` starts the tests that wait for them after
+the other tests. The shared builds were measured as listed in the following table.
 
 =====================================  ==========  ==========  =================================
-Build                                  Verilator   C++         Result
+Build                                  Verilator   C++         Conditions
 =====================================  ==========  ==========  =================================
-Small ``tb_top``                       608 s       1,261 s     built, second attempt
-Large ``tb_top``                       1,515 s     --          stopped after 14 minutes of C++,
-                                                               with 15 of 156 files compiled
-Small store bench (``tb_sn_chan``)     --          --          stopped by its 3,600 s limit
+Small ``tb_top``, bench objects plain  309 s       233 s       four jobs, clean clone, beside a
+                                                               ``.ci/run``
+Small ``tb_top``, all optimized        about 2,500 s in all    two jobs, in a ``.ci/run``
+Large ``tb_top``, all optimized        about 2,700 s in all    two jobs, in a ``.ci/run``
+Large ``tb_top``, all optimized        291 s       787 s       four jobs, bench objects from an
+                                                               earlier partial build's cache
 =====================================  ==========  ==========  =================================
 
-The first small ``tb_top`` build at this load was stopped by its 3,600 s limit with 82 of 103 files
-compiled, and the second reused those objects from the compiler cache. An earlier large ``tb_top``
-build of the same benches on older RTL took 385 s and 2,564 s. The manifests of ``tb_top`` at both
-sizes therefore allow 5,400 s for the build. The large ``tb_top`` build above was stopped by hand to
-leave the machine to the small builds, so no large test has run on it.
+All 22 large-build tests of ``make test`` passed on the large shared build, and all 188 tests of
+``make test`` passed or were known in the ``.ci/run`` before landing, whose test stage took
+5,865 s with the optimized bench objects and the earlier test order. The large shared build with
+plain bench objects has not been measured. The earlier figures at a load average of 23 to 27
+follow.
 
 The small-build tests were run on the second small ``tb_top`` build at the same load, four at a
 time, with the results listed in the following table. The simulation seconds are wall time.
