@@ -357,8 +357,8 @@ Build                                  Verilator   C++         Conditions
 =====================================  ==========  ==========  =================================
 Small ``tb_top``, bench objects plain  309 s       233 s       four jobs, clean clone, beside a
                                                                ``.ci/run``
-Small ``tb_top``, all optimized        about 2,500 s in all    two jobs, in a ``.ci/run``
-Large ``tb_top``, all optimized        about 2,700 s in all    two jobs, in a ``.ci/run``
+Small ``tb_top``, all optimized        704 s       2,548 s     two jobs, in a ``.ci/run``
+Large ``tb_top``, all optimized        972 s       2,642 s     two jobs, in a ``.ci/run``
 Large ``tb_top``, all optimized        291 s       787 s       four jobs, bench objects from an
                                                                earlier partial build's cache
 =====================================  ==========  ==========  =================================
