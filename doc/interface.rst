@@ -78,7 +78,7 @@ uses a 40-bit address, 64-bit data and 4-bit IDs, issues INCR bursts of 8-byte b
 strobes set, and never crosses a 4 KB boundary within a burst.
 
 The field order of each struct is the order of declaration, first field in the most significant
-bits. Unused response fields are driven to zero.
+bits. A response field is defined only while the valid of its channel is high.
 
 Partitions and Ownership
 ========================

@@ -106,12 +106,14 @@ Offset   Register         Access  Reset         Fields
 0x00C    ``PARTITION``    RO      0 or 1        0 partition A page, 1 partition B page
 0x010    ``TICK_LO``      RO      latching      Tick counter bits 31:0
 0x014    ``TICK_HI``      RO      latching      Tick counter bits 63:32
-0x020    ``OWNERSHIP``    RO      0             0 lock page locked, 1 PPS owned, 2 measurement
+0x020    ``OWNERSHIP``    RO      lock          0 lock page locked, 1 PPS owned, 2 measurement
                                                 owned, 11:8 band b owned at bit 8 + b
 =======  ===============  ======  ============  ==============================================
 
 ``BUILD`` reads 0x00004480 in the large build and 0x00012130 in the small build. ``OWNERSHIP``
-shows the lock page's settings as they apply to the page's own partition.
+shows the lock page's settings as they apply to the page's own partition. After core reset it
+reads 0x00000F06 on page A of the large build, 0x00000306 on page A of the small build and 0 on
+page B.
 
 Control
 ~~~~~~~
@@ -390,7 +392,8 @@ Offset        Register                Access  Reset     Fields
 ============  ======================  ======  ========  ==================================================
 
 The field names are those of ``sn_fe_cfg_t``, ``sn_fe_cmd_t``, ``sn_im_cfg_t``, ``sn_fe_status_t``
-and ``sn_im_status_t``. A write of 1 to an ``FE_CMD`` bit drives that command for one clock.
+and ``sn_im_status_t``. A write of 1 to an ``FE_CMD`` bit drives that command for one clock,
+the clock after the write is performed.
 
 Channel block
 ~~~~~~~~~~~~~

@@ -75,7 +75,8 @@ real-valued sample x to a = x * ``2**((G - 128) / 32)`` and outputs the code
 clamp(floor(a), -8, 7) on I and on Q, so code v stands for the level v + 1/2. The gain word that
 it applies to a sample is the one on ``gain_o`` in the cycle before the sample is on the port.
 
-G resets to 128. While ``agc_enable`` is 0, G follows ``agc_gain_manual`` with one cycle of delay.
+G is 128 in reset and in the first cycle after it, and ``agc_gain_manual`` resets to 0. While
+``agc_enable`` is 0, G follows ``agc_gain_manual`` with one cycle of delay.
 While ``agc_enable`` is 1, the loop updates G once per histogram window. At the window that ends
 with sample e it computes, from that window's published histograms:
 
@@ -204,7 +205,8 @@ v < 0 (0 to 7, the integer part of the level's magnitude), and the magnitude bit
 where T is the threshold (0 to 7) in effect for that sample. The 2-bit sample then stands for
 (sign ? -1 : +1) * (mag ? 3 : 1), and it leaves with the same index and its blank flag.
 
-T resets to 2. While ``rq_adaptive`` is 0, T follows ``rq_threshold`` with one cycle of delay.
+T is 2 in reset and in the first cycle after it, and ``rq_threshold`` resets to 0. While
+``rq_adaptive`` is 0, T follows ``rq_threshold`` with one cycle of delay.
 While ``rq_adaptive`` is 1, T adapts to the magnitude statistics once per window of L = ``2**W``
 samples, W = clamp(``rq_window_log2``, 4, 23). A window ends with every sample whose index n
 satisfies n mod L = L - 1. Each sample has a weight in units of ``2**-16`` of a magnitude bit. A
