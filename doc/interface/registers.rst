@@ -26,6 +26,9 @@ update made in clock t + 1. Channel block accesses and writes to ``CODE_DATA_HI`
 exceptions. Their responses wait for the channel state store (section `Channel block`_) and the
 code unit (section `Code window`_).
 
+A band status register shows its unit's status of the perform cycle or of one of the two cycles
+before it.
+
 Only aligned 32-bit accesses are defined. A write whose ``wstrb`` is not ``4'hF`` returns SLVERR
 and changes nothing. ``awprot``, ``arprot`` and address bits 1:0 are ignored.
 

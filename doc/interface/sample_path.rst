@@ -112,8 +112,8 @@ Notch 0 and 1   in cycle c + 3 each
 Requantizer     in cycle c + 1
 ==============  =======================================================================
 
-Sample n therefore leaves ``sn_im`` ten cycles after sample n + 7 arrives from ``sn_fe``, which is
-eleven cycles after sample n + 7 is on the band port. Between the stages a component is a signed
+Sample n therefore leaves ``sn_im`` nine cycles after sample n + 7 arrives from ``sn_fe``, which
+is ten cycles after sample n + 7 is on the band port. Between the stages a component is a signed
 value in sixteenths of a code step (``sn_im_value_t``, 10 bits), so code v enters as 16v + 8, the
 level v + 1/2. The requantizer takes the code clamp(y >>> 4, -8, 7) of each component y, which
 gives back v when both notches are off.
@@ -135,9 +135,9 @@ after reset leave once samples 7 to 13 arrive. Let P = ``blank_pre`` (0 to 7) an
 
 With ``blank_enable`` clear, no sample is blanked and g(n + 1) = 0. A burst from sample a to
 sample b is therefore blanked from a - P to b + A. A blanked sample leaves with its blank flag set
-and both components 0, and ``blank_count`` counts blanked samples modulo ``2**32``. Note that the
-part of a pulse below the threshold and more than P samples ahead of it is not blanked, and it
-reaches the notches.
+and both components 0, and ``blank_count`` counts blanked samples modulo ``2**32``, each in the
+cycle in which it leaves the blanker. Note that the part of a pulse below the threshold and more
+than P samples ahead of it is not blanked, and it reaches the notches.
 
 Notch Filters
 ~~~~~~~~~~~~~
@@ -222,8 +222,9 @@ The sum runs whatever the mode. At the window that ends with sample e:
 * T' = clamp(T + d, 1, 7).
 
 T' is used for samples e + 5 onward, and samples up to e + 4 (the sample with index 3 modulo L)
-use T. The dead band of 4096 (one sixteenth) keeps the threshold from stepping on small changes of
-the statistics.
+use T. The threshold field of ``FE_STATUS`` shows T' from the cycle in which sample e + 4 leaves
+the requantizer. The dead band of 4096 (one sixteenth) keeps the threshold from stepping on small
+changes of the statistics.
 
 Blanked samples hold the threshold. A window in which every sample is blanked gives F =
 ``rq_target`` and d = 0, provided ``rq_target`` did not change during it. In a window with a
