@@ -91,7 +91,7 @@ Word     Register            Access  Fields
                                      4 jump, 5 slew, 6 stop, 8 mode (0 open, 1 closed),
                                      24:16 jump_sixteenths (two's complement)
 0x41     ``CMD_CARR_RATE``   RW      31:0 carr_rate
-0x42     ``CMD_CODE_RATE``   RW      31:0 code_rate
+0x42     ``CMD_CODE_RATE``   RW      31:0 code_rate, bit 31 must be 0
 0x43     ``CMD_CARR_PHASE``  RW      31:0 carr_phase
 0x44     ``CMD_SLEW``        RW      31:0 slew_samples
 0x7F     ``CMD_COMMIT``      WO      31:0 target epoch
@@ -247,7 +247,7 @@ made in cycle e in this order:
    the lane takes CM/CL epochs from generator 0 only.
 #. CODE with code check status SWITCH (7) when ``sec_wait`` is set and the setup breaks a rule
    of section `Secondary-Code Switch Setup`_.
-#. RATE unless ``sn_cs_rate_ok`` accepts the code rate word.
+#. RATE if ``sn_cs_rate_ok`` refuses the code rate word, which it does for a word above 2^31.
 
 The interval check reads the lane's words 0, 3 and 6 and the code engine's decode of words 16 to
 63 (``sn_cs_decode``). Let g be ``epoch_gen`` (word 0 bits 13:12), L the primary length of
@@ -325,7 +325,8 @@ order:
    it, that is when the 32-bit difference T minus the started epoch, read as a signed number, is
    0 or less. An epoch counts as started from the cycle in which the scheduler issues its
    epoch-start job.
-#. RATE if set_code_rate is set and ``sn_cs_rate_ok`` refuses the staged code rate.
+#. RATE if set_code_rate is set and ``sn_cs_rate_ok`` refuses the staged code rate, which it does
+   for a word above 2^31.
 #. INTERVAL if word 6 is staged and the staged ``dump_periods`` fails the interval check of
    section `Start`_, made with the staged word 6 and the stored words 0, 3 and 16 to 63.
 #. CODE unless ``sn_cs_check`` of configuration words 16 to 63 returns OK.

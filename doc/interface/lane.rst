@@ -76,7 +76,7 @@ Word  Bits     Field                 Meaning
 0     17       ``sec_wait``          Secondary codes held until the tracking processor switches them on
 1     31:0     ``carr_rate``         Initial carrier rate, cycles per sample in units, signed
 2     31:0     ``carr_phase``        Initial carrier phase, cycles in units
-3     30:0     ``code_rate``         Initial code rate, chips per sample in units, below ``2**31``
+3     30:0     ``code_rate``         Initial code rate, chips per sample in units, bit 31 must be 0
 4     31:0     ``code_phase``        Initial code fraction, chips in units
 5     15:0     ``early_offset``      Offset e of the early and late taps, chips times ``2**16``
 5     31:16    ``very_offset``       Offset v of the very-early and very-late taps, chips times ``2**16``

@@ -159,7 +159,8 @@ Word  Bits     Field           Description
 13    48       phase_lock      Phase lock of step 3
 13    49       code_lock       Code lock after step 5
 13    50       pll             The prompt was unambiguous (``pure`` of step 7)
-13    51       fll             The FLL error was applied (``fa = fe16``, step 9)
+13    51       fll             ``fll`` is 1, the state continued in step 1 and
+                               ``phase_lock`` is 0, so ``fa = fe16`` in step 9
 13    52       sec_sync        Secondary sync after step 6
 13    53       init            The loop state was initialized in step 1
 13    54       boc_skip        The BOC check was skipped by the hold-off
