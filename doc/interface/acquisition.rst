@@ -79,7 +79,7 @@ nothing.
 ========  =============  =====================================================================
 Code      Name           Condition
 ========  =============  =====================================================================
-1         FULL           the partition already holds 4 jobs
+1         FULL           the partition already holds 4 jobs, queued or in service
 2         SIZE           n is below 10 or above 14
 3         BLOCKS         C or M is 0 or above 16, or M x 2^n exceeds 16,384
 4         RATE           resample_rate is below 2^24, or code_rate is above 2^31

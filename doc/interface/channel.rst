@@ -266,7 +266,8 @@ An accepted START sets the lane context of the channel to zero, presets the upda
 epochs -2 and -1 as null updates (section `Update Entry Store`_), clears the started epoch and moves
 the channel to RUNNING with its first job at S, which starts epoch 0. When bit 16 is set, the job
 that starts epoch 0 also sets closed loop, as section `Restore`_ describes. A pending command is
-kept, so the host's initial NCO words can be committed for epoch 0 before the start.
+kept, so the host's initial NCO words can be committed for epoch 0 before the first START after
+ALLOC.
 
 Secondary-Code Switch Setup
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -324,7 +325,9 @@ order:
 #. LATE if an epoch has started since the channel's START and the target epoch T is not after
    it, that is when the 32-bit difference T minus the started epoch, read as a signed number, is
    0 or less. An epoch counts as started from the cycle in which the scheduler issues its
-   epoch-start job.
+   epoch-start job. Once an epoch has started after ALLOC, the started epoch stands until the
+   next START, also while the channel is stopped, so a commit for epoch 0 before a restart is
+   refused as LATE.
 #. RATE if set_code_rate is set and ``sn_cs_rate_ok`` refuses the staged code rate, which it does
    for a word above 2^31.
 #. INTERVAL if word 6 is staged and the staged ``dump_periods`` fails the interval check of
