@@ -203,7 +203,8 @@ level L counts records in units of 1/65536. In every clock the bucket computes
 ``F = min(L + rate, burst * 65536)``. The class may issue when L is at least 65536, and L becomes
 ``F - 65536`` after an issue (0 if F is smaller) and F otherwise. L is 0 after core reset. A new
 setting is used from the second clock after it changes. The reset setting (rate 0x1000, burst 8) allows one record every 16 clocks, which is the full rate
-of the 64-bit port. A rate of 0 stops the class of that partition.
+of the 64-bit port. A rate of 0 stops the class of that partition once its stored tokens are used.
+A burst of 0 stops it whatever the rate, from the clock after the new setting is first used.
 
 Channel occupancy and stale records
 -----------------------------------
@@ -279,8 +280,8 @@ partition, hands it to the snapshot queue when it is full or the capture ends, a
 reads the next word. When both partitions wait for the same band's slot, they take turns. When
 the ring answers with its overrun or error flag, the word is not stored, a block holding one word
 is handed over with zeros in its second half, and the capture stops with ``truncated`` set in its
-record. A capture whose queue stays full while the ring moves on ends this way, so an overrun
-under a DMA stall is always reported.
+record. A capture whose queue stays full while the ring moves on ends this way once the queue
+takes its held block, so an overrun under a DMA stall is always reported.
 
 Each block is checked again against the window when it reaches the queue head (Arbitration and
 regulation). A block answered with an error response halts the snapshot ring and raises
