@@ -497,9 +497,12 @@ released, so the release word of a finished job has no effect while the slot wai
 record.
 Because w(b) steps by one word at a time, this is W(b) at least s + 2,048 while the release word
 lies at most 2^19 words (2^26 samples, 2.73 s at 24.552 Msps and 1.37 s at 49.104 Msps) above
-w(b) at the record write. A start or slew that places the next job further ahead is taken as
-released at once, and the lane's first read of it is then refused by the ring as a read ahead of
-the write index, which stops the channel with overrun status.
+w(b) at the record write. A start or slew that places the release word more than 2^19 words above
+w(b) is released too early, at the record write or when w(b) next equals r, because the compare
+is modulo 2^20 words. The lane's first read of the job is then refused by the ring as a read
+ahead of the write index, which stops the channel with overrun status. The deadline of such a job
+lies more than 2^15 ticks after t, beyond the reach of the 16-bit key, so the write-back of that
+stop may also count a deadline miss (``FLAGS`` bit 1, ``MISS_COUNT`` and ``deadline_miss``).
 
 Late and stale are set when the record is written if t of that cycle is above D, or above
 D + 2^14. After that, in every cycle in which the slot is allocated, not pending and released,
@@ -509,11 +512,12 @@ record write and by these evaluations, and a rebased release (section `Band stal
 and stale. Each keeps its value until the record is written again, and released is also cleared
 when the scheduler takes a write-back, or applies START or ALLOC.
 
-The narrow compare is exact because the tick advances by one in every cycle and a released job's
-deadline lies at most 2,048 R(b) ticks (8,192 at most) after t, so (t - 1 - D) mod 2^16 passes
-each threshold in the cycle that the full values do and the flags hold it from then on. B(b)
-stays constant while the band keeps its sample cadence. Section `Band stalls`_ gives the
-deadline of a job whose band's tick base moves before its release.
+For a job whose release word lies at most 2^19 words above w(b) at its record write, the narrow
+compare is exact because the tick advances by one in every cycle and a released job's deadline lies
+at most 2,048 R(b) ticks (8,192 at most) after t, so (t - 1 - D) mod 2^16 passes each threshold in
+the cycle that the full values do and the flags hold it from then on. B(b) stays constant while the
+band keeps its sample cadence. Section `Band stalls`_ gives the deadline of a job whose band's tick
+base moves before its release.
 
 Flag latencies
 ~~~~~~~~~~~~~~

@@ -299,12 +299,12 @@ accepted a sample before that cycle reports index 0.
 While ``meas_enable`` is 0, ``epoch_o.valid`` is 0 from the next cycle on and the schedule is
 loaded with T0 = ``meas_tick``. While it is 1, epoch k (k = 0, 1, ...) has tick Tk, and
 Tk+1 = Tk + I, where I = max(``meas_interval``, 32768). Epoch k is computed in cycle Tk - 19,
-from the samples accepted up to cycle Tk - 20 and with I read in the cycle before. It is published in
-cycle Tk - 16 and then held until epoch k + 1 replaces it, with ``valid`` = 1, ``seq`` = k modulo
-``2**16``, ``tick`` = Tk and ``sample[b]`` for every band. Because a sample takes at least 4
-cycles to reach the ring and a lane trails the writer by at most two job periods, every lane sees
-epoch k before and while it reads the sample of the epoch. The minimum interval of 32768 ticks
-(334 us) keeps an epoch published for longer than that trail.
+from the samples accepted up to cycle Tk - 20 and with I read in the cycle before, which gives
+Tk+1 = Tk + I. It is published in cycle Tk - 16 and then held until epoch k + 1 replaces it, with
+``valid`` = 1, ``seq`` = k modulo ``2**16``, ``tick`` = Tk and ``sample[b]`` for every band.
+Because a sample takes at least 4 cycles to reach the ring and a lane trails the writer by at most
+two job periods, every lane sees epoch k before and while it reads the sample of the epoch. The
+minimum interval of 32768 ticks (334 us) keeps an epoch published for longer than that trail.
 
 ``meas_tick`` must be at least 32 ticks ahead of the tick counter when ``meas_enable`` is set, and
 it must be written at least two cycles before, because the schedule is loaded with the
