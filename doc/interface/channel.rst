@@ -91,7 +91,7 @@ Word     Register            Access  Fields
                                      4 jump, 5 slew, 6 stop, 8 mode (0 open, 1 closed),
                                      24:16 jump_sixteenths (two's complement)
 0x41     ``CMD_CARR_RATE``   RW      31:0 carr_rate
-0x42     ``CMD_CODE_RATE``   RW      31:0 code_rate
+0x42     ``CMD_CODE_RATE``   RW      31:0 code_rate, bit 31 must be 0
 0x43     ``CMD_CARR_PHASE``  RW      31:0 carr_phase
 0x44     ``CMD_SLEW``        RW      31:0 slew_samples
 0x7F     ``CMD_COMMIT``      WO      31:0 target epoch
@@ -247,7 +247,7 @@ made in cycle e in this order:
    the lane takes CM/CL epochs from generator 0 only.
 #. CODE with code check status SWITCH (7) when ``sec_wait`` is set and the setup breaks a rule
    of section `Secondary-Code Switch Setup`_.
-#. RATE unless ``sn_cs_rate_ok`` accepts the code rate word.
+#. RATE if ``sn_cs_rate_ok`` refuses the code rate word, which it does for a word above 2^31.
 
 The interval check reads the lane's words 0, 3 and 6 and the code engine's decode of words 16 to
 63 (``sn_cs_decode``). Let g be ``epoch_gen`` (word 0 bits 13:12), L the primary length of
@@ -266,7 +266,8 @@ An accepted START sets the lane context of the channel to zero, presets the upda
 epochs -2 and -1 as null updates (section `Update Entry Store`_), clears the started epoch and moves
 the channel to RUNNING with its first job at S, which starts epoch 0. When bit 16 is set, the job
 that starts epoch 0 also sets closed loop, as section `Restore`_ describes. A pending command is
-kept, so the host's initial NCO words can be committed for epoch 0 before the start.
+kept, so the host's initial NCO words can be committed for epoch 0 before the first START after
+ALLOC.
 
 Secondary-Code Switch Setup
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -324,8 +325,11 @@ order:
 #. LATE if an epoch has started since the channel's START and the target epoch T is not after
    it, that is when the 32-bit difference T minus the started epoch, read as a signed number, is
    0 or less. An epoch counts as started from the cycle in which the scheduler issues its
-   epoch-start job.
-#. RATE if set_code_rate is set and ``sn_cs_rate_ok`` refuses the staged code rate.
+   epoch-start job. Once an epoch has started after ALLOC, the started epoch stands until the
+   next START, also while the channel is stopped, so a commit for epoch 0 before a restart is
+   refused as LATE.
+#. RATE if set_code_rate is set and ``sn_cs_rate_ok`` refuses the staged code rate, which it does
+   for a word above 2^31.
 #. INTERVAL if word 6 is staged and the staged ``dump_periods`` fails the interval check of
    section `Start`_, made with the staged word 6 and the stored words 0, 3 and 16 to 63.
 #. CODE unless ``sn_cs_check`` of configuration words 16 to 63 returns OK.
@@ -493,9 +497,12 @@ released, so the release word of a finished job has no effect while the slot wai
 record.
 Because w(b) steps by one word at a time, this is W(b) at least s + 2,048 while the release word
 lies at most 2^19 words (2^26 samples, 2.73 s at 24.552 Msps and 1.37 s at 49.104 Msps) above
-w(b) at the record write. A start or slew that places the next job further ahead is taken as
-released at once, and the lane's first read of it is then refused by the ring as a read ahead of
-the write index, which stops the channel with overrun status.
+w(b) at the record write. A start or slew that places the release word more than 2^19 words above
+w(b) is released too early, at the record write or when w(b) next equals r, because the compare
+is modulo 2^20 words. The lane's first read of the job is then refused by the ring as a read
+ahead of the write index, which stops the channel with overrun status. The deadline of such a job
+lies more than 2^15 ticks after t, beyond the reach of the 16-bit key, so the write-back of that
+stop may also count a deadline miss (``FLAGS`` bit 1, ``MISS_COUNT`` and ``deadline_miss``).
 
 Late and stale are set when the record is written if t of that cycle is above D, or above
 D + 2^14. After that, in every cycle in which the slot is allocated, not pending and released,
@@ -505,11 +512,12 @@ record write and by these evaluations, and a rebased release (section `Band stal
 and stale. Each keeps its value until the record is written again, and released is also cleared
 when the scheduler takes a write-back, or applies START or ALLOC.
 
-The narrow compare is exact because the tick advances by one in every cycle and a released job's
-deadline lies at most 2,048 R(b) ticks (8,192 at most) after t, so (t - 1 - D) mod 2^16 passes
-each threshold in the cycle that the full values do and the flags hold it from then on. B(b)
-stays constant while the band keeps its sample cadence. Section `Band stalls`_ gives the
-deadline of a job whose band's tick base moves before its release.
+For a job whose release word lies at most 2^19 words above w(b) at its record write, the narrow
+compare is exact because the tick advances by one in every cycle and a released job's deadline lies
+at most 2,048 R(b) ticks (8,192 at most) after t, so (t - 1 - D) mod 2^16 passes each threshold in
+the cycle that the full values do and the flags hold it from then on. B(b) stays constant while the
+band keeps its sample cadence. Section `Band stalls`_ gives the deadline of a job whose band's tick
+base moves before its release.
 
 Flag latencies
 ~~~~~~~~~~~~~~

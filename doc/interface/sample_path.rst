@@ -75,7 +75,8 @@ real-valued sample x to a = x * ``2**((G - 128) / 32)`` and outputs the code
 clamp(floor(a), -8, 7) on I and on Q, so code v stands for the level v + 1/2. The gain word that
 it applies to a sample is the one on ``gain_o`` in the cycle before the sample is on the port.
 
-G resets to 128. While ``agc_enable`` is 0, G follows ``agc_gain_manual`` with one cycle of delay.
+G is 128 in reset and in the first cycle after it, and ``agc_gain_manual`` resets to 0. While
+``agc_enable`` is 0, G follows ``agc_gain_manual`` with one cycle of delay.
 While ``agc_enable`` is 1, the loop updates G once per histogram window. At the window that ends
 with sample e it computes, from that window's published histograms:
 
@@ -111,8 +112,8 @@ Notch 0 and 1   in cycle c + 3 each
 Requantizer     in cycle c + 1
 ==============  =======================================================================
 
-Sample n therefore leaves ``sn_im`` ten cycles after sample n + 7 arrives from ``sn_fe``, which is
-eleven cycles after sample n + 7 is on the band port. Between the stages a component is a signed
+Sample n therefore leaves ``sn_im`` nine cycles after sample n + 7 arrives from ``sn_fe``, which
+is ten cycles after sample n + 7 is on the band port. Between the stages a component is a signed
 value in sixteenths of a code step (``sn_im_value_t``, 10 bits), so code v enters as 16v + 8, the
 level v + 1/2. The requantizer takes the code clamp(y >>> 4, -8, 7) of each component y, which
 gives back v when both notches are off.
@@ -134,9 +135,9 @@ after reset leave once samples 7 to 13 arrive. Let P = ``blank_pre`` (0 to 7) an
 
 With ``blank_enable`` clear, no sample is blanked and g(n + 1) = 0. A burst from sample a to
 sample b is therefore blanked from a - P to b + A. A blanked sample leaves with its blank flag set
-and both components 0, and ``blank_count`` counts blanked samples modulo ``2**32``. Note that the
-part of a pulse below the threshold and more than P samples ahead of it is not blanked, and it
-reaches the notches.
+and both components 0, and ``blank_count`` counts blanked samples modulo ``2**32``, each in the
+cycle in which it leaves the blanker. Note that the part of a pulse below the threshold and more
+than P samples ahead of it is not blanked, and it reaches the notches.
 
 Notch Filters
 ~~~~~~~~~~~~~
@@ -204,7 +205,8 @@ v < 0 (0 to 7, the integer part of the level's magnitude), and the magnitude bit
 where T is the threshold (0 to 7) in effect for that sample. The 2-bit sample then stands for
 (sign ? -1 : +1) * (mag ? 3 : 1), and it leaves with the same index and its blank flag.
 
-T resets to 2. While ``rq_adaptive`` is 0, T follows ``rq_threshold`` with one cycle of delay.
+T is 2 in reset and in the first cycle after it, and ``rq_threshold`` resets to 0. While
+``rq_adaptive`` is 0, T follows ``rq_threshold`` with one cycle of delay.
 While ``rq_adaptive`` is 1, T adapts to the magnitude statistics once per window of L = ``2**W``
 samples, W = clamp(``rq_window_log2``, 4, 23). A window ends with every sample whose index n
 satisfies n mod L = L - 1. Each sample has a weight in units of ``2**-16`` of a magnitude bit. A
@@ -220,8 +222,9 @@ The sum runs whatever the mode. At the window that ends with sample e:
 * T' = clamp(T + d, 1, 7).
 
 T' is used for samples e + 5 onward, and samples up to e + 4 (the sample with index 3 modulo L)
-use T. The dead band of 4096 (one sixteenth) keeps the threshold from stepping on small changes of
-the statistics.
+use T. The threshold field of ``FE_STATUS`` shows T' from the cycle in which sample e + 4 leaves
+the requantizer. The dead band of 4096 (one sixteenth) keeps the threshold from stepping on small
+changes of the statistics.
 
 Blanked samples hold the threshold. A window in which every sample is blanked gives F =
 ``rq_target`` and d = 0, provided ``rq_target`` did not change during it. In a window with a
@@ -296,12 +299,12 @@ accepted a sample before that cycle reports index 0.
 While ``meas_enable`` is 0, ``epoch_o.valid`` is 0 from the next cycle on and the schedule is
 loaded with T0 = ``meas_tick``. While it is 1, epoch k (k = 0, 1, ...) has tick Tk, and
 Tk+1 = Tk + I, where I = max(``meas_interval``, 32768). Epoch k is computed in cycle Tk - 19,
-from the samples accepted up to cycle Tk - 20 and with I read in the cycle before. It is published in
-cycle Tk - 16 and then held until epoch k + 1 replaces it, with ``valid`` = 1, ``seq`` = k modulo
-``2**16``, ``tick`` = Tk and ``sample[b]`` for every band. Because a sample takes at least 4
-cycles to reach the ring and a lane trails the writer by at most two job periods, every lane sees
-epoch k before and while it reads the sample of the epoch. The minimum interval of 32768 ticks
-(334 us) keeps an epoch published for longer than that trail.
+from the samples accepted up to cycle Tk - 20 and with I read in the cycle before, which gives
+Tk+1 = Tk + I. It is published in cycle Tk - 16 and then held until epoch k + 1 replaces it, with
+``valid`` = 1, ``seq`` = k modulo ``2**16``, ``tick`` = Tk and ``sample[b]`` for every band.
+Because a sample takes at least 4 cycles to reach the ring and a lane trails the writer by at most
+two job periods, every lane sees epoch k before and while it reads the sample of the epoch. The
+minimum interval of 32768 ticks (334 us) keeps an epoch published for longer than that trail.
 
 ``meas_tick`` must be at least 32 ticks ahead of the tick counter when ``meas_enable`` is set, and
 it must be written at least two cycles before, because the schedule is loaded with the
