@@ -234,6 +234,8 @@ module sn_acq_power
   assign bin_done_o = track_bin_end_q;
   assign busy_o     = square_valid_q || cell_valid_q || track_valid_q || noise_valid_q;
 
-  `SN_ASSERT(GroupsInRange, (noncoherent_i == 0) || (group_q < noncoherent_i))
+  // Checked only on arriving frames, because a job cut short leaves its count
+  // until the next turn while the job register may already hold the next job.
+  `SN_ASSERT(GroupsInRange, fft_valid_i |-> (group_q < noncoherent_i))
 
 endmodule

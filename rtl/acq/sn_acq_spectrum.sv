@@ -411,6 +411,9 @@ module sn_acq_spectrum
                            products_valid_q || valid_o;
 
   `SN_ASSERT(NoWriteWhileStreaming, streaming_q |-> !fft_valid_i)
-  `SN_ASSERT(BlocksInRange, !code_frame_q |-> (group_q <= noncoherent_i))
+  // Checked only on signal points, because the counts of the job before stay
+  // until begin_i while the job register may already hold the next job.
+  `SN_ASSERT(BlocksInRange,
+             fft_valid_i && !code_frame_q |-> (group_q < noncoherent_i) && (block_q < coherent_i))
 
 endmodule

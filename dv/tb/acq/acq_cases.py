@@ -8,7 +8,10 @@ Scenario e1 is one E1 CBOC snapshot at 24.552 Msps with a known delay and
 Doppler. Scenario share is a noise snapshot used by jobs of both partitions.
 Scenario reset adds a soft reset of B in mid-job, a read error and a short
 snapshot. Scenario region submits codes inside and outside the partitions'
-code regions and moves the data code split under a queued job.
+code regions and moves the data code split under a queued job. Scenario groups
+gives each partition a job of two noncoherent groups and then one of one group.
+Scenario groups_reset soft resets B between the two groups of a bin of its job
+of two groups, and then gives A and B a job of one group each.
 Files: snapshot.txt (one 64-bit beat per line), code.txt (code SRAM words
 from address 0, and from address A after a line @A),
 jobs.txt (one job per line, fields in the order of sn_acq_job_t, partition
@@ -278,11 +281,68 @@ def scenario_region(out):
     print(f"region jobs: outcomes {outcomes}")
 
 
+def scenario_groups(out):
+    """Jobs of n = 10 and C = 1 whose group count falls from one job to the next."""
+    rng = seeded("acq_group_count_falls")
+    log2_points = 10
+    fft_rate = 4.096e6
+    count = 16000
+    nibbles = quantize(rng.normal(size=count) * 1.2 + 1j * rng.normal(size=count) * 1.2)
+    words = beats(nibbles)
+    resample = rate_word(fft_rate / INPUT_RATE)
+    code_rate = rate_word(CHIP_RATE / fft_rate)
+    code_words = [int(w) for w in rng.integers(0, 2**63, 64, dtype=np.uint64)]
+    with open(os.path.join(out, "snapshot.txt"), "w") as f:
+        f.write("".join(f"{int(w):016x}\n" for w in words))
+    write_code(out, code_words, (0, CODE_SPLIT))
+
+    # Partition, tag, noncoherent groups
+    plan = [(0, 0x6002, 2), (0, 0x6001, 1), (1, 0x6012, 2), (1, 0x6011, 1)]
+    with open(os.path.join(out, "jobs.txt"), "w") as f:
+        for part, tag, groups in plan:
+            f.write(job_line(part, tag, SNAPSHOT_BASE, len(words), part * CODE_SPLIT, 4092, 1,
+                             log2_points, 0x00345678, resample, code_rate, 3, 1, 1, 1, groups,
+                             0) + "\n")
+    with open(os.path.join(out, "truth.txt"), "w") as f:
+        f.write("0 0\n")
+    write_expected(out, words, code_bits_of(code_words, 4092))
+    print(f"group jobs: {len(words)} beats, groups {[groups for *_, groups in plan]}")
+
+
+def scenario_groups_reset(out):
+    """B's job of two groups is cut short in its bins, then jobs of one group follow."""
+    rng = seeded("acq_group_count_reset")
+    log2_points = 10
+    fft_rate = 4.096e6
+    count = 16000
+    nibbles = quantize(rng.normal(size=count) * 1.2 + 1j * rng.normal(size=count) * 1.2)
+    words = beats(nibbles)
+    resample = rate_word(fft_rate / INPUT_RATE)
+    code_rate = rate_word(CHIP_RATE / fft_rate)
+    code_words = [int(w) for w in rng.integers(0, 2**63, 64, dtype=np.uint64)]
+    with open(os.path.join(out, "snapshot.txt"), "w") as f:
+        f.write("".join(f"{int(w):016x}\n" for w in words))
+    write_code(out, code_words, (0, CODE_SPLIT))
+
+    # Partition, tag, Doppler bins, noncoherent groups
+    plan = [(1, 0x6102, 40, 2), (0, 0x6101, 1, 1), (1, 0x6111, 1, 1)]
+    with open(os.path.join(out, "jobs.txt"), "w") as f:
+        for part, tag, bins, groups in plan:
+            f.write(job_line(part, tag, SNAPSHOT_BASE, len(words), part * CODE_SPLIT, 4092, 1,
+                             log2_points, 0x00345678, resample, code_rate, -bins // 2, 1, bins,
+                             1, groups, 0) + "\n")
+    with open(os.path.join(out, "truth.txt"), "w") as f:
+        f.write("0 0\n")
+    write_expected(out, words, code_bits_of(code_words, 4092), [7, 0, 0])
+    print(f"group jobs with a soft reset: {len(words)} beats")
+
+
 def main():
     out = os.environ.get("OUT", ".")
     scenario = os.environ.get("ACQ_SCENARIO", "e1")
     {"e1": scenario_e1, "share": scenario_share, "reset": scenario_reset,
-     "region": scenario_region}[scenario](out)
+     "region": scenario_region, "groups": scenario_groups,
+     "groups_reset": scenario_groups_reset}[scenario](out)
 
 
 if __name__ == "__main__":

@@ -344,6 +344,49 @@ module tb_sn_acq;
     end
   endtask
 
+  // Each job waits for the record of the job before it, so that the next
+  // job is copied while the previous job's counts are still held
+  task automatic submit_in_turn();
+    foreach (jobs[j]) begin
+      int          p;
+      int unsigned seen;
+      p    = int'(job_parts[j]);
+      seen = records[p].size();
+      jobs_to_submit = '{j};
+      submit_some();
+      while (records[p].size() == seen) @(posedge clk);
+      $display("job %0d of partition %0d with %0d groups: record at cycle %0d", j, p,
+               jobs[j].noncoherent, cycles);
+    end
+  endtask
+
+  // B is soft reset in a bin of its first job after the first of its two
+  // groups has reached the power stage, and the jobs of one group follow
+  task automatic submit_group_reset();
+    jobs_to_submit = '{0};
+    submit_some();
+    while (!(b_in("ST_BINS") && status[1].bins_served >= 2 &&
+             u_dut.u_datapath.u_power.group_q == 5'd1)) begin
+      @(posedge clk);
+    end
+    $display("soft reset of B at cycle %0d in group 1, %0d bins of B served", cycles,
+             status[1].bins_served);
+    soft_reset[1] <= 1'b1;
+    repeat (16) @(posedge clk);
+    soft_reset[1] <= 1'b0;
+    @(posedge clk);
+    while (!soft_reset_idle[1]) @(posedge clk);
+    for (int j = 1; j < jobs.size(); j++) begin
+      int          p;
+      int unsigned seen;
+      p    = int'(job_parts[j]);
+      seen = records[p].size();
+      jobs_to_submit = '{j};
+      submit_some();
+      while (records[p].size() == seen) @(posedge clk);
+    end
+  endtask
+
   // B is soft reset while its first job is in its bins, in the replica or
   // signal part of its prologue, in the flush after its prologue or after a
   // turn of bins, or while its record waits, and its second job waits. B then
@@ -819,6 +862,8 @@ module tb_sn_acq;
     @(posedge clk);
     fork
       if (scenario == "reset") submit_reset();
+      else if (scenario == "groups") submit_in_turn();
+      else if (scenario == "groups_reset") submit_group_reset();
       else submit_all();
       begin
         while (cycles < watchdog) @(posedge clk);
