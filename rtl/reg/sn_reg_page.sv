@@ -63,6 +63,7 @@ module sn_reg_page
   logic                                dump_writable;
   logic             [            31:0] latch_q;
   sn_reg_peek_req_t                    peek_req;
+  logic             [ RING_WIDX_W-1:0] peek_word_index;
   logic                                peek_valid;
   logic                                peek_overrun;
   logic                                peek_error;
@@ -325,11 +326,11 @@ module sn_reg_page
         REG_TM_TICK_HI: rdata = latch_q;
 
         REG_PEEK_WORD_LO: begin
-          rdata      = peek_req.word[31:0];
+          rdata      = peek_word_index[31:0];
           write_kind = WRITE_LOCAL;
         end
         REG_PEEK_WORD_HI: begin
-          rdata      = 32'(peek_req.word[RING_WIDX_W-1:32]);
+          rdata      = 32'(peek_word_index[RING_WIDX_W-1:32]);
           write_kind = WRITE_LOCAL;
         end
         REG_PEEK_CTRL: begin
@@ -479,6 +480,7 @@ module sn_reg_page
       .start_i        (local_write && (addr == REG_PEEK_CTRL)),
       .wdata_i        (bus_req_i.wdata),
       .peek_req_o     (peek_req),
+      .word_o         (peek_word_index),
       .peek_rsp_i     (peek_rsp_i),
       .valid_o        (peek_valid),
       .overrun_o      (peek_overrun),

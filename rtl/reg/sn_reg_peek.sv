@@ -14,6 +14,7 @@ module sn_reg_peek
     input  logic                                start_i,
     input  logic             [            31:0] wdata_i,
     output sn_reg_peek_req_t                    peek_req_o,
+    output logic             [ RING_WIDX_W-1:0] word_o,
     input  sn_ring_rd_rsp_t                     peek_rsp_i,
     output logic                                valid_o,
     output logic                                overrun_o,
@@ -26,6 +27,7 @@ module sn_reg_peek
 
   logic [            31:0] peek_word_lo_q;
   logic [   WORD_HI_W-1:0] peek_word_hi_q;
+  logic [ RING_WIDX_W-1:0] peek_request_q;
   logic [      BAND_W-1:0] peek_band_q;
   logic                    peek_busy_q;
   logic                    peek_valid_q;
@@ -45,6 +47,7 @@ module sn_reg_peek
       peek_error_q   <= 1'b0;
       peek_blank_q   <= '0;
       peek_data_q    <= '0;
+      peek_request_q <= '0;
     end else begin
       if (write_word_lo_i) begin
         peek_word_lo_q <= wdata_i;
@@ -52,10 +55,13 @@ module sn_reg_peek
       if (write_word_hi_i) begin
         peek_word_hi_q <= wdata_i[WORD_HI_W-1:0];
       end
+      // The index registers may be written while the peek is busy, so the
+      // request takes its own copy of the index when the peek starts.
       if (start_i) begin
-        peek_band_q  <= wdata_i[BAND_W-1:0];
-        peek_busy_q  <= 1'b1;
-        peek_valid_q <= 1'b0;
+        peek_request_q <= {peek_word_hi_q, peek_word_lo_q};
+        peek_band_q    <= wdata_i[BAND_W-1:0];
+        peek_busy_q    <= 1'b1;
+        peek_valid_q   <= 1'b0;
       end else if (peek_rsp_i.valid) begin
         peek_busy_q    <= 1'b0;
         peek_valid_q   <= 1'b1;
@@ -69,7 +75,8 @@ module sn_reg_peek
 
   assign peek_req_o.valid = peek_busy_q;
   assign peek_req_o.band  = peek_band_q;
-  assign peek_req_o.word  = {peek_word_hi_q, peek_word_lo_q};
+  assign peek_req_o.word  = peek_request_q;
+  assign word_o           = {peek_word_hi_q, peek_word_lo_q};
 
   assign valid_o          = peek_valid_q;
   assign overrun_o        = peek_overrun_q;
@@ -87,5 +94,6 @@ module sn_reg_peek
   // ---------------------------------------------------------------------------
   `SN_ASSERT(PeekResponseOnlyWhenBusy, peek_rsp_i.valid |-> peek_busy_q)
   `SN_ASSERT(NoStartWhileBusy, start_i |-> !peek_busy_q)
+  `SN_ASSERT_HANDSHAKE(RequestHeld, peek_req_o.valid, peek_rsp_i.valid, peek_req_o)
 
 endmodule

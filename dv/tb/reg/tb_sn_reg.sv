@@ -1155,6 +1155,53 @@ module tb_sn_reg;
     $display("ring peek from both pages: done");
   endtask
 
+  // An index write 0 to 3 clocks after the PEEK_CTRL response lands while the
+  // peek is busy. The peek returns the word it started with, and the index
+  // registers read back the new value.
+  task automatic ring_peek_index_moved();
+    for (int p = 0; p < 2; p++) begin
+      for (int b = 0; b < NUM_BANDS; b++) begin
+        for (int delay = 0; delay < 4; delay++) begin
+          logic [RING_WIDX_W-1:0] first;
+          logic [RING_WIDX_W-1:0] moved;
+          logic [RING_WORD_W-1:0] data;
+          logic [           31:0] status;
+          first = {9'(4 * b + delay + 1), 32'($urandom)};
+          moved = {first[40:32] ^ 9'(delay == 3), ~first[31:0]};
+          data  = ring_data(b, first);
+          write_expect(p, 'h400, first[31:0], RESP_OKAY);
+          write_expect(p, 'h404, 32'(first[40:32]), RESP_OKAY);
+          if (p == PORT_A) host_a.no_delay = 1'b1;
+          else host_b.no_delay = 1'b1;
+          write_expect(p, 'h408, 32'(b), RESP_OKAY);
+          repeat (delay) @(posedge clk);
+          write_expect(p, 'h400, moved[31:0], RESP_OKAY);
+          if (delay == 3) write_expect(p, 'h404, 32'(moved[40:32]), RESP_OKAY);
+          read_value(p, 'h40C, status);
+          host_a.no_delay = 1'b0;
+          host_b.no_delay = 1'b0;
+          check(status[0], $sformatf("page %0d band %0d delay %0d: peek done before the index write",
+                                     p, b, delay));
+          read_expect(p, 'h400, moved[31:0]);
+          read_expect(p, 'h404, 32'(moved[40:32]));
+          do begin
+            read_value(p, 'h40C, status);
+          end while (status[0]);
+          check(status[3:1] == {first[1], first[0], 1'b1}, $sformatf(
+                "page %0d band %0d delay %0d: peek status 0x%08x for word 0x%011x", p, b, delay,
+                status, first));
+          read_expect(p, 'h410, 32'(RING_BLANK_W'(32'(first) ^ 32'h5A5A_0000)));
+          for (int k = 0; k < 16; k++) begin
+            read_expect(p, 18'('h440 + 4 * k), data[32*k+:32]);
+          end
+          read_expect(p, 'h400, moved[31:0]);
+          write_expect(p, 'h100, '1, RESP_OKAY);
+        end
+      end
+    end
+    $display("ring peek with the index moved while busy: done");
+  endtask
+
   // DMA ring registers drive the DMA settings and show its status
   task automatic dma_registers();
     write_expect(PORT_B, 'h300, 32'h1234_5FFF, RESP_OKAY);
@@ -1831,6 +1878,7 @@ module tb_sn_reg;
     time_marks();
     ring_peek();
     ring_peek_both_pages();
+    ring_peek_index_moved();
     dma_registers();
     dma_class_registers();
     acquisition_jobs(PORT_A);
