@@ -103,7 +103,7 @@ package sn_im_model_pkg;
       state_im     = 0;
       gradient.delete();
       window_sum   = 0;
-      whole_window = 0;
+      whole_window = 1;
       converged    = 0;
     endfunction
 
@@ -145,12 +145,18 @@ package sn_im_model_pkg;
       else lagged = 0;
       if (gradient.exists(input_sample.index - 8)) gradient.delete(input_sample.index - 8);
 
+      // A window starts with every index 0 modulo 1024, and the first sample
+      // after reset has index 0
+      if (input_sample.index % 1024 == 0) begin
+        window_sum   = 0;
+        whole_window = 1;
+      end
+
       if (!enable) begin
         freq         = start;
         state_re     = 0;
         state_im     = 0;
         gradient[input_sample.index] = 0;
-        window_sum   = 0;
         whole_window = 0;
         converged    = 0;
         return result;
@@ -174,13 +180,9 @@ package sn_im_model_pkg;
       sign  = input_sample.blank ? 0 : (difference > 0) ? 1 : (difference < 0) ? -1 : 0;
       gradient[input_sample.index] = sign;
 
+      window_sum += sign;
       if (input_sample.index % 1024 == 1023) begin
-        window_sum += sign;
-        converged    = whole_window && window_sum <= 64 && window_sum >= -64;
-        whole_window = 1;
-        window_sum   = 0;
-      end else begin
-        window_sum += sign;
+        converged = whole_window && window_sum <= 64 && window_sum >= -64;
       end
       return result;
     endfunction

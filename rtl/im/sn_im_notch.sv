@@ -318,21 +318,23 @@ module sn_im_notch
   assign sum_next   = sum_q + SUM_W'(sign);
   assign window_end = s3_index_q == '1;
 
+  // The window end comes first, so a window that ends with the notch off
+  // still opens a whole next window. The first window after reset is whole
+  // because the first sample has index 0.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sum_q       <= '0;
       converged_q <= 1'b0;
-      whole_q     <= 1'b0;
+      whole_q     <= 1'b1;
     end else if (s3_valid_q) begin
-      if (!s3_enable_q) begin
+      if (window_end) begin
+        sum_q       <= '0;
+        whole_q     <= 1'b1;
+        converged_q <= s3_enable_q && whole_q && sum_next <= BAND_HIGH && sum_next >= BAND_LOW;
+      end else if (!s3_enable_q) begin
         sum_q       <= '0;
         converged_q <= 1'b0;
         whole_q     <= 1'b0;
-      end else if (window_end) begin
-        // A window that began while the notch was off is not judged.
-        sum_q       <= '0;
-        whole_q     <= 1'b1;
-        converged_q <= whole_q && sum_next <= BAND_HIGH && sum_next >= BAND_LOW;
       end else begin
         sum_q <= sum_next;
       end

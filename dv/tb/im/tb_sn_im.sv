@@ -561,6 +561,111 @@ module tb_sn_im;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Notch windows
+  // ---------------------------------------------------------------------------
+  // Both notches are on from before the first sample after reset, and each is
+  // off for the samples OFF_FIRST to OFF_LAST as they enter it, so the window
+  // that ends with sample 3071 ends with the notch off and the next one is on
+  // throughout. Every window end is judged by the rule from the model's
+  // gradient signs and compared with the model's flag, and the RTL flag is
+  // compared with the model's in every cycle.
+  localparam int unsigned     WINDOW_SAMPLES = 1024;
+  localparam int unsigned     WINDOWS_RUN    = 6;
+  localparam longint unsigned OFF_FIRST      = 2982;
+  localparam longint unsigned OFF_LAST       = 3071;
+
+  longint      last_entered[NUM_NOTCHES];
+  int          rule_sum[NUM_NOTCHES];
+  int unsigned rule_on[NUM_NOTCHES];
+  bit          rule_flag[NUM_NOTCHES][$];
+
+  task automatic notch_windows_switch(output longint entering[NUM_NOTCHES]);
+    for (int n = 0; n < NUM_NOTCHES; n++) begin
+      entering[n] = -1;
+      if (stage_in[n].size() != 0 && stage_in[n][0].cycle == cycle_now) begin
+        entering[n] = longint'(stage_in[n][0].sample.index);
+        cfg.notch[n].enable = !(entering[n] >= longint'(OFF_FIRST) &&
+                                entering[n] <= longint'(OFF_LAST));
+      end else if (last_entered[n] == longint'(OFF_LAST)) begin
+        cfg.notch[n].enable = 1'b1;
+      end
+    end
+  endtask
+
+  task automatic notch_windows_judge(longint entering[NUM_NOTCHES]);
+    for (int n = 0; n < NUM_NOTCHES; n++) begin
+      longint unsigned index;
+      bit              expected;
+      if (entering[n] < 0) continue;
+      index           = longint'(entering[n]);
+      last_entered[n] = entering[n];
+      if (index % WINDOW_SAMPLES == 0) begin
+        rule_sum[n] = 0;
+        rule_on[n]  = 0;
+      end
+      rule_sum[n] += notch[n].gradient_of(index);
+      rule_on[n]  += cfg.notch[n].enable;
+      if (index % WINDOW_SAMPLES == WINDOW_SAMPLES - 1) begin
+        expected = rule_on[n] == WINDOW_SAMPLES && rule_sum[n] >= -64 && rule_sum[n] <= 64;
+        rule_flag[n].push_back(expected);
+        $display("notch %0d window %0d: %0d samples on, sum of g %0d, flag %0b, model %0b", n,
+                 index / WINDOW_SAMPLES, rule_on[n], rule_sum[n], expected, notch[n].converged);
+        check(notch[n].converged == expected, $sformatf(
+              "notch %0d window %0d: model flag %0b, rule %0b", n, index / WINDOW_SAMPLES,
+              notch[n].converged, expected));
+      end
+    end
+  endtask
+
+  task automatic notch_windows_run();
+    int unsigned cycles;
+    longint      entering[NUM_NOTCHES];
+    cycles = (WINDOWS_RUN * WINDOW_SAMPLES + 16) * rate;
+    sigma            = 1.6;
+    jammer_amplitude = '{0.0, 0.0};
+    pulses_on        = 1'b0;
+    cfg.blank_enable = 1'b0;
+    for (int n = 0; n < NUM_NOTCHES; n++) begin
+      cfg.notch[n].enable = 1'b1;
+      cfg.notch[n].freeze = 1'b0;
+      cfg.notch[n].radius = 3'd2;
+      cfg.notch[n].step   = 4'd6;
+      cfg.notch[n].start  = 20'(freq_word(0.1 + 0.2 * n));
+      last_entered[n]     = -1;
+      rule_sum[n]         = 0;
+      rule_on[n]          = 0;
+    end
+    rst_n            = 1'b0;
+    stream_in        = '0;
+    ring_write_index = '0;
+    model_reset();
+    repeat (3) @(negedge clk);
+    rst_n     = 1'b1;
+    cycle_now = 0;
+    for (int c = 0; c < cycles; c++) begin
+      @(negedge clk);
+      check_outputs();
+      notch_windows_switch(entering);
+      drive_inputs();
+      model_cycle();
+      notch_windows_judge(entering);
+      cycle_now++;
+    end
+
+    // Windows 0 and 3 are the two cases, window 2 ends with the notch off
+    for (int n = 0; n < NUM_NOTCHES; n++) begin
+      check(rule_flag[n].size() == WINDOWS_RUN, $sformatf(
+            "notch %0d: %0d windows judged", n, rule_flag[n].size()));
+      if (rule_flag[n].size() < 4) continue;
+      check(rule_flag[n][0] && rule_flag[n][3], $sformatf(
+            "notch %0d: the rule gives %0b for window 0 and %0b for window 3, the cases are not reached",
+            n, rule_flag[n][0], rule_flag[n][3]));
+      check(!rule_flag[n][2], $sformatf("notch %0d: window 2 judged with the notch off", n));
+    end
+    $display("notch windows: checks %0d errors %0d", checks, errors);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
   initial begin
@@ -615,7 +720,13 @@ module tb_sn_im;
     cfg.rq_window_log2  = 5'($urandom_range(8, 4));
     enable_pending      = '0;
     train_on            = 1'b0;
-    if ($value$plusargs("scenario=%s", scenario) && scenario == "burst_train") begin
+    if ($value$plusargs("scenario=%s", scenario) && scenario == "notch_windows") begin
+      notch_windows_run();
+      if (errors == 0 && checks > 0) $display("TEST PASSED");
+      else $display("TEST FAILED");
+      $finish;
+    end
+    if (scenario == "burst_train") begin
       burst_train_run();
       if (errors == 0 && checks > 0) $display("TEST PASSED");
       else $display("TEST FAILED");
