@@ -373,3 +373,49 @@ channel section.
        unchanged. It fails on the design before the change), ``e2e_reassign_words_small`` (the
        same through ``sn_top`` with A's records checked), ``ctx_isolation`` (reads after an
        ownership change, bounded)
+
+The following cases were found later in simulation.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 38
+     - A job of n = 10, C = 1, M = 2 and one bin is followed, after its record, by a job with
+       M = 1. ``BlocksInRange`` in ``sn_acq_spectrum`` fires before the second prologue, because
+       the group count of the first job stays until the launch while the job register already
+       holds M = 1. ``GroupsInRange`` in ``sn_acq_power`` fires in the same way after a soft reset
+       between the two groups of a bin. The records are exact.
+     - Low
+     - Both properties are checked only on the frames that arrive, the first on every signal
+       point of the prologue and the second on every inverse frame.
+     - ``acq_groups`` (both partitions, records against the job model),
+       ``acq_groups_reset`` (soft reset of B in group 1 of a bin). Both fail on the design
+       before the change.
+   * - 39
+     - ``PEEK_WORD_LO`` is written with w1 0 to 3 clocks after the response to the ``PEEK_CTRL``
+       write of a peek of word w0, while the peek is busy. The request to the ring moves to w1
+       in flight, the request handshake assertion fires, and ``PEEK_DATA`` and ``PEEK_BLANK``
+       return word w1.
+     - Medium
+     - The peek holds its own copy of the word index from the ``PEEK_CTRL`` write to the
+       response, and the index registers read back the value last written.
+     - ``reg_map_large``, ``reg_map_small`` (``ring_peek_index_moved`` on both pages, every band
+       and every delay). It fails on the design before the change.
+   * - 40
+     - A notch enabled before the first sample after reset, on noise, reads
+       ``notch_converged`` 0 after sample 1023 although the sum of g over samples 0 to 1023 lies
+       in [-64, 64]. A notch that is off for samples 2982 to 3071 and on from sample 3072 reads
+       0 after sample 4095 in the same way.
+     - Low
+     - The whole-window flag resets to 1, and every window end opens a whole next window
+       whether or not the notch is on at that sample. The notch model had the same fault and
+       follows the rule of the specification now.
+     - ``im_notch_windows``, ``im_notch_windows_e5`` (both notches, every window judged by the
+       rule from the model's gradient signs, the flag compared with the model in every cycle).
+       Both fail on the design before the change.

@@ -27,7 +27,9 @@ Prefix             Scope
 ``im_``            Blanker, both notches and requantizer bit-exact at both sample rates, CW
                    jammers at several frequencies, a frequency step, two jammers at once, the
                    adaptive threshold held in its settled range through a long train of
-                   blanked bursts (``im_burst_train``)
+                   blanked bursts (``im_burst_train``), the convergence flag over the first
+                   window after reset and after a window that ends with the notch off
+                   (``im_notch_windows``)
 ``ring_``          Slot frame, flags, wrap, the chain from band port to ring
 ``meas_``          Measurement epochs, PPS, time marks, stamp queue at its spacing and overflow
 ``cs_``            Code generators, memory codes, rated-mix code load, refusals, reset
@@ -56,13 +58,14 @@ Prefix             Scope
                    (``trk_settings_queue``)
 ``acq_``           FFT bit-exact at every size, E1 CBOC acquisition, weighted sharing,
                    detection and false-alarm rates, code regions and code read errors, soft
-                   reset in every part of a job
+                   reset in every part of a job, jobs of fewer groups than the job before
 ``dma_``           Dump, peak and snapshot rings, dumps first, token buckets per class and
                    partition, window-checked reads, snapshot capture into a buffer with odd
                    lengths, window refusals, a block error and overrun, channel
                    release by generation under a halted ring, soft reset fencing writes and
                    reads, channel busy from the clock after its record is taken
-``reg_``           Register map, ownership, code window, ring peeks of both pages at once,
+``reg_``           Register map, ownership, code window, ring peeks of both pages at once and
+                   with the word index rewritten while busy,
                    acquisition job registers against an engine model, C header against the RTL
                    package
 ``top_``           Sample path, registers, resets and isolation through ``sn_top``
@@ -732,6 +735,13 @@ Test                      Case and check
                           compared with the job model, the false alarms at the threshold must agree
                           with the float model's within one trial, and the mean peak-to-mean ratio
                           must lie within 1% of the float model's (section 3.1).
+``acq_groups``            A and B each get a job of 1,024 points, one coherent block, two groups and
+                          one bin, and after its record a job of one group. Every record is
+                          compared with the job model, with the assertions on.
+``acq_groups_reset``      B's job of two groups and 40 bins is soft reset while the power stage
+                          is in the second group of a bin, then A and B get a job of one group
+                          each. B's first job must write nothing and the others must match the
+                          job model, with the assertions on.
 ``acq_region``            Nine submissions of A and B against the code regions: inside, one word
                           past the split, below B's split, past the end of the SRAM, exactly up to
                           the split and in the pilot SRAM with its own split. Refusal codes come
@@ -2143,6 +2153,23 @@ The figures of the unit and cluster benches are listed in the following table.
    * - ``acq_reset_replica``, ``acq_reset_flush``, ``acq_reset_turn_end``, ``acq_reset_record``
      - A soft reset of one partition in every part of a job. The other partition's records were
        bit-exact, and none came from the reset partition.
+     - as specified
+   * - ``acq_groups``, ``acq_groups_reset``
+     - Four and two records bit-exact with the job model and no assertion. Before the group
+       count properties were changed, ``BlocksInRange`` fired at cycle 17,559, seven clocks
+       after the first record, and ``GroupsInRange`` at cycle 20,577, after the soft reset at
+       cycle 16,517.
+     - as specified
+   * - ``reg_map_large``, ``reg_map_small``
+     - 32 and 16 peeks with the index rewritten 0 to 3 clocks after the ``PEEK_CTRL``
+       response returned the first word, and the index registers read the new one. Before the
+       peek held its own index, ``SnapshotRequestHeld`` fired on the first such peek.
+     - as specified
+   * - ``im_notch_windows``, ``im_notch_windows_e5``
+     - Six windows of each notch judged as the rule gives, with windows 0 and 3 converged and
+       window 2 (934 samples on) not. Before the change, both notches read 0 after window 0,
+       and notch 0 read 0 after window 3 with the reset value alone changed. The notch model
+       had the same fault before it was rewritten from the rule.
      - as specified
    * - ``im_chain``, ``im_chain_e5``
      - The notch frequency word error after settling was 2,772 words at most and 780 words rms.

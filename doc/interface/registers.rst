@@ -304,7 +304,9 @@ Ring peek
 A page reads one word of a band's sample ring through the ring's host read port. Software writes the
 word index, then writes ``PEEK_CTRL`` with the band, which starts the read. ``PEEK_STATUS.busy`` is
 set until the word arrives, and the word and its flags then stay in the page until the next peek.
-Both partitions may peek at every band. The peek registers are listed in the following table.
+The index registers can be written while the peek is busy. The peek reads the word whose index they
+held when ``PEEK_CTRL`` was written, and they read back the value last written. Both partitions may
+peek at every band. The peek registers are listed in the following table.
 
 ============  ===================  ======  ======  ==================================================
 Offset        Register             Access  Reset   Fields

@@ -172,7 +172,8 @@ enabled before the first sample after reset starts from s = 0 and F = ``start``.
 ``notch_converged`` is judged over windows of 1,024 samples that end with every index n = 1023
 modulo 1024. At such a window end it is set when the sum of g over the window lies in [-64, 64]
 and the notch was on for the whole window, and cleared otherwise. A sample that passes while the
-notch is off clears it. It shows the judgement from cycle c + 5 for a window end sample that
+notch is off clears it. Whether a window is whole depends on its own samples alone, so the first
+window after reset is judged, and so is a window that follows one that ended with the notch off. It shows the judgement from cycle c + 5 for a window end sample that
 entered in cycle c. Note that the indication is also set on noise alone, where the signs cancel.
 
 Convergence
