@@ -1325,6 +1325,8 @@ Proof and tasks                                Time
 ``dma_isolation reach``                        555 s. Undecided at the 1,200 s limit at a
                                                load of about 40, so that run failed
 ``dma_write`` (both tasks)                     13 s
+``reg_isolation`` (three tasks, two at a time  355 s, after the ring peek change
+at a load of 15 to 22)
 ``sched_deadline`` (12 tasks, three at a time  1,332 s, each task 160 s to 508 s
 at a load of 25 to 33)
 All 18 deadline properties in one task         undecided after 19 minutes (bitwuzla) and
@@ -2262,7 +2264,9 @@ watchdog of ``ctx_soft_reset``. The other 57 rows were last run as a whole on an
 of the RTL, where each was killed or proved equivalent (m07, m17 and m30) or is waived (m12 and
 m28). m07, m17, m30, m87 and m88 are proved equivalent in every run, m88 by k-induction with the
 invariants in ``dv/mutants/invariants/m88.sv``. The rows that came back are listed in
-``dv/mutants/README.rst``.
+``dv/mutants/README.rst``. After the changes to the ring peek, the notch convergence flag and the
+group count property of the power stage, the rows on those files (m09, m45, m46, m47, m60 and
+m61) were run again with ``dv/mutants/run.sh ID``, and each was killed by its test.
 
 Known Issues
 ============
