@@ -1169,3 +1169,16 @@ Gate-level runs exist for the netlists of ``sn_sched`` and ``sn_im`` only, each 
 bench, because no netlist of ``sn_top`` exists (section `Gate Level`_). The check from X holds the
 inputs at zero, and a copy of the scheduler netlist with every reset tied off passes it too, so it
 does not show that every flop that needs a reset has one.
+
+Requantizer Window Sums
+-----------------------
+
+``make synth-im`` on the present RTL misses setup at the slow corner by 2.529 ns on 25 endpoints,
+with 41,691 Yosys cells and 42,668 cells after the floorplan step. Every reported path starts at
+``cfg_i`` bit 6 (``rq_target`` bit 1) and ends in the requantizer's window sums (``count_q`` and
+``total_q``), because a blanked sample adds 2 * ``rq_target`` to the sum in the cycle in which it
+enters, behind the 4 ns input delay of the SDC. The im row of section 3 was measured before
+blanked samples were weighted at the target. Registering ``rq_target`` in the requantizer would
+take the port out of the path, but it would also move the target that a blanked sample uses one
+cycle later than the specification states, so the specification and the model must change with
+it.
