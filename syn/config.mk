@@ -92,7 +92,7 @@ else
   export CORE_MARGIN          = 20
 endif
 export PDN_TCL              = $(SN_ROOT)/syn/pdn.tcl
-export PRE_FLOORPLAN_TCL    = $(SN_ROOT)/syn/floorplan_pre.tcl
+export PRE_FLOORPLAN_TCL    = $(SN_ROOT)/syn/pre_cts.tcl
 export POST_FLOORPLAN_TCL   = $(SN_ROOT)/syn/floorplan_report.tcl
 
 # A run timed after placement (SN_STEP = place) only removes the mapper's
@@ -103,9 +103,12 @@ export REMOVE_ABC_BUFFERS   = $(if $(filter place,$(SN_STEP)),1,0)
 # -----------------------------------------------------------------------------
 # Placement, clock tree and routing
 # -----------------------------------------------------------------------------
-export PLACE_DENSITY        = 0.60
-export PRE_DETAIL_PLACE_TCL = $(SN_ROOT)/syn/place_pre.tcl
-export POST_DETAIL_PLACE_TCL = $(SN_ROOT)/syn/place_report.tcl
+export PLACE_DENSITY                = 0.60
+export PRE_GLOBAL_PLACE_SKIP_IO_TCL = $(SN_ROOT)/syn/pre_cts.tcl
+export PRE_GLOBAL_PLACE_TCL         = $(SN_ROOT)/syn/pre_cts.tcl
+export PRE_RESIZE_TCL               = $(SN_ROOT)/syn/pre_cts.tcl
+export PRE_DETAIL_PLACE_TCL         = $(SN_ROOT)/syn/pre_cts.tcl
+export POST_DETAIL_PLACE_TCL        = $(SN_ROOT)/syn/place_report.tcl
 
 # The macro placer sets the SRAMs against the die edges, and no route crosses
 # a macro vertically (it blocks Metal1 to Metal4), so the pins of a unit with

@@ -1,6 +1,10 @@
 # =============================================================================
-# hold_repair.tcl : buffer limit of the flow's timing repair
+# hold_repair.tcl : reset checks and buffer limit of the timing repair
 # =============================================================================
+# Reset checks
+set ::sta_recovery_removal_checks_enabled 1
+
+# Buffer limit
 # The clock uncertainty of the SDC applies to hold as well, so with the hold
 # margin nearly every flop-to-flop path needs a delay cell at the fast corner.
 # The repair stops at 20 % new buffers by default, which is too few, so the
