@@ -9,6 +9,7 @@ from pathlib import Path
 
 PLATFORM = "ihp-sg13g2"
 CORNERS = ("slow", "fast")
+CHECKS = ("setup", "hold", "recovery", "removal")
 
 # Cell budgets of the architecture, counted without the mapper's buffers
 BUDGETS = {"lane": 200_000, "sched": 40_000, "cs": 240_000}
@@ -189,7 +190,7 @@ def pnr_row(unit_dir, unit):
         "minutes": flow_minutes(logs),
     }
     for corner in CORNERS:
-        for check in ("setup", "hold"):
+        for check in CHECKS:
             row[f"{corner}_{check}"] = need(values, f"{corner}_{check}_worst_slack_ns", summary)
             row[f"{corner}_{check}_failing"] = int(
                 need(values, f"{corner}_{check}_failing_endpoints", summary))
@@ -197,9 +198,10 @@ def pnr_row(unit_dir, unit):
 
 
 def pnr(build, units):
+    slack_columns = [f"{corner}_{check}" for corner in CORNERS for check in CHECKS]
     print(f"{'unit':<9} {'cells':>8} {'macros':>6} {'die_mm2':>8} {'util_%':>6} {'unrouted':>8} "
-          f"{'drc':>6} {'slow_setup':>10} {'slow_hold':>9} {'fast_setup':>10} {'fast_hold':>9} "
-          f"{'minutes':>8}")
+          f"{'drc':>6} " + " ".join(f"{column:>13}" for column in slack_columns) +
+          f" {'minutes':>8}")
     failed = 0
     for unit in units:
         try:
@@ -209,16 +211,19 @@ def pnr(build, units):
             failed += 1
             continue
         print(f"{unit:<9} {row['cells']:>8,} {row['macros']:>6} {row['die_mm2']:>8.3f} "
-              f"{row['utilization']:>6.1f} {row['unrouted']:>8} {row['drc']:>6} "
-              f"{row['slow_setup']:>10.3f} {row['slow_hold']:>9.3f} "
-              f"{row['fast_setup']:>10.3f} {row['fast_hold']:>9.3f} {row['minutes']:>8.1f}")
+              f"{row['utilization']:>6.1f} {row['unrouted']:>8} {row['drc']:>6} " +
+              " ".join(f"{row[column]:>13.3f}" for column in slack_columns) +
+              f" {row['minutes']:>8.1f}")
+        for column in slack_columns:
+            if row[f"{column}_failing"]:
+                print(f"{unit:<9} {column}: {row[f'{column}_failing']} failing endpoints, "
+                      f"worst slack {row[column]:.3f} ns")
         misses = [row["unrouted"], row["drc"]]
-        misses += [row[f"{c}_{k}_failing"] for c in CORNERS for k in ("setup", "hold")]
-        slacks = [row[f"{c}_{k}"] for c in CORNERS for k in ("setup", "hold")]
-        if any(misses) or min(slacks) < 0:
+        misses += [row[f"{column}_failing"] for column in slack_columns]
+        if any(misses) or min(row[column] for column in slack_columns) < 0:
             failed += 1
     print(f"pnr: {failed} of {len(units)} units missing or with an unrouted net, a DRC "
-          f"violation or negative slack")
+          f"violation or negative setup, hold, recovery or removal slack")
     return failed == 0
 
 

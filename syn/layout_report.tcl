@@ -54,19 +54,57 @@ puts $file [format "%-32s %.1f" utilization_percent \
   [expr {100.0 * ($cell_area + $macro_area) / $core_area}]]
 puts $file [format "%-32s %d" unrouted_nets $unrouted]
 
-# Setup and hold slack per corner
-foreach corner $::env(CORNERS) {
-  foreach {check delay} {setup max hold min} {
-    set failing 0
-    foreach path [find_timing_paths -path_delay $delay -scenes $corner \
+# Slack per check and corner
+# Recovery and removal paths form the timer's asynchronous group, and setup
+# and hold are read from every other constrained group. A check with no path
+# at all stops the report, because every unit has reset pins and data pins.
+set ::sta_recovery_removal_checks_enabled 1
+set async_group   asynchronous
+set timing_groups {}
+foreach group [sta::path_group_names] {
+  if {$group ni [list $async_group unconstrained]} {
+    lappend timing_groups $group
+  }
+}
+
+proc check_slack {corner delay groups} {
+  set worst   {}
+  set failing 0
+  foreach group $groups {
+    foreach path [find_timing_paths -path_delay $delay -scenes $corner -path_group [list $group] \
+        -group_path_count 1 -endpoint_path_count 1 -sort_by_slack] {
+      set slack [get_property $path slack]
+      if {$worst eq {} || $slack < $worst} {
+        set worst $slack
+      }
+    }
+    foreach path [find_timing_paths -path_delay $delay -scenes $corner -path_group [list $group] \
         -group_path_count 1000000 -endpoint_path_count 1 -slack_max 0] {
       if {[get_property $path slack] < 0} {
         incr failing
       }
     }
-    puts $file [format "%-32s %.3f" ${corner}_${check}_worst_slack_ns \
-      [worst_slack -$delay -corner $corner]]
+  }
+  if {$worst eq {}} {
+    error "layout_report: no $delay path in groups {$groups} at the $corner corner"
+  }
+  return [list $worst $failing]
+}
+
+foreach corner $::env(CORNERS) {
+  foreach {check delay groups} [list setup    max $timing_groups \
+                                     hold     min $timing_groups \
+                                     recovery max $async_group \
+                                     removal  min $async_group] {
+    lassign [check_slack $corner $delay $groups] worst failing
+    puts $file [format "%-32s %.3f" ${corner}_${check}_worst_slack_ns $worst]
     puts $file [format "%-32s %d" ${corner}_${check}_failing_endpoints $failing]
   }
 }
 close $file
+
+# Worst reset paths per corner
+foreach corner $::env(CORNERS) {
+  report_checks -path_delay min_max -scenes $corner -path_group $async_group \
+    -fields {fanout} -digits 3 > $::env(REPORTS_DIR)/6_${corner}_reset_paths.rpt
+}
