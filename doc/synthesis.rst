@@ -59,10 +59,11 @@ timing-driven ABC run unchanged. The flow adds that carry map only while
 ``SYNTH_OPERATIONS_ARGS`` is empty, so that variable must stay unset. ABC maps to the slow-corner
 cells at the clock period, which the platform reads from ``clk_period`` in the SDC.
 
-Two hooks run in the floorplan step. ``syn/floorplan_pre.tcl`` turns off recovery and removal
-checks (section `Constraints`_), and ``syn/floorplan_report.tcl`` writes the cells, buffers,
-area and the worst setup slack and failing endpoints of each corner to ``2_1_floorplan_units.rpt``.
-The placement step has the same pair, ``syn/place_pre.tcl`` and ``syn/place_report.tcl``, which
+``syn/pre_cts.tcl`` runs before the floorplan step and before each placement step (both global
+placements, resize and detail placement), and turns off recovery and removal checks (section
+`Constraints`_). ``syn/floorplan_report.tcl`` runs after the floorplan step and writes the cells,
+buffers, area and the worst setup slack and failing endpoints of each corner to
+``2_1_floorplan_units.rpt``. ``syn/place_report.tcl`` does the same after detail placement and
 writes ``3_place_units.rpt``, and both reports come from ``syn/units_report.tcl``.
 ``syn/flow_report.py`` reads the report of the step, the flow's own report of that step
 (``2_floorplan_final.rpt`` or ``3_detailed_place.rpt``, whose worst slack must agree) and the Yosys
@@ -101,8 +102,9 @@ and section 3 says where it was used.
 Constraints
 ===========
 
-Every unit is timed with ``syn/sn_top.sdc``, the chip constraints, unchanged. Its values are given
-in the following table.
+Every unit is timed with ``syn/sn_top.sdc``, the chip constraints. Only the reset port is treated
+differently in a unit run and in the top run (``make synth-top``). The values are given in the
+following table.
 
 =========================  ===============================================================
 Constraint                 Value
@@ -111,20 +113,38 @@ Clock ``core_clk``         10.183 ns (98.208 MHz) on ``clk_i``, ideal before clo
 Clock uncertainty          0.250 ns
 Input delay                4.000 ns maximum, 0.500 ns minimum, every data input
 Output delay               4.000 ns maximum, 0.500 ns minimum, every output
-``rst_ni``                 false path, because only its synchronized copy is timed
-Reset pins                 recovery and removal not checked before clock tree
+Reset input delay          2.000 ns maximum, 0.100 ns minimum, ``rst_ni`` of a unit
+``rst_ni`` of ``sn_top``   false path
+Recovery and removal       checked from clock tree synthesis on, every reset pin
 Setup corner               slow, 1.08 V, 125 °C, standard cells and SRAM macros
 Hold corner                fast, 1.32 V, −40 °C (cells) and −55 °C (macros), layout only
 =========================  ===============================================================
 
-Before clock tree synthesis only data pins are timed. The reset nets are left unbuffered until
-placement repair builds their trees and are balanced only with the clock tree, so a recovery or
-removal check on a reset pin says nothing about the logic in the floorplan or placement step.
-Layout checks them again. The flow sources its hooks inside a procedure, so the hooks set the
-timer's variable in the global namespace (``::sta_recovery_removal_checks_enabled``). Until the
-``sn_dma`` run of section 3 the floorplan hook set a local variable instead, so the earlier rows
-were timed with these checks on. Where section 3 names a worst path it is a data path, so that
-worst slack stands, but a failing endpoint count of those rows may include reset pins.
+In the chip, ``rst_ni`` drives only the reset synchronizer, which asserts asynchronously and
+releases through two flops. That port is therefore a false path in ``sn_top``, and the release flop
+is timed as a register. Its output is the ``rst_ni`` of every unit, so in a unit run ``rst_ni`` is
+a synchronous input launched by that flop. The maximum delay is the flop's clock-to-output at the
+slow corner into 50 fF (0.49 ns, ``sg13g2_dfrbp_1``) plus 1.5 ns for the buffers and wire of the
+top's reset tree. The minimum is its clock-to-output at the fast corner into 5 fF (0.12 ns),
+rounded down, with no wire. Every asynchronous clear pin of a unit is thus checked for recovery
+against the latest release and for removal against the earliest.
+
+Before clock tree synthesis only data pins are timed, because the reset nets are left unbuffered
+until the placement repair and the clock is ideal. ``syn/pre_cts.tcl`` turns the checks off in
+the floorplan step and every placement step, so the rows of section `Results`_ and
+``make place-<unit>`` hold data pins only. The flow sources its hooks inside a procedure, so the
+hook sets the timer's variable in the global namespace (``::sta_recovery_removal_checks_enabled``).
+``syn/hold_repair.tcl`` turns the checks on before clock tree synthesis and before global route,
+so the repairs after both steps see them, and ``syn/layout_report.tcl`` reports recovery and
+removal at both corners after the final report (section `Layout`_).
+
+The reset input delay changes a floorplan or placement row only where ``rst_ni`` reaches a data
+pin. A Yosys script (not a make target) elaborated each unit of the table in section `Flow`_ with
+``read_slang`` and followed ``rst_ni`` through inverters to its loads. In every unit but
+``sn_acq`` it reaches asynchronous clear inputs only. In ``sn_acq`` it also reaches the enables of
+24 register groups of the peak list (``u_datapath.u_power.peaks_q[p].peak[i]``), whose value,
+delay and bin fields are assigned in a block with an asynchronous reset but are not reset there,
+so synthesis holds them through their enable while ``rst_ni`` is low.
 
 A unit port carries the same budget as a chip port, so logic between an input and the first
 register must fit in 5.7 ns and a path from an input straight to an output in 1.9 ns. Between two
@@ -213,8 +233,7 @@ decoder group of a page reads its own kept copy of the address register, the ban
 ring peek words are picked by one-hot decodes registered in the clock that the port takes the
 transfer, and every register group that the soft reset clears has its own copy of the clear. The
 worst path runs from a page port input (``page_req_i``) straight to a page port output
-(``page_rsp_o``). The run was made on three cores (``FLOW_CORES=3``) before the floorplan hook's fix
-(section `Constraints`_), which leaves this worst slack unchanged.
+(``page_rsp_o``). The run was made on three cores (``FLOW_CORES=3``).
 
 ``sn_dma`` at full size (two partitions, three classes, four bands, 128 channels) meets the slow
 corner by 0.788 ns, and without buffers it holds 80,586 cells. Its five worst paths run from
@@ -320,12 +339,15 @@ In the first run of ``sn_meas`` the repair after clock tree synthesis stopped at
 to 60 % for the repairs after clock tree synthesis and after global route.
 
 ``syn/layout_report.tcl`` runs after the final report and writes the cells, macros, die and core
-area, utilization, unrouted nets and the worst setup and hold slack and failing endpoints at both
-corners to ``6_units.rpt``. Utilization counts the cells (fill cells excluded) and macros against
-the core area. ``syn/flow_report.py pnr`` reads it with the router's DRC report
-(``5_route_drc.rpt``), whose count must agree with the router's metrics (``5_2_route.json``), and
-the final report (``6_finish.rpt``). It fails on an unrouted net, a DRC violation, negative setup
-or hold slack at either corner, a missing report or an unparsed line.
+area, utilization, unrouted nets, and the worst slack and failing endpoints of the setup, hold,
+recovery and removal checks at both corners to ``6_units.rpt``. Recovery and removal are read from
+the timer's asynchronous path group, and setup and hold from every other group. The worst reset
+paths of each corner go to ``6_slow_reset_paths.rpt`` and ``6_fast_reset_paths.rpt``. Utilization
+counts the cells (fill cells excluded) and macros against the core area.
+``syn/flow_report.py pnr`` reads the report with the router's DRC report (``5_route_drc.rpt``),
+whose count must agree with the router's metrics (``5_2_route.json``), and the final report
+(``6_finish.rpt``). It fails on an unrouted net, a DRC violation, negative slack of any of the
+four checks at either corner, a missing report or key, or an unparsed line.
 
 ``make drc-<unit>`` runs the kit's KLayout DRC (``run_drc.py``) on the final GDS of the last
 ``make pnr-<unit>``, macros included, with ``--disable_extra_rules`` and without density rules,
@@ -341,37 +363,58 @@ Unit   Make target         Size    Die        Util.  Cells   Unrouted  DRC  Slow
                                    (mm²)      (%)            nets           setup     hold      setup     hold      time
                                                                             (ns)      (ns)      (ns)      (ns)      (min)
 =====  ==================  ======  =========  =====  ======  ========  ===  ========  ========  ========  ========  =====
-ring   ``make pnr-ring``   full    6.060      79.8   13,510         0    0  -1.043    -0.417    3.075     -0.299    60.1
+ring   ``make pnr-ring``   full    6.060      79.8   13,527         0    0  -1.019    -0.420    3.062     -0.296    32.9
 =====  ==================  ======  =========  =====  ======  ========  ===  ========  ========  ========  ========  =====
 
+The reset checks of the same run are given in the following table, as worst slack with the
+number of failing endpoints.
+
+=====  ==================  ===============  ===============  ===============  ===============
+Unit   Make target         Slow recovery    Slow removal     Fast recovery    Fast removal
+                           (ns)             (ns)             (ns)             (ns)
+=====  ==================  ===============  ===============  ===============  ===============
+ring   ``make pnr-ring``   -0.841 (48)      4.662 (0)        4.439 (0)        1.751 (0)
+=====  ==================  ===============  ===============  ===============  ===============
+
 The ring (E5 band, 9,185 cells after synthesis, so at full size) is routed with no router DRC
-violation, but it misses setup at the slow corner at 249 endpoints and hold at 72 endpoints (slow)
-and 149 endpoints (fast). Utilization counts the nine macros (4.425 mm²), and the cells alone take
-0.165 mm². The misses are listed as known issues, and their causes were read from the final
-database with its extracted parasitics (a short OpenROAD script, not a make target).
+violation, but it misses setup at the slow corner at 243 endpoints, hold at 61 endpoints (slow)
+and 150 endpoints (fast), and recovery at the slow corner at 48 endpoints. Utilization counts the
+nine macros (4.425 mm²), and the cells alone take 0.165 mm². The misses are listed as known
+issues. Their causes were read from the paths of the final report (``6_finish.rpt`` and the reset
+path reports). The failing recovery pins were listed from the final database with its extracted
+parasitics (a short OpenROAD script, not a make target).
 
 * The minimum input delay of 0.5 ns is measured against the ideal clock edge at the port, while
   the propagated clock reaches the flops up to 1.5 ns later. The hold repair meets it with delay
   cells at the start of the input cones, which the long paths of the same ports then carry.
   The worst setup path runs from ``lane_req_i`` (4 ns input delay) through seven delay cells
-  (4.3 ns at the slow corner) into ``read_overrun_q``.
+  (5.1 ns at the slow corner) into ``read_overrun_q``.
 * Clock tree synthesis balances the macros against the flops with seven delay buffers in front
-  of the macro clocks, so a macro's clock is up to 1.3 ns later than that of the response flops.
-  The 9 ns read of a macro into ``rsp_data_q`` and ``rsp_blank_q`` then misses by up to 0.194 ns
-  at 158 endpoints.
+  of the macro clocks, so a macro's clock arrives after that of the response flops (1.87 ns
+  against 1.49 ns on the worst such path at the slow corner). The 9.1 ns read of a macro into
+  ``rsp_blank_q`` then misses by 0.17 ns.
 * The flops of the write packer (``u_pack``) drive the macros' bit-mask and data pins through one
-  or two gates, which is short of the macro's hold time (0.341 ns at the fast corner) by up to
-  0.299 ns, and by up to 0.417 ns at the slow corner. The hold repair gave up on these paths
-  (RSZ-0064).
+  or two gates, which is short of the macro's hold time. The hold repair gave up on these paths
+  (RSZ-0064), and the worst runs from ``u_pack.group_o`` into a sample macro.
+* The reset reaches its pins through ten delay cells at the port (5.3 ns at the slow corner),
+  which the hold repair after clock tree synthesis inserted to meet removal at the fast corner,
+  and then through a chain of 13 buffers of fanout 8 (4.5 ns) that the placement repair built
+  instead of a balanced tree. The worst recovery path ends at ``u_pack.group_o`` 0.841 ns late.
+  The failing pins are those of the write packer's registers (``u_pack``) and the response and
+  read word registers (``rsp_word_q``, ``words_q``, ``read_word_q``). The removal check is measured
+  from the 0.1 ns minimum at the port against the propagated clock of the capturing flop, while in
+  the chip the synchronizer's flop is clocked by the same tree, so the unit run asks for more
+  removal delay than the chip needs.
 
 The pin placer put the clock pin 175 µm from the right end of the 7.2 mm top edge, so the clock
 tree spans the whole die from one end. A constraint that puts the clock pin in the middle of the
 top edge has not been tried.
 
-``make drc-ring FLOW_CORES=3`` on this layout runs the deck in 37 rule tables, three at a time.
-On a machine at a load of about 60 with no free memory, two tables (``activ`` and
-``schottkydiode``) had finished after 33 minutes, each with no violation, and the run had not
-finished when this section was written. The ring therefore has no kit DRC result.
+The kit's DRC has not been run on the layout of the table. ``make drc-ring FLOW_CORES=3`` on an
+earlier layout of the ring with the same floorplan runs the deck in 37 rule tables, three at a
+time. On a machine at a load of about 60 with no free memory, two tables (``activ`` and
+``schottkydiode``) had finished after 33 minutes, each with no violation, and the run did not
+finish. The ring therefore has no kit DRC result.
 
 ``sn_meas`` (23,152 cells after synthesis) was the first unit run. Its first run stopped in the
 hold repair after clock tree synthesis at the 20 % buffer limit (RSZ-0060).
