@@ -182,11 +182,17 @@ reg    ``make synth-reg``      floorplan   47,182   16,758   47,245  0.701      
 dma    ``make synth-dma``      floorplan  161,372   90,782  171,368  3.407       12    0.788          0      7.5
 trk    ``make synth-trk``      floorplan  129,285   53,175  147,654  3.158       11    0.614          0     16.0
 cs     ``make synth-cs``       floorplan  173,908   26,799  187,242  5.750        6    0.736          0     16.2
-acq    ``make synth-acq``      floorplan  182,805   32,390  201,059  10.675      21    0.443          0     27.6
+acq    ``make synth-acq``      floorplan  184,735   32,912  202,990  10.693      21    0.443          0      8.5
 =====  ======================  =========  =======  =======  =======  ======  ======  =======  =========  =======
 
 Units without a row have not been run in the stock flow. Their figures from the earlier scripts
 are given in section `Earlier Results`_.
+
+The acq row was measured with the reset input delay of section `Constraints`_. The other rows
+were measured while every unit's ``rst_ni`` was a false path. Their ``rst_ni`` reaches only
+asynchronous clear pins, which the floorplan step does not time, so the delay leaves these rows
+unchanged. The floorplan step of ``make pnr-ring`` with the reset input delay gave the ring's
+row again (0.537 ns, no failing endpoint).
 
 ``sn_ctx`` at full size (128 channels, four lanes) meets the slow corner by 0.319 ns with no
 failing endpoint, and without buffers it holds 115,513 cells. The store has no cell budget. The
@@ -270,7 +276,9 @@ other than the clock and the reset drives more than about 90 loads.
 
 ``sn_acq`` at full size (largest transform of 16,384 points, six rotation stages with their
 twiddle tables of 4,096 words mapped to logic) meets the slow corner by 0.443 ns with 21 SRAM
-macros. The flow's memory check (``SYNTH_MEMORY_MAX_BITS``) is raised for this unit and the top,
+macros. In its floorplan database ``rst_ni`` reaches 448 data pins, those of the peak list
+(section `Constraints`_), and the worst of these paths meets by 6.044 ns (read with a short
+OpenROAD script, not a make target). The flow's memory check (``SYNTH_MEMORY_MAX_BITS``) is raised for this unit and the top,
 because each twiddle table is a constant ROM of 118,784 bits that Yosys infers as a memory before
 it maps it to logic.
 
