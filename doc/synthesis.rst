@@ -404,10 +404,10 @@ parasitics (a short OpenROAD script, not a make target).
 * The flops of the write packer (``u_pack``) drive the macros' bit-mask and data pins through one
   or two gates, which is short of the macro's hold time. The hold repair gave up on these paths
   (RSZ-0064), and the worst runs from ``u_pack.group_o`` into a sample macro.
-* The reset reaches its pins through ten delay cells at the port (5.3 ns at the slow corner),
-  which the hold repair after clock tree synthesis inserted to meet removal at the fast corner,
-  and then through a chain of 13 buffers of fanout 8 (4.5 ns) that the placement repair built
-  instead of a balanced tree. The worst recovery path ends at ``u_pack.group_o`` 0.841 ns late.
+* The reset reaches its pins through nine delay cells around the port's input buffer (5.3 ns at
+  the slow corner), which the hold repair after clock tree synthesis inserted to meet removal at
+  the fast corner, and then through a chain of 13 buffers of up to 8 loads each (4.5 ns) that the
+  placement repair built instead of a balanced tree. The worst recovery path ends at ``u_pack.group_o`` 0.841 ns late.
   The failing pins are those of the write packer's registers (``u_pack``) and the response and
   read word registers (``rsp_word_q``, ``words_q``, ``read_word_q``). The removal check is measured
   from the 0.1 ns minimum at the port against the propagated clock of the capturing flop, while in
