@@ -181,7 +181,6 @@ module sn_dma_read
   logic       bus_beat;
   logic       beat_last;
   logic       beat_error;
-  logic       discard;
 
   assign local_beat = !burst_empty && burst_head.refused;
   assign r_ready_o  = !burst_empty && !burst_head.refused;
@@ -189,9 +188,6 @@ module sn_dma_read
   assign beat_last  = local_beat ? (beat_q == burst_head.len) : r_last_i;
   assign beat_error = local_beat || error_q || (r_resp_i != RESP_OKAY);
   assign burst_pop  = (local_beat || bus_beat) && beat_last;
-
-  // Beats of a partition in soft reset are taken and dropped.
-  assign discard    = soft_reset_i[burst_head.part];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -203,7 +199,9 @@ module sn_dma_read
         beat_q  <= beat_last ? '0 : beat_q + 8'd1;
         error_q <= !beat_last && beat_error;
       end
-      rsp_o.valid <= (local_beat || bus_beat) && !discard;
+      // Every owed beat is shown, also in a soft reset, because the reader
+      // counts its bursts down only on shown beats.
+      rsp_o.valid <= local_beat || bus_beat;
       rsp_o.last  <= beat_last;
       rsp_o.error <= beat_error;
       rsp_o.data  <= local_beat ? '0 : r_data_i;
@@ -242,6 +240,7 @@ module sn_dma_read
   `SN_ASSERT(ReadDataOfHeadBurst, bus_beat |-> (r_id_i == axi_id(burst_head.part, CLASS_READ)))
   `SN_ASSERT(NoReadDataUnasked, r_valid_i |-> !burst_empty)
   `SN_ASSERT(OnePartitionOnBus, (issued_q[PART_A] == '0) || (issued_q[PART_B] == '0))
+  `SN_ASSERT(BeatShown, (local_beat || bus_beat) |=> rsp_o.valid)
   `SN_ASSERT(OpenMatchesFifo, 32'(open_q[PART_A]) + 32'(open_q[PART_B]) == 32'(burst_count))
   `SN_COVER(ReadRefused, advance && refuse)
   `SN_COVER(ReadIssued, advance && !refuse)

@@ -21,6 +21,7 @@ module sn_dma_mem
   int          error_id = -1;
   int unsigned ar_ready_pct = 60;
   int unsigned r_ready_pct = 70;
+  int unsigned r_latency_min = 1;
   int unsigned r_latency_max = 20;
   int unsigned read_error_bursts = 0;
 
@@ -255,7 +256,7 @@ module sn_dma_mem
         rd.len   = req_i.arlen;
         rd.beat  = 0;
         rd.error = read_error_bursts > 0;
-        rd.due   = cycle + $urandom_range(r_latency_max, 1);
+        rd.due   = cycle + $urandom_range(r_latency_max, r_latency_min);
         if (rd.error) read_error_bursts--;
         protocol(req_i.arid[3] == 1'b0 && req_i.arid[2:1] == 2'd3, $sformatf(
                  "AR id 0x%0x is not a read", req_i.arid));

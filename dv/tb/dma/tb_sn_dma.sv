@@ -1113,7 +1113,8 @@ module tb_sn_dma;
   int unsigned read_beats_seen = 0;
   int unsigned read_bursts_seen = 0;
   int unsigned read_error_beats = 0;
-  bit          read_check_on = 1'b1;
+  int unsigned read_beats_before = 0;
+  longint      read_last_cycle = 0;
   bit          read_error_expected = 1'b0;
 
   // Returned beats are checked against memory, in request order
@@ -1122,13 +1123,14 @@ module tb_sn_dma;
     beat = 0;
     forever begin
       @(cb);
-      if (rst_n && cb.rd_rsp.valid && read_check_on) begin
+      if (rst_n && cb.rd_rsp.valid) begin
         if (read_expect.size() == 0) begin
           check(0, "read beat with no request");
         end else begin
           read_job_t job;
           job = read_expect[0];
           read_beats_seen++;
+          read_last_cycle = cycle;
           if (job.refused) begin
             check(cb.rd_rsp.error, $sformatf("refused read at 0x%010x: beat %0d without error",
                   job.addr, beat));
@@ -1231,36 +1233,60 @@ module tb_sn_dma;
     check(read_error_beats == 8, $sformatf("read error: %0d of 8 beats flagged", read_error_beats));
     read_error_expected = 1'b0;
 
-    // Soft reset with reads of B outstanding: beats discarded, idle only after the last one
+    // Soft reset of B with four reads in flight, a fifth in the engine's
+    // request register, a sixth held at the port and a seventh made during
+    // the reset. The four bursts return their data, the other three are
+    // refused, and every beat is shown before B is reported idle.
+    mem.r_latency_min = 100;
     mem.r_latency_max = 300;
     mem.r_ready_pct   = 20;
-    read_check_on     = 1'b0;
+    reads_before      = mem.reads;
     for (int i = 0; i < 4; i++) begin
       read_request(PB, lock_cfg.window_base[PB] + READ_AREA + 40'(128 * i), 15, 1'b0);
     end
-    read_expect.delete();
-    repeat (5) @(posedge clk);
-    check(mem.open_reads[PB] > 0, "no read of B outstanding at its soft reset");
+    fork
+      begin
+        read_request(PB, lock_cfg.window_base[PB] + READ_AREA + 40'h400, 7, 1'b1);
+        read_request(PB, lock_cfg.window_base[PB] + READ_AREA + 40'h440, 3, 1'b1);
+        repeat (3) @(cb);
+        check(soft_reset[PB], "read of B made during its soft reset came too late");
+        read_request(PB, lock_cfg.window_base[PB] + READ_AREA + 40'h480, 0, 1'b1);
+      end
+    join_none
+    while (mem.reads != reads_before + 4 || !rd_req.valid || cb.rd_ready) @(cb);
+    check(mem.open_reads[PB] == 4, $sformatf("%0d reads of B open at its soft reset",
+          mem.open_reads[PB]));
     begin
-      bit watching;
-      watching = 1'b1;
+      bit          watching;
+      longint      idle_cycle;
+      int unsigned owed_beats;
+      watching   = 1'b1;
+      idle_cycle = -1;
+      owed_beats = 4 * 16 + 8 + 4 + 1;
       fork
         while (watching) begin
           @(cb);
-          if (cb.soft_reset[PB] && cb.rd_rsp.valid) check(0, "read beat of B forwarded in its soft reset");
-          if (cb.soft_reset[PB] && cb.soft_reset_idle[PB]) begin
+          if (cb.soft_reset[PB] && cb.soft_reset_idle[PB] && idle_cycle < 0) begin
+            idle_cycle = cycle;
             check(mem.open_reads[PB] == 0, $sformatf(
                   "partition B idle with %0d reads unanswered", mem.open_reads[PB]));
           end
         end
       join_none
+      read_beats_before = read_beats_seen;
       run_soft_reset(PB, clocks);
       watching = 1'b0;
-      $display("reads: soft reset of B with 4 reads outstanding took %0d clocks", clocks);
+      check(read_expect.size() == 0 && read_beats_seen - read_beats_before == owed_beats,
+            $sformatf("soft reset of B ended with %0d of %0d owed beats shown", read_beats_seen -
+            read_beats_before, owed_beats));
+      check(idle_cycle >= 0 && read_last_cycle <= idle_cycle, $sformatf(
+            "partition B idle in cycle %0d, before its last beat in cycle %0d", idle_cycle,
+            read_last_cycle));
+      $display("reads: soft reset of B with 4 reads open and 3 refused took %0d clocks", clocks);
     end
+    mem.r_latency_min = 1;
     mem.r_latency_max = 20;
     mem.r_ready_pct   = 70;
-    read_check_on     = 1'b1;
 
     // A request in the first clock after the soft reset ends is served
     read_request(PB, lock_cfg.window_base[PB] + READ_AREA + 40'h200, 3, 1'b0);
