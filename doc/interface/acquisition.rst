@@ -294,9 +294,22 @@ Soft Reset
 While ``soft_reset_i[p]`` is high, partition p's submissions are ignored and its queue is
 emptied. The engine samples the soft reset once, so from the next clock on the partition's
 deficit and peak list are cleared and a job of p in service is abandoned. A peak record of p can
-still be taken in the first clock of the soft reset. The engine stops
-the snapshot reads, takes the owed beats, lets the transform drain and writes no record for the
-abandoned job. ``soft_reset_idle_o[p]`` is high when no job of p is queued or in service. The
-other partition's jobs are not disturbed, apart from the wait for the transform to drain.
+still be taken in the first clock of the soft reset. The engine stops the snapshot reads, takes
+the owed beats, lets the transform drain and writes no record for the abandoned job.
+``soft_reset_idle_o[p]`` is high when no job of p is queued or in service.
+
+The DMA engine delivers every beat owed to the engine on ``rd_rsp_i``, whatever the state of the
+partition (DMA engine section, Soft reset), and the engine counts each one down and drops it.
+This holds for the beats of a burst in flight when the soft reset starts, for a request that the
+engine holds on ``rd_req_o`` when it starts, which the DMA engine takes and refuses, and for a
+request refused because of the soft reset. Their error beats end no prologue and write no
+record. The abandoned job leaves service only when no beat is owed and the transform has
+drained.
+
+With n and M those of the job of p in service when the soft reset starts, the drain bound is
+``D = M x 2^n + 2^(n+1) + 64`` clocks, and D is 64 when no job of p is in service.
+``soft_reset_idle_o[p]`` rises at most D clocks after the first clock of the soft reset, or in
+the second clock after the last owed beat if that is later. The other partition's jobs are not
+disturbed, apart from the wait for the owed beats and the drain.
 
 Core reset empties both queues. No port accepts a transfer while ``rst_ni`` is low.

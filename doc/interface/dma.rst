@@ -353,9 +353,9 @@ A partition's soft reset fences its traffic before anything is cleared. While
 #. no new AW or AR transfer is issued for partition p (a transfer already presented stays until
    accepted);
 #. the W beats of every burst already accepted are sent in order;
-#. the B and R responses of partition p are taken and discarded, and no read beat of p appears
-   on ``acq_rd_rsp_o``;
-#. read requests of p are refused;
+#. the B responses of partition p are taken and discarded;
+#. the R beats of partition p are taken and shown on ``acq_rd_rsp_o``;
+#. read requests of p are refused (Acquisition reads);
 #. the queue heads of partition p are dropped one record per clock without counting, and
    partially written records are abandoned;
 #. records offered on ``record_i[p]`` and ``peak_i[p]`` are taken at once and discarded, so stale
@@ -364,10 +364,20 @@ A partition's soft reset fences its traffic before anything is cleared. While
 #. the ring state of partition p (indices, drop counts, halts and activity) and ``DMA_STALE`` are
    held at their reset values.
 
+Every beat owed to the acquisition engine is shown on ``acq_rd_rsp_o``, whatever the state of
+its partition, because the engine counts its owed beats down and reports the partition idle
+only when none is left (acquisition section, Soft Reset). The rule covers three cases. The
+beats of a burst in flight when the soft reset starts keep their data and response. A request
+held on ``acq_rd_req_i`` when the soft reset starts is taken as usual and then refused. A
+request refused because of the soft reset is answered with its ``len + 1`` error beats.
+
 ``soft_reset_idle_o[p]`` is high when partition p has no record being written, no waiting time
 mark, no queued record, no outstanding write, no open read and no snapshot slot read in flight.
-The register unit ends the soft reset only while it is high. The outstanding-write counters are
-not cleared by a soft reset. The other partition keeps issuing throughout.
+A read, refused or issued, stays open until its last beat is formed, so no beat of p is shown on
+``acq_rd_rsp_o`` after the clock in which ``soft_reset_idle_o[p]`` rises. The register unit ends
+the soft reset only while it is high. The outstanding-write counters are not cleared by a soft
+reset. The other partition keeps issuing throughout, and its reads wait only for the open reads
+of p, as at any time.
 
 The time from the start of the soft reset until ``soft_reset_idle_o[p]`` rises is at most
 
@@ -380,8 +390,11 @@ beat and G the longest gap between R beats of one burst. The factor 8 is the num
 bursts that can be outstanding, all of which may be ahead of the partition's last burst in the W
 order, and the factor 4 the number of open reads, each of up to 256 beats. With a memory that
 takes one W beat in four clocks (W = 4), A = 4, L = 64 and no reads, the bound is 672 clocks
-(6.8 us). The whole soft reset adds the two-clock minimum and the end detection of the register
-unit.
+(6.8 us).
+
+The whole soft reset of partition p, from the first clock in which ``soft_reset_o[p]`` of the
+register unit is high to the first clock in which it is low again, lasts at most ``T + D``
+clocks, where D is the drain bound of the acquisition engine (acquisition section, Soft Reset).
 
 Core reset
 ----------

@@ -7,7 +7,8 @@
 Scenario e1 is one E1 CBOC snapshot at 24.552 Msps with a known delay and
 Doppler. Scenario share is a noise snapshot used by jobs of both partitions.
 Scenario reset adds a soft reset of B in mid-job, a read error and a short
-snapshot. Scenario region submits codes inside and outside the partitions'
+snapshot. Scenario reset_reads places a soft reset of one partition across
+its job's snapshot reads while the other partition's job waits. Scenario region submits codes inside and outside the partitions'
 code regions and moves the data code split under a queued job.
 Files: snapshot.txt (one 64-bit beat per line), code.txt (code SRAM words
 from address 0, and from address A after a line @A),
@@ -222,6 +223,34 @@ def scenario_reset(out):
     print(f"reset snapshot: {len(words)} beats")
 
 
+def scenario_reset_reads(out):
+    """Soft reset of one partition across its job's snapshot reads, the other's job queued.
+
+    Jobs 0 and 2 are the reset jobs of A and B, jobs 1 and 3 the queued jobs of B
+    and A that must still write the model's record.
+    """
+    rng = seeded("acq_reset_across_reads")
+    log2_points = 10
+    count = 2560
+    nibbles = quantize(rng.normal(size=count) * 1.2 + 1j * rng.normal(size=count) * 1.2)
+    words = beats(nibbles)
+    rate = 2**31
+    code_words = [int(w) for w in rng.integers(0, 2**63, 64, dtype=np.uint64)]
+    with open(os.path.join(out, "snapshot.txt"), "w") as f:
+        f.write("".join(f"{int(w):016x}\n" for w in words))
+    write_code(out, code_words, (0, CODE_SPLIT))
+    jobs = [(0, 0xa5e1, 6), (1, 0xb0b1, 4), (1, 0xb5e1, 6), (0, 0xa0b1, 4)]
+    with open(os.path.join(out, "jobs.txt"), "w") as f:
+        for part, tag, bins in jobs:
+            f.write(job_line(part, tag, SNAPSHOT_BASE, len(words), part * CODE_SPLIT, 1023, 0,
+                             log2_points, 0x01000000, rate, rate, -(bins // 2), 1, bins, 1, 1,
+                             0) + "\n")
+    with open(os.path.join(out, "truth.txt"), "w") as f:
+        f.write("0 0\n")
+    write_expected(out, words, code_bits_of(code_words, 1023), [7, 0, 7, 0])
+    print(f"reset_reads snapshot: {len(words)} beats")
+
+
 def scenario_region(out):
     """Codes inside and outside the regions, and a split moved under a queued job.
 
@@ -282,7 +311,7 @@ def main():
     out = os.environ.get("OUT", ".")
     scenario = os.environ.get("ACQ_SCENARIO", "e1")
     {"e1": scenario_e1, "share": scenario_share, "reset": scenario_reset,
-     "region": scenario_region}[scenario](out)
+     "reset_reads": scenario_reset_reads, "region": scenario_region}[scenario](out)
 
 
 if __name__ == "__main__":

@@ -161,39 +161,62 @@ module tb_sn_acq;
   // Memory model
   // ---------------------------------------------------------------------------
   // Bursts are taken with random backpressure and answered in order after a
-  // random latency, with random gaps between beats.
+  // random latency, with random gaps between beats. As in the DMA read engine,
+  // a burst is decided in the clock after it is taken, and one decided while
+  // its partition is in soft reset is refused and answered with error beats.
   typedef struct {
     longint unsigned addr;
     int unsigned     beats;
     longint unsigned due;
+    sn_part_e        part;
+    logic            refused;
   } burst_t;
 
-  burst_t      bursts[$];
-  int unsigned ready_permille;
-  int unsigned beat_index;
+  burst_t          bursts[$];
+  burst_t          taken_burst;
+  logic            taken_q = 1'b0;
+  int unsigned     ready_permille;
+  int unsigned     beat_index;
+  sn_part_e        rsp_part;
+  int unsigned     refused_bursts[2];
 
   always @(posedge clk) begin
     rd_ready <= rst_n && ($urandom_range(999) < ready_permille);
   end
+
+  function automatic logic bursts_open(sn_part_e part);
+    if (taken_q && taken_burst.part == part) return 1'b1;
+    foreach (bursts[i]) if (bursts[i].part == part) return 1'b1;
+    return 1'b0;
+  endfunction
 
   always @(posedge clk) begin
     rd_rsp.valid <= 1'b0;
     rd_rsp.last  <= 1'b0;
     rd_rsp.error <= 1'b0;
     rd_rsp.data  <= '0;
-    if (rst_n && rd_req.valid && rd_ready) begin
+    if (taken_q) begin
+      taken_burst.refused = soft_reset[taken_burst.part];
+      if (taken_burst.refused) refused_bursts[taken_burst.part]++;
+      bursts.push_back(taken_burst);
+    end
+    taken_q = rst_n && rd_req.valid && rd_ready;
+    if (taken_q) begin
       if (32'(rd_req.addr[11:0]) + 8 * (32'(rd_req.len) + 1) > 4096) begin
         $error("burst at %h crosses a 4 KB page", rd_req.addr);
       end
-      bursts.push_back('{addr: rd_req.addr, beats: 32'(rd_req.len) + 1,
-                         due: cycles + $urandom_range(30, 8)});
+      taken_burst = '{addr: rd_req.addr, beats: 32'(rd_req.len) + 1,
+                      due: cycles + $urandom_range(30, 8), part: rd_req.part, refused: 1'b0};
     end
-    if (bursts.size() != 0 && cycles >= bursts[0].due && $urandom_range(9) != 0) begin
+    if (bursts.size() != 0 && (bursts[0].refused || (cycles >= bursts[0].due &&
+                                                     $urandom_range(9) != 0))) begin
       longint unsigned beat;
       beat = (bursts[0].addr - SNAPSHOT_BASE) / 8 + beat_index;
+      rsp_part     <= bursts[0].part;
       rd_rsp.valid <= 1'b1;
-      rd_rsp.data  <= (beat < snapshot.size()) ? snapshot[beat] : '0;
-      rd_rsp.error <= (bursts[0].addr < SNAPSHOT_BASE) || (beat >= snapshot.size());
+      rd_rsp.data  <= (beat < snapshot.size() && !bursts[0].refused) ? snapshot[beat] : '0;
+      rd_rsp.error <= (bursts[0].addr < SNAPSHOT_BASE) || (beat >= snapshot.size()) ||
+                      bursts[0].refused;
       rd_rsp.last  <= (beat_index + 1 == bursts[0].beats);
       if (beat_index + 1 == bursts[0].beats) begin
         beat_index = 0;
@@ -392,6 +415,175 @@ module tb_sn_acq;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Soft reset bound
+  // ---------------------------------------------------------------------------
+  // From the first clock of a soft reset of p, the engine must report p idle
+  // within D = M x 2^n + 2^(n+1) + 64 clocks for a job of p in service (64
+  // with none), or in the second clock after the last beat owed to p if that
+  // is later, and never while a burst of p is still open.
+  localparam int unsigned DRAIN_MARGIN = 64;
+
+  logic [1:0]      reset_seen_q = '0;
+  logic [1:0]      reset_timing = '0;
+  longint unsigned reset_start[2];
+  longint unsigned reset_last_beat[2];
+  longint unsigned reset_drain[2];
+  longint unsigned reset_idle_clocks[2];
+  longint unsigned reset_worst_clocks[2] = '{0, 0};
+  int unsigned     resets_timed[2] = '{0, 0};
+
+  function automatic longint unsigned drain_bound(int p);
+    if (!(status[p].active && u_dut.part_q == sn_part_e'(p))) return DRAIN_MARGIN;
+    return longint'(u_dut.job_q.noncoherent) * (64'd1 << u_dut.job_q.log2_points) +
+           (64'd2 << u_dut.job_q.log2_points) + DRAIN_MARGIN;
+  endfunction
+
+  always @(negedge clk) begin
+    for (int p = 0; p < 2; p++) begin
+      if (rst_n && soft_reset[p] && !reset_seen_q[p]) begin
+        reset_timing[p]    = 1'b1;
+        reset_start[p]     = cycles;
+        reset_last_beat[p] = cycles;
+        reset_drain[p]     = drain_bound(p);
+      end
+      if (reset_timing[p] && rd_rsp.valid && rsp_part == sn_part_e'(p)) begin
+        reset_last_beat[p] = cycles;
+      end
+      if (reset_timing[p] && soft_reset_idle[p] && cycles > reset_start[p]) begin
+        longint unsigned limit;
+        reset_timing[p]       = 1'b0;
+        reset_idle_clocks[p]  = cycles - reset_start[p];
+        limit                 = reset_start[p] + reset_drain[p];
+        if (reset_last_beat[p] + 2 > limit) limit = reset_last_beat[p] + 2;
+        resets_timed[p]++;
+        if (reset_idle_clocks[p] > reset_worst_clocks[p]) begin
+          reset_worst_clocks[p] = reset_idle_clocks[p];
+        end
+        if (cycles > limit) begin
+          errors++;
+          $error("soft reset of %0d at cycle %0d: idle after %0d clocks, bound %0d (drain %0d, last beat at %0d)",
+                 p, reset_start[p], reset_idle_clocks[p], limit - reset_start[p], reset_drain[p],
+                 reset_last_beat[p] - reset_start[p]);
+        end
+        if (bursts_open(sn_part_e'(p))) begin
+          errors++;
+          $error("soft reset of %0d at cycle %0d: idle with a burst of %0d open", p,
+                 reset_start[p], p);
+        end
+      end
+      reset_seen_q[p] = soft_reset[p];
+    end
+  end
+
+  // One partition is soft reset at successive clocks across the snapshot
+  // reads of its job while the other partition's job waits. The reset is held
+  // as the register unit holds it, for two clocks at least and until both the
+  // engine and the read model report the partition idle. The waiting job must
+  // then write the record of the model. Trials alternate between A and B,
+  // and the sweep ends with the first reset placed after the victim's reads.
+  int unsigned reset_stride;
+  int unsigned reset_trials_max;
+
+  task automatic wait_negedges(int unsigned count);
+    repeat (count) @(negedge clk);
+  endtask
+
+  task automatic submit_one(int j);
+    int p;
+    p = int'(job_parts[j]);
+    @(negedge clk);
+    job_valid[p] <= 1'b1;
+    job[p]       <= jobs[j];
+    @(negedge clk);
+    job_valid[p] <= 1'b0;
+    if (!job_accept[p]) $fatal(1, "job %0d was not accepted", j);
+  endtask
+
+  task automatic reset_across_reads();
+    int unsigned in_flight;
+    int unsigned held;
+    int unsigned refused_before[2];
+    int unsigned trial;
+    bit          done[2];
+    done           = '{1'b0, 1'b0};
+    in_flight      = 0;
+    held           = 0;
+    refused_before = refused_bursts;
+    trial          = 0;
+    while (!(done[0] && done[1]) && trial < reset_trials_max) begin
+      int              victim;
+      int              other;
+      int              victim_job;
+      int              other_job;
+      int unsigned     offset;
+      int unsigned     records_before;
+      int unsigned     victim_records;
+      longint unsigned idle_cycle;
+      logic [RECORD_W-1:0] record;
+      victim     = trial % 2;
+      other      = 1 - victim;
+      victim_job = 2 * victim;
+      other_job  = victim_job + 1;
+      offset     = (trial / 2) * reset_stride;
+      trial++;
+      if (done[victim]) continue;
+
+      // Victim served first, the other partition's job queued behind it
+      while (status[0].active || status[1].active || status[0].queued != 0 ||
+             status[1].queued != 0) @(negedge clk);
+      records_before = records[other].size();
+      victim_records = records[victim].size();
+      submit_one(victim_job);
+      while (!status[victim].active) @(negedge clk);
+      submit_one(other_job);
+      while (!(rd_req.valid && rd_req.part == sn_part_e'(victim))) @(negedge clk);
+      wait_negedges(offset);
+
+      // Soft reset of the victim
+      if (!(status[victim].active && u_dut.part_q == sn_part_e'(victim) &&
+            (u_dut.state_q.name() == "ST_PROLOGUE" || !u_dut.u_datapath.reader_idle))) begin
+        done[victim] = 1'b1;
+      end
+      if (bursts_open(sn_part_e'(victim))) in_flight++;
+      if (rd_req.valid && !rd_ready && rd_req.part == sn_part_e'(victim)) held++;
+      soft_reset[victim] <= 1'b1;
+      wait_negedges(1);
+      while (!(soft_reset_idle[victim] && !bursts_open(sn_part_e'(victim)))) @(negedge clk);
+      idle_cycle = cycles;
+      wait_negedges(1);
+      soft_reset[victim] <= 1'b0;
+
+      // The other partition's record
+      while (records[other].size() == records_before) begin
+        @(negedge clk);
+        if (cycles > idle_cycle + 200000) $fatal(1, "trial %0d: no record of %0d", trial, other);
+      end
+      record = records[other][records_before];
+      check_record(other_job, record);
+      if (records[victim].size() != victim_records) begin
+        errors++;
+        $error("trial %0d: the reset job of %0d wrote a record", trial, victim);
+      end
+      if (trial % 64 == 1 || done[victim]) begin
+        $display("trial %0d: reset of %0d %0d clocks after its first read, idle after %0d clocks",
+                 trial, victim, offset, reset_idle_clocks[victim]);
+      end
+    end
+    $display("%0d trials: %0d resets with a burst of the victim open, %0d with a request held, %0d and %0d bursts refused",
+             trial, in_flight, held, refused_bursts[0] - refused_before[0],
+             refused_bursts[1] - refused_before[1]);
+    if (!(done[0] && done[1])) begin
+      errors++;
+      $error("sweep stopped after %0d trials before the end of the reads", trial);
+    end
+    if (in_flight == 0 || held == 0 || refused_bursts[0] == refused_before[0] ||
+        refused_bursts[1] == refused_before[1]) begin
+      errors++;
+      $error("sweep missed a case: burst open, request held or burst refused");
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Checks
   // ---------------------------------------------------------------------------
   int unsigned errors;
@@ -499,6 +691,26 @@ module tb_sn_acq;
     end
   endtask
 
+  task automatic check_record(int j, logic [RECORD_W-1:0] record);
+    if (word_of(record, 0)[31:16] != jobs[j].tag ||
+        32'(word_of(record, 0)[34:32]) != expected_status[j]) begin
+      errors++;
+      $error("job %0d record header %h, expected tag %h status %0d", j, word_of(record, 0),
+             jobs[j].tag, expected_status[j]);
+    end
+    if (word_of(record, 1) != expected_noise[j]) begin
+      errors++;
+      $error("job %0d noise sum %h, model %h", j, word_of(record, 1), expected_noise[j]);
+    end
+    for (int i = 0; i < ACQ_PEAKS; i++) begin
+      if (word_of(record, 3 + i) != expected_peaks[ACQ_PEAKS*j+i]) begin
+        errors++;
+        $error("job %0d peak %0d %h, model %h", j, i, word_of(record, 3 + i),
+               expected_peaks[ACQ_PEAKS*j+i]);
+      end
+    end
+  endtask
+
   // Every record against the model, in submission order per partition
   task automatic check_model();
     int unsigned taken[2];
@@ -515,23 +727,7 @@ module tb_sn_acq;
       end
       record = records[p][taken[p]];
       taken[p]++;
-      if (word_of(record, 0)[31:16] != jobs[j].tag ||
-          32'(word_of(record, 0)[34:32]) != expected_status[j]) begin
-        errors++;
-        $error("job %0d record header %h, expected tag %h status %0d", j, word_of(record, 0),
-               jobs[j].tag, expected_status[j]);
-      end
-      if (word_of(record, 1) != expected_noise[j]) begin
-        errors++;
-        $error("job %0d noise sum %h, model %h", j, word_of(record, 1), expected_noise[j]);
-      end
-      for (int i = 0; i < ACQ_PEAKS; i++) begin
-        if (word_of(record, 3 + i) != expected_peaks[ACQ_PEAKS*j+i]) begin
-          errors++;
-          $error("job %0d peak %0d %h, model %h", j, i, word_of(record, 3 + i),
-                 expected_peaks[ACQ_PEAKS*j+i]);
-        end
-      end
+      check_record(j, record);
     end
     for (int p = 0; p < 2; p++) begin
       if (records[p].size() != taken[p]) begin
@@ -796,6 +992,8 @@ module tb_sn_acq;
     if (!$value$plusargs("weight_b=%d", weight_b)) weight_b = 1;
     if (!$value$plusargs("watchdog=%d", watchdog)) watchdog = 2_000_000;
     if (!$value$plusargs("reset_in=%s", reset_in)) reset_in = "bins";
+    if (!$value$plusargs("reset_stride=%d", reset_stride)) reset_stride = 1;
+    if (!$value$plusargs("reset_trials=%d", reset_trials_max)) reset_trials_max = 20000;
     if (!$value$plusargs("code_split=%d", code_split)) code_split = CODE_WORDS / 2;
     if (!$value$plusargs("split_job=%d", split_job)) split_job = -1;
     if (!$value$plusargs("split_after=%d", split_after)) split_after = code_split;
@@ -819,6 +1017,7 @@ module tb_sn_acq;
     @(posedge clk);
     fork
       if (scenario == "reset") submit_reset();
+      else if (scenario == "reset_reads") reset_across_reads();
       else submit_all();
       begin
         while (cycles < watchdog) @(posedge clk);
@@ -829,11 +1028,17 @@ module tb_sn_acq;
     begin
       int unsigned wanted;
       wanted = 0;
-      foreach (expected_status[j]) wanted += (expected_status[j] < NO_RECORD);
+      if (scenario != "reset_reads") begin
+        foreach (expected_status[j]) wanted += (expected_status[j] < NO_RECORD);
+      end
       while (records[0].size() + records[1].size() < wanted) @(posedge clk);
     end
     repeat (20) @(posedge clk);
-    check_model();
+    if (scenario != "reset_reads") check_model();
+    for (int p = 0; p < 2; p++) begin
+      $display("partition %0d: %0d soft resets timed, longest %0d clocks to idle", p,
+               resets_timed[p], reset_worst_clocks[p]);
+    end
     if (scenario == "e1") check_e1();
     else if (scenario == "share") check_share();
     else if (scenario == "rate") check_rate();
