@@ -480,7 +480,7 @@ module tb_sn_acq;
   // as the register unit holds it, for two clocks at least and until both the
   // engine and the read model report the partition idle. The waiting job must
   // then write the record of the model. Trials alternate between A and B,
-  // and the sweep ends with the first reset placed after the victim's reads.
+  // and each pass ends with the first reset placed after the victim's reads.
   int unsigned reset_stride;
   int unsigned reset_trials_max;
 
@@ -499,83 +499,106 @@ module tb_sn_acq;
     if (!job_accept[p]) $fatal(1, "job %0d was not accepted", j);
   endtask
 
+  // Pass 0 places the reset every reset_stride clocks from the victim's first
+  // read request, and pass 1 in the clock in which the victim presents each of
+  // its read requests in turn.
+  function automatic logic reading(int victim);
+    return status[victim].active && u_dut.part_q == sn_part_e'(victim) &&
+           (u_dut.state_q.name() == "ST_PROLOGUE" || !u_dut.u_datapath.reader_idle);
+  endfunction
+
   task automatic reset_across_reads();
     int unsigned in_flight;
     int unsigned held;
     int unsigned refused_before[2];
-    int unsigned trial;
-    bit          done[2];
-    done           = '{1'b0, 1'b0};
+    int unsigned trials;
     in_flight      = 0;
     held           = 0;
     refused_before = refused_bursts;
-    trial          = 0;
-    while (!(done[0] && done[1]) && trial < reset_trials_max) begin
-      int              victim;
-      int              other;
-      int              victim_job;
-      int              other_job;
-      int unsigned     offset;
-      int unsigned     records_before;
-      int unsigned     victim_records;
-      longint unsigned idle_cycle;
-      logic [RECORD_W-1:0] record;
-      victim     = trial % 2;
-      other      = 1 - victim;
-      victim_job = 2 * victim;
-      other_job  = victim_job + 1;
-      offset     = (trial / 2) * reset_stride;
-      trial++;
-      if (done[victim]) continue;
+    trials         = 0;
+    for (int pass = 0; pass < 2; pass++) begin
+      bit          done[2];
+      int unsigned trial;
+      done  = '{1'b0, 1'b0};
+      trial = 0;
+      while (!(done[0] && done[1]) && trial < reset_trials_max) begin
+        int              victim;
+        int              other;
+        int              victim_job;
+        int              other_job;
+        int unsigned     offset;
+        int unsigned     records_before;
+        int unsigned     victim_records;
+        longint unsigned idle_cycle;
+        logic [RECORD_W-1:0] record;
+        victim     = trial % 2;
+        other      = 1 - victim;
+        victim_job = 2 * victim;
+        other_job  = victim_job + 1;
+        offset     = (pass == 0) ? (trial / 2) * reset_stride : trial / 2;
+        trial++;
+        if (done[victim]) continue;
+        trials++;
 
-      // Victim served first, the other partition's job queued behind it
-      while (status[0].active || status[1].active || status[0].queued != 0 ||
-             status[1].queued != 0) @(negedge clk);
-      records_before = records[other].size();
-      victim_records = records[victim].size();
-      submit_one(victim_job);
-      while (!status[victim].active) @(negedge clk);
-      submit_one(other_job);
-      while (!(rd_req.valid && rd_req.part == sn_part_e'(victim))) @(negedge clk);
-      wait_negedges(offset);
+        // Victim served first, the other partition's job queued behind it
+        while (status[0].active || status[1].active || status[0].queued != 0 ||
+               status[1].queued != 0) @(negedge clk);
+        records_before = records[other].size();
+        victim_records = records[victim].size();
+        submit_one(victim_job);
+        while (!status[victim].active) @(negedge clk);
+        submit_one(other_job);
+        if (pass == 0) begin
+          while (!(rd_req.valid && rd_req.part == sn_part_e'(victim))) @(negedge clk);
+          wait_negedges(offset);
+          done[victim] = !reading(victim);
+        end else begin
+          int unsigned presented;
+          logic        valid_before;
+          presented    = 0;
+          valid_before = 1'b0;
+          while (presented <= offset && !done[victim]) begin
+            @(negedge clk);
+            if (rd_req.valid && !valid_before && rd_req.part == sn_part_e'(victim)) presented++;
+            valid_before = rd_req.valid;
+            done[victim] = !reading(victim);
+          end
+        end
 
-      // Soft reset of the victim
-      if (!(status[victim].active && u_dut.part_q == sn_part_e'(victim) &&
-            (u_dut.state_q.name() == "ST_PROLOGUE" || !u_dut.u_datapath.reader_idle))) begin
-        done[victim] = 1'b1;
+        // Soft reset of the victim
+        if (bursts_open(sn_part_e'(victim))) in_flight++;
+        if (rd_req.valid && !rd_ready && rd_req.part == sn_part_e'(victim)) held++;
+        soft_reset[victim] <= 1'b1;
+        wait_negedges(1);
+        while (!(soft_reset_idle[victim] && !bursts_open(sn_part_e'(victim)))) @(negedge clk);
+        idle_cycle = cycles;
+        wait_negedges(1);
+        soft_reset[victim] <= 1'b0;
+
+        // The other partition's record
+        while (records[other].size() == records_before) begin
+          @(negedge clk);
+          if (cycles > idle_cycle + 200000) $fatal(1, "trial %0d: no record of %0d", trial, other);
+        end
+        record = records[other][records_before];
+        check_record(other_job, record);
+        if (records[victim].size() != victim_records) begin
+          errors++;
+          $error("pass %0d trial %0d: the reset job of %0d wrote a record", pass, trial, victim);
+        end
+        if (trial % 64 == 1 || done[victim]) begin
+          $display("pass %0d trial %0d: reset of %0d at offset %0d, idle after %0d clocks", pass,
+                   trial, victim, offset, reset_idle_clocks[victim]);
+        end
       end
-      if (bursts_open(sn_part_e'(victim))) in_flight++;
-      if (rd_req.valid && !rd_ready && rd_req.part == sn_part_e'(victim)) held++;
-      soft_reset[victim] <= 1'b1;
-      wait_negedges(1);
-      while (!(soft_reset_idle[victim] && !bursts_open(sn_part_e'(victim)))) @(negedge clk);
-      idle_cycle = cycles;
-      wait_negedges(1);
-      soft_reset[victim] <= 1'b0;
-
-      // The other partition's record
-      while (records[other].size() == records_before) begin
-        @(negedge clk);
-        if (cycles > idle_cycle + 200000) $fatal(1, "trial %0d: no record of %0d", trial, other);
-      end
-      record = records[other][records_before];
-      check_record(other_job, record);
-      if (records[victim].size() != victim_records) begin
+      if (!(done[0] && done[1])) begin
         errors++;
-        $error("trial %0d: the reset job of %0d wrote a record", trial, victim);
-      end
-      if (trial % 64 == 1 || done[victim]) begin
-        $display("trial %0d: reset of %0d %0d clocks after its first read, idle after %0d clocks",
-                 trial, victim, offset, reset_idle_clocks[victim]);
+        $error("pass %0d stopped after %0d trials before the end of the reads", pass, trial);
       end
     end
     $display("%0d trials: %0d resets with a burst of the victim open, %0d with a request held, %0d and %0d bursts refused",
-             trial, in_flight, held, refused_bursts[0] - refused_before[0],
+             trials, in_flight, held, refused_bursts[0] - refused_before[0],
              refused_bursts[1] - refused_before[1]);
-    if (!(done[0] && done[1])) begin
-      errors++;
-      $error("sweep stopped after %0d trials before the end of the reads", trial);
-    end
     if (in_flight == 0 || held == 0 || refused_bursts[0] == refused_before[0] ||
         refused_bursts[1] == refused_before[1]) begin
       errors++;
