@@ -373,3 +373,32 @@ channel section.
        unchanged. It fails on the design before the change), ``e2e_reassign_words_small`` (the
        same through ``sn_top`` with A's records checked), ``ctx_isolation`` (reads after an
        ownership change, bounded)
+
+The following case was found later in a run through ``sn_top``. The fix is specified in the DMA
+and acquisition sections.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 36
+     - Partition A's soft reset starts while an 8-beat snapshot burst of its acquisition job is in
+       flight, or while the engine holds its next read request, and B has a job queued. The read
+       engine takes the owed beats, and the error beats of the refused request, without showing
+       them, so the acquisition engine waits for them in its abort state. A's soft reset never
+       ends, and B's job is never served.
+     - High
+     - Every beat owed to the acquisition engine is shown on ``acq_rd_rsp_o`` whatever the state
+       of its partition, a refused request with its error beats, and the engine counts each one
+       down. The soft reset is bounded by the DMA bound T plus the acquisition drain bound D.
+     - ``dma_reads`` (reads in flight, held and refused at a soft reset of B, every beat checked.
+       It fails on the design before the change), ``acq_reset_reads`` (soft reset of each
+       partition across its snapshot reads, the drain bound and the other partition's record
+       checked. The fault was not in the engine, so it also passes before the change),
+       ``top_acq_reset_read`` (through ``sn_top``, with B's record and a later job of A
+       checked. It fails on the design before the change)

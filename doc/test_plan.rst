@@ -692,7 +692,11 @@ recursion with the specified rounding and frame scaling, and the job model
 (``dv/model/acq/acq_model.py``), which predicts the peak list and noise sum of a job. The
 detection rate is judged against a third model (``dv/model/acq/acq_float_model.py``), which runs
 the same search in double precision with exact mixing, an unquantized replica and a
-floating-point FFT. Stimulus is generated at test time into the test's build folder. The tests
+floating-point FFT. Stimulus is generated at test time into the test's build folder. The
+bench's memory model decides each burst in the clock after it is taken and, as the DMA read
+engine does, answers a burst decided while its partition is in soft reset with error beats. In
+every soft-reset test the bench checks that the engine reports the partition idle within the
+drain bound of the specification and never while a burst of the partition is open. The tests
 are listed in the following table.
 
 ========================  ==========================================================================
@@ -725,6 +729,15 @@ Test                      Case and check
 ``acq_reset_turn_end``,   flush at the end of a turn of bins after at least five bins, and while the
 ``acq_reset_record``      record of its first job is offered and held back by B's peak ring for
                           eight clocks.
+``acq_reset_reads``       One partition's job of 1,024 points, one block and six bins is served
+                          while a job of four bins of the other partition waits. The first
+                          partition is soft reset at every fourth clock from its first read request
+                          until its snapshot reads have ended, and then in the clock in which it
+                          presents each of its read requests, alternating between A and B. The
+                          reset is held as the register unit holds it. The reset job must write
+                          nothing, the waiting job's record must match the job model, and the
+                          trials must include resets with a burst open, with a request held and
+                          with bursts refused.
 ``acq_rate``              50 seeded E1 CBOC pilot trials at 48 dB-Hz. Every record is compared with
                           the job model, and the detection rate must lie within five points of the
                           float model's rate (section 3.1).
@@ -763,7 +776,49 @@ Test                      Case and check
                           second waits when B's page writes ``SOFT_RESET``. B must end with no
                           queued job and no record, A's job in service must write the record of the
                           job model, and a job of B submitted after the reset must do so too.
+``top_acq_reset_read``    Through ``sn_top`` (small build): A's page writes ``SOFT_RESET`` just after
+                          an AR of A's snapshot reads is accepted, with B's job queued and a memory
+                          that holds its first R beat for 40 clocks at least, so a burst of A is
+                          open when the reset starts. The reset must end, B's record must match the
+                          job model, and so must A's job submitted after the reset.
 ========================  ==========================================================================
+
+Read Beats in a Soft Reset
+--------------------------
+
+The DMA read engine once took and dropped the R beats, and the error beats of refused requests,
+of a partition in soft reset, while the acquisition engine waits for every owed beat before it
+leaves its abort state. The runs before and after the change of ``sn_dma_read.sv`` are listed
+in the following table. Before the change means the same tests and benches on the tree with the
+former ``sn_dma_read.sv``.
+
+========================  ==============================================  ==============================
+Test                      Before the change                               After the change
+========================  ==============================================  ==============================
+``dma_reads``             fail: four 16-beat bursts of B in flight and    pass, soft reset of 594 clocks
+                          three requests refused, 77 beats owed and 0
+                          shown when the soft reset ended
+``acq_reset_reads``       pass, because the bench's memory model shows    pass
+                          every owed beat, as the specification asks
+``top_acq_reset_read``    fail: the soft reset of A started 10 clocks     pass, soft reset ended within
+                          after an AR of A with one read of A open, and   2,083 clocks of the write, B's
+                          the read of ``SOFT_RESET`` got no ``arready``   and A's records exact
+                          within the host model's 20,000 clocks
+========================  ==============================================  ==============================
+
+``make test-acq_reset_reads`` ran 1,608 trials, 246 of them with a burst of the reset partition
+open, 27 with a request held and 82 bursts refused. The longest time from the start of a soft
+reset to idle was 2,092 clocks, against the drain bound D = 3,136 of the specification for
+n = 10 and M = 1. The other soft-reset tests of the engine (``acq_reset``, ``acq_reset_prologue``,
+``acq_reset_replica``, ``acq_reset_flush``, ``acq_reset_turn_end`` and ``acq_reset_record``)
+check the same bound at one placement each, in the bins and in the other states of a job. A
+reset early in a Doppler bin is the longest case, because the rest of the bin streams before
+the transform is flushed. It was run once outside the suite, with the sweep of
+``acq_reset_reads`` extended over the whole job at every seventh clock: 3,260 trials stayed
+within the bound, and the longest time printed was 2,979 clocks, for a reset early in a bin.
+The last trial of that run placed the reset after the job's record had been taken and so
+failed the bench's check that the reset job writes nothing, which is why the extension is not
+in the suite.
 
 Detection Rate
 --------------

@@ -601,11 +601,12 @@ module tb_top_acq
                                     count));
   endtask
 
-  task automatic check_records(int unsigned part, int unsigned skip = 0);
+  task automatic check_records(int unsigned part, int unsigned skip = 0, int unsigned count = 0);
     int unsigned slot;
     slot = 0;
     foreach (submissions[j]) begin
       if (submissions[j].part != part || submissions[j].refusal != 0) continue;
+      if (count != 0 && slot == count) break;
       if (skip != 0) begin
         skip--;
         continue;
@@ -733,6 +734,69 @@ module tb_top_acq
     u_host_b.read_check(REG_ACQ_JOBS_DONE, 32'd1);
   endtask
 
+  // A is soft reset while an 8-beat burst of its job's snapshot reads is in
+  // flight and B's job waits. The memory holds its first R beat for 40 clocks
+  // at least, so the burst is still open when the reset starts. The reset must
+  // end, B's record must match the model, and a job of A submitted after the
+  // reset must too.
+  task automatic run_reset_read();
+    logic [AXI_ID_W-1:0] read_id;
+    int                  open_reads;
+    longint unsigned     start;
+    logic                counting;
+    setup_pair(1, 1);
+    if (submissions.size() != 4) $fatal(1, "reset run needs 4 submissions");
+    u_mem.r_latency_min = 40;
+    u_mem.r_latency_max = 60;
+
+    phase = "submissions";
+    submit(submissions[0]);
+    submit(submissions[1]);
+
+    phase = "A reading";
+    do @(posedge clk);
+    while (!(mem_req.arvalid && mem_rsp.arready && mem_req.araddr >= window_of(0) &&
+             mem_req.araddr < window_of(0) + WINDOW_SIZE));
+    read_id    = mem_req.arid;
+    open_reads = 1;
+    counting   = 1'b1;
+    fork
+      while (counting) begin
+        @(posedge clk);
+        if (mem_req.arvalid && mem_rsp.arready && mem_req.arid == read_id) open_reads++;
+        if (mem_rsp.rvalid && mem_req.rready && mem_rsp.rlast && mem_rsp.rid == read_id) begin
+          open_reads--;
+        end
+      end
+    join_none
+
+    phase = "soft reset of A";
+    start = tick;
+    u_host_a.write_ok(REG_SOFT_RESET, 32'd1);
+    check(open_reads > 0, "no read of A open when its soft reset started");
+    $display("soft reset of A at tick %0d, %0d clocks after an AR of A, %0d reads of A open",
+             tick, tick - start, open_reads);
+    u_host_a.read_check(REG_SOFT_RESET, 32'd2, 32'd2);
+    counting = 1'b0;
+    $display("soft reset of A ended within %0d clocks of the write", tick - start);
+    u_host_a.read_check(REG_ACQ_STATUS, 32'd0, 32'h0000_0017);
+    u_host_a.read_check(REG_PEAK_WIDX, 32'd0);
+    u_mem.r_latency_min = 2;
+    u_mem.r_latency_max = 40;
+
+    phase = "A after its reset";
+    program_page(0);
+    submit(submissions[0]);
+
+    phase = "records";
+    await_records(1, 1);
+    check_records(1, 0, 1);
+    u_host_b.read_check(REG_ACQ_JOBS_DONE, 32'd1);
+    await_records(0, 1);
+    check_records(0);
+    u_host_a.read_check(REG_ACQ_JOBS_DONE, 32'd1);
+  endtask
+
   // ===========================================================================
   // Test
   // ===========================================================================
@@ -760,6 +824,8 @@ module tb_top_acq
       run_share();
     end else if (scenario == "reset") begin
       run_reset();
+    end else if (scenario == "reset_read") begin
+      run_reset_read();
     end else begin
       phase = "setup";
       setup();
