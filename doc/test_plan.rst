@@ -800,10 +800,11 @@ Test                      Before the change                               After 
                           shown when the soft reset ended
 ``acq_reset_reads``       pass, because the bench's memory model shows    pass
                           every owed beat, as the specification asks
-``top_acq_reset_read``    fail: the soft reset of A started 10 clocks     pass, soft reset ended within
-                          after an AR of A with one read of A open, and   2,083 clocks of the write, B's
-                          the read of ``SOFT_RESET`` got no ``arready``   and A's records exact
-                          within the host model's 20,000 clocks
+``top_acq_reset_read``    fail: the write of ``SOFT_RESET`` completed 10  pass, soft reset ended within
+                          clocks after an AR of A with one read of A      2,083 clocks of the write, B's
+                          still open, and the read of ``SOFT_RESET`` got  and A's records exact
+                          no ``arready`` within the host model's 20,000
+                          clocks
 ========================  ==============================================  ==============================
 
 ``make test-acq_reset_reads`` ran 1,608 trials, 246 of them with a burst of the reset partition
