@@ -374,7 +374,7 @@ channel section.
        same through ``sn_top`` with A's records checked), ``ctx_isolation`` (reads after an
        ownership change, bounded)
 
-The following cases were found later in simulation.
+The following cases were found later in simulation and in runs through ``sn_top``.
 
 .. list-table::
    :header-rows: 1
@@ -385,6 +385,22 @@ The following cases were found later in simulation.
      - Severity
      - Fix
      - Test or run
+   * - 36
+     - Partition A's soft reset starts while an 8-beat snapshot burst of its acquisition job is in
+       flight, or while the engine holds its next read request, and B has a job queued. The read
+       engine takes the owed beats, and the error beats of the refused request, without showing
+       them, so the acquisition engine waits for them in its abort state. A's soft reset never
+       ends, and B's job is never served.
+     - High
+     - Every beat owed to the acquisition engine is shown on ``acq_rd_rsp_o`` whatever the state
+       of its partition, a refused request with its error beats, and the engine counts each one
+       down. The soft reset is bounded by the DMA bound T plus the acquisition drain bound D.
+     - ``dma_reads`` (reads in flight, held and refused at a soft reset of B, every beat checked.
+       It fails on the design before the change), ``acq_reset_reads`` (soft reset of each
+       partition across its snapshot reads, the drain bound and the other partition's record
+       checked. The fault was not in the engine, so it also passes before the change),
+       ``top_acq_reset_read`` (through ``sn_top``, with B's record and a later job of A
+       checked. It fails on the design before the change)
    * - 38
      - A job of n = 10, C = 1, M = 2 and one bin is followed, after its record, by a job with
        M = 1. ``BlocksInRange`` in ``sn_acq_spectrum`` fires before the second prologue, because
