@@ -62,16 +62,22 @@ lint-%: top-present
 # -----------------------------------------------------------------------------
 elab: $(addprefix elab-,$(BUILDS))
 
+# RAMs whose contents core reset keeps: the two code SRAMs
+KEPT_RAMS    := u_cs\.g_ram\[[0-9]+\]\.u_code_ram\.u_ram
+
 elab-%: top-present
 	@mkdir -p build/elab
 	yosys -q -l build/elab/$*.log -p "read_slang -D SYNTHESIS -f rtl/sn_$*.f --top $(TOP); \
 	  hierarchy -check -top $(TOP); proc; \
 	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; \
 	  select -assert-none a:init; \
-	  flatten; check -assert; write_rtlil build/elab/$*.il"
+	  flatten; check -assert; write_rtlil build/elab/$*.il; write_json build/elab/$*.json"
 	@awk -f lint/undriven.awk build/elab/$*.il
+	python3 lint/reset_cones.py build/elab/$*.json --kept '$(KEPT_RAMS)'
+	@rm -f build/elab/$*.json
 	@echo "elab $*: read by read_slang, top $(TOP), no latch, no initial value,"
-	@echo "elab $*: no combinational loop, no undriven or multiply driven net"
+	@echo "elab $*: no combinational loop, no undriven or multiply driven net,"
+	@echo "elab $*: no flop ahead of a kept RAM cleared by an unsynchronized reset"
 
 # -----------------------------------------------------------------------------
 # Tests
