@@ -51,7 +51,7 @@ lint-%: top-present
 	@echo "lint $*: verilator -Wall --lint-only, top $(TOP)"
 	verilator --lint-only -Wall lint/verilator.vlt -f rtl/sn_$*.f --top-module $(TOP)
 	@echo "lint $*: verilator reset styles with assertions compiled out, top $(TOP)"
-	verilator --lint-only -Wno-lint -Wno-style -Wwarn-SYNCASYNCNET -DSYNTHESIS \
+	verilator --lint-only -Wno-lint -Wno-style -Wwarn-SYNCASYNCNET -DSYNTHESIS lint/reset_style.vlt \
 	  -f rtl/sn_$*.f --top-module $(TOP)
 	@echo "lint $*: slang -Wextra -Werror, top $(TOP)"
 	slang -q -f lint/slang.f -f rtl/sn_$*.f --top $(TOP)

@@ -65,9 +65,40 @@ def main():
             return int(cell["parameters"]["CLK_ENABLE"], 2) != 0
         return cell["type"] in PLAIN_FLOPS or cell["type"] in ASYNC_FLOPS
 
+    def extend(bits, index, signed):
+        if index < len(bits):
+            return [bits[index]]
+        return [bits[-1]] if signed and bits else []
+
+    def inputs_of(cell, port, index):
+        """Input bits on which output bit index of a combinational cell depends."""
+        kind = cell["type"]
+        conn = cell["connections"]
+        params = cell["parameters"]
+        signed_a = int(params.get("A_SIGNED", "0"), 2) != 0
+        signed_b = int(params.get("B_SIGNED", "0"), 2) != 0
+        if kind in ("$buf", "$pos", "$not"):
+            return extend(conn["A"], index, signed_a)
+        if kind in ("$and", "$or", "$xor", "$xnor"):
+            return extend(conn["A"], index, signed_a) + extend(conn["B"], index, signed_b)
+        if kind == "$mux":
+            return [conn["A"][index], conn["B"][index]] + conn["S"]
+        if kind == "$bwmux":
+            return [conn["A"][index], conn["B"][index], conn["S"][index]]
+        width = len(conn[port])
+        if kind == "$pmux":
+            return [conn["A"][index]] + conn["B"][index::width] + conn["S"]
+        if kind == "$bmux":
+            return conn["A"][index::width] + conn["S"]
+        if kind == "$demux":
+            return [conn["A"][index % len(conn["A"])]] + conn["S"]
+        if kind in ("$add", "$sub"):
+            return conn["A"][: index + 1] + conn["B"][: index + 1]
+        return [b for p, d in cell["port_directions"].items() if d == "input" for b in conn[p]]
+
     def cone(bits):
-        """Flops and input ports that drive bits through combinational cells."""
-        flops, ports, seen = set(), set(), set()
+        """Flop bits and input ports that drive bits through combinational cells."""
+        flops, ports, seen = {}, set(), set()
         stack = [bit for bit in bits if isinstance(bit, int)]
         while stack:
             bit = stack.pop()
@@ -79,14 +110,13 @@ def main():
                 continue
             if bit not in driver:
                 continue
-            name, _ = driver[bit]
+            name, port = driver[bit]
             cell = cells[name]
             if is_flop(cell):
-                flops.add(name)
+                flops.setdefault(name, set()).add(bit)
                 continue
-            for port, direction in cell["port_directions"].items():
-                if direction == "input":
-                    stack.extend(b for b in cell["connections"][port] if isinstance(b, int))
+            index = cell["connections"][port].index(bit)
+            stack.extend(b for b in inputs_of(cell, port, index) if isinstance(b, int))
         return flops, ports
 
     def async_pins(cell):
@@ -141,8 +171,7 @@ def main():
         flops, ports = cone(bits)
         offenders = [f for f in sorted(flops, key=flop_name) if unsynchronized(f)]
         with_pin = sum(1 for f in flops if async_pins(cells[f]))
-        width = sum(len(cells[f]["connections"]["DATA" if cells[f]["type"] == "$memrd_v2" else "Q"])
-                    for f in flops)
+        width = sum(len(bits) for bits in flops.values())
         print(f"reset cones: {path}: {len(flops)} flops ({width} bits) in the cone, {with_pin} "
               f"with an asynchronous pin, {len(offenders)} of them unsynchronized")
         if ports:

@@ -61,6 +61,7 @@ module fv_reg
   sn_reg u_dut (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
+      .rst_code_ni      (rst_ni),
       .page_req_i       (page_req_i),
       .page_rsp_o       (page_rsp),
       .lock_req_i       (lock_req_i),

@@ -1,34 +1,51 @@
 // =============================================================================
-// sn_rst_sync.sv : reset synchronizer, asynchronous assert
+// sn_rst_sync.sv : reset synchronizer, asynchronous and clocked copies
 // =============================================================================
 `include "sn_assert.svh"
 
+// rst_no asserts as soon as rst_ni falls. rst_clocked_no asserts on the second
+// or third rising edge after it, so the flops that it clears change only just
+// after a clock edge. Both copies release on the same edge, because both take
+// the one first stage.
 module sn_rst_sync (
     input  logic clk_i,
     input  logic rst_ni,
-    output logic rst_no
+    output logic rst_no,
+    output logic rst_clocked_no
 );
 
   logic stage_q;
   logic release_q;
+  logic clocked_q;
 
-  // Release stages
+  // First stage, shared
+  always_ff @(posedge clk_i) begin
+    stage_q <= rst_ni;
+  end
+
+  // Asynchronous assertion
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      stage_q   <= 1'b0;
       release_q <= 1'b0;
     end else begin
-      stage_q   <= 1'b1;
       release_q <= stage_q;
     end
   end
 
-  assign rst_no = release_q;
+  // Clocked assertion
+  always_ff @(posedge clk_i) begin
+    clocked_q <= stage_q;
+  end
+
+  assign rst_no         = release_q;
+  assign rst_clocked_no = clocked_q;
 
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
   `SN_ASSERT(ReleaseFollowsStage, rst_no |-> $past(stage_q))
+  `SN_ASSERT(ReleaseTogether, rst_no |-> rst_clocked_no)
   `SN_ASSERT_KNOWN(OutputKnown, rst_no)
+  `SN_ASSERT_KNOWN(ClockedKnown, rst_clocked_no, clk_i, rst_no)
 
 endmodule

@@ -59,10 +59,33 @@ module sn_cs_code_ram
     end
   end
 
+  // Acquisition and the lock page are cleared as soon as rst_ni falls, so an
+  // acquisition read reaches the SRAM only from copies taken a clock earlier.
+  // The address copy needs no reset because it is used only with acq_seen_q.
+  logic                  acq_seen_q;
+  logic                  acq_ok_q;
+  logic [RAM_ADDR_W-1:0] acq_addr_q;
+  logic                  acq_taken;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      acq_seen_q <= 1'b0;
+      acq_ok_q   <= 1'b0;
+    end else begin
+      acq_seen_q <= acq_req_i.valid && !acq_taken;
+      acq_ok_q   <= owned(acq_req_i.addr, acq_req_i.part, split_i);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    acq_addr_q <= acq_req_i.addr[RAM_ADDR_W-1:0];
+  end
+
   assign host_slot = (slot_i == CS_SLOT_W'(CS_SLOT_HOST)) && host_req_i.valid && host_seen_q;
-  assign acq_slot  = (slot_i == CS_SLOT_W'(CS_SLOT_ACQ)) && acq_req_i.valid;
+  assign acq_slot  = (slot_i == CS_SLOT_W'(CS_SLOT_ACQ)) && acq_seen_q;
+  assign acq_taken = acq_slot && acq_req_i.valid;
   assign host_ok   = host_ok_q;
-  assign acq_ok    = owned(acq_req_i.addr, acq_req_i.part, split_i);
+  assign acq_ok    = acq_ok_q;
 
   // ---------------------------------------------------------------------------
   // SRAM access
@@ -89,7 +112,7 @@ module sn_cs_code_ram
     end
     if (acq_slot && acq_ok) begin
       ram_req  = 1'b1;
-      ram_addr = acq_req_i.addr[RAM_ADDR_W-1:0];
+      ram_addr = acq_addr_q;
     end
   end
 
@@ -151,8 +174,8 @@ module sn_cs_code_ram
       acq_rvalid_q  <= 1'b0;
       acq_rerror_q  <= 1'b0;
     end else begin
-      acq_pending_q <= acq_slot;
-      acq_error_q   <= acq_slot && !acq_ok;
+      acq_pending_q <= acq_taken;
+      acq_error_q   <= acq_taken && !acq_ok;
       acq_rvalid_q  <= acq_pending_q;
       acq_rerror_q  <= acq_error_q;
     end
@@ -161,7 +184,7 @@ module sn_cs_code_ram
   // The read data is valid with rvalid only, as later slots read the SRAM again
   always_comb begin
     acq_rsp_o        = '0;
-    acq_rsp_o.ready  = acq_slot;
+    acq_rsp_o.ready  = acq_taken;
     acq_rsp_o.rvalid = acq_rvalid_q;
     acq_rsp_o.error  = acq_rerror_q;
     acq_rsp_o.rdata  = (acq_rvalid_q && !acq_rerror_q) ? ram_rdata : '0;

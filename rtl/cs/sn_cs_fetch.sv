@@ -71,7 +71,7 @@ module sn_cs_fetch
   assign want_active = armed_q[active_q] && (count_q[active_q] < COUNT_W'(CS_FIFO_WORDS)) &&
       !inflight_q && !arrived_q;
   assign want_standby = armed_q[standby] && (count_q[standby] < COUNT_W'(CS_FIFO_WORDS)) &&
-      !inflight_q && !arrived_q && !start_i;
+      !inflight_q && !arrived_q;
   assign request_buffer = want_active ? active_q : standby;
   assign request_base = want_active ? active_cfg_i.base : next_cfg_i.base;
   assign request_period = want_active ? active_cfg_i.period : next_cfg_i.period;
@@ -82,7 +82,7 @@ module sn_cs_fetch
 
   always_comb begin
     fetch_req_o       = '0;
-    fetch_req_o.valid = (want_active || want_standby) && !start_i;
+    fetch_req_o.valid = want_active || want_standby;
     fetch_req_o.addr  = request_base + CODE_ADDR_W'(request_word);
   end
 
@@ -92,7 +92,10 @@ module sn_cs_fetch
   logic granted;
   logic returned;
 
-  assign granted  = fetch_req_o.valid && fetch_rsp_i.grant;
+  // A read granted in the clock of a start is let through and its word is
+  // dropped. The start comes from the lane, which core reset clears as soon as
+  // rst_ni falls, so it must not reach the SRAM request.
+  assign granted  = fetch_req_o.valid && fetch_rsp_i.grant && !start_i;
   assign returned = inflight_q && !inflight_drop_q && !(arm_i && (inflight_buffer_q == standby)) &&
       !(start_i && (inflight_buffer_q == active_q));
 
@@ -238,7 +241,7 @@ module sn_cs_fetch
 
   `SN_ASSERT(NoOverflow, arrived_q |-> room)
   `SN_ASSERT(ArrivedCopies, arrived_copy_q == {2{arrived_q}})
-  `SN_ASSERT(DataOnlyWhenAsked, fetch_rsp_i.rvalid |-> $past(inflight_q))
+  `SN_ASSERT(DataOnlyWhenAsked, fetch_rsp_i.rvalid |-> $past(inflight_q) || $past(start_i, 2))
   `SN_ASSERT(DataWithArrival, arrived_q |-> fetch_rsp_i.rvalid)
   `SN_ASSERT(GrantOnlyWhenAsked, fetch_rsp_i.grant |-> fetch_req_o.valid)
   `SN_ASSERT(NoArmAndStart, !(arm_i && start_i))

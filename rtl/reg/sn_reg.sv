@@ -15,6 +15,7 @@ module sn_reg
 (
     input logic clk_i,
     input logic rst_ni,
+    input logic rst_code_ni,
 
     // Host ports
     input  sn_axil_req_t [NUM_PARTS-1:0] page_req_i,
@@ -209,6 +210,7 @@ module sn_reg
     ) u_page (
         .clk_i            (clk_i),
         .rst_ni           (rst_ni),
+        .rst_code_ni      (rst_code_ni),
         .bus_req_i        (bus_req),
         .addr_next_i      (addr_next),
         .band_addr_i      (addr_copy[COPY_BAND]),
@@ -308,7 +310,7 @@ module sn_reg
 
   sn_reg_code_arb u_code_arb (
       .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
+      .rst_ni    (rst_code_ni),
       .page_req_i(page_code_req),
       .page_rsp_o(page_code_rsp),
       .code_req_o(code_req_o),

@@ -13,6 +13,7 @@ module sn_reg_page
 ) (
     input  logic                                clk_i,
     input  logic                                rst_ni,
+    input  logic                                rst_code_ni,
     input  sn_reg_req_t                         bus_req_i,
     input  sn_reg_addr_t                        addr_next_i,
     input  sn_reg_addr_t                        band_addr_i,
@@ -516,7 +517,7 @@ module sn_reg_page
       .PART(PART)
   ) u_code (
       .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
+      .rst_ni       (rst_code_ni),
       .addr_i       (addr),
       .wdata_i      (bus_req_i.wdata),
       .write_i      (code_write),

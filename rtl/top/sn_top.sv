@@ -45,11 +45,15 @@ module sn_top
   // Reset
   // ---------------------------------------------------------------------------
   logic rst_n;
+  logic rst_clocked_n;
 
+  // The code unit and the code window take the clocked copy, so that the code
+  // SRAM inputs never change inside a setup window when rst_ni falls
   sn_rst_sync u_rst_sync (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .rst_no (rst_n)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .rst_no        (rst_n),
+      .rst_clocked_no(rst_clocked_n)
   );
 
   // ---------------------------------------------------------------------------
@@ -104,6 +108,7 @@ module sn_top
   sn_reg u_reg (
       .clk_i             (clk_i),
       .rst_ni            (rst_n),
+      .rst_code_ni       (rst_clocked_n),
       .page_req_i        (page_req),
       .page_rsp_o        (page_rsp),
       .lock_req_i        (lock_req_i),
@@ -246,7 +251,7 @@ module sn_top
 
   sn_cs u_cs (
       .clk_i      (clk_i),
-      .rst_ni     (rst_n),
+      .rst_ni     (rst_clocked_n),
       .lock_i     (lock_cfg),
       .lane_req_i (cs_req),
       .lane_rsp_o (cs_rsp),

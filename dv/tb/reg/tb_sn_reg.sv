@@ -86,6 +86,7 @@ module tb_sn_reg;
   sn_reg dut (
       .clk_i            (clk),
       .rst_ni           (rst_n),
+      .rst_code_ni      (rst_n),
       .page_req_i       (page_req),
       .page_rsp_o       (page_rsp),
       .lock_req_i       (lock_req),
