@@ -16,4 +16,4 @@ lint_off -rule UNUSEDPARAM -file "*rtl/pkg/*"
 // mix of reset styles in logic is still found.
 lint_off -rule SYNCASYNCNET -file "*rtl/top/sn_top.sv" -match "*'rst_ni'*"
 lint_off -rule SYNCASYNCNET -file "*rtl/common/sn_rst_sync.sv" -match "*release_q*"
-lint_off -rule SYNCASYNCNET -file "*rtl/common/sn_rst_sync.sv" -match "*clocked_q*"
+lint_off -rule SYNCASYNCNET -file "*rtl/top/sn_top.sv" -match "*rst_clocked_n*"

@@ -37,8 +37,28 @@ module sn_rst_sync (
     clocked_q <= stage_q;
   end
 
-  assign rst_no         = release_q;
+  assign rst_no = release_q;
+
+`ifdef SN_ASSERTIONS_ON
+  // The simulator starts the clocked stages at random values, so the copy is
+  // held asserted until they have taken rst_ni once. Without this the units on
+  // the copy would run unreset, with their assertions on, for up to two clocks.
+  bit clocked_started;
+
+  initial begin
+    clocked_started = 1'b0;
+  end
+
+  always @(posedge clk_i) begin
+    if (!clocked_q) begin
+      clocked_started <= 1'b1;
+    end
+  end
+
+  assign rst_clocked_no = clocked_q && clocked_started;
+`else
   assign rst_clocked_no = clocked_q;
+`endif
 
   // ---------------------------------------------------------------------------
   // Assertions
