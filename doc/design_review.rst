@@ -373,3 +373,32 @@ channel section.
        unchanged. It fails on the design before the change), ``e2e_reassign_words_small`` (the
        same through ``sn_top`` with A's records checked), ``ctx_isolation`` (reads after an
        ownership change, bounded)
+
+The following case was found by reading the code unit against the timing model of the code SRAM
+macros. The fix is specified in the code section.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 41
+     - Partition B writes word W of its data code region. In the host slot that writes it,
+       ``rst_ni`` falls less than the macro setup time (1.0 ns) before the closing edge. The
+       slot counter, ``host_seen_q``, ``host_ok_q`` and the window's address and pending flops
+       clear at once, so enable, write enable and address change inside the setup window and
+       any word, in either partition's region, can be corrupted silently. The specification
+       keeps the code SRAM contents across core reset.
+     - High
+     - The code unit, the code window registers and the host write arbiter take a copy of the
+       core reset whose assertion is clocked and which releases with the core reset. The
+       acquisition read and the lane start, which come from units on the asynchronous copy, no
+       longer reach the SRAM inputs without a flop. A word in flight is written whole or not at
+       all. The ring, context store banks, tracking mailbox, acquisition buffers and DMA queues
+       are not kept across core reset, so they need no such copy.
+     - ``make elab`` (reset cone check of both code SRAMs, both builds. It fails on the design
+       before the change), ``cs_reset``, ``e2e_core_reset_small``

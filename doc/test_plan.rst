@@ -2223,6 +2223,36 @@ handshake after the last sample of an epoch.
 The 45 ms rated runs of section `Top-Level Acceptance Runs`_ took 72 minutes (large) and 32
 minutes (small) with their builds.
 
+Code SRAM Reset Cones
+---------------------
+
+``make elab`` walks the input cone of each code SRAM wrapper (``req_i``, ``we_i``, ``addr_i``,
+``wdata_i`` and ``wmask_i``) back to flops in the flattened netlist of each build and fails when a
+flop in it has an asynchronous pin whose own cone reaches a port or another flop with an
+asynchronous pin. It also fails when it finds no code SRAM wrapper. The cones found before and
+after the code unit took the clocked copy of the core reset are given in the following table, per
+code SRAM.
+
+=====  ===============  ==================  ===============  =================
+Build  Flops before     Not clocked before  Flops after      Not clocked after
+=====  ===============  ==================  ===============  =================
+Small  38 (276 bits)    36                  28 (235 bits)    0
+Large  77 (493 bits)    69                  58 (432 bits)    0
+=====  ===============  ==================  ===============  =================
+
+Before the change the cone held the slot counter, ``host_seen_q``, ``host_ok_q`` and the fetch
+buffers of the engines, the window registers and pending flop of both pages, the code arbiter, the
+lock page settings and the acquisition replica (through the acquisition request), and lane restore
+and NCO flops (through the lane start into the fetch request). Every one of these was cleared by
+``u_rst_sync.release_q`` as soon as ``rst_ni`` fell. No simulation with the timing model of the
+SRAM macros was made, because the project's simulators do not evaluate its timing checks.
+
+After the change ``make lint``, ``make elab``, the ``cs_*`` tests, ``cluster_code_sram``,
+``reg_map_small``, ``reg_map_large``, ``reg_header``, ``top_reset_small``,
+``e2e_core_reset_small``, ``e2e_e1_pilot_small`` and ``top_acq_small`` passed. Mutant row m18 was
+killed by ``cs_lfsr``, m17 was proved equivalent, and the three tasks of the proof
+``reg_isolation`` passed at depth 24. The other tests of the suite were not run on this change.
+
 Mutant Runs
 -----------
 
@@ -2426,3 +2456,14 @@ tests and proofs, 76 for the mutants), so ``.ci/run`` held to two cores cannot t
 about 164 minutes. It was not run held to two cores. The largest shares are the top-level runs of
 the shared ``sn_top`` builds and the builds of the full-size channel bench and the two shared
 benches (section `Build and Run Times`_).
+
+Code SRAM Inputs after Core Reset
+---------------------------------
+
+The flops ahead of the code SRAMs that sample signals of units on the asynchronous copy of the
+core reset can go metastable at the first clock edge after ``rst_ni`` falls. These are the engine
+flops that take the lane requests, ``host_ok_q`` and ``acq_ok_q``, which take the lock page split,
+and the copies of the acquisition request. Each has one clock, less the logic up to the SRAM, to
+resolve before the SRAM samples it, as the first stage of a synchronizer has. Only ``host_ok_q``
+reaches the write enable, and either of its values gives a whole word or none. This was found by
+reasoning and is not measured.

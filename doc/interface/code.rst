@@ -277,7 +277,9 @@ data     64      word, chip k of the word in bit k
 
 The host and acquisition ports each serve at most one request per frame, for either code SRAM.
 The acquisition read port has the same ``valid``, ``pilot``, ``part`` and ``addr`` fields and is
-accepted with ``ready`` in the acquisition slot. ``rvalid`` is set for one clock, two clocks after
+accepted with ``ready`` in the acquisition slot. Like a host write, a read is accepted in the first
+acquisition slot after it has been present for one clock, and its region is checked against the
+code split of the clock before that slot. ``rvalid`` is set for one clock, two clocks after
 acceptance, with ``rdata`` and ``error``, and ``rdata`` is valid only in that clock. A request errs
 when the address is not below ``CODE_WORDS`` or lies outside the region of its partition, and an
 erroneous read returns zeros.
@@ -285,7 +287,21 @@ erroneous read returns zeros.
 Reset
 -----
 
-While ``rst_ni`` is low no port accepts a request, ``ready``, ``next_loaded`` and ``save_valid``
-are low, and no word is read or written. Reset clears every engine, so the first job after reset
-needs a full restore, and it starts the frame again at slot 0 in the first clock after reset. The
-code SRAM contents are kept.
+In ``sn_top`` the code unit is reset by a copy of the core reset whose assertion is clocked
+(``rst_clocked_no`` of ``sn_rst_sync``). The copy is asserted on the second or third rising edge of
+``clk_i`` after ``rst_ni`` falls and is released on the same edge as the core reset. The code window
+registers of both pages and the arbiter of the host write port take the same copy. Every flop that
+drives an enable, write enable, address, data or mask input of a code SRAM is cleared by this copy
+or has no reset, so these inputs change only just after a clock edge when core reset is asserted.
+``rst_ni`` must be held low for at least three rising edges of ``clk_i``, with the clock running,
+so that the copy is asserted at all.
+
+While the unit's reset is asserted no port accepts a request, ``ready``, ``next_loaded`` and
+``save_valid`` are low, and no word is read or written. Reset clears every engine, so the first job
+after reset needs a full restore, and it starts the frame again at slot 0 in the first clock after
+reset. The code SRAM contents are kept.
+
+A word on the host write port when core reset is asserted is either written whole at its address,
+in a host slot that ends before the copy is asserted, or not written at all. Every other word keeps
+its value. The page does not answer the write in either case, so software writes every unanswered
+word again after the reset.

@@ -353,8 +353,8 @@ A word that passes the check is held on the code unit's host write port as an
 ``ready``. The write response is valid from the clock after ``ready`` and is SLVERR when the code
 unit reports ``error``. A word that the code unit refuses is not written and leaves ``CODE_ADDR``
 unchanged. The two pages share the one host write port. Only one word is outstanding at a time,
-and when both pages wait, they are served in turn, partition A first after core reset. A word
-that has not been answered when core reset is asserted is not written.
+and when both pages wait, they are served in turn, partition A first after core reset. The code
+section gives what core reset does to a word that has not been answered.
 
 
 Band b has a block at 0x01000 + 0x100 b. Its settings can be written only from the page of the
