@@ -2,10 +2,6 @@
 # =============================================================================
 # reset_cones.py : reset of the flops ahead of kept RAMs
 # =============================================================================
-"""Walk the input cone of every matching sn_ram_sp instance of a flattened
-Yosys JSON netlist back to flops, and fail if a flop in it has an asynchronous
-set, reset or load whose own cone reaches a port or a flop with one."""
-
 import argparse
 import json
 import re
