@@ -374,7 +374,8 @@ channel section.
        same through ``sn_top`` with A's records checked), ``ctx_isolation`` (reads after an
        ownership change, bounded)
 
-The following cases were found later in simulation and in runs through ``sn_top``.
+The following cases were found later in simulation, in runs through ``sn_top`` and by
+reading the code unit against the timing model of the code SRAM macros.
 
 .. list-table::
    :header-rows: 1
@@ -435,3 +436,19 @@ The following cases were found later in simulation and in runs through ``sn_top`
      - ``im_notch_windows``, ``im_notch_windows_e5`` (both notches, every window judged by the
        rule from the model's gradient signs, the flag compared with the model in every cycle).
        Both fail on the design before the change.
+   * - 41
+     - Partition B writes word W of its data code region. In the host slot that writes it,
+       ``rst_ni`` falls less than the macro setup time (1.0 ns) before the closing edge. The
+       slot counter, ``host_seen_q``, ``host_ok_q`` and the window's address and pending flops
+       clear at once, so enable, write enable and address change inside the setup window and
+       any word, in either partition's region, can be corrupted silently. The specification
+       keeps the code SRAM contents across core reset.
+     - High
+     - The code unit, the code window registers and the host write arbiter take a copy of the
+       core reset whose assertion is clocked and which releases with the core reset. The
+       acquisition read and the lane start, which come from units on the asynchronous copy, no
+       longer reach the SRAM inputs without a flop. A word in flight is written whole or not at
+       all. The ring, context store banks, tracking mailbox, acquisition buffers and DMA queues
+       are not kept across core reset, so they need no such copy.
+     - ``make elab`` (reset cone check of both code SRAMs, both builds. It fails on the design
+       before the change), ``cs_reset``, ``e2e_core_reset_small``
