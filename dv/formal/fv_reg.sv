@@ -122,6 +122,8 @@ module fv_reg
       .dma_cfg_i      (dma_cfg),
       .tm_enable_i    (tm_enable),
       .class_cfg_i    (class_cfg),
+      .dma_status_i   (dma_status_i),
+      .class_status_i (class_status_i),
       .capture_req_i  (capture_req),
       .regulator_i    (regulator),
       .acq_job_valid_i(acq_job_valid)

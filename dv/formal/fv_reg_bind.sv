@@ -21,6 +21,8 @@ bind sn_reg fv_reg_isolation u_isolation_check (
     .dma_cfg_i      (dma_cfg_o),
     .tm_enable_i    (tm_enable_o),
     .class_cfg_i    (class_cfg_o),
+    .dma_status_i   (dma_status_i),
+    .class_status_i (class_status_i),
     .capture_req_i  (capture_req_o),
     .regulator_i    (regulator_o),
     .acq_job_valid_i(acq_job_valid_o)

@@ -33,6 +33,8 @@ module fv_reg_isolation
     input sn_dma_ring_cfg_t    [NUM_PARTS-1:0]              dma_cfg_i,
     input logic                [NUM_PARTS-1:0]              tm_enable_i,
     input sn_dma_ring_cfg_t    [NUM_PARTS-1:0][        1:0] class_cfg_i,
+    input sn_dma_ring_status_t [NUM_PARTS-1:0]              dma_status_i,
+    input sn_dma_ring_status_t [NUM_PARTS-1:0][        1:0] class_status_i,
     input sn_dma_capture_req_t [NUM_PARTS-1:0]              capture_req_i,
     input sn_regulator_t       [NUM_PARTS-1:0][NUM_CLASSES-1:0] regulator_i,
     input logic                [NUM_PARTS-1:0]              acq_job_valid_i
@@ -149,6 +151,45 @@ module fv_reg_isolation
   end
 
   // ---------------------------------------------------------------------------
+  // Ring starts
+  // ---------------------------------------------------------------------------
+  // A partition's own ring becoming active clears its read index in the page,
+  // so in the clock after a start the read index is expected to read 0.
+  logic             [NUM_PARTS-1:0][2:0] ring_active;
+  logic             [NUM_PARTS-1:0][2:0] ring_active_q;
+  logic             [NUM_PARTS-1:0][2:0] ring_started_q;
+  sn_dma_ring_cfg_t [NUM_PARTS-1:0]      dma_cfg_expected;
+  sn_dma_ring_cfg_t [NUM_PARTS-1:0][1:0] class_cfg_expected;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PARTS; p++) begin
+      ring_active[p] = {class_status_i[p][1].active, class_status_i[p][0].active,
+                        dma_status_i[p].active};
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ring_active_q  <= '0;
+      ring_started_q <= '0;
+    end else begin
+      ring_active_q  <= ring_active;
+      ring_started_q <= ring_active & ~ring_active_q;
+    end
+  end
+
+  always_comb begin
+    dma_cfg_expected   = dma_cfg_q;
+    class_cfg_expected = class_cfg_q;
+    for (int p = 0; p < NUM_PARTS; p++) begin
+      if (ring_started_q[p][0]) dma_cfg_expected[p].read_index = '0;
+      for (int r = 0; r < 2; r++) begin
+        if (ring_started_q[p][r+1]) class_cfg_expected[p][r].read_index = '0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Checks
   // ---------------------------------------------------------------------------
   // Soft resets and acquisition jobs may stay up from earlier traffic, so only
@@ -185,8 +226,8 @@ module fv_reg_isolation
             && (meas_cfg_i.pps_period == meas_cfg_q.pps_period)
             && (meas_cfg_i.pps_width == meas_cfg_q.pps_width);
       end
-      chk_rings[p] = (dma_cfg_i[p] == dma_cfg_q[p]) && (tm_enable_i[p] == tm_enable_q[p])
-          && (class_cfg_i[p] == class_cfg_q[p]) && (regulator_i[p] == regulator_q[p])
+      chk_rings[p] = (dma_cfg_i[p] == dma_cfg_expected[p]) && (tm_enable_i[p] == tm_enable_q[p])
+          && (class_cfg_i[p] == class_cfg_expected[p]) && (regulator_i[p] == regulator_q[p])
           && !capture_req_i[p].valid;
       chk_requests[p] = !(chan_req_i.valid && (chan_req_i.part == sn_part_e'(p)))
           && !(code_req_i.valid && (code_req_i.part == sn_part_e'(p)));

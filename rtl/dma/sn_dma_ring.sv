@@ -41,16 +41,25 @@ module sn_dma_ring
   sn_dma_ring_cfg_t                  cfg_q;
   logic             [AXI_ADDR_W-1:0] window_base_q;
   logic             [AXI_ADDR_W-1:0] window_size_q;
+  logic                              activate;
+  logic                              restart_q;
 
+  // The page clears the read index in the clock after activation, so the two
+  // values sampled before that clear arrives are replaced by 0.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cfg_q         <= '0;
+      restart_q     <= 1'b0;
       window_base_q <= '0;
       window_size_q <= '0;
     end else begin
       cfg_q         <= cfg_i;
+      restart_q     <= activate && !soft_reset_i;
       window_base_q <= window_base_i;
       window_size_q <= window_size_i;
+      if (activate || restart_q) begin
+        cfg_q.read_index <= '0;
+      end
     end
   end
 
@@ -83,7 +92,6 @@ module sn_dma_ring
   logic [  RING_IDX_W-1:0] issue_next;
   logic [  RING_IDX_W-1:0] write_next;
   logic                    full;
-  logic                    activate;
 
   logic                    drop_q;
   logic                    lost_q;
@@ -180,6 +188,7 @@ module sn_dma_ring
   `SN_ASSERT(WriteIndexInRing, (active_q && cfg_q.enable) |-> (write_index_q < cfg_q.size))
   `SN_ASSERT(BaseAligned, cfg_q.base[RECORD_SHIFT-1:0] == '0)
   `SN_ASSERT(NoDropAndIssue, !(drop_i && issue_i))
+  `SN_ASSERT(RestartEmpty, restart_q |-> (cfg_q.read_index == '0) && (issue_index_q == '0))
   `SN_COVER(RingFull, active_q && full)
   `SN_COVER(RingHalted, halted_q)
 

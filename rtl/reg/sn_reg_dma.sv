@@ -33,6 +33,8 @@ module sn_reg_dma
   logic [1:0][RING_IDX_W-1:0] size_q;
   logic [1:0]                 enable_q;
   logic [1:0][RING_IDX_W-1:0] ridx_q;
+  logic [1:0]                 active_q;
+  logic [1:0]                 started;
   logic      [        31:0]   start_lo_q;
   logic      [START_HI_W-1:0] start_hi_q;
   logic      [RING_IDX_W-1:0] length_q;
@@ -118,23 +120,43 @@ module sn_reg_dma
       base_hi_q <= '0;
       size_q    <= '0;
       enable_q  <= '0;
-      ridx_q    <= '0;
     end else if (soft_reset_i[0]) begin
       base_lo_q <= '0;
       base_hi_q <= '0;
       size_q    <= '0;
       enable_q  <= '0;
-      ridx_q    <= '0;
     end else if (write && in_ring) begin
       case (ring_word)
         3'd0:    base_lo_q[ring] <= bus_req_i.wdata[31:RECORD_SHIFT];
         3'd1:    base_hi_q[ring] <= bus_req_i.wdata[BASE_HI_W-1:0];
         3'd2:    size_q[ring] <= bus_req_i.wdata[RING_IDX_W-1:0];
         3'd3:    enable_q[ring] <= bus_req_i.wdata[0];
-        3'd5:    ridx_q[ring] <= bus_req_i.wdata[RING_IDX_W-1:0];
         default: ;
       endcase
     end
+  end
+
+  // Read indices
+  // A ring that becomes active starts from slot 0, and the clear wins over a
+  // write of the read index performed in the same clock.
+  for (genvar r = 0; r < 2; r++) begin : g_ridx
+    assign started[r] = ring_status_i[r].active && !active_q[r];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        active_q[r] <= 1'b0;
+        ridx_q[r]   <= '0;
+      end else begin
+        active_q[r] <= ring_status_i[r].active;
+        if (soft_reset_i[0] || started[r]) begin
+          ridx_q[r] <= '0;
+        end else if (write && in_ring && (ring == 1'(r)) && (ring_word == 3'd5)) begin
+          ridx_q[r] <= bus_req_i.wdata[RING_IDX_W-1:0];
+        end
+      end
+    end
+
+    `SN_ASSERT(StartClearsReadIndex, started[r] |=> (ridx_q[r] == '0))
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -31,6 +31,8 @@ module sn_reg_dump
   logic         [RING_IDX_W-1:0] dump_size_q;
   logic                          dump_enable_q;
   logic         [RING_IDX_W-1:0] dump_ridx_q;
+  logic                          dump_active_q;
+  logic                          dump_started;
 
   // ---------------------------------------------------------------------------
   // Decode
@@ -96,22 +98,38 @@ module sn_reg_dump
       dump_base_hi_q <= '0;
       dump_size_q    <= '0;
       dump_enable_q  <= 1'b0;
-      dump_ridx_q    <= '0;
     end else if (clear_i) begin
       dump_base_lo_q <= '0;
       dump_base_hi_q <= '0;
       dump_size_q    <= '0;
       dump_enable_q  <= 1'b0;
-      dump_ridx_q    <= '0;
     end else if (write_i) begin
       case (addr)
         REG_DUMP_BASE_LO: dump_base_lo_q <= wdata_i[31:RECORD_SHIFT];
         REG_DUMP_BASE_HI: dump_base_hi_q <= wdata_i[BASE_HI_W-1:0];
         REG_DUMP_SIZE:    dump_size_q <= wdata_i[RING_IDX_W-1:0];
         REG_DUMP_CTRL:    dump_enable_q <= wdata_i[0];
-        REG_DUMP_RIDX:    dump_ridx_q <= wdata_i[RING_IDX_W-1:0];
         default:          ;
       endcase
+    end
+  end
+
+  // Read index
+  // A ring that becomes active starts from slot 0, and the clear wins over a
+  // write of the read index performed in the same clock.
+  assign dump_started = dma_status_i.active && !dump_active_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dump_active_q <= 1'b0;
+      dump_ridx_q   <= '0;
+    end else begin
+      dump_active_q <= dma_status_i.active;
+      if (clear_i || dump_started) begin
+        dump_ridx_q <= '0;
+      end else if (write_i && (addr == REG_DUMP_RIDX)) begin
+        dump_ridx_q <= wdata_i[RING_IDX_W-1:0];
+      end
     end
   end
 
@@ -127,5 +145,6 @@ module sn_reg_dump
   // Assertions
   // ---------------------------------------------------------------------------
   `SN_ASSERT_KNOWN(ConfigKnown, dma_cfg_o)
+  `SN_ASSERT(StartClearsReadIndex, dump_started |=> (dump_ridx_q == '0))
 
 endmodule

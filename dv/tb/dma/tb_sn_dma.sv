@@ -350,6 +350,7 @@ module tb_sn_dma;
   // ---------------------------------------------------------------------------
   // The write index must count exactly the OKAY responses of its ring, in order.
   int unsigned expected_widx[2];
+  bit          widx_active  [2];
   bit          expected_halt[2];
   int unsigned full_events  [2];
   int unsigned error_events [2];
@@ -361,6 +362,7 @@ module tb_sn_dma;
 
   initial begin
     expected_widx = '{0, 0};
+    widx_active   = '{0, 0};
     expected_halt = '{0, 0};
     full_events   = '{0, 0};
     error_events  = '{0, 0};
@@ -369,6 +371,9 @@ module tb_sn_dma;
       @(cb);
       if (rst_n) begin
         for (int p = 0; p < 2; p++) begin
+          // A ring that starts writes from slot 0
+          if (cb.ring_status[p].active && !widx_active[p]) expected_widx[p] = 0;
+          widx_active[p] = cb.ring_status[p].active;
           if (cb.ring_status[p].active) begin
             check(cb.ring_status[p].write_index == RING_IDX_W'(expected_widx[p]), $sformatf(
                   "partition %0d: write index %0d, responses say %0d",
@@ -410,6 +415,39 @@ module tb_sn_dma;
       end else begin
         expected_widx = '{0, 0};
         expected_halt = '{0, 0};
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Register page: read index cleared when a ring starts
+  // ---------------------------------------------------------------------------
+  // The page clears *_RIDX in the first clock in which it sees the ring
+  // active. ring_started holds that clock for every ring.
+  bit     page_active [2][3];
+  longint ring_started[2][3];
+  int     ring_starts [2][3];
+
+  initial begin
+    page_active = '{default: 0};
+    ring_starts = '{default: 0};
+    forever begin
+      @(cb);
+      for (int p = 0; p < 2; p++) begin
+        for (int k = 0; k < 3; k++) begin
+          bit active;
+          active = cb.ring_statuses[p][k].active;
+          if (rst_n && active && !page_active[p][k]) begin
+            ring_started[p][k] = cycle - 1;
+            ring_starts[p][k]++;
+            case (k)
+              CLASS_DUMP: ring_cfg[p].read_index <= '0;
+              CLASS_PEAK: peak_cfg[p].read_index <= '0;
+              default:    snap_cfg[p].read_index <= '0;
+            endcase
+          end
+          page_active[p][k] = rst_n && active;
+        end
       end
     end
   end
@@ -1100,6 +1138,239 @@ module tb_sn_dma;
   end
 
   // ---------------------------------------------------------------------------
+  // Test: rings that start again
+  // ---------------------------------------------------------------------------
+  localparam int unsigned RESTART_SIZE = 14;
+  localparam int unsigned RESTART_SNAP_SIZE = 8;
+  localparam logic [39:0] RESTART_OFFSET = 40'h4_0000;
+
+  // Acceptance clock of every record and whether its ring read active then
+  longint      accepted_at   [2][3][int unsigned];
+  bit          accepted_live [2][3][int unsigned];
+
+  initial begin
+    forever begin
+      @(cb);
+      for (int p = 0; p < 2; p++) begin
+        if (rst_n && record[p].valid && cb.record_ready[p]) begin
+          accepted_at[p][CLASS_DUMP][record[p].data[63:32]]   = cycle - 1;
+          accepted_live[p][CLASS_DUMP][record[p].data[63:32]] =
+              cb.ring_statuses[p][CLASS_DUMP].active;
+        end
+        if (rst_n && peak[p].valid && cb.peak_ready[p]) begin
+          accepted_at[p][CLASS_PEAK][peak[p].data[63:32]]   = cycle - 1;
+          accepted_live[p][CLASS_PEAK][peak[p].data[63:32]] =
+              cb.ring_statuses[p][CLASS_PEAK].active;
+        end
+      end
+    end
+  end
+
+  function automatic sn_dma_ring_cfg_t class_cfg(int p, int k);
+    return (k == CLASS_DUMP) ? ring_cfg[p] : (k == CLASS_PEAK) ? peak_cfg[p] : snap_cfg[p];
+  endfunction
+
+  task automatic set_class_cfg(int p, int k, sn_dma_ring_cfg_t cfg);
+    case (k)
+      CLASS_DUMP: ring_cfg[p] <= cfg;
+      CLASS_PEAK: peak_cfg[p] <= cfg;
+      default:    snap_cfg[p] <= cfg;
+    endcase
+    @(posedge clk);
+  endtask
+
+  task automatic set_read_index(int p, int k, int unsigned index);
+    sn_dma_ring_cfg_t cfg;
+    cfg = class_cfg(p, k);
+    cfg.read_index = RING_IDX_W'(index);
+    set_class_cfg(p, k, cfg);
+  endtask
+
+  task automatic set_enable(int p, int k, bit enable);
+    sn_dma_ring_cfg_t cfg;
+    cfg = class_cfg(p, k);
+    cfg.enable = enable;
+    set_class_cfg(p, k, cfg);
+  endtask
+
+  task automatic wait_active(int p, int k, bit active, string what);
+    int unsigned waited;
+    waited = 0;
+    while (ring_statuses[p][k].active != active) begin
+      @(posedge clk);
+      if (++waited > 2000) $fatal(1, "partition %0d class %0d: %s not seen", p, k, what);
+    end
+    @(posedge clk);
+  endtask
+
+  // Records of one class, offered back to back; snapshot records come from
+  // one-word captures
+  int unsigned snap_seqs[2][$];
+
+  task automatic send_class(int p, int k, int unsigned count, int unsigned gap = 6);
+    gap_max = gap;
+    case (k)
+      CLASS_DUMP: to_send[p] += count;
+      CLASS_PEAK: peaks_to_send[p] += count;
+      default: begin
+        for (int unsigned i = 0; i < count; i++) begin
+          start_capture(p, 0, 1'b0, rings.written[0] - 4, 1);
+          snap_seqs[p].push_back(capture_status[p].seq);
+          wait_capture(p, "restart");
+        end
+      end
+    endcase
+  endtask
+
+  task automatic drain_class(int p, string what);
+    int unsigned waited;
+    waited = 0;
+    while (to_send[p] != 0 || peaks_to_send[p] != 0 || record[p].valid || peak[p].valid
+           || !soft_reset_idle[p]) begin
+      @(posedge clk);
+      if (++waited > PHASE_LIMIT) $fatal(1, "phase time-out draining %s", what);
+    end
+    repeat (40) @(posedge clk);
+    gap_max = 6;
+  endtask
+
+  // Sequence number of the record in a slot
+  function automatic int unsigned slot_seq(int p, int k, int unsigned slot);
+    logic [63:0] beat;
+    beat = mem.read_beat(class_cfg(p, k).base + AXI_ADDR_W'(128 * slot));
+    return (k == CLASS_SNAPSHOT) ? 32'(beat[63:48]) : 32'(beat[63:32]);
+  endfunction
+
+  function automatic int unsigned last_seq(int p, int k, int unsigned back);
+    case (k)
+      CLASS_DUMP: return accepted_seq[p][accepted_seq[p].size() - 1 - back];
+      CLASS_PEAK: return peak_accepted[p][peak_accepted[p].size() - 1 - back];
+      default:    return snap_seqs[p][snap_seqs[p].size() - 1 - back];
+    endcase
+  endfunction
+
+  // A started ring takes size - 1 records into slots 0 onward and drops the next
+  task automatic expect_fresh(int p, int k, int unsigned size, string what);
+    int unsigned drops;
+    check(ring_statuses[p][k].write_index == 0 && class_cfg(p, k).read_index == 0, $sformatf(
+          "%s: partition %0d class %0d started with write index %0d, read index %0d", what, p, k,
+          ring_statuses[p][k].write_index, class_cfg(p, k).read_index));
+    drops = ring_statuses[p][k].drops;
+    send_class(p, k, size - 1);
+    drain_class(p, what);
+    check(ring_statuses[p][k].write_index == RING_IDX_W'(size - 1)
+            && ring_statuses[p][k].drops == drops, $sformatf(
+          "%s: partition %0d class %0d took %0d of %0d records, %0d dropped", what, p, k,
+          ring_statuses[p][k].write_index, size - 1, ring_statuses[p][k].drops - drops));
+    for (int unsigned slot = 0; slot < size - 1; slot++) begin
+      check(slot_seq(p, k, slot) == last_seq(p, k, size - 2 - slot), $sformatf(
+            "%s: partition %0d class %0d slot %0d holds record %0d, expected %0d", what, p, k,
+            slot, slot_seq(p, k, slot), last_seq(p, k, size - 2 - slot)));
+    end
+    send_class(p, k, 1);
+    drain_class(p, what);
+    check(ring_statuses[p][k].write_index == RING_IDX_W'(size - 1)
+            && ring_statuses[p][k].drops == drops + 1, $sformatf(
+          "%s: partition %0d class %0d record past size - 1 not dropped", what, p, k));
+  endtask
+
+  task automatic test_restart();
+    int unsigned race_hits;
+    consumer_on    = '{0, 0};
+    peak_reader_on = '{0, 0};
+    race_hits      = 0;
+    for (int p = 0; p < 2; p++) begin
+      for (int k = 0; k < 3; k++) begin
+        sn_dma_ring_cfg_t cfg;
+        int unsigned      size;
+        int unsigned      starts;
+        size = (k == CLASS_SNAPSHOT) ? RESTART_SNAP_SIZE : RESTART_SIZE;
+
+        // A small ring of the class
+        set_enable(p, k, 1'b0);
+        wait_active(p, k, 1'b0, "disable before setup");
+        cfg.base       = lock_cfg.window_base[p] + RESTART_OFFSET + 40'h1000 * k;
+        cfg.size       = RING_IDX_W'(size);
+        cfg.read_index = '0;
+        cfg.enable     = 1'b1;
+        set_class_cfg(p, k, cfg);
+        wait_active(p, k, 1'b1, "first start");
+
+        // Records read up to 9, then the enable cleared and set again
+        send_class(p, k, size - 5);
+        drain_class(p, "restart fill");
+        set_read_index(p, k, size - 5);
+        set_enable(p, k, 1'b0);
+        wait_active(p, k, 1'b0, "disable");
+        starts = ring_starts[p][k];
+        set_enable(p, k, 1'b1);
+        wait_active(p, k, 1'b1, "start by the enable");
+        check(ring_starts[p][k] == starts + 1, "enable: no start seen by the page");
+        expect_fresh(p, k, size, "enable");
+
+        // Every record read, three more, then the window shrunk and restored
+        set_read_index(p, k, size - 1);
+        send_class(p, k, 3);
+        drain_class(p, "restart wrap");
+        check(ring_statuses[p][k].write_index == 2, $sformatf(
+              "wrap: partition %0d class %0d write index %0d, expected 2", p, k,
+              ring_statuses[p][k].write_index));
+        set_read_index(p, k, 2);
+        lock_cfg.window_size[p] = RESTART_OFFSET;
+        wait_active(p, k, 1'b0, "window error");
+        check(ring_statuses[p][k].window_error, "shrunk window: no window error");
+        lock_cfg.window_size[p] = 40'h10_0000;
+        wait_active(p, k, 1'b1, "start by the window");
+        expect_fresh(p, k, size, "window");
+
+        // Records accepted around the start with a read index of 1 left over
+        if (k != CLASS_SNAPSHOT) begin
+          for (int d = 0; d < 20; d++) begin
+            int unsigned first;
+            int unsigned offered;
+            int unsigned live;
+            int unsigned drops;
+            set_enable(p, k, 1'b0);
+            wait_active(p, k, 1'b0, "disable before the race");
+            set_read_index(p, k, 1);
+            drops   = ring_statuses[p][k].drops;
+            first   = (k == CLASS_DUMP) ? seq_next[p] : peak_seq[p];
+            offered = size - 1;
+            send_class(p, k, offered, 0);
+            repeat (d) @(posedge clk);
+            set_enable(p, k, 1'b1);
+            drain_class(p, "race");
+            live = 0;
+            for (int unsigned seq = first; seq < first + offered; seq++) begin
+              if (accepted_live[p][k][seq]) begin
+                live++;
+                if (accepted_at[p][k][seq] == ring_started[p][k]) race_hits++;
+              end
+            end
+            check(ring_statuses[p][k].write_index + ring_statuses[p][k].drops - drops == offered
+                    && ring_statuses[p][k].write_index >= live, $sformatf(
+                  "race %0d: partition %0d class %0d wrote %0d and dropped %0d of %0d records, %0d accepted while active",
+                  d, p, k, ring_statuses[p][k].write_index, ring_statuses[p][k].drops - drops,
+                  offered, live));
+            for (int unsigned slot = 0; slot < ring_statuses[p][k].write_index; slot++) begin
+              int unsigned want;
+              want = first + offered - ring_statuses[p][k].write_index + slot;
+              check(slot_seq(p, k, slot) == want, $sformatf(
+                    "race %0d: partition %0d class %0d slot %0d holds %0d, expected %0d", d, p,
+                    k, slot, slot_seq(p, k, slot), want));
+            end
+          end
+        end
+        set_enable(p, k, 1'b0);
+        wait_active(p, k, 1'b0, "disable at the end");
+      end
+    end
+    check(race_hits > 0, "race: no record accepted in the first clock of a started ring");
+    $display("restart: every class of both partitions, %0d records accepted in the first active clock",
+             race_hits);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Test: acquisition reads
   // ---------------------------------------------------------------------------
   typedef struct {
@@ -1769,6 +2040,7 @@ module tb_sn_dma;
       "classes": test_classes();
       "reads":   test_reads();
       "release": test_release();
+      "restart": test_restart();
       "capture": test_capture();
       default:   $fatal(1, "unknown test %s", test);
     endcase

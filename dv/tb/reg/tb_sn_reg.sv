@@ -12,6 +12,8 @@ module tb_sn_reg;
   import sn_reg_pkg::sn_dma_capture_req_t;
   import sn_reg_pkg::sn_dma_capture_status_t;
   import sn_reg_pkg::NUM_CLASSES;
+  import sn_reg_pkg::RING_IDX_W;
+  import sn_reg_pkg::DROP_COUNT_W;
   import sn_cs_pkg::sn_cs_host_req_t;
   import sn_cs_pkg::sn_cs_host_rsp_t;
   import sn_tb_pkg::*;
@@ -313,6 +315,96 @@ module tb_sn_reg;
           @(posedge clk);
           snap_rsp[b] <= '0;
         end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Record ring model
+  // ---------------------------------------------------------------------------
+  // The rings of the DMA section, driven by the settings at the port, with no
+  // write outstanding and every record completed in the clock it is judged.
+  // Ring r is the dump ring (0), the peak ring (1) or the snapshot ring (2).
+  bit                            ring_model_on = 1'b0;
+  int unsigned                   ring_offers  [2][3];
+  longint                        ring_started [2][3];
+  sn_dma_ring_cfg_t              model_cfg_q  [2][3];
+  logic             [AXI_ADDR_W-1:0] model_base_q[2];
+  logic             [AXI_ADDR_W-1:0] model_size_q[2];
+  bit                            model_ok_q   [2][3];
+  bit                            model_active [2][3];
+  bit                            model_fresh  [2][3];
+  int unsigned                   model_widx   [2][3];
+  int unsigned                   model_drops  [2][3];
+
+  function automatic sn_dma_ring_cfg_t port_cfg(int p, int r);
+    return (r == 0) ? dma_cfg[p] : class_cfg[p][r-1];
+  endfunction
+
+  task automatic ring_model_clear();
+    for (int p = 0; p < 2; p++) begin
+      for (int r = 0; r < 3; r++) begin
+        ring_offers[p][r]  = 0;
+        ring_started[p][r] = -1;
+        model_cfg_q[p][r]  = '0;
+        model_ok_q[p][r]   = 1'b0;
+        model_active[p][r] = 1'b0;
+        model_fresh[p][r]  = 1'b0;
+        model_widx[p][r]   = 0;
+        model_drops[p][r]  = 0;
+      end
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (ring_model_on) begin
+      for (int p = 0; p < 2; p++) begin
+        for (int r = 0; r < 3; r++) begin
+          sn_dma_ring_cfg_t    cfg;
+          sn_dma_ring_status_t status;
+          bit                  activate;
+          longint              ring_end;
+          longint              window_end;
+          cfg = model_cfg_q[p][r];
+
+          // Records, judged against the sampled read index
+          if (ring_offers[p][r] > 0) begin
+            int unsigned next;
+            next = (model_widx[p][r] + 1 == cfg.size) ? 0 : model_widx[p][r] + 1;
+            if (model_active[p][r] && next != cfg.read_index) model_widx[p][r] = next;
+            else model_drops[p][r]++;
+            ring_offers[p][r]--;
+          end
+
+          // Activation
+          activate = !model_active[p][r] && cfg.enable && model_ok_q[p][r];
+          if (activate) begin
+            model_active[p][r] = 1'b1;
+            model_widx[p][r]   = 0;
+            ring_started[p][r] = cycle + 1;
+          end else if (!cfg.enable || !model_ok_q[p][r]) begin
+            model_active[p][r] = 1'b0;
+          end
+
+          // Settings check on the sampled values, then the next sample
+          ring_end   = longint'(cfg.base) + 128 * longint'(cfg.size);
+          window_end = longint'(model_base_q[p]) + longint'(model_size_q[p]);
+          model_ok_q[p][r] = (cfg.size != 0) && (cfg.read_index < cfg.size)
+                          && (cfg.base >= model_base_q[p]) && (ring_end <= window_end);
+          model_cfg_q[p][r] = port_cfg(p, r);
+          if (activate || model_fresh[p][r]) model_cfg_q[p][r].read_index = '0;
+          model_fresh[p][r] = activate;
+
+          status              = '0;
+          status.active       = model_active[p][r];
+          status.window_error = cfg.enable && !model_ok_q[p][r];
+          status.write_index  = RING_IDX_W'(model_widx[p][r]);
+          status.drops        = DROP_COUNT_W'(model_drops[p][r]);
+          if (r == 0) dma_status[p] <= status;
+          else class_status[p][r-1] <= status;
+        end
+        model_base_q[p] = lock_cfg.window_base[p];
+        model_size_q[p] = lock_cfg.window_size[p];
       end
     end
   end
@@ -1259,6 +1351,184 @@ module tb_sn_reg;
     $display("DMA class registers: done");
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Ring restarts
+  // ---------------------------------------------------------------------------
+  localparam int unsigned RESTART_SIZE = 14;
+
+  function automatic logic [17:0] ring_reg(int r, int unsigned word);
+    return 18'(((r == 0) ? 'h300 : (r == 1) ? 'h600 : 'h620) + 4 * word);
+  endfunction
+
+  task automatic poll_status(int p, int r, logic [31:0] mask, logic [31:0] want, string what);
+    logic [31:0] data;
+    int unsigned polls;
+    polls = 0;
+    do begin
+      read_value(p, ring_reg(r, 7), data);
+      if (++polls > 50) $fatal(1, "partition %0d ring %0d: %s never seen", p, r, what);
+    end while ((data & mask) != want);
+  endtask
+
+  task automatic offer_records(int p, int r, int unsigned count);
+    ring_offers[p][r] = count;
+    while (ring_offers[p][r] != 0) @(posedge clk);
+    repeat (2) @(posedge clk);
+  endtask
+
+  // The ring takes size - 1 records from slot 0 and drops the next one
+  task automatic expect_fresh_ring(int p, int r, string what);
+    int unsigned drops;
+    read_expect(p, ring_reg(r, 5), 32'h0);
+    read_expect(p, ring_reg(r, 4), 32'h0);
+    check(port_cfg(p, r).read_index == 0, $sformatf(
+          "%s: partition %0d ring %0d read index %0d at the port", what, p, r,
+          port_cfg(p, r).read_index));
+    drops = model_drops[p][r];
+    offer_records(p, r, RESTART_SIZE - 1);
+    read_expect(p, ring_reg(r, 4), RESTART_SIZE - 1);
+    read_expect(p, ring_reg(r, 6), drops);
+    offer_records(p, r, 1);
+    read_expect(p, ring_reg(r, 6), drops + 1);
+  endtask
+
+  task automatic set_window(int p, logic [39:0] base, logic [39:0] size);
+    logic [17:0] at;
+    at = 18'('h030 + 'h10 * p);
+    write_expect(PORT_LOCK, at, base[31:0], RESP_OKAY);
+    write_expect(PORT_LOCK, at + 4, 32'(base[39:32]), RESP_OKAY);
+    write_expect(PORT_LOCK, at + 8, size[31:0], RESP_OKAY);
+    write_expect(PORT_LOCK, at + 12, 32'(size[39:32]), RESP_OKAY);
+  endtask
+
+  // Every ring of both partitions restarted by its enable and by its window
+  task automatic ring_restarts();
+    logic [39:0] window[2];
+    window = '{40'h00_4000_0000, 40'h00_8000_0000};
+    ring_model_clear();
+    ring_model_on = 1'b1;
+    for (int p = 0; p < 2; p++) set_window(p, window[p], 40'h10_0000);
+    for (int p = 0; p < 2; p++) begin
+      for (int r = 0; r < 3; r++) begin
+        logic [39:0] base;
+        base = window[p] + 40'h1000 * (r + 1);
+        write_expect(p, ring_reg(r, 0), base[31:0], RESP_OKAY);
+        write_expect(p, ring_reg(r, 1), 32'(base[39:32]), RESP_OKAY);
+        write_expect(p, ring_reg(r, 2), RESTART_SIZE, RESP_OKAY);
+        write_expect(p, ring_reg(r, 3), 32'h1, RESP_OKAY);
+        poll_status(p, r, 32'h1, 32'h1, "first activation");
+
+        // Nine records read, then the enable cleared and set again
+        offer_records(p, r, 9);
+        read_expect(p, ring_reg(r, 4), 32'd9);
+        write_expect(p, ring_reg(r, 5), 32'd9, RESP_OKAY);
+        write_expect(p, ring_reg(r, 3), 32'h0, RESP_OKAY);
+        poll_status(p, r, 32'h1, 32'h0, "disable");
+        read_expect(p, ring_reg(r, 5), 32'd9);
+        write_expect(p, ring_reg(r, 3), 32'h1, RESP_OKAY);
+        poll_status(p, r, 32'h1, 32'h1, "activation by the enable");
+        expect_fresh_ring(p, r, "enable");
+
+        // Every record read, two more written, then the window shrunk and restored
+        write_expect(p, ring_reg(r, 5), RESTART_SIZE - 1, RESP_OKAY);
+        offer_records(p, r, 3);
+        read_expect(p, ring_reg(r, 4), 32'd2);
+        write_expect(p, ring_reg(r, 5), 32'd2, RESP_OKAY);
+        set_window(p, window[p], 40'h1000);
+        poll_status(p, r, 32'h5, 32'h4, "window error");
+        read_expect(p, ring_reg(r, 5), 32'd2);
+        set_window(p, window[p], 40'h10_0000);
+        poll_status(p, r, 32'h5, 32'h1, "activation by the window");
+        expect_fresh_ring(p, r, "window");
+        write_expect(p, ring_reg(r, 3), 32'h0, RESP_OKAY);
+        write_expect(p, ring_reg(r, 5), 32'h0, RESP_OKAY);
+      end
+    end
+    ring_restart_race();
+    repeat (4) @(posedge clk);
+    ring_model_on = 1'b0;
+    @(posedge clk);
+    dma_status   = '0;
+    class_status = '0;
+    for (int p = 0; p < 2; p++) set_window(p, '0, '0);
+    $display("ring restarts: done");
+  endtask
+
+  // A write of the read index around the clock in which the page sees the ring
+  // start: one performed up to that clock is lost, a later one is kept.
+  longint ridx_taken[2];
+
+  always @(posedge clk) begin
+    for (int p = 0; p < 2; p++) begin
+      if (page_req[p].awvalid && page_req[p].wvalid && page_rsp[p].awready) ridx_taken[p] = cycle;
+    end
+  end
+
+  task automatic ring_restart_race();
+    int unsigned lost;
+    int unsigned kept;
+    int unsigned same;
+    lost = 0;
+    kept = 0;
+    same = 0;
+    host_a.no_delay    = 1'b1;
+    host_b.no_delay    = 1'b1;
+    host_lock.no_delay = 1'b1;
+    for (int p = 0; p < 2; p++) begin
+      for (int r = 0; r < 3; r++) begin
+        logic [39:0] base;
+        base = 40'h00_4000_0000 + 40'h4000_0000 * p + 40'h1000 * (r + 1);
+        write_expect(p, ring_reg(r, 0), base[31:0], RESP_OKAY);
+        write_expect(p, ring_reg(r, 2), RESTART_SIZE, RESP_OKAY);
+        write_expect(p, ring_reg(r, 3), 32'h1, RESP_OKAY);
+        poll_status(p, r, 32'h1, 32'h1, "activation before the race");
+        for (int d = 0; d < 18; d++) begin
+          logic [31:0] value;
+          logic [31:0] data;
+          longint      performed;
+          longint      cleared;
+          value = 32'(3 + d % 7);
+          set_window(p, 40'h00_4000_0000 + 40'h4000_0000 * p, 40'h1000);
+          poll_status(p, r, 32'h1, 32'h0, "window error before the race");
+          write_expect(p, ring_reg(r, 5), 32'h1, RESP_OKAY);
+          fork
+            set_window(p, 40'h00_4000_0000 + 40'h4000_0000 * p, 40'h10_0000);
+            begin
+              repeat (d) @(posedge clk);
+              write_expect(p, ring_reg(r, 5), value, RESP_OKAY);
+            end
+          join
+          poll_status(p, r, 32'h1, 32'h1, "activation in the race");
+          performed = ridx_taken[p] + 1;
+          cleared   = ring_started[p][r];
+          read_value(p, ring_reg(r, 5), data);
+          if (performed <= cleared) begin
+            check(data == 0, $sformatf(
+                  "partition %0d ring %0d: write performed %0d clocks before the start kept, %0d",
+                  p, r, cleared - performed, data));
+            lost++;
+            same += (performed == cleared);
+          end else begin
+            check(data == value, $sformatf(
+                  "partition %0d ring %0d: write performed %0d clocks after the start lost, %0d",
+                  p, r, performed - cleared, data));
+            kept++;
+          end
+        end
+        write_expect(p, ring_reg(r, 3), 32'h0, RESP_OKAY);
+        write_expect(p, ring_reg(r, 5), 32'h0, RESP_OKAY);
+      end
+    end
+    host_a.no_delay    = 1'b0;
+    host_b.no_delay    = 1'b0;
+    host_lock.no_delay = 1'b0;
+    check(same > 0 && lost > same && kept > 0, $sformatf(
+          "race: %0d writes lost, %0d of them in the clock of the start, %0d kept", lost, same,
+          kept));
+    $display("ring restart race: %0d writes lost (%0d in the clock of the start), %0d kept", lost,
+             same, kept);
+  endtask
+
   // Acquisition job fields, submission, answer and soft reset
   task automatic acquisition_jobs(int port);
     int                              other;
@@ -1833,6 +2103,7 @@ module tb_sn_reg;
     ring_peek_both_pages();
     dma_registers();
     dma_class_registers();
+    ring_restarts();
     acquisition_jobs(PORT_A);
     acquisition_jobs(PORT_B);
     soft_reset_gating(PORT_A);
