@@ -54,7 +54,7 @@ module sn_dma_ring
       window_size_q <= '0;
     end else begin
       cfg_q         <= cfg_i;
-      restart_q     <= activate && !soft_reset_i;
+      restart_q     <= activate;
       window_base_q <= window_base_i;
       window_size_q <= window_size_i;
       if (activate || restart_q) begin
@@ -75,7 +75,7 @@ module sn_dma_ring
       settings_ok_q <= 1'b0;
     end else begin
       settings_ok_q <= (cfg_q.size != '0)
-                    && (cfg_q.read_index < cfg_q.size)
+                    && ((cfg_q.read_index < cfg_q.size) || activate)
                     && (cfg_q.base >= window_base_q)
                     && (ring_end <= window_end);
     end
@@ -108,7 +108,8 @@ module sn_dma_ring
   assign full = (issue_next == cfg_q.read_index);
 
   // A ring starts at index zero, once its earlier writes have all completed.
-  assign activate = !active_q && cfg_q.enable && settings_ok_q && (outstanding_i == '0);
+  assign activate = !soft_reset_i && !active_q && cfg_q.enable && settings_ok_q
+                  && (outstanding_i == '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

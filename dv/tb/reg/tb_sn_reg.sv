@@ -386,10 +386,11 @@ module tb_sn_reg;
             model_active[p][r] = 1'b0;
           end
 
-          // Settings check on the sampled values, then the next sample
+          // Settings check on the sampled values, then the next sample. The read
+          // index sampled before activation takes no part in either.
           ring_end   = longint'(cfg.base) + 128 * longint'(cfg.size);
           window_end = longint'(model_base_q[p]) + longint'(model_size_q[p]);
-          model_ok_q[p][r] = (cfg.size != 0) && (cfg.read_index < cfg.size)
+          model_ok_q[p][r] = (cfg.size != 0) && (cfg.read_index < cfg.size || activate)
                           && (cfg.base >= model_base_q[p]) && (ring_end <= window_end);
           model_cfg_q[p][r] = port_cfg(p, r);
           if (activate || model_fresh[p][r]) model_cfg_q[p][r].read_index = '0;
