@@ -1323,6 +1323,44 @@ module tb_sn_dma;
         wait_active(p, k, 1'b1, "start by the window");
         expect_fresh(p, k, size, "window");
 
+        // A start that waits for the partition's last write to be answered
+        mem.b_latency_min = 150;
+        mem.b_latency_max = 200;
+        set_read_index(p, k, size - 1);
+        if (k == CLASS_SNAPSHOT) begin
+          start_capture(p, 0, 1'b0, rings.written[0] - 4, 1);
+          snap_seqs[p].push_back(capture_status[p].seq);
+        end else begin
+          send_class(p, k, 1, 0);
+        end
+        begin
+          int unsigned waited;
+          int unsigned held;
+          waited = 0;
+          while (!ring_statuses[p][k].busy || (k == CLASS_SNAPSHOT && !capture_status[p].done)
+                 || (k != CLASS_SNAPSHOT && (to_send[p] != 0 || peaks_to_send[p] != 0))) begin
+            @(posedge clk);
+            if (++waited > 2000) $fatal(1, "partition %0d class %0d: no write outstanding", p, k);
+          end
+          set_read_index(p, k, 3);
+          set_enable(p, k, 1'b0);
+          wait_active(p, k, 1'b0, "disable while a write waits");
+          set_enable(p, k, 1'b1);
+          held = 0;
+          while (!ring_statuses[p][k].active) begin
+            held += ring_statuses[p][k].busy;
+            @(posedge clk);
+            if (++waited > 2000) $fatal(1, "partition %0d class %0d: no start after the writes", p, k);
+          end
+          check(held > 0 && !ring_statuses[p][k].busy, $sformatf(
+                "writes: partition %0d class %0d started with %0d clocks held by writes, busy %0d",
+                p, k, held, ring_statuses[p][k].busy));
+          @(posedge clk);
+        end
+        mem.b_latency_min = 1;
+        mem.b_latency_max = 30;
+        expect_fresh(p, k, size, "writes");
+
         // Records accepted around the start with a read index of 1 left over
         if (k != CLASS_SNAPSHOT) begin
           for (int d = 0; d < 20; d++) begin
