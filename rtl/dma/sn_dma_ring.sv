@@ -70,6 +70,8 @@ module sn_dma_ring
   assign ring_end   = END_W'(cfg_q.base) + (END_W'(cfg_q.size) << RECORD_SHIFT);
   assign window_end = END_W'(window_base_q) + END_W'(window_size_q);
 
+  // The check made in the activation clock leaves out the read index, which
+  // was sampled before the page cleared it.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       settings_ok_q <= 1'b0;
