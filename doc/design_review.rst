@@ -373,3 +373,31 @@ channel section.
        unchanged. It fails on the design before the change), ``e2e_reassign_words_small`` (the
        same through ``sn_top`` with A's records checked), ``ctx_isolation`` (reads after an
        ownership change, bounded)
+
+The following case was found after the rings were built. The fix is specified in the DMA section
+(Rings) and in the description of the ring registers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 37
+     - Partition A's dump ring of 14 slots takes 9 records, software writes ``DUMP_RIDX`` = 9,
+       clears ``DUMP_CTRL`` and sets it again. Activation sets the write index to 0, but
+       ``DUMP_RIDX`` keeps 9, so of the next 13 records 8 are written and 5 are dropped, and
+       software that reads ``DUMP_RIDX`` back takes old slots as valid. A window that the lock
+       page shrinks and restores, and an activation that waits for earlier writes, do the same
+       on every ring of both partitions.
+     - High
+     - The page sets ``*_RIDX`` to 0 in the clock after activation, winning over a write in the
+       same clock, and the engine takes the read index as 0 until that value arrives.
+     - ``dma_restart`` (every class of both partitions, started by the enable, by the window
+       and after the last write, and records accepted in the first active clock with a read
+       index of 1 left over), ``reg_map_large`` and ``reg_map_small`` (``ring_restarts``
+       against a ring model, and a write of the read index at offsets around the start). Both
+       fail on the design before the change. ``dma_isolation`` (``all_traffic``, bounded).

@@ -61,10 +61,13 @@ Prefix             Scope
                    partition, window-checked reads, snapshot capture into a buffer with odd
                    lengths, window refusals, a block error and overrun, channel
                    release by generation under a halted ring, soft reset fencing writes and
-                   reads, channel busy from the clock after its record is taken
+                   reads, channel busy from the clock after its record is taken, rings of
+                   every class started again by their enable and by their window with a read
+                   index left over (``dma_restart``)
 ``reg_``           Register map, ownership, code window, ring peeks of both pages at once,
-                   acquisition job registers against an engine model, C header against the RTL
-                   package
+                   acquisition job registers against an engine model, ring restarts against a
+                   ring model with a read index write around the start, C header against the
+                   RTL package
 ``top_``           Sample path, registers, resets and isolation through ``sn_top``
 ``e2e_``           Channels from band port to memory, records bit-exact within 2.0 ms, pulse
                    pairs with the blanker, a CW jammer with the notch on and off
@@ -2151,6 +2154,75 @@ The figures of the unit and cluster benches are listed in the following table.
      - Open and closed loop switched at random epochs, with the seeds rewritten on the running
        channel. Code 0.00140 chip and carrier 1.51 degree rms against the double-precision model.
      - 0.002 chip, 2 degrees
+
+Ring Restarts
+-------------
+
+``dma_restart`` gives each ring of both partitions 14 slots, and the snapshot ring 8 slots filled
+by one-word captures. After size - 5 records the read index is set to size - 5, the enable is
+cleared and set again, and the ring must then take size - 1 records into slots 0 onward and drop
+the next one. The same must follow when the window is shrunk below the ring and restored with a
+read index of 2, and when the enable is cleared and set again with a read index of 3 while the
+partition's last write waits 150 to 200 clocks for its response, so that the start waits for it.
+The bench stands in for the register page and clears the read index in the clock after it sees the
+ring active. The dump and peak rings are then started 20 more times with a read index of 1 left
+over and size - 1 records offered back to back, the enable being set 0 to 19 clocks after the first
+offer, and every record accepted while the ring reads active must be written. ``ring_restarts`` in
+``reg_map_large`` and ``reg_map_small`` runs both restarts on every ring through the register
+pages, against a model of the rings of the DMA section, and reads ``*_RIDX``, ``*_WIDX`` and
+``*_DROPS`` after each. It then writes ``*_RIDX`` at 18 offsets around a window restore on every
+ring and checks that a write performed up to the clock in which the page clears the register is
+lost and a later one is kept.
+
+On the design before the change, ``reg_map_large`` read ``DUMP_RIDX`` as 9 on page A after the
+enable was set again (expected 0). ``dma_restart`` passed the enable, window and write steps,
+because its page clears the read index, and failed in race step 13, where partition A's dump ring
+wrote 12 of 13 records and dropped one although all 13 were accepted while it read active. Both
+tests stop at their first failed check. The first version of the change replaced only the sampled
+read index, and the ``all_traffic`` task of ``dma_isolation`` then failed at step 14, because a
+read index from before activation could fail the settings check in the clock after activation, so a
+ring left the active state and entered it again outside the clocks in which the checker allows a
+change. The settings check made in the activation clock now leaves the read index out, and the task
+passes. The runs on the design after the change are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 10 46
+
+   * - Test or check
+     - Result
+     - Figures
+   * - ``make lint``, ``make elab``
+     - pass
+     - 120 s and 73 s
+   * - ``dma_restart``
+     - pass
+     - 6 records accepted in the first clock in which their ring read active
+   * - ``reg_map_large``, ``reg_map_small``
+     - pass
+     - 66 read index writes lost, 6 of them in the clock of the clear, 42 kept
+   * - ``dma_rings``, ``dma_rings_small``, ``dma_capture``, ``dma_classes``, ``dma_reads``,
+       ``dma_release``, ``dma_isolation_sva``, ``dma_write_order_sva``, ``reg_header``
+     - pass
+     -
+   * - ``top_soft_reset_small``, ``top_isolation_small``, ``top_reset_small``,
+       ``top_acq_small``, ``e2e_soft_reset_small``, ``e2e_core_reset_small``,
+       ``rated_isolation_small``
+     - pass
+     -
+   * - ``reg_isolation`` (``quiet_a``, ``quiet_b``, ``reach_b``)
+     - pass
+     - bounded, depth 24, 224 s
+   * - ``dma_isolation`` (``all_traffic``, ``reach_reads``)
+     - pass
+     - bounded, depth 16, 102 s
+   * - ``e2e_ring_full_large`` (``make rated-e2e_ring_full_large``)
+     - pass
+     - ``DUMP_DROPS`` of B 117, 162 and 205, 355 records bit-exact, worst latency 0.306 ms
+       (A) and 0.232 ms (B), build 562 s, simulation 279 s
+
+No mutant row names ``sn_dma_ring.sv``, ``sn_reg_dump.sv`` or ``sn_reg_dma.sv``, so no mutant was
+run. The long tasks of ``dma_isolation`` were not run.
 
 Top-Level Runs
 --------------

@@ -125,9 +125,20 @@ in every clock. The settings pass when all of the conditions below hold:
 The ring registers and the windows are sampled into flops, and the check is registered, so its
 result follows the settings by two clocks. A ring becomes active in the first clock in which its
 sampled enable bit is set, its settings pass and no write of its partition is outstanding. The
-full decision uses the sampled read index, one clock old. Activation sets both indices to 0. A ring stops being active when its enable bit is
-cleared or its settings fail. Software must change ``base`` and ``size`` only while the ring is
-disabled, because an active ring does not restart when they change.
+full decision uses the sampled read index, one clock old. Activation sets both indices to 0. A
+ring stops being active when its enable bit is cleared or its settings fail. Software must change
+``base`` and ``size`` only while the ring is disabled, because an active ring does not restart
+when they change.
+
+The engine sets the write index to 0 in the activation clock. The register page sets ``*_RIDX`` to
+0 in the first clock in which ``active`` is set, which is the clock after activation. Because that
+value reaches the engine a clock later, the engine samples 0 in place of ``read_index`` in the
+activation clock and in the clock after it, and the settings check made in the activation clock
+leaves the read index out. The full decision and the settings check therefore never use a read
+index from before activation. This holds for every cause of activation: the enable bit being set,
+the settings passing again (for example after the lock page shrinks the window below the ring and
+restores it) and the last outstanding write of the partition completing. A ring that becomes active
+again thus takes ``size - 1`` records from slot 0 before it drops one.
 
 The write index advances by one slot, wrapping from ``size - 1`` to 0, in the clock after each
 OKAY response of the ring. Since the bursts of one ring share one ID, responses and index updates

@@ -206,6 +206,13 @@ Offset   Register           Access  Reset   Fields
 0x31C    ``DUMP_STATUS``    RO      0       0 active, 1 halted, 2 window error, 3 busy
 =======  =================  ======  ======  ======================================================
 
+Software writes ``DUMP_RIDX`` as it reads records. When the ring becomes active (DMA section,
+Rings), the page sets ``DUMP_RIDX`` to 0 in the clock after activation, so a read performed from
+the second clock after activation returns 0, as ``DUMP_WIDX`` does. A write of ``DUMP_RIDX``
+performed in the clock in which the page sets it to 0 is lost, and the register reads 0. A write
+performed in any later clock takes effect. ``PEAK_RIDX`` and ``SNAP_RIDX`` follow the same rule
+with their own rings.
+
 Peak and snapshot rings
 ~~~~~~~~~~~~~~~~~~~~~~~
 
