@@ -402,6 +402,21 @@ reading the code unit against the timing model of the code SRAM macros.
        checked. The fault was not in the engine, so it also passes before the change),
        ``top_acq_reset_read`` (through ``sn_top``, with B's record and a later job of A
        checked. It fails on the design before the change)
+   * - 37
+     - Partition A's dump ring of 14 slots takes 9 records, software writes ``DUMP_RIDX`` = 9,
+       clears ``DUMP_CTRL`` and sets it again. Activation sets the write index to 0, but
+       ``DUMP_RIDX`` keeps 9, so of the next 13 records 8 are written and 5 are dropped, and
+       software that reads ``DUMP_RIDX`` back takes old slots as valid. A window that the lock
+       page shrinks and restores, and an activation that waits for earlier writes, do the same
+       on every ring of both partitions.
+     - High
+     - The page sets ``*_RIDX`` to 0 in the clock after activation, winning over a write in the
+       same clock, and the engine takes the read index as 0 until that value arrives.
+     - ``dma_restart`` (every class of both partitions, started by the enable, by the window
+       and after the last write, and records accepted in the first active clock with a read
+       index of 1 left over), ``reg_map_large`` and ``reg_map_small`` (``ring_restarts``
+       against a ring model, and a write of the read index at offsets around the start). Both
+       fail on the design before the change. ``dma_isolation`` (``all_traffic``, bounded).
    * - 38
      - A job of n = 10, C = 1, M = 2 and one bin is followed, after its record, by a job with
        M = 1. ``BlocksInRange`` in ``sn_acq_spectrum`` fires before the second prologue, because
