@@ -21,6 +21,7 @@ module sn_im_rq
 
   localparam int unsigned COMPARE_W = FRACTION_W + 2;
   localparam int unsigned WEIGHT_W = COUNT_W + FRACTION_LOG2;
+  localparam int unsigned SAMPLE_WEIGHT_W = FRACTION_LOG2 + 2;
 
   // ---------------------------------------------------------------------------
   // Sign and magnitude
@@ -59,42 +60,67 @@ module sn_im_rq
   // ---------------------------------------------------------------------------
   // A magnitude bit weighs 2**16. A blanked sample weighs twice the target
   // instead, so a burst moves the threshold neither way.
-  logic [     WEIGHT_W-1:0] weight;
-  logic [     WEIGHT_W-1:0] count_q;
-  logic [     WEIGHT_W-1:0] count_sum;
-  logic [     WEIGHT_W-1:0] total_q;
-  logic                     total_valid_q;
-  logic                     window_end;
-  logic [WINDOW_LOG2_W-1:0] total_log2_q;
+  logic [SAMPLE_WEIGHT_W-1:0] weight;
+  logic                       window_end;
+  logic [SAMPLE_WEIGHT_W-1:0] weight_q;
+  logic                       weight_valid_q;
+  logic                       window_end_q;
+  logic [       WEIGHT_W-1:0] count_q;
+  logic [       WEIGHT_W-1:0] count_sum;
+  logic [       WEIGHT_W-1:0] total_q;
+  logic                       step_valid_q;
+  logic [  WINDOW_LOG2_W-1:0] total_log2_q;
 
   always_comb begin
     if (stream_i.blank) begin
-      weight = WEIGHT_W'({target_i, 1'b0});
+      weight = SAMPLE_WEIGHT_W'({target_i, 1'b0});
     end else begin
-      weight = (WEIGHT_W'(quantized.i_mag) + WEIGHT_W'(quantized.q_mag)) << FRACTION_LOG2;
+      weight = (SAMPLE_WEIGHT_W'(quantized.i_mag) + SAMPLE_WEIGHT_W'(quantized.q_mag))
+          << FRACTION_LOG2;
     end
   end
 
-  assign count_sum = count_q + weight;
   assign window_end = stream_i.valid && (window_offset(
       stream_i.index[WINDOW_LOG2_MAX-1:0], window_log2_i
   ) == window_last(
       window_log2_i
   ));
 
+  // Entry stage
+  // The weight and the window end are registered as the sample enters, so
+  // that the settings inputs end in a flop. The sum takes them a clock later.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      count_q       <= '0;
-      total_q       <= '0;
-      total_valid_q <= 1'b0;
-      total_log2_q  <= WINDOW_LOG2_W'(WINDOW_LOG2_MIN);
+      weight_q       <= '0;
+      weight_valid_q <= 1'b0;
+      window_end_q   <= 1'b0;
+      total_log2_q   <= WINDOW_LOG2_W'(WINDOW_LOG2_MIN);
     end else begin
-      total_valid_q <= window_end;
+      weight_valid_q <= stream_i.valid;
+      window_end_q   <= window_end;
+      if (stream_i.valid) begin
+        weight_q <= weight;
+      end
       if (window_end) begin
-        count_q      <= '0;
-        total_q      <= count_sum;
         total_log2_q <= window_log2_i;
-      end else if (stream_i.valid) begin
+      end
+    end
+  end
+
+  // Window sum
+  assign count_sum = count_q + WEIGHT_W'(weight_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_q      <= '0;
+      total_q      <= '0;
+      step_valid_q <= 1'b0;
+    end else begin
+      step_valid_q <= window_end_q && adaptive_i;
+      if (window_end_q) begin
+        count_q <= '0;
+        total_q <= count_sum;
+      end else if (weight_valid_q) begin
         count_q <= count_sum;
       end
     end
@@ -103,16 +129,27 @@ module sn_im_rq
   // ---------------------------------------------------------------------------
   // Threshold step
   // ---------------------------------------------------------------------------
+  // The step is taken two clocks after the window end sample enters. It uses
+  // the target and the mode of the clock in between, so both are registered.
   logic [     COMPARE_W-1:0] fraction;
   logic [     COMPARE_W-1:0] target;
+  logic [              15:0] step_target_q;
   logic                      step_up;
   logic                      step_down;
   logic [RQ_THRESHOLD_W-1:0] pending_q;
   logic                      pending_valid_q;
   logic                      apply;
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      step_target_q <= '0;
+    end else begin
+      step_target_q <= target_i;
+    end
+  end
+
   assign fraction = COMPARE_W'(total_q >> (total_log2_q + WINDOW_LOG2_W'(1)));
-  assign target = COMPARE_W'(target_i);
+  assign target = COMPARE_W'(step_target_q);
   assign step_up = fraction > target + COMPARE_W'(RQ_DEAD_BAND);
   assign step_down = fraction + COMPARE_W'(RQ_DEAD_BAND) < target;
 
@@ -126,7 +163,7 @@ module sn_im_rq
       pending_valid_q <= 1'b0;
     end else if (!adaptive_i) begin
       pending_valid_q <= 1'b0;
-    end else if (total_valid_q) begin
+    end else if (step_valid_q) begin
       pending_valid_q <= 1'b1;
       if (threshold_q < RQ_THRESHOLD_MIN) begin
         pending_q <= RQ_THRESHOLD_MIN;
@@ -161,6 +198,8 @@ module sn_im_rq
   `SN_ASSERT(IndexSteps, stream_q.valid && stream_i.valid |-> stream_i.index == stream_q.index + 1)
   `SN_ASSERT(AdaptiveInRange, adaptive_i && $past(adaptive_i)
                               && pending_valid_q |-> pending_q >= RQ_THRESHOLD_MIN)
+  `SN_ASSERT(WeightBounded, weight_valid_q |-> weight_q <= SAMPLE_WEIGHT_W'(2) << FRACTION_LOG2)
+  `SN_ASSERT(NoApplyBeforeStep, window_end_q || step_valid_q |-> !apply)
   `SN_ASSERT(CountBounded, count_q <= WEIGHT_W'(2) << (32'(window_log2_i) + FRACTION_LOG2))
   `SN_COVER(ThresholdUp, apply && pending_q > threshold_q)
   `SN_COVER(ThresholdDown, apply && pending_q < threshold_q)
