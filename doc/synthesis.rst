@@ -177,7 +177,7 @@ meas   ``make synth-meas``     floorplan   22,036    3,168   23,152  0.386      
 ctx    ``make synth-ctx``      floorplan  186,595   77,822  193,335  6.571       28    0.319          0     63.1
 sched  ``make synth-sched``    floorplan   77,375   41,790   78,838  1.239        3    1.794          0      5.6
 lane   ``make synth-lane``     floorplan  224,676   80,962  223,110  3.162        0    0.650          0     18.4
-im     ``make synth-im``       floorplan   41,862   12,078   42,839  0.490        0    0.966          0      4.8
+im     ``make synth-im``       floorplan   41,426   11,882   42,403  0.495        0    0.872          0      1.7
 reg    ``make synth-reg``      floorplan   47,182   16,758   47,245  0.701        0    0.312          0      2.8
 dma    ``make synth-dma``      floorplan  161,372   90,782  171,368  3.407       12    0.788          0      7.5
 trk    ``make synth-trk``      floorplan  129,285   53,175  147,654  3.158       11    0.614          0     16.0
@@ -298,6 +298,15 @@ accumulator adds the high half of a MAC in the clock after the low half. A dump 
 with every loop enabled (``make test-trk_burst``), against 347 before and the limit of 400.
 The unit meets the slow corner by 0.614 ns, against -2.064 ns in its last run with the earlier
 scripts.
+
+``sn_im``, one band at full size, meets the slow corner by 0.872 ns. Its worst path lies in the
+second notch, from a registered rotation product (``sin_i_q``) through the rotation sum and the
+state update into the pole state (``state_q_q``). The requantizer registers each sample's weight and
+window end flag in the clock in which the sample enters and adds them to the window sum in the next
+clock, so the settings port ``cfg_i`` ends in a flop ahead of the sum. In the floorplan database,
+read with a short OpenROAD script (not a make target), the worst path from ``cfg_i`` is the apply
+decision into the threshold register (3.41 ns of slack), and the worst path into the window sum runs
+from ``count_q`` through its adder (1.76 ns).
 
 The other units run so far meet the slow corner. The worst paths of ``sn_meas`` and ``sn_fe`` start
 at an input port. In ``sn_meas`` it runs from the sample tick ``band_tick_i`` into the index
@@ -1220,16 +1229,3 @@ Gate-level runs exist for the netlists of ``sn_sched`` and ``sn_im`` only, each 
 bench, because no netlist of ``sn_top`` exists (section `Gate Level`_). The check from X holds the
 inputs at zero, and a copy of the scheduler netlist with every reset tied off passes it too, so it
 does not show that every flop that needs a reset has one.
-
-Requantizer Window Sums
------------------------
-
-``make synth-im`` on the present RTL misses setup at the slow corner by 2.529 ns on 25 endpoints,
-with 41,691 Yosys cells and 42,668 cells after the floorplan step. Every reported path starts at
-``cfg_i`` bit 6 (``rq_target`` bit 1) and ends in the requantizer's window sums (``count_q`` and
-``total_q``), because a blanked sample adds 2 * ``rq_target`` to the sum in the cycle in which it
-enters, behind the 4 ns input delay of the SDC. The im row of section 3 was measured before
-blanked samples were weighted at the target. Registering ``rq_target`` in the requantizer would
-take the port out of the path, but it would also move the target that a blanked sample uses one
-cycle later than the specification states, so the specification and the model must change with
-it.

@@ -199,6 +199,8 @@ module sn_im_rq
   `SN_ASSERT(AdaptiveInRange, adaptive_i && $past(adaptive_i)
                               && pending_valid_q |-> pending_q >= RQ_THRESHOLD_MIN)
   `SN_ASSERT(WeightBounded, weight_valid_q |-> weight_q <= SAMPLE_WEIGHT_W'(2) << FRACTION_LOG2)
+  // The step reads threshold_q two clocks after the window end, so no apply may
+  // fall in between. The samples there have offsets 0 and 1 of the next window.
   `SN_ASSERT(NoApplyBeforeStep, window_end_q || step_valid_q |-> !apply)
   `SN_ASSERT(CountBounded, count_q <= WEIGHT_W'(2) << (32'(window_log2_i) + FRACTION_LOG2))
   `SN_COVER(ThresholdUp, apply && pending_q > threshold_q)

@@ -666,6 +666,85 @@ module tb_sn_im;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Requantizer settings in every cycle
+  // ---------------------------------------------------------------------------
+  // The target and the fixed threshold take a new value in every cycle and the
+  // mode drops for single cycles. The blanked weight, the step and the apply
+  // are then each checked on the cycle from which they take their setting.
+  // Short bursts blank part of most windows.
+  localparam int unsigned SETTINGS_SAMPLES = 40000;
+  localparam int unsigned ADAPTIVE_OFF_ODDS = 24;
+
+  int unsigned step_windows;
+  int unsigned skipped_steps;
+  int unsigned cleared_after_step;
+
+  task automatic requantizer_settings_setup();
+    sigma               = 1.6;
+    cfg                 = '0;
+    cfg.blank_enable    = 1'b1;
+    cfg.blank_threshold = 4'd12;
+    cfg.blank_pre       = 3'd2;
+    cfg.blank_post      = 8'd4;
+    cfg.rq_adaptive     = 1'b1;
+    cfg.rq_threshold    = 3'd2;
+    cfg.rq_target       = 16'd20000;
+    cfg.rq_window_log2  = 5'($urandom_range(5, 0));
+    jammer_amplitude    = '{0.0, 0.0};
+    pulses_on           = 1'b0;
+    train_on            = 1'b1;
+    train_start         = 100;
+    train_end           = longint'(SETTINGS_SAMPLES);
+    burst_length        = 6;
+    burst_period        = 40;
+    burst_amplitude     = 12.0;
+    step_windows        = 0;
+    skipped_steps       = 0;
+    cleared_after_step  = 0;
+  endtask
+
+  task automatic requantizer_settings_run();
+    int unsigned cycles;
+    bit          step_now;
+    bit          step_previous;
+    cycles = SETTINGS_SAMPLES * rate;
+    requantizer_settings_setup();
+    rst_n            = 1'b0;
+    stream_in        = '0;
+    ring_write_index = '0;
+    model_reset();
+    repeat (3) @(negedge clk);
+    rst_n         = 1'b1;
+    cycle_now     = 0;
+    step_previous = 0;
+    for (int c = 0; c < cycles; c++) begin
+      @(negedge clk);
+      check_outputs();
+      cfg.rq_target    = 16'($urandom);
+      cfg.rq_threshold = 3'($urandom);
+      cfg.rq_adaptive  = $urandom_range(ADAPTIVE_OFF_ODDS - 1) != 0;
+
+      // The model steps in the cycle after a window end sample enters
+      step_now = requantizer.total_valid;
+      if (step_now) step_windows++;
+      if (step_now && !cfg.rq_adaptive) skipped_steps++;
+      if (step_previous && !cfg.rq_adaptive) cleared_after_step++;
+      drive_inputs();
+      model_cycle();
+      step_previous = step_now && cfg.rq_adaptive;
+      cycle_now++;
+    end
+    $display("requantizer settings: %0d window steps, %0d skipped, %0d with the mode off next",
+             step_windows, skipped_steps, cleared_after_step);
+    $display("checks %0d errors %0d, threshold steps up %0d down %0d, blanked samples %0d", checks,
+             errors, steps_up, steps_down, blanked_seen);
+    check(step_windows > 0 && skipped_steps > 0 && cleared_after_step > 0,
+          "steps with the mode off in their own cycle and in the next one");
+    check(steps_up > 0 && steps_down > 0 && blanked_seen > 0,
+          "threshold adapted both ways with blanked samples");
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
   initial begin
@@ -728,6 +807,12 @@ module tb_sn_im;
     end
     if (scenario == "burst_train") begin
       burst_train_run();
+      if (errors == 0 && checks > 0) $display("TEST PASSED");
+      else $display("TEST FAILED");
+      $finish;
+    end
+    if (scenario == "requantizer_settings") begin
+      requantizer_settings_run();
       if (errors == 0 && checks > 0) $display("TEST PASSED");
       else $display("TEST FAILED");
       $finish;
