@@ -241,6 +241,7 @@ package sn_im_model_pkg;
       logic  [1:0] i_bits;
       logic  [1:0] q_bits;
       longint      fraction;
+      int          stepped;
       bit          apply;
       int unsigned threshold_next;
 
@@ -258,11 +259,13 @@ package sn_im_model_pkg;
         end
         if (total_valid) begin
           fraction = longint'(total >> (total_log2 + 1));
-          pending  = threshold;
-          if (fraction > longint'(target) + 4096) pending = threshold + 1;
-          else if (fraction + 4096 < longint'(target)) pending = threshold - 1;
-          if (pending < 1) pending = 1;
-          if (pending > 7) pending = 7;
+          // T + d is formed signed, so a step down from 0 clamps to 1
+          stepped = int'(threshold);
+          if (fraction > longint'(target) + 4096) stepped = stepped + 1;
+          else if (fraction + 4096 < longint'(target)) stepped = stepped - 1;
+          if (stepped < 1) stepped = 1;
+          if (stepped > 7) stepped = 7;
+          pending = int'(stepped);
           pending_valid = 1;
         end else if (apply) begin
           pending_valid = 0;
