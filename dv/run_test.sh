@@ -14,7 +14,8 @@ root=${2:-build/tests}
 out=$root/$name
 mkdir -p "$out"
 
-TOP= BUILD=large FLISTS= SRCS= INCDIRS= CSRCS= GEN= ARGS= KNOWN_ISSUE= TIMEOUT=600 VFLAGS=
+TOP= BUILD=large FLISTS= SRCS= INCDIRS= CSRCS= GEN= ARGS= TIMEOUT=600 VFLAGS=
+KNOWN_ISSUE= KNOWN_CHECK= KNOWN_VALUE=
 BUILD_TIMEOUT=1800
 # Generated files of a bench process at least this large are compiled plain.
 # The root file also samples the assertions' values at every time step, so a
@@ -37,17 +38,98 @@ log=$out/run.log
 [ -n "${BUILD_ONLY:-}" ] && log=$out/build.log
 status=$out/status
 : > "$log"
-rm -f "$out/coverage.dat" "$out/seconds"
+rm -f "$out/coverage.dat" "$out/seconds" "$out/gen.log"
 [ -n "${BUILD_ONLY:-}" ] && rm -f "$out/build_seconds"
 
+# A marked test that failed otherwise says why the mark did not apply
+known_miss=
 fail() {
-  echo "FAIL $name: $1" | tee -a "$log"
-  if [ -n "$KNOWN_ISSUE" ]; then
-    echo "KNOWN $name: $KNOWN_ISSUE" | tee "$status"
-    exit 0
-  fi
-  echo "FAIL $name: $1" > "$status"
+  echo "FAIL $name: $1${known_miss:+ ($known_miss)}" | tee -a "$log" > "$status"
   exit 1
+}
+
+# -----------------------------------------------------------------------------
+# Known-issue mark
+# -----------------------------------------------------------------------------
+# A mark excuses one check only. KNOWN_CHECK is the extended regular expression
+# of the line that the check prints when it fails, and KNOWN_VALUE ('name lo hi')
+# bounds the number printed after name in that line.
+[ -z "$KNOWN_ISSUE" ] && [ -z "$KNOWN_CHECK$KNOWN_VALUE" ] || {
+  [ -n "$KNOWN_ISSUE" ] && [ -n "$KNOWN_CHECK" ] ||
+    fail "a known-issue mark needs both KNOWN_ISSUE and KNOWN_CHECK"
+  grep -qE -- "$KNOWN_CHECK" /dev/null; [ $? -eq 1 ] || fail "KNOWN_CHECK is not a valid pattern"
+  [ -z "$KNOWN_VALUE" ] || [[ $KNOWN_VALUE =~ ^[^\ ].*\ -?[0-9.]+\ -?[0-9.]+$ ]] ||
+    fail "KNOWN_VALUE '$KNOWN_VALUE' is not 'name lo hi'"
+}
+
+# Measured value in the matched lines: every one that names it within range,
+# and at least one naming it. Prints the values found.
+known_value() {
+  awk -v spec="$KNOWN_VALUE" '
+    BEGIN {
+      n = split(spec, field, " ")
+      lo = field[n - 1] + 0
+      hi = field[n] + 0
+      label = field[1]
+      for (i = 2; i <= n - 2; i++) label = label " " field[i]
+    }
+    {
+      at = index($0, label " ")
+      if (!at) next
+      rest = substr($0, at + length(label) + 1)
+      if (!match(rest, /^-?[0-9]+(\.[0-9]+)?/)) { bad = 1; next }
+      value = substr(rest, 1, RLENGTH)
+      seen = seen (seen == "" ? "" : ", ") value
+      if (value + 0 < lo || value + 0 > hi) bad = 1
+    }
+    END {
+      printf "%s %s, known range %s to %s", label, (seen == "" ? "not printed" : seen), field[n - 1], field[n]
+      exit (seen != "" && !bad) ? 0 : 1
+    }'
+}
+
+# Writes KNOWN when the failure seen by one stage is exactly the marked check
+known() {
+  local stage=$1 lines=$2 value=
+  local text
+  text=$(head -n1 <<< "$lines" | sed -e 's/^.*Assertion failed in [^:]*: //' -e 's/^[[:space:]]*//')
+  if [ -n "$KNOWN_VALUE" ]; then
+    value=$(known_value <<< "$lines") || { known_miss="marked check with $value"; return 1; }
+    value="; $value"
+  fi
+  echo "KNOWN $name: $text$value; $stage" | tee -a "$log" > "$status"
+  exit 0
+}
+
+# The generator stopped at the marked check: its exit code is 1 and its last
+# line is the check's. The build and simulation are then not run.
+known_generator() {
+  local last
+  [ -n "$KNOWN_CHECK" ] || return 0
+  known_miss="not the marked check"
+  [ "$1" -eq 1 ] || return 0
+  grep -q "Traceback" "$out/gen.log" && return 0
+  last=$(grep -v '^[[:space:]]*$' "$out/gen.log" | tail -n1)
+  grep -qE -- "$KNOWN_CHECK" <<< "$last" || return 0
+  known "generator check, not built or simulated" "$(grep -E -- "$KNOWN_CHECK" "$out/gen.log")"
+}
+
+# The simulation ended normally and every error line of the log is the marked
+# check, apart from one closing TEST FAILED line that counts exactly those. A
+# check line that matches is one of the error lines.
+errors='%Error|%Fatal|Assertion failed|MISMATCH|TEST FAILED'
+known_log() {
+  local lines summary
+  [ -n "$KNOWN_CHECK" ] || return 0
+  known_miss="not the marked check"
+  grep -q "^TEST PASSED" "$log" && return 0
+  lines=$(grep -E -- "$KNOWN_CHECK" "$log" | grep -E "$errors" | grep -v "TEST FAILED")
+  [ -n "$lines" ] || return 0
+  summary=$(grep -E "$errors" "$log" | grep -vE -- "$KNOWN_CHECK")
+  [ "$(wc -l <<< "$summary")" -eq 1 ] || return 0
+  [[ $summary =~ TEST\ FAILED\ ([0-9]+)\ errors ]] || return 0
+  [ "${BASH_REMATCH[1]}" -eq "$(wc -l <<< "$lines")" ] || return 0
+  known "simulation" "$lines"
 }
 
 # Processor seconds of this script's finished children
@@ -60,7 +142,13 @@ cpu() {
 # Stimulus generated at test time into the test's own folder
 gen_start=$(date +%s)
 if [ -n "$GEN" ] && [ -z "${BUILD_ONLY:-}" ]; then
-  (export OUT=$out; eval "$GEN") >> "$log" 2>&1 || fail "generator failed"
+  (export OUT=$out; eval "$GEN") > "$out/gen.log" 2>&1
+  rc=$?
+  cat "$out/gen.log" >> "$log"
+  if [ $rc -ne 0 ]; then
+    known_generator $rc
+    fail "generator failed"
+  fi
 fi
 gen_seconds=$(($(date +%s) - gen_start))
 
@@ -181,14 +269,21 @@ find "$cache" -mindepth 1 -maxdepth 1 -name '*.lock' -mmin +120 -delete 2> /dev/
 # Flops that reset leaves alone start from random values
 sim_start=$(date +%s)
 sim_cpu=$(cpu)
+# A marked test runs every check to the end instead of stopping at the first
+# failed one, so that its log shows any failure besides the marked one.
+limit=
+[ -n "$KNOWN_CHECK" ] && limit=+verilator+error+limit+1000000
 # shellcheck disable=SC2086
-(cd "$out" && timeout "$TIMEOUT" "$binary" +verilator+rand+reset+2 +verilator+seed+1 \
+(cd "$out" && timeout "$TIMEOUT" "$binary" +verilator+rand+reset+2 +verilator+seed+1 $limit \
   +out=. $ARGS) >> "$log" 2>&1
 rc=$?
 echo "$build_seconds $(($(date +%s) - sim_start)) $phases $gen_seconds $build_cpu $(($(cpu) - sim_cpu))" \
   > "$out/seconds"
 [ $rc -eq 124 ] && fail "wall-clock time-out"
 [ $rc -eq 0 ] || fail "simulation exit code $rc"
-grep -q "%Error\|%Fatal\|Assertion failed" "$log" && fail "error in log"
-grep -q "^TEST PASSED" "$log" || fail "no TEST PASSED line"
+if grep -q "%Error\|%Fatal\|Assertion failed" "$log" || ! grep -q "^TEST PASSED" "$log"; then
+  known_log
+  grep -q "%Error\|%Fatal\|Assertion failed" "$log" && fail "error in log"
+  fail "no TEST PASSED line"
+fi
 echo "PASS $name" | tee "$status"

@@ -34,6 +34,12 @@ for name in "$@"; do
   result=${line%% *}
   detail=${line#*: }
   [ "$result" = "PASS" ] && detail=""
+  # A known result names the check that it excuses, its measured value and the
+  # stage that saw it, as dv/run_test.sh writes it
+  if [ "$result" = KNOWN ] && ! [[ $detail =~ \;\ (simulation|generator\ check,\ not\ built\ or\ simulated)$ ]]; then
+    result=FAIL
+    detail="known result without its check: $detail"
+  fi
   case $result in
     PASS)  passed=$((passed + 1)) ;;
     KNOWN) known=$((known + 1)) ;;

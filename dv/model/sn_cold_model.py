@@ -127,11 +127,18 @@ def check_lock(folder, lock_by, sync_by):
             last_unlocked = epoch
         if first_sync < 0 and result.get("sec_sync") == "True":
             first_sync = epoch
-    print(f"double-precision loops: phase lock held from epoch {last_unlocked + 1}"
+    held = last_unlocked + 1
+    print(f"double-precision loops: phase lock held from epoch {held}"
           f" (wanted by {lock_by}), secondary sync at epoch {first_sync}")
-    failed = last_unlocked + 1 > lock_by
-    if sync_by >= 0:
-        failed |= first_sync < 0 or first_sync > sync_by
+    failed = False
+    if held > lock_by:
+        print(f"cold start FAILED: double-precision phase lock held from epoch {held},"
+              f" wanted by {lock_by}")
+        failed = True
+    if sync_by >= 0 and (first_sync < 0 or first_sync > sync_by):
+        print(f"cold start FAILED: double-precision secondary sync at epoch {first_sync},"
+              f" wanted by {sync_by}")
+        failed = True
     return not failed
 
 
@@ -162,10 +169,14 @@ def main(argv):
             verdict = ""
             if args.bound > 0.0:
                 verdict = "pass" if worst <= args.bound else "FAIL"
-                failed |= worst > args.bound
             print(f"{name} {cn0:4.1f} dB-Hz  {args.trials} trials  rms {np.sqrt(np.mean(errors**2)):.3f}/T"
                   f"  99% {np.percentile(errors, 99):.3f}/T  max {worst:.3f}/T"
                   f" ({worst / period:.1f} Hz)  {verdict}")
+            if args.bound > 0.0 and worst > args.bound:
+                print(f"cold start FAILED: {name} search at {cn0:.1f} dB-Hz, trials above"
+                      f" {args.bound:g}/T {np.count_nonzero(errors > args.bound)} of {args.trials},"
+                      f" largest error {worst:.3f}/T")
+                failed = True
     if failed:
         sys.exit(1)
 
