@@ -16,7 +16,7 @@ proofs=${1:-$(cd dv/formal && ls *.sby | sed 's/\.sby$//')}
 jobs=${FORMAL_JOBS:-$(nproc)}
 [[ $jobs =~ ^[1-9][0-9]*$ ]] || { echo "formal: FORMAL_JOBS must be a positive count, not '$jobs'"; exit 1; }
 
-# Tasks that fail today, one line each: proof, task and reason
+# Failures known today, one line each: proof, task, failure and reason
 known=dv/formal/known_issues.txt
 # Tasks that run for longer than the target allows, run only with FORMAL_LONG=1
 long=dv/formal/long_tasks.txt
@@ -52,12 +52,54 @@ run_task() {
   else
     result=FAIL; detail=$(grep -m1 -E "Assert failed|ERROR|DONE" "$log" | sed 's/^SBY [0-9:]* //')
   fi
-  reason=$([ -f "$known" ] && awk -v p="$proof" -v t="$task" \
-    '$1 == p && $2 == t {$1 = ""; $2 = ""; sub(/^ +/, ""); print; exit}' "$known")
-  if [ "$result" != PASS ] && [ -n "$reason" ]; then
-    result=KNOWN; detail="$detail; known issue: $reason"
-  fi
+  [ "$result" = PASS ] || known_task "$proof" "$task" "$log" $rc
   printf '%s\t%s\n' "$result" "$detail" > "$out/${proof}_$task.result"
+}
+
+# A failed task is KNOWN when every one of its failures has a line of its own in
+# the known list: a failed assertion or unreached cover by name or by file:line,
+# or undecided for a time-out or an UNKNOWN result. An error, or a failure whose
+# property the log does not name, leaves it FAIL.
+known_task() {
+  local proof=$1 task=$2 log=$3 rc=$4
+  local failures entries failure name where line reasons=
+  [ -f "$known" ] || return 0
+  entries=$(awk -v p="$proof" -v t="$task" '$1 == p && $2 == t && NF >= 4 {print $3}' "$known")
+  [ -n "$entries" ] || return 0
+  grep -qE "DONE \((ERROR|FAIL|UNKNOWN|TIMEOUT)|time-out" "$log" || [ "$rc" -eq 124 ] || return 0
+  if grep -qE "DONE \(ERROR|ERROR:|further (assertion|propert)" "$log"; then
+    detail="$detail; not a known failure, the log holds an error or more failures than it names"
+    return 0
+  fi
+
+  # Failed assertions and unreached covers as name and file:line
+  failures=$(awk '
+    /Assert failed in [^:]+: / || /Unreached cover statement at [^:]+: / {
+      sub(/.*(Assert failed in|Unreached cover statement at) [^:]+: /, "")
+      where = $1
+      name = ($2 ~ /^\(.*\)$/) ? substr($2, 2, length($2) - 2) : where
+      print name, where
+    }' "$log" | sort -u)
+  if [ "$rc" -eq 124 ] || grep -qE "DONE \((UNKNOWN|TIMEOUT)" "$log"; then
+    failures=$(printf '%s\n%s\n' "$failures" "undecided")
+  fi
+  failures=$(grep -v '^$' <<< "$failures")
+  if [ -z "$failures" ]; then
+    detail="$detail; not a known failure, the log names no failed property"
+    return 0
+  fi
+  while read -r name where; do
+    line=$where
+    [[ $where =~ ^([^:]+:[0-9]+) ]] && line=${BASH_REMATCH[1]}
+    failure=$(grep -Fx -m1 -e "$name" -e "$line" -e "$where" <<< "$entries") || {
+      detail="$detail; not a known failure: $name${where:+ at $where}"
+      return 0
+    }
+    reasons="$reasons; known issue $failure: $(awk -v p="$proof" -v t="$task" -v f="$failure" \
+      '$1 == p && $2 == t && $3 == f {$1 = $2 = $3 = ""; sub(/^ +/, ""); print; exit}' "$known")"
+  done <<< "$failures"
+  result=KNOWN
+  detail="$detail$reasons"
 }
 
 # -----------------------------------------------------------------------------
