@@ -162,10 +162,8 @@ coverage-report:
 	verilator_coverage --annotate-all --annotate-min 1 --annotate-points \
 	  --annotate $(COVERAGE_DIR)/annotated $(COVERAGE_DIR)/merged.dat > /dev/null
 	@dv/coverage/report.py $(COVERAGE_DIR)/merged.dat --rtl rtl --exclusions dv/coverage/exclusions.txt \
-	  --uncovered $(COVERAGE_DIR)/uncovered.txt $(if $(COVERAGE_UNITS),--units $(COVERAGE_UNITS)) | tee $(COVERAGE_DIR)/summary.txt; rc=$$?; \
-	if [ $$rc -eq 3 ] && [ -s dv/coverage/known_issue.txt ]; then \
-	  echo "coverage: KNOWN, below the goal: $$(cat dv/coverage/known_issue.txt)"; \
-	else exit $$rc; fi
+	  --known dv/coverage/known_issue.txt --uncovered $(COVERAGE_DIR)/uncovered.txt \
+	  $(if $(COVERAGE_UNITS),--units $(COVERAGE_UNITS)) | tee $(COVERAGE_DIR)/summary.txt
 
 # -----------------------------------------------------------------------------
 # Proofs

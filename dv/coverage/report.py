@@ -48,6 +48,24 @@ def load_exclusions(path):
     return rules
 
 
+def load_known(path):
+    """Cover points allowed to have no hit, as (file under rtl, cover) with a reason."""
+    if not path.is_file():
+        fail(f"no known-issue file {path}")
+    known = {}
+    for line in path.read_text().splitlines():
+        line = line.strip()
+        if not line or line.startswith("#"):
+            continue
+        fields = [field.strip() for field in line.split("|", 2)]
+        if len(fields) != 3 or not fields[0] or not re.fullmatch(r"\w+", fields[1]):
+            fail(f"unparsed known issue: {line}")
+        if not fields[2]:
+            fail(f"known issue without a reason: {line}")
+        known[(fields[0], fields[1])] = fields[2]
+    return known
+
+
 def load_points(path, rtl):
     """Sums the hits of each point of the RTL over instances and benches."""
     if not path.is_file():
@@ -107,6 +125,7 @@ def main():
     parser.add_argument("data", help="merged coverage.dat")
     parser.add_argument("--rtl", required=True)
     parser.add_argument("--exclusions", required=True)
+    parser.add_argument("--known", required=True, help="cover points known to have no hit")
     parser.add_argument("--goal", type=float, default=90.0)
     parser.add_argument("--uncovered", required=True)
     parser.add_argument("--units", help="comma-separated units under --rtl, all by default")
@@ -114,6 +133,7 @@ def main():
 
     rtl = pathlib.Path(args.rtl).resolve()
     rules = load_exclusions(pathlib.Path(args.exclusions))
+    known = load_known(pathlib.Path(args.known))
     points, covers = load_points(pathlib.Path(args.data), rtl)
     if not points:
         fail(f"no points of {args.rtl}/ in {args.data}, nothing was measured")
@@ -208,8 +228,24 @@ def main():
                 below.append(f"{unit} {PLURAL[kind]}")
         print(f"{unit:10s} {cells(*row['line'])}    {cells(*row['branch'])}")
     print(f"{'total':10s} {cells(*total['line'])}    {cells(*total['branch'])}")
-    cover_misses = [f"{args.rtl}/{name}: cover {cover}" for name, cover in declared
-                    if covers.get((name, cover), 0) == 0]
+    # A cover point listed as a known issue may go without hits, and no other
+    cover_misses, known_misses = [], []
+    for name, cover in declared:
+        if covers.get((name, cover), 0) == 0:
+            where = f"{args.rtl}/{name}: cover {cover}"
+            if (name, cover) in known:
+                known_misses.append(f"{where} ({known[(name, cover)]})")
+            else:
+                cover_misses.append(where)
+    everywhere = {key for key in known if (rtl / key[0]).is_file()
+                  and key[1] in COVER_MACRO.findall((rtl / key[0]).read_text(errors="replace"))}
+    for name, cover in sorted(set(known) - everywhere):
+        errors.append(f"coverage: known issue names cover point {cover} of {args.rtl}/{name},"
+                      f" which the RTL does not declare")
+    for name, cover in sorted(set(known) & set(declared)):
+        if covers.get((name, cover), 0):
+            print(f"coverage: known cover point {cover} of {args.rtl}/{name} was hit,"
+                  f" so its line of {args.known} can go")
     print()
     print(f"{'unit':10s} {'covers hit':>10s} {'of':>7s}")
     for unit in units:
@@ -228,6 +264,7 @@ def main():
 
     # Listing of misses, left-out returns and exclusions
     listing = ["# Cover points without hits"] + cover_misses
+    listing += ["", "# Cover points without hits, known issues"] + known_misses
     listing += ["", "# Points without hits"] + misses
     listing += ["", "# Points without hits over a return in a function, left out"] + returns
     listing += ["", "# Excluded points"] + excluded
@@ -241,8 +278,10 @@ def main():
     for (pattern, needle, reason), hits in zip(rules, rule_hits):
         print(f"coverage: {hits} points excluded in {pattern} at '{needle}': {reason}")
     print(f"coverage: {len(misses)} points without hits, listed with the rest in {args.uncovered}")
-    print(f"coverage: {len(cover_misses)} of {len(declared)} cover points without hits,"
-          f" a cover point counting as hit when any instance hits it")
+    print(f"coverage: {len(cover_misses) + len(known_misses)} of {len(declared)} cover points"
+          f" without hits, a cover point counting as hit when any instance hits it")
+    for miss in known_misses:
+        print(f"coverage: known issue, no hit on {miss}")
     for error in errors:
         print(error)
     if errors:
@@ -251,6 +290,8 @@ def main():
         print(f"coverage: below {args.goal:.0f}%: {', '.join(below)}")
         return BELOW_GOAL
     print(f"coverage: every unit and the total at or above {args.goal:.0f}%")
+    if known_misses:
+        print(f"coverage: KNOWN, {len(known_misses)} cover points without hits are known issues")
     return 0
 
 
