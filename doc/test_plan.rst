@@ -1120,8 +1120,9 @@ Proofs
 
 ``make formal`` runs every SymbiYosys task in ``dv/formal/`` through ``dv/formal/run.sh``, with the
 build package ``dv/formal/sn_build_pkg.sv`` of two lanes and four channels. A task passes only when
-SymbiYosys reports PASS. A failure, an error or a time-out fails the target, except for a task
-listed in ``dv/formal/known_issues.txt``, which is reported as KNOWN with its reason. A task listed
+SymbiYosys reports PASS. A failure, an error or a time-out fails the target. A task is reported as
+KNOWN with its reasons only when every failed property and any undecided result in its log has a
+line of its own in ``dv/formal/known_issues.txt`` (section `Known-Issue Marks`_). A task listed
 in ``dv/formal/long_tasks.txt`` runs longer than the target allows. It is run only by
 ``FORMAL_LONG=1 make formal``, and ``make formal`` reports it as SKIPPED. Each property is also
 written as a concurrent assertion and bound into a simulation test, so that the same rules are
@@ -1934,8 +1935,11 @@ Target                              Runs and reports
 
 A test named in ``COVERAGE_TESTS`` without ``coverage.dat`` fails the report, and a test that did
 not pass is named but its data is merged. A unit named in the report must have data for every file
-that holds procedural code and for every cover point, or the report fails. Neither target is part
-of ``make ci``.
+that holds procedural code and for every cover point, or the report fails. The report also fails
+when a unit or the total has less than 90% of its line or branch points hit, or when a cover point
+without a hit is not listed in ``dv/coverage/known_issue.txt``. A listed point without a hit is
+printed as KNOWN, and a listed point that was hit is printed as a line that can go. Neither target
+is part of ``make ci``.
 
 Exclusions
 ----------
@@ -2024,9 +2028,8 @@ load limit), ``RestoreStalled`` of ``sn_ctx_restore.sv`` (a restore held by its 
 ``OldWriteBack`` of ``sn_sched.sv`` (a write-back of an older generation taken by the slot) and
 ``RebasedIssued`` of ``sn_sched.sv`` (a decision for a rebased slot). The channel bench at full
 size was still building when these figures were taken, so whether its admission and EDF
-scenarios hit them was not measured. The report therefore ends below the goal, and
-``dv/coverage/known_issue.txt`` lists the measured figures, so that ``make coverage-report``
-reports a known issue. The cover point ``CaptureCutInBlock`` of ``sn_dma_capture.sv``, which had no
+scenarios hit them was not measured. These four points are listed by name in
+``dv/coverage/known_issue.txt``. The cover point ``CaptureCutInBlock`` of ``sn_dma_capture.sv``, which had no
 hit before, is now hit by ``dma_capture``, whose capture test lets a fast ring writer lap a capture
 until the overrun falls on the second word of a block.
 
@@ -2240,9 +2243,121 @@ invariants in ``dv/mutants/invariants/m88.sv``. The rows that came back are list
 Known Issues
 ============
 
-The following tests, targets and limits are open. A failing test named here keeps its reason in
-the ``KNOWN_ISSUE`` field of its manifest and does not fail CI. The synthesis and layout issues
-are given in the known issues of the synthesis document.
+The following tests, targets and limits are open. The synthesis and layout issues are given in
+the known issues of the synthesis document.
+
+Known-Issue Marks
+-----------------
+
+A failing test stays in the suite with a mark in its manifest that names the one check it
+excuses. The fields of a mark are listed in the following table.
+
+===============  ===================================================================================
+Field            Content
+===============  ===================================================================================
+``KNOWN_ISSUE``  The reason, on one line
+``KNOWN_CHECK``  Extended regular expression of the line that the excused check prints when it fails
+``KNOWN_VALUE``  Optional, ``name lo hi``: the range of the number printed after ``name`` in that line
+===============  ===================================================================================
+
+``dv/run_test.sh`` writes KNOWN, which does not fail CI, in two cases only:
+
+* The generator exits with code 1, its last line matches ``KNOWN_CHECK`` and it printed no Python
+  traceback. The build and simulation are then not run.
+* The simulation ends normally and every error line of its log (``%Error``, ``%Fatal``,
+  ``Assertion failed``, ``MISMATCH`` or ``TEST FAILED``) matches ``KNOWN_CHECK``, except one
+  closing ``TEST FAILED N errors`` line whose count equals the number of matching lines.
+
+With ``KNOWN_VALUE``, at least one matching line must print the value and every value printed must
+lie in the range. A marked test is simulated with Verilator's error limit raised, because by
+default the first failed check stops the simulation before the later checks are made. Every other
+outcome of a marked test is FAIL, with the reason why the mark did not apply: a build failure or
+time-out, a generator that failed elsewhere, a wall-clock time-out, a crash, an assertion, another
+error line, a missing ``TEST PASSED`` line for another reason, and a value out of range or not
+printed. A mark needs both ``KNOWN_ISSUE`` and ``KNOWN_CHECK``. For a known test
+``dv/summary.sh`` prints the failed line, the measured value with its range and the stage that saw
+it, and it fails a KNOWN status that does not give them.
+
+The coverage report and the proofs keep their marks in lists of their own.
+``dv/coverage/known_issue.txt`` names, with a reason, the cover points that may go without a hit
+(section `Coverage Below Target`_). ``dv/formal/known_issues.txt`` names known proof failures one
+at a time, each by the failed property (its SymbiYosys name or its file:line) or as ``undecided``
+for a time-out or an UNKNOWN result. A task is KNOWN only when every failure in its log has a line.
+
+The marks of the suite are listed in the following table. The results were measured by
+``dv/run_test.sh`` on each manifest, as the rules of ``make rated-NAME`` and ``make long-NAME``
+run it (section `Checks of the Marks`_).
+
+=================================  ==========================================  ============  =======
+Test                               Excused check                               Range         Result
+=================================  ==========================================  ============  =======
+``e2e_cw_notch_pooled_small``      Loss within three standard errors of the    0.6 to 1.0    0.93 dB
+                                   1 dB bound, standard error below 1 dB       dB
+``loops_cold_e6_35``               Double-precision phase lock later than      epoch 551     599
+                                   epoch 550, and secondary sync missed        to 602
+``loops_cold_l5_35``               Double-precision phase lock later than      epoch 501     602
+                                   epoch 500, and secondary sync missed        to 602
+``loops_cold_e5a_35``              E5 search trials above 0.1/T                1 to 10 of    7
+                                                                               200
+=================================  ==========================================  ============  =======
+
+Epoch 602 means that the loops did not hold phase lock at the end of the 602 model epochs.
+
+Checks of the Marks
+-------------------
+
+Each marked test was run with ``dv/run_test.sh``, and each mark was then tried against failures
+planted on copies: manifests copied under other names, a clone of the repository for the bench
+and proof changes, and merged coverage data edited in the build folder. The planted failures are
+deliberate test bugs and are not committed. The runs were made on the shared 8-core machine at a
+load average of 10 to 22, and they are listed in the following table.
+
+=====================================  ==========================================  ==================================
+Run                                    Change on the copy                          Result
+=====================================  ==========================================  ==================================
+``e2e_cw_notch_pooled_small``          none                                        KNOWN, loss 0.93 dB, standard
+                                                                                   error 0.12 dB, 576 records
+                                                                                   checked after the marked check,
+                                                                                   182 s
+``loops_cold_e6_35``                   none                                        KNOWN, lock from epoch 599, 13 s
+``loops_cold_l5_35``                   none                                        KNOWN, lock from epoch 602, 26 s
+``loops_cold_e5a_35``                  none                                        KNOWN, 7 of 200 trials, 2 s
+Notch manifest copy                    ``TIMEOUT`` of 60 s                         FAIL, wall-clock time-out
+Notch manifest copy                    ``KNOWN_VALUE`` range 0.0 to 0.5 dB         FAIL, value 0.93 out of range
+Notch manifest copy                    Jammer word 0x8320d for the notch check     FAIL, 48 notch distance errors
+                                                                                   beside the marked check
+Notch bench copy                       One record word of channel 5 expected       FAIL, 12 record errors beside the
+                                       with bit 0 flipped                          marked check
+E6 manifest copy                       Model lock limit 600, sync limit kept       FAIL, the sync line alone gives no
+                                                                                   lock epoch
+E6 manifest copy                       Search bound 0.05/T                         FAIL, the search fails first
+E6 manifest copy                       Loop model reads a missing folder           FAIL, traceback
+``meas_epochs`` coverage data          none, reported for ``meas``                 PASS, 28 of 28 line points, 58 of
+                                                                                   58 branch points, 4 of 4 covers
+``meas_epochs`` coverage data          Every second line and branch point of       FAIL, 50.0% of lines and branches
+                                       ``meas`` without hits
+``meas_epochs`` coverage data          No hit on cover point ``EpochPublished``    FAIL, cover point not listed
+Made-up data of ``meas``, ``ctx`` and  Every point hit except the four listed      KNOWN
+``sched``                              cover points
+Made-up data of ``meas``, ``ctx`` and  Every point hit                             PASS, with a line for each listed
+``sched``                                                                          point that can go
+Made-up data of ``meas``, ``ctx`` and  A listed cover point that the RTL does not  FAIL, unknown cover point
+``sched``                              declare
+``dma_write prove`` in a clone         Depth assertion fails, listed by file:line  KNOWN
+                                       and as undecided
+``dma_write prove`` in a clone         Depth assertion listed alone                FAIL, undecided not listed
+``dma_write prove`` in a clone         Beat assertion fails as well                FAIL, the beat assertion is not
+                                                                                   listed
+=====================================  ==========================================  ==================================
+
+The coverage rows on ``meas_epochs`` data were made with ``make coverage-report
+COVERAGE_TESTS=NAME COVERAGE_UNITS=meas`` on a copy of the test's data, and the made-up rows with
+``dv/coverage/report.py`` alone. The two rows with a planted shortfall were also run with the
+earlier Makefile and report, which accepted any below-goal exit while ``known_issue.txt`` was not
+empty, and both read KNOWN. The last proof row was also run with the earlier
+``dv/formal/run.sh``, which matched its list per task, and it read KNOWN. The earlier
+``dv/run_test.sh`` wrote KNOWN for any failure of a marked test, which follows from the script
+and was not run for the test rows.
 
 Notch Loss over 48 Channels
 ---------------------------
@@ -2264,8 +2379,10 @@ and starts the channel within 0.1/T. At 45 dB-Hz it locks E1 pilot and data, E5 
 and E6 in the loop bench, and at 35 dB-Hz E1 pilot, E1 data and E5 AltBOC. At 35 dB-Hz the
 double-precision loops of L5 did not lock within 600 dumps and those of E6 only at dump 599 from
 the search's residual error, so ``loops_cold_l5_35`` and ``loops_cold_e6_35`` are known issues,
-and the E5a search misses its 0.1/T bound (``loops_cold_e5a_35``). All three run under
-``make loops-long``. An L5 or E5 period does not fit a transform, so these bands start from a fix
+and the E5a search misses its 0.1/T bound in 7 of its 200 trials, two of them by about 1.5/T
+(``loops_cold_e5a_35``). All three run under ``make loops-long``. Their checks run in the
+generator, so while they fail the three tests stop before the build, and their RTL runs (lock,
+sync, records and update entries against the model) are not made. An L5 or E5 period does not fit a transform, so these bands start from a fix
 on another band. The E5 AltBOC start from the E5a lobe is assumed to be within 0.03 chip and
 10 Hz, which is not measured. One cold start runs through ``sn_top`` (``top_acq_start_small``),
 for E1 at 50 dB-Hz, with one dump per search channel instead of 25 and no fine search, because
