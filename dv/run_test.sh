@@ -44,7 +44,7 @@ rm -f "$out/coverage.dat" "$out/seconds" "$out/gen.log"
 # A marked test that failed otherwise says why the mark did not apply
 known_miss=
 fail() {
-  echo "FAIL $name: $1${known_miss:+ ($known_miss)}" | tee -a "$log" > "$status"
+  echo "FAIL $name: $1${known_miss:+ ($known_miss)}" | tee -a "$log" | tee "$status"
   exit 1
 }
 
@@ -97,7 +97,7 @@ known() {
     value=$(known_value <<< "$lines") || { known_miss="marked check with $value"; return 1; }
     value="; $value"
   fi
-  echo "KNOWN $name: $text$value; $stage" | tee -a "$log" > "$status"
+  echo "KNOWN $name: $text$value; $stage" | tee -a "$log" | tee "$status"
   exit 0
 }
 
@@ -115,8 +115,8 @@ known_generator() {
 }
 
 # The simulation ended normally and every error line of the log is the marked
-# check, apart from one closing TEST FAILED line that counts exactly those. A
-# check line that matches is one of the error lines.
+# check, apart from one closing TEST FAILED line that counts exactly those.
+# Only an error line counts as the marked check.
 errors='%Error|%Fatal|Assertion failed|MISMATCH|TEST FAILED'
 known_log() {
   local lines summary
