@@ -237,9 +237,9 @@ def main():
                 known_misses.append(f"{where} ({known[(name, cover)]})")
             else:
                 cover_misses.append(where)
-    everywhere = {key for key in known if (rtl / key[0]).is_file()
+    declared_anywhere = {key for key in known if (rtl / key[0]).is_file()
                   and key[1] in COVER_MACRO.findall((rtl / key[0]).read_text(errors="replace"))}
-    for name, cover in sorted(set(known) - everywhere):
+    for name, cover in sorted(set(known) - declared_anywhere):
         errors.append(f"coverage: known issue names cover point {cover} of {args.rtl}/{name},"
                       f" which the RTL does not declare")
     for name, cover in sorted(set(known) & set(declared)):
@@ -254,7 +254,7 @@ def main():
             hit = sum(1 for key in mine if covers.get(key, 0))
             print(f"{unit:10s} {hit:10d} {len(mine):7d}")
     if cover_misses:
-        below.append("cover points")
+        below.append("cover points without hits that known_issue.txt does not list")
 
     for kind in KINDS:
         if not total[kind][1]:
@@ -287,7 +287,7 @@ def main():
     if errors:
         return 1
     if below:
-        print(f"coverage: below {args.goal:.0f}%: {', '.join(below)}")
+        print(f"coverage: below the goal: {', '.join(below)}")
         return BELOW_GOAL
     print(f"coverage: every unit and the total at or above {args.goal:.0f}%")
     if known_misses:
