@@ -2029,9 +2029,9 @@ load limit), ``RestoreStalled`` of ``sn_ctx_restore.sv`` (a restore held by its 
 ``RebasedIssued`` of ``sn_sched.sv`` (a decision for a rebased slot). The channel bench at full
 size was still building when these figures were taken, so whether its admission and EDF
 scenarios hit them was not measured. These four points are listed by name in
-``dv/coverage/known_issue.txt``. The cover point ``CaptureCutInBlock`` of ``sn_dma_capture.sv``, which had no
-hit before, is now hit by ``dma_capture``, whose capture test lets a fast ring writer lap a capture
-until the overrun falls on the second word of a block.
+``dv/coverage/known_issue.txt``. The cover point ``CaptureCutInBlock`` of ``sn_dma_capture.sv``,
+which had no hit before, is now hit by ``dma_capture``, whose capture test lets a fast ring writer
+lap a capture until the overrun falls on the second word of a block.
 
 The following runs were not made or did not finish.
 
@@ -2510,7 +2510,8 @@ Coverage Below Target
 in total, and at least 94.6% of either in every unit. Four of the 51 cover points of the test plan
 have no hit in those tests (``AllocAtLimit``, ``RestoreStalled``, ``OldWriteBack`` and
 ``RebasedIssued``), and the tests of the full-size channel bench, which aim at them, did not finish
-their coverage builds. The large ``sn_top`` tests and the loop runs were not run with coverage. A
+their coverage builds. These four are the only shortfall that ``dv/coverage/known_issue.txt``
+excuses. The large ``sn_top`` tests and the loop runs were not run with coverage. A
 point missed in one instance only is hidden, because the report merges instances and benches.
 Coverage is not part of ``make ci``.
 
