@@ -1970,89 +1970,38 @@ File                     Excluded points and reason
 Measured Figures
 ----------------
 
-The figures below were measured with ``COVERAGE=1`` on 99 of the 142 tests of
-``COVERAGE_SMALL``, three jobs at a time, on the shared 8-core machine at a load average of 25 to
-60 from other jobs. ``make coverage-small COVERAGE_JOBS=3`` was started first. Its three channel
-bench builds had not finished after 40 minutes, because their static set-up code was still
-compiled optimized, so the run was stopped and the remaining builds and tests were started by the
-same ``suite-NAME`` targets of its order file, one bench of every unit first. With the set-up
-code compiled plain, the channel bench at two lanes then built in 219 s of Verilator and 104 s of
-C++. Every test that ran passed. The report was made over their data by the following command.
-
-.. code-block:: text
-
-   make coverage-report COVERAGE_TESTS="acq_e1 acq_false_alarm acq_fft acq_fft_model acq_rate
-     acq_region acq_reset acq_reset_flush acq_reset_prologue acq_reset_record acq_reset_replica
-     acq_reset_turn_end acq_share cluster_code_sram cluster_epoch_edges cluster_jumps
-     cluster_model_check cluster_overrun cluster_saturation cluster_sec_switch cluster_signals
-     cluster_single cluster_slew cluster_slew_epochs cluster_small_signals cluster_switch
-     cluster_throughput common_ram_sp cs_lfsr cs_memory cs_rated_mix cs_refusal cs_reset
-     ctx_free_realloc ctx_lock_reassign ctx_loop_words ctx_miss_count ctx_reset_words
-     ctx_sec_interval ctx_soft_reset ctx_start_checks ctx_start_null ctx_switch_setup dma_capture
-     dma_classes dma_reads dma_release dma_rings e2e_l5_small fe_agc_limits fe_agc_loop fe_cadence
-     im_burst_train im_chain im_chain_e5 im_requantizer im_requantizer_e5 lane_altboc lane_bpsk
-     lane_cboc lane_commands lane_masks lane_overrun lane_rate lane_reset lane_saturation meas_epochs
-     reg_map_small ring_l1 sched_admission_small sched_churn sched_edf_order_small sched_flags
-     top_acq_small top_cadence_small top_hist_agc_small top_isolation_small top_reset_small
-     top_ring_overrun_small top_ring_small top_soft_reset_small top_time_small trk_alternate
-     trk_burst trk_burst_small trk_busy trk_copy trk_core_drop_sva trk_core_order_sva
-     trk_dump_order_sva trk_held_partition trk_held_with_hold trk_loop_busy trk_loops trk_records
-     trk_records_small trk_reset trk_sec trk_settings_queue"
-
-The figures are listed in the following table. Line and branch columns give the points hit and
-the points counted.
+The figures below were measured by ``make coverage-small COVERAGE_JOBS=2`` with ``BUILD_JOBS=2``
+in a clean clone, on the shared 8-core machine at a load average of 7 to 22 from other jobs. The
+run built 40 benches with coverage and ran all 144 tests of ``COVERAGE_SMALL``, every one of which
+passed, and it took 4,296 s from start to report. The two shared ``tb_top`` builds set four jobs in
+their manifests, which override ``BUILD_JOBS``. The figures are listed in the following table.
+Line and branch columns give the points hit and the points counted.
 
 ==========  ======================  ======================  ============
 Unit        Line points             Branch points           Cover points
 ==========  ======================  ======================  ============
-``acq``     2,247 of 2,248 (99.9%)  336 of 352 (95.4%)      none
-``common``  6 of 6 (100%)           8 of 8 (100%)           none
+``acq``     2,248 of 2,249 (99.9%)  336 of 352 (95.4%)      none
+``common``  11 of 11 (100%)         10 of 10 (100%)         none
 ``cs``      89 of 89 (100%)         188 of 189 (99.4%)      2 of 2
-``ctx``     226 of 230 (98.2%)      336 of 355 (94.6%)      3 of 5
-``dma``     95 of 96 (98.9%)        220 of 222 (99.0%)      7 of 7
+``ctx``     238 of 240 (99.1%)      357 of 369 (96.7%)      4 of 5
+``dma``     105 of 106 (99.0%)      229 of 232 (98.7%)      7 of 7
 ``fe``      27 of 27 (100%)         38 of 38 (100%)         6 of 6
 ``im``      56 of 56 (100%)         84 of 84 (100%)         7 of 7
 ``lane``    176 of 178 (98.8%)      373 of 376 (99.2%)      4 of 4
 ``meas``    28 of 28 (100%)         58 of 58 (100%)         4 of 4
-``reg``     273 of 274 (99.6%)      183 of 184 (99.4%)      4 of 4
+``reg``     278 of 279 (99.6%)      187 of 188 (99.4%)      4 of 4
 ``ring``    25 of 25 (100%)         32 of 32 (100%)         2 of 2
-``sched``   35 of 35 (100%)         71 of 74 (95.9%)        8 of 10
+``sched``   35 of 35 (100%)         73 of 74 (98.6%)        10 of 10
 ``top``     4 of 4 (100%)           --                      none
-``trk``     223 of 224 (99.5%)      347 of 352 (98.5%)      none
-Total       3,510 of 3,520 (99.7%)  2,274 of 2,324 (97.8%)  47 of 51
+``trk``     232 of 233 (99.5%)      347 of 352 (98.5%)      none
+Total       3,552 of 3,560 (99.7%)  2,312 of 2,354 (98.2%)  50 of 51
 ==========  ======================  ======================  ============
 
-Every unit and the total reach 90% of their line and branch points. Four cover points have no
-hit: ``AllocAtLimit`` of ``sn_ctx_admit.sv`` (an allocation that brings a lane exactly to its
-load limit), ``RestoreStalled`` of ``sn_ctx_restore.sv`` (a restore held by its lane),
-``OldWriteBack`` of ``sn_sched.sv`` (a write-back of an older generation taken by the slot) and
-``RebasedIssued`` of ``sn_sched.sv`` (a decision for a rebased slot). The channel bench at full
-size was still building when these figures were taken, so whether its admission and EDF
-scenarios hit them was not measured. These four points are listed by name in
-``dv/coverage/known_issue.txt``. The cover point ``CaptureCutInBlock`` of ``sn_dma_capture.sv``,
-which had no hit before, is now hit by ``dma_capture``, whose capture test lets a fast ring writer
-lap a capture until the overrun falls on the second word of a block.
-
-The following runs were not made or did not finish.
-
-* The channel bench at full size (``ctx_commit_race``, ``ctx_isolation_sva``, ``sched_admission``,
-  ``sched_busy_churn``, ``sched_deadline_sva``, ``sched_edf_order``, ``sched_hold``, ``sched_key``,
-  ``sched_power_up``) was started last and had not finished building.
-* On the channel bench at two lanes, ``sched_resume`` reached its wall-clock limit with coverage
-  at a load average of about 60 and failed, and ``ctx_commit_next_race`` was still running when
-  it was stopped. Neither one's data is merged.
-* Of the small build of ``sn_top``, the ``e2e_`` tests other than ``e2e_l5_small``, the ``rated_``
-  tests, ``top_acq_share``, ``top_acq_start_small`` and ``top_env`` were not run with coverage.
-  ``e2e_pulses_small`` ran and passed, but its status was lost when its run was stopped, so its
-  data is not merged.
-* The builds of ``dma_isolation_sva``, ``dma_rings_small`` and ``trk_stale_queue`` were stopped
-  to give the cores to one bench of every unit. ``common_ram_sp_ihp``, ``cs_rated_mix_small``,
-  ``cs_small``, ``dma_write_order_sva``, ``fe_cadence_small``, ``lane_bpsk_small``,
-  ``lane_engine``, ``meas_small``, ``reg_header``, ``ring_chain``, ``ring_chain_small``,
-  ``ring_e5``, ``ring_small``, ``sched_realloc`` and ``sched_stall`` were not run with coverage.
-
-No large-build test of ``sn_top`` and no loop test was run with coverage, and ``make coverage``
-was not run as a whole.
+Every unit and the total reach 90% of their line and branch points. The one cover point without a
+hit is ``AllocAtLimit`` of ``sn_ctx_admit.sv`` (an allocation that brings a lane exactly to its
+load limit), which no allocation can reach (section `Admission Boundary`_). It is listed in
+``dv/coverage/known_issue.txt``, so the report ends with KNOWN. The figures do not include the
+large-build tests of ``sn_top`` or the loop runs, and ``make coverage`` was not run as a whole.
 
 Gaps
 ----
@@ -2071,21 +2020,21 @@ Unit       Behaviour without hits
            its job.
 ``cs``     A fetch that finds the standby buffer's fetch still in flight.
 ``ctx``    A stop or overrun write-back of a running channel, a stop or start while a command is
-           pending, the secondary-code alignment check of a dump interval, the saturation of the
-           late counter, the refusals of a commit for a free channel or a code status and of an
-           allocation for load or slots, host accesses that wait for a bank or lane grant, and
-           reads of ``RESULT`` and ``CMD_EPOCH`` without a valid value.
+           pending, the secondary-code alignment check of a dump interval, an overrun counted
+           by the miss counters, the saturation of the late counter, the refusals for a code
+           status and for slots, and a read of ``RESULT`` without a valid value.
 ``dma``    A token bucket that holds less than one record as it is charged, an occupancy that
-           would fall below zero and the saturation of the ring's drop counter.
+           would fall below zero, the saturation of the ring's drop counter and a capture
+           asked for by both partitions at once.
 ``lane``   A code jump past its limit in either direction, a hold request at or above its limit,
            the saturation of the sample count and a restore of a channel whose secondary code
            has one chip or none.
 ``reg``    The lock register written with bit 0 clear, and a channel request that completes
            while the channel arbiter is still in its request state.
-``sched``  A release while the slot waits for a rebase or a ring shift, a load change that
-           rekeys a slot, and the comparator tree's right-hand winner.
-``trk``    The wrap of a discriminator angle into the other half plane and the saturation of the
-           stale-drop counter.
+``sched``  The comparator tree's right-hand winner.
+``trk``    The wrap of a discriminator angle into the other half plane, the saturation of the
+           stale-drop counter and the loop of the multiplier's sign constant, which runs only at
+           elaboration.
 =========  ==================================================================================
 
 Measured Results
@@ -2332,14 +2281,19 @@ E6 manifest copy                       Model lock limit 600, sync limit kept    
                                                                                    lock epoch
 E6 manifest copy                       Search bound 0.05/T                         FAIL, the search fails first
 E6 manifest copy                       Loop model reads a missing folder           FAIL, traceback
+``make coverage-small``                none                                        KNOWN, 144 tests, no shortfall
+                                                                                   but ``AllocAtLimit`` (section
+                                                                                   `Measured Figures`_)
 ``meas_epochs`` coverage data          none, reported for ``meas``                 PASS, 28 of 28 line points, 58 of
                                                                                    58 branch points, 4 of 4 covers
 ``meas_epochs`` coverage data          Every second line and branch point of       FAIL, 50.0% of lines and branches
                                        ``meas`` without hits
 ``meas_epochs`` coverage data          No hit on cover point ``EpochPublished``    FAIL, cover point not listed
-Made-up data of ``meas``, ``ctx`` and  Every point hit except the four listed      KNOWN
-``sched``                              cover points
-Made-up data of ``meas``, ``ctx`` and  Every point hit                             PASS, with a line for each listed
+Made-up data of ``meas``, ``ctx`` and  Every point hit except the listed cover      KNOWN
+``sched``                              point
+Made-up data of ``meas``, ``ctx`` and  ``RestoreStalled`` without a hit as well    FAIL, cover point not listed
+``sched``
+Made-up data of ``meas``, ``ctx`` and  Every point hit                             PASS, with a line for the listed
 ``sched``                                                                          point that can go
 Made-up data of ``meas``, ``ctx`` and  A listed cover point that the RTL does not  FAIL, unknown cover point
 ``sched``                              declare
@@ -2352,9 +2306,9 @@ Made-up data of ``meas``, ``ctx`` and  A listed cover point that the RTL does no
 
 The coverage rows on ``meas_epochs`` data were made with ``make coverage-report
 COVERAGE_TESTS=NAME COVERAGE_UNITS=meas`` on a copy of the test's data, and the made-up rows with
-``dv/coverage/report.py`` alone. The two rows with a planted shortfall were also run with the
-earlier Makefile and report, which accepted any below-goal exit while ``known_issue.txt`` was not
-empty, and both read KNOWN. The last proof row was also run with the earlier
+``dv/coverage/report.py`` alone and the present list. The two rows with a planted shortfall on
+``meas_epochs`` data were also run with the earlier Makefile, report and list of four points,
+which accepted any below-goal exit while ``known_issue.txt`` was not empty, and both read KNOWN. The last proof row was also run with the earlier
 ``dv/formal/run.sh``, which matched its list per task, and it read KNOWN. The earlier
 ``dv/run_test.sh`` wrote KNOWN for any failure of a marked test, which follows from the script
 and was not run for the test rows.
@@ -2505,15 +2459,12 @@ macros.
 Coverage Below Target
 ---------------------
 
-``make coverage-small`` has not completed as one run on a loaded machine. Its figures (section
-`Coverage`_) merge 99 of its 142 tests and reach 99.7% of line points and 97.8% of branch points
-in total, and at least 94.6% of either in every unit. Four of the 51 cover points of the test plan
-have no hit in those tests (``AllocAtLimit``, ``RestoreStalled``, ``OldWriteBack`` and
-``RebasedIssued``), and the tests of the full-size channel bench, which aim at them, did not finish
-their coverage builds. These four are the only shortfall that ``dv/coverage/known_issue.txt``
-excuses. The large ``sn_top`` tests and the loop runs were not run with coverage. A
-point missed in one instance only is hidden, because the report merges instances and benches.
-Coverage is not part of ``make ci``.
+``make coverage-small`` ran all 144 of its tests, and every unit and the total reach 90% of
+their line and branch points (section `Coverage`_). The cover point ``AllocAtLimit`` has no hit
+because no allocation can reach it, and it is the only shortfall that
+``dv/coverage/known_issue.txt`` excuses. The large ``sn_top`` tests and the loop runs were not run
+with coverage. A point missed in one instance only is hidden, because the report merges instances
+and benches. Coverage is not part of ``make ci``.
 
 Proof Limits
 ------------
