@@ -1188,8 +1188,9 @@ Proofs
 
 ``make formal`` runs every SymbiYosys task in ``dv/formal/`` through ``dv/formal/run.sh``, with the
 build package ``dv/formal/sn_build_pkg.sv`` of two lanes and four channels. A task passes only when
-SymbiYosys reports PASS. A failure, an error or a time-out fails the target, except for a task
-listed in ``dv/formal/known_issues.txt``, which is reported as KNOWN with its reason. A task listed
+SymbiYosys reports PASS. A failure, an error or a time-out fails the target. A task is reported as
+KNOWN with its reasons only when every failed property and any undecided result in its log has a
+line of its own in ``dv/formal/known_issues.txt`` (section `Known-Issue Marks`_). A task listed
 in ``dv/formal/long_tasks.txt`` runs longer than the target allows. It is run only by
 ``FORMAL_LONG=1 make formal``, and ``make formal`` reports it as SKIPPED. Each property is also
 written as a concurrent assertion and bound into a simulation test, so that the same rules are
@@ -2004,8 +2005,11 @@ Target                              Runs and reports
 
 A test named in ``COVERAGE_TESTS`` without ``coverage.dat`` fails the report, and a test that did
 not pass is named but its data is merged. A unit named in the report must have data for every file
-that holds procedural code and for every cover point, or the report fails. Neither target is part
-of ``make ci``.
+that holds procedural code and for every cover point, or the report fails. The report also fails
+when a unit or the total has less than 90% of its line or branch points hit, or when a cover point
+without a hit is not listed in ``dv/coverage/known_issue.txt``. A listed point without a hit is
+printed as KNOWN, and a listed point that was hit is printed as a line that can go. Neither target
+is part of ``make ci``.
 
 Exclusions
 ----------
@@ -2036,90 +2040,38 @@ File                     Excluded points and reason
 Measured Figures
 ----------------
 
-The figures below were measured with ``COVERAGE=1`` on 99 of the 142 tests of
-``COVERAGE_SMALL``, three jobs at a time, on the shared 8-core machine at a load average of 25 to
-60 from other jobs. ``make coverage-small COVERAGE_JOBS=3`` was started first. Its three channel
-bench builds had not finished after 40 minutes, because their static set-up code was still
-compiled optimized, so the run was stopped and the remaining builds and tests were started by the
-same ``suite-NAME`` targets of its order file, one bench of every unit first. With the set-up
-code compiled plain, the channel bench at two lanes then built in 219 s of Verilator and 104 s of
-C++. Every test that ran passed. The report was made over their data by the following command.
-
-.. code-block:: text
-
-   make coverage-report COVERAGE_TESTS="acq_e1 acq_false_alarm acq_fft acq_fft_model acq_rate
-     acq_region acq_reset acq_reset_flush acq_reset_prologue acq_reset_record acq_reset_replica
-     acq_reset_turn_end acq_share cluster_code_sram cluster_epoch_edges cluster_jumps
-     cluster_model_check cluster_overrun cluster_saturation cluster_sec_switch cluster_signals
-     cluster_single cluster_slew cluster_slew_epochs cluster_small_signals cluster_switch
-     cluster_throughput common_ram_sp cs_lfsr cs_memory cs_rated_mix cs_refusal cs_reset
-     ctx_free_realloc ctx_lock_reassign ctx_loop_words ctx_miss_count ctx_reset_words
-     ctx_sec_interval ctx_soft_reset ctx_start_checks ctx_start_null ctx_switch_setup dma_capture
-     dma_classes dma_reads dma_release dma_rings e2e_l5_small fe_agc_limits fe_agc_loop fe_cadence
-     im_burst_train im_chain im_chain_e5 im_requantizer im_requantizer_e5 lane_altboc lane_bpsk
-     lane_cboc lane_commands lane_masks lane_overrun lane_rate lane_reset lane_saturation meas_epochs
-     reg_map_small ring_l1 sched_admission_small sched_churn sched_edf_order_small sched_flags
-     top_acq_small top_cadence_small top_hist_agc_small top_isolation_small top_reset_small
-     top_ring_overrun_small top_ring_small top_soft_reset_small top_time_small trk_alternate
-     trk_burst trk_burst_small trk_busy trk_copy trk_core_drop_sva trk_core_order_sva
-     trk_dump_order_sva trk_held_partition trk_held_with_hold trk_loop_busy trk_loops trk_records
-     trk_records_small trk_reset trk_sec trk_settings_queue"
-
-The figures are listed in the following table. Line and branch columns give the points hit and
-the points counted.
+The figures below were measured by ``make coverage-small COVERAGE_JOBS=2`` with ``BUILD_JOBS=2``
+in a clean clone, on the shared 8-core machine at a load average of 7 to 22 from other jobs. The
+run built 40 benches with coverage and ran all 144 tests of ``COVERAGE_SMALL``, every one of which
+passed, and it took 4,296 s from start to report. The two shared ``tb_top`` builds set four jobs in
+their manifests, which override ``BUILD_JOBS``. The figures are listed in the following table.
+Line and branch columns give the points hit and the points counted.
 
 ==========  ======================  ======================  ============
 Unit        Line points             Branch points           Cover points
 ==========  ======================  ======================  ============
-``acq``     2,247 of 2,248 (99.9%)  336 of 352 (95.4%)      none
-``common``  6 of 6 (100%)           8 of 8 (100%)           none
+``acq``     2,248 of 2,249 (99.9%)  336 of 352 (95.4%)      none
+``common``  11 of 11 (100%)         10 of 10 (100%)         none
 ``cs``      89 of 89 (100%)         188 of 189 (99.4%)      2 of 2
-``ctx``     226 of 230 (98.2%)      336 of 355 (94.6%)      3 of 5
-``dma``     95 of 96 (98.9%)        220 of 222 (99.0%)      7 of 7
+``ctx``     238 of 240 (99.1%)      357 of 369 (96.7%)      4 of 5
+``dma``     105 of 106 (99.0%)      229 of 232 (98.7%)      7 of 7
 ``fe``      27 of 27 (100%)         38 of 38 (100%)         6 of 6
 ``im``      56 of 56 (100%)         84 of 84 (100%)         7 of 7
 ``lane``    176 of 178 (98.8%)      373 of 376 (99.2%)      4 of 4
 ``meas``    28 of 28 (100%)         58 of 58 (100%)         4 of 4
-``reg``     273 of 274 (99.6%)      183 of 184 (99.4%)      4 of 4
+``reg``     278 of 279 (99.6%)      187 of 188 (99.4%)      4 of 4
 ``ring``    25 of 25 (100%)         32 of 32 (100%)         2 of 2
-``sched``   35 of 35 (100%)         71 of 74 (95.9%)        8 of 10
+``sched``   35 of 35 (100%)         73 of 74 (98.6%)        10 of 10
 ``top``     4 of 4 (100%)           --                      none
-``trk``     223 of 224 (99.5%)      347 of 352 (98.5%)      none
-Total       3,510 of 3,520 (99.7%)  2,274 of 2,324 (97.8%)  47 of 51
+``trk``     232 of 233 (99.5%)      347 of 352 (98.5%)      none
+Total       3,552 of 3,560 (99.7%)  2,312 of 2,354 (98.2%)  50 of 51
 ==========  ======================  ======================  ============
 
-Every unit and the total reach 90% of their line and branch points. Four cover points have no
-hit: ``AllocAtLimit`` of ``sn_ctx_admit.sv`` (an allocation that brings a lane exactly to its
-load limit), ``RestoreStalled`` of ``sn_ctx_restore.sv`` (a restore held by its lane),
-``OldWriteBack`` of ``sn_sched.sv`` (a write-back of an older generation taken by the slot) and
-``RebasedIssued`` of ``sn_sched.sv`` (a decision for a rebased slot). The channel bench at full
-size was still building when these figures were taken, so whether its admission and EDF
-scenarios hit them was not measured. The report therefore ends below the goal, and
-``dv/coverage/known_issue.txt`` lists the measured figures, so that ``make coverage-report``
-reports a known issue. The cover point ``CaptureCutInBlock`` of ``sn_dma_capture.sv``, which had no
-hit before, is now hit by ``dma_capture``, whose capture test lets a fast ring writer lap a capture
-until the overrun falls on the second word of a block.
-
-The following runs were not made or did not finish.
-
-* The channel bench at full size (``ctx_commit_race``, ``ctx_isolation_sva``, ``sched_admission``,
-  ``sched_busy_churn``, ``sched_deadline_sva``, ``sched_edf_order``, ``sched_hold``, ``sched_key``,
-  ``sched_power_up``) was started last and had not finished building.
-* On the channel bench at two lanes, ``sched_resume`` reached its wall-clock limit with coverage
-  at a load average of about 60 and failed, and ``ctx_commit_next_race`` was still running when
-  it was stopped. Neither one's data is merged.
-* Of the small build of ``sn_top``, the ``e2e_`` tests other than ``e2e_l5_small``, the ``rated_``
-  tests, ``top_acq_share``, ``top_acq_start_small`` and ``top_env`` were not run with coverage.
-  ``e2e_pulses_small`` ran and passed, but its status was lost when its run was stopped, so its
-  data is not merged.
-* The builds of ``dma_isolation_sva``, ``dma_rings_small`` and ``trk_stale_queue`` were stopped
-  to give the cores to one bench of every unit. ``common_ram_sp_ihp``, ``cs_rated_mix_small``,
-  ``cs_small``, ``dma_write_order_sva``, ``fe_cadence_small``, ``lane_bpsk_small``,
-  ``lane_engine``, ``meas_small``, ``reg_header``, ``ring_chain``, ``ring_chain_small``,
-  ``ring_e5``, ``ring_small``, ``sched_realloc`` and ``sched_stall`` were not run with coverage.
-
-No large-build test of ``sn_top`` and no loop test was run with coverage, and ``make coverage``
-was not run as a whole.
+Every unit and the total reach 90% of their line and branch points. The one cover point without a
+hit is ``AllocAtLimit`` of ``sn_ctx_admit.sv`` (an allocation that brings a lane exactly to its
+load limit), which no allocation can reach (section `Admission Boundary`_). It is listed in
+``dv/coverage/known_issue.txt``, so the report ends with KNOWN. The figures do not include the
+large-build tests of ``sn_top`` or the loop runs, and ``make coverage`` was not run as a whole.
 
 Gaps
 ----
@@ -2138,21 +2090,21 @@ Unit       Behaviour without hits
            its job.
 ``cs``     A fetch that finds the standby buffer's fetch still in flight.
 ``ctx``    A stop or overrun write-back of a running channel, a stop or start while a command is
-           pending, the secondary-code alignment check of a dump interval, the saturation of the
-           late counter, the refusals of a commit for a free channel or a code status and of an
-           allocation for load or slots, host accesses that wait for a bank or lane grant, and
-           reads of ``RESULT`` and ``CMD_EPOCH`` without a valid value.
+           pending, the secondary-code alignment check of a dump interval, an overrun counted
+           by the miss counters, the saturation of the late counter, the refusals for a code
+           status and for slots, and a read of ``RESULT`` without a valid value.
 ``dma``    A token bucket that holds less than one record as it is charged, an occupancy that
-           would fall below zero and the saturation of the ring's drop counter.
+           would fall below zero, the saturation of the ring's drop counter and a capture
+           asked for by both partitions at once.
 ``lane``   A code jump past its limit in either direction, a hold request at or above its limit,
            the saturation of the sample count and a restore of a channel whose secondary code
            has one chip or none.
 ``reg``    The lock register written with bit 0 clear, and a channel request that completes
            while the channel arbiter is still in its request state.
-``sched``  A release while the slot waits for a rebase or a ring shift, a load change that
-           rekeys a slot, and the comparator tree's right-hand winner.
-``trk``    The wrap of a discriminator angle into the other half plane and the saturation of the
-           stale-drop counter.
+``sched``  The comparator tree's right-hand winner.
+``trk``    The wrap of a discriminator angle into the other half plane, the saturation of the
+           stale-drop counter and the loop of the multiplier's sign constant, which runs only at
+           elaboration.
 =========  ==================================================================================
 
 Measured Results
@@ -2444,9 +2396,126 @@ and ``im_burst_train`` passed on those three copies.
 Known Issues
 ============
 
-The following tests, targets and limits are open. A failing test named here keeps its reason in
-the ``KNOWN_ISSUE`` field of its manifest and does not fail CI. The synthesis and layout issues
-are given in the known issues of the synthesis document.
+The following tests, targets and limits are open. The synthesis and layout issues are given in
+the known issues of the synthesis document.
+
+Known-Issue Marks
+-----------------
+
+A failing test stays in the suite with a mark in its manifest that names the one check it
+excuses. The fields of a mark are listed in the following table.
+
+===============  ===================================================================================
+Field            Content
+===============  ===================================================================================
+``KNOWN_ISSUE``  The reason, on one line
+``KNOWN_CHECK``  Extended regular expression of the line that the excused check prints when it fails
+``KNOWN_VALUE``  Optional, ``name lo hi``: the range of the number printed after ``name`` in that line
+===============  ===================================================================================
+
+``dv/run_test.sh`` writes KNOWN, which does not fail CI, in two cases only:
+
+* The generator exits with code 1, its last line matches ``KNOWN_CHECK`` and it printed no Python
+  traceback. The build and simulation are then not run.
+* The simulation ends normally and every error line of its log (``%Error``, ``%Fatal``,
+  ``Assertion failed``, ``MISMATCH`` or ``TEST FAILED``) matches ``KNOWN_CHECK``, except one
+  closing ``TEST FAILED N errors`` line whose count equals the number of matching lines.
+
+With ``KNOWN_VALUE``, at least one matching line must print the value and every value printed must
+lie in the range. A marked test is simulated with Verilator's error limit raised, because by
+default the first failed check stops the simulation before the later checks are made. Every other
+outcome of a marked test is FAIL, with the reason why the mark did not apply: a build failure or
+time-out, a generator that failed elsewhere, a wall-clock time-out, a crash, an assertion, another
+error line, a missing ``TEST PASSED`` line for another reason, and a value out of range or not
+printed. A mark needs both ``KNOWN_ISSUE`` and ``KNOWN_CHECK``. For a known test
+``dv/summary.sh`` prints the failed line, the measured value with its range and the stage that saw
+it, and it fails a KNOWN status that does not give them.
+
+The coverage report and the proofs keep their marks in lists of their own.
+``dv/coverage/known_issue.txt`` names, with a reason, the cover points that may go without a hit
+(section `Coverage Below Target`_). ``dv/formal/known_issues.txt`` names known proof failures one
+at a time, each by the failed property (its SymbiYosys name or its file:line) or as ``undecided``
+for a time-out or an UNKNOWN result. A task is KNOWN only when every failure in its log has a line.
+
+The marks of the suite are listed in the following table. The results were measured by
+``dv/run_test.sh`` on each manifest, as the rules of ``make rated-NAME`` and ``make long-NAME``
+run it (section `Checks of the Marks`_).
+
+=================================  ==========================================  ============  =======
+Test                               Excused check                               Range         Result
+=================================  ==========================================  ============  =======
+``e2e_cw_notch_pooled_small``      Loss within three standard errors of the    0.6 to 1.0    0.93 dB
+                                   1 dB bound, standard error below 1 dB       dB
+``loops_cold_e6_35``               Double-precision phase lock later than      epoch 551     599
+                                   epoch 550, and secondary sync missed        to 602
+``loops_cold_l5_35``               Double-precision phase lock later than      epoch 501     602
+                                   epoch 500, and secondary sync missed        to 602
+``loops_cold_e5a_35``              E5 search trials above 0.1/T                1 to 10 of    7
+                                                                               200
+=================================  ==========================================  ============  =======
+
+Epoch 602 means that the loops did not hold phase lock at the end of the 602 model epochs.
+
+Checks of the Marks
+-------------------
+
+Each marked test was run with ``dv/run_test.sh``, and each mark was then tried against failures
+planted on copies: manifests copied under other names, a clone of the repository for the bench
+and proof changes, and merged coverage data edited in the build folder. The planted failures are
+deliberate test bugs and are not committed. The runs were made on the shared 8-core machine at a
+load average of 10 to 22, and they are listed in the following table.
+
+=====================================  ==========================================  ==================================
+Run                                    Change on the copy                          Result
+=====================================  ==========================================  ==================================
+``e2e_cw_notch_pooled_small``          none                                        KNOWN, loss 0.93 dB, standard
+                                                                                   error 0.12 dB, 576 records
+                                                                                   checked after the marked check,
+                                                                                   182 s
+``loops_cold_e6_35``                   none                                        KNOWN, lock from epoch 599, 13 s
+``loops_cold_l5_35``                   none                                        KNOWN, lock from epoch 602, 26 s
+``loops_cold_e5a_35``                  none                                        KNOWN, 7 of 200 trials, 2 s
+Notch manifest copy                    ``TIMEOUT`` of 60 s                         FAIL, wall-clock time-out
+Notch manifest copy                    ``KNOWN_VALUE`` range 0.0 to 0.5 dB         FAIL, value 0.93 out of range
+Notch manifest copy                    Jammer word 0x8320d for the notch check     FAIL, 48 notch distance errors
+                                                                                   beside the marked check
+Notch bench copy                       One record word of channel 5 expected       FAIL, 12 record errors beside the
+                                       with bit 0 flipped                          marked check
+E6 manifest copy                       Model lock limit 600, sync limit kept       FAIL, the sync line alone gives no
+                                                                                   lock epoch
+E6 manifest copy                       Search bound 0.05/T                         FAIL, the search fails first
+E6 manifest copy                       Loop model reads a missing folder           FAIL, traceback
+``make coverage-small``                none                                        KNOWN, 144 tests, no shortfall
+                                                                                   but ``AllocAtLimit`` (section
+                                                                                   `Measured Figures`_)
+``meas_epochs`` coverage data          none, reported for ``meas``                 PASS, 28 of 28 line points, 58 of
+                                                                                   58 branch points, 4 of 4 covers
+``meas_epochs`` coverage data          Every second line and branch point of       FAIL, 50.0% of lines and branches
+                                       ``meas`` without hits
+``meas_epochs`` coverage data          No hit on cover point ``EpochPublished``    FAIL, cover point not listed
+Made-up data of ``meas``, ``ctx`` and  Every point hit except the listed cover      KNOWN
+``sched``                              point
+Made-up data of ``meas``, ``ctx`` and  ``RestoreStalled`` without a hit as well    FAIL, cover point not listed
+``sched``
+Made-up data of ``meas``, ``ctx`` and  Every point hit                             PASS, with a line for the listed
+``sched``                                                                          point that can go
+Made-up data of ``meas``, ``ctx`` and  A listed cover point that the RTL does not  FAIL, unknown cover point
+``sched``                              declare
+``dma_write prove`` in a clone         Depth assertion fails, listed by file:line  KNOWN
+                                       and as undecided
+``dma_write prove`` in a clone         Depth assertion listed alone                FAIL, undecided not listed
+``dma_write prove`` in a clone         Beat assertion fails as well                FAIL, the beat assertion is not
+                                                                                   listed
+=====================================  ==========================================  ==================================
+
+The coverage rows on ``meas_epochs`` data were made with ``make coverage-report
+COVERAGE_TESTS=NAME COVERAGE_UNITS=meas`` on a copy of the test's data, and the made-up rows with
+``dv/coverage/report.py`` alone and the present list. The two rows with a planted shortfall on
+``meas_epochs`` data were also run with the earlier Makefile, report and list of four points,
+which accepted any below-goal exit while ``known_issue.txt`` was not empty, and both read KNOWN. The last proof row was also run with the earlier
+``dv/formal/run.sh``, which matched its list per task, and it read KNOWN. The earlier
+``dv/run_test.sh`` wrote KNOWN for any failure of a marked test, which follows from the script
+and was not run for the test rows.
 
 Notch Loss over 48 Channels
 ---------------------------
@@ -2468,8 +2537,10 @@ and starts the channel within 0.1/T. At 45 dB-Hz it locks E1 pilot and data, E5 
 and E6 in the loop bench, and at 35 dB-Hz E1 pilot, E1 data and E5 AltBOC. At 35 dB-Hz the
 double-precision loops of L5 did not lock within 600 dumps and those of E6 only at dump 599 from
 the search's residual error, so ``loops_cold_l5_35`` and ``loops_cold_e6_35`` are known issues,
-and the E5a search misses its 0.1/T bound (``loops_cold_e5a_35``). All three run under
-``make loops-long``. An L5 or E5 period does not fit a transform, so these bands start from a fix
+and the E5a search misses its 0.1/T bound in 7 of its 200 trials, two of them by about 1.5/T
+(``loops_cold_e5a_35``). All three run under ``make loops-long``. Their checks run in the
+generator, so while they fail the three tests stop before the build, and their RTL runs (lock,
+sync, records and update entries against the model) are not made. An L5 or E5 period does not fit a transform, so these bands start from a fix
 on another band. The E5 AltBOC start from the E5a lobe is assumed to be within 0.03 chip and
 10 Hz, which is not measured. One cold start runs through ``sn_top`` (``top_acq_start_small``),
 for E1 at 50 dB-Hz, with one dump per search channel instead of 25 and no fine search, because
@@ -2592,14 +2663,12 @@ macros.
 Coverage Below Target
 ---------------------
 
-``make coverage-small`` has not completed as one run on a loaded machine. Its figures (section
-`Coverage`_) merge 99 of its 142 tests and reach 99.7% of line points and 97.8% of branch points
-in total, and at least 94.6% of either in every unit. Four of the 51 cover points of the test plan
-have no hit in those tests (``AllocAtLimit``, ``RestoreStalled``, ``OldWriteBack`` and
-``RebasedIssued``), and the tests of the full-size channel bench, which aim at them, did not finish
-their coverage builds. The large ``sn_top`` tests and the loop runs were not run with coverage. A
-point missed in one instance only is hidden, because the report merges instances and benches.
-Coverage is not part of ``make ci``.
+``make coverage-small`` ran all 144 of its tests, and every unit and the total reach 90% of
+their line and branch points (section `Coverage`_). The cover point ``AllocAtLimit`` has no hit
+because no allocation can reach it, and it is the only shortfall that
+``dv/coverage/known_issue.txt`` excuses. The large ``sn_top`` tests and the loop runs were not run
+with coverage. A point missed in one instance only is hidden, because the report merges instances
+and benches. Coverage is not part of ``make ci``.
 
 Proof Limits
 ------------
