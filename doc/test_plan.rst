@@ -2385,13 +2385,13 @@ After the requantizer was changed to register each sample's weight and window en
 ``im_burst_train``, ``im_chain``, ``im_chain_e5``, ``im_notch_windows`` and ``im_notch_windows_e5``
 passed, mutant rows m03 and m04 were killed by ``im_requantizer``, and ``make gate-im`` passed on
 the new netlist. The new tests ``im_requantizer_settings`` and ``im_requantizer_settings_e5`` change
-the target and the fixed threshold in every cycle and clear the mode for single cycles. Both are
-known issues, because they stop on a mismatch (threshold 1, model 7) where a window steps down from
-a fixed threshold of 0 and the model computes T + d in unsigned arithmetic. In a scratch copy whose
-model clamps T + d as the specification states, both passed on the RTL before and after the change,
-and both failed on three copies of the new RTL that took the step's target, the step's mode or a
-blanked sample's target from the wrong cycle. The tests ``im_requantizer``, ``im_requantizer_e5``
-and ``im_burst_train`` passed on those three copies.
+the target and the fixed threshold in every cycle and clear the mode for single cycles. They first
+stopped on a mismatch (threshold 1, model 7) where a window steps down from a fixed threshold of 0,
+because the model formed T + d in unsigned arithmetic. With the model's step formed signed and
+clamped as the specification states, both pass on the RTL before and after the change. In scratch
+copies of the new RTL that took the step's target, the step's mode or a blanked sample's target
+from the wrong cycle, both failed, while ``im_requantizer``, ``im_requantizer_e5`` and
+``im_burst_train`` passed on those three copies.
 
 Known Issues
 ============
