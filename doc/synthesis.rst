@@ -163,8 +163,8 @@ compared with these cells less the buffers that remain after the floorplan step,
 budget counts the netlist without the mapper's buffers. ``syn/flow_report.py`` prints that count
 in its logic column and fails a unit over its budget. Worst
 slack and failing endpoints are those of the setup check at the slow corner. Run time is the sum
-of the flow's step times on four cores (three for dma and reg), so it leaves out any wait for the
-lock.
+of the flow's step times, on four cores unless the unit's paragraph says otherwise, so it leaves
+out any wait for the lock.
 
 =====  ======================  =========  =======  =======  =======  ======  ======  =======  =========  =======
 Unit   Make target             Step       Yosys    Yosys    Cells    Area    SRAM    Worst    Failing    Run
@@ -178,18 +178,21 @@ ctx    ``make synth-ctx``      floorplan  186,595   77,822  193,335  6.571      
 sched  ``make synth-sched``    floorplan   77,375   41,790   78,838  1.239        3    1.794          0      5.6
 lane   ``make synth-lane``     floorplan  224,676   80,962  223,110  3.162        0    0.650          0     18.4
 im     ``make synth-im``       floorplan   41,426   11,882   42,403  0.495        0    0.872          0      1.7
-reg    ``make synth-reg``      floorplan   47,182   16,758   47,245  0.701        0    0.312          0      2.8
-dma    ``make synth-dma``      floorplan  161,372   90,782  171,368  3.407       12    0.788          0      7.5
+reg    ``make synth-reg``      floorplan   48,540   17,298   48,603  0.726        0    0.396          0      2.2
+dma    ``make synth-dma``      floorplan  161,973   91,214  171,969  3.442       12    0.134          0      5.6
 trk    ``make synth-trk``      floorplan  129,285   53,175  147,654  3.158       11    0.614          0     16.0
-cs     ``make synth-cs``       floorplan  173,908   26,799  187,242  5.750        6    0.736          0     16.2
+cs     ``make synth-cs``       floorplan  172,289   26,481  185,631  5.738        6    0.736          0      9.5
 acq    ``make synth-acq``      floorplan  184,735   32,912  202,990  10.693      21    0.443          0      8.5
 =====  ======================  =========  =======  =======  =======  ======  ======  =======  =========  =======
 
 Units without a row have not been run in the stock flow. Their figures from the earlier scripts
 are given in section `Earlier Results`_.
 
-The acq row was measured with the reset input delay of section `Constraints`_. The other rows
-were measured while every unit's ``rst_ni`` was a false path. Their ``rst_ni`` reaches only
+The im, reg, dma, cs and acq rows were measured with the reset input delay of section
+`Constraints`_, on the RTL with the requantizer's entry stage, the ring read index cleared on
+activation, the ring peek's held word index, every owed read beat shown in a soft reset and the
+clocked reset of the code unit. The other rows were measured while every unit's ``rst_ni`` was a
+false path. Their ``rst_ni`` reaches only
 asynchronous clear pins, which the floorplan step does not time, so the delay leaves these rows
 unchanged. The floorplan step of ``make pnr-ring`` with the reset input delay gave the ring's
 row again (0.537 ns, no failing endpoint).
@@ -234,18 +237,20 @@ prompts, meets the slow corner by 0.650 ns, and without buffers it holds 143,115
 budget of 200,000.
 
 ``sn_reg`` at full size (two partition pages and the lock page, with the capture buffer address
-registers) meets the slow corner by 0.312 ns, and without buffers it holds 30,487 cells. Each
+registers) meets the slow corner by 0.396 ns, and without buffers it holds 31,305 cells. Each
 decoder group of a page reads its own kept copy of the address register, the band words and the
 ring peek words are picked by one-hot decodes registered in the clock that the port takes the
 transfer, and every register group that the soft reset clears has its own copy of the clear. The
 worst path runs from a page port input (``page_req_i``) straight to a page port output
-(``page_rsp_o``). The run was made on three cores (``FLOW_CORES=3``).
+(``page_rsp_o``).
 
 ``sn_dma`` at full size (two partitions, three classes, four bands, 128 channels) meets the slow
-corner by 0.788 ns, and without buffers it holds 80,586 cells. Its five worst paths run from
-partition B's soft reset input (``soft_reset_i``, about 270 loads) into the write address register
-(``aw_addr_q``, ``aw_slot_q``). The run was made on three cores (``FLOW_CORES=3``), and its
-whole floorplan step took 2.8 minutes. The runs before it missed, by 1.116 ns at two endpoints
+corner by 0.134 ns, and without buffers it holds 80,755 cells. Its worst path runs from
+partition A's soft reset input (``soft_reset_i``) through the read engine's refusal into its
+burst length register (``u_read.ar_len_o``). The run before it, on three cores and before every
+owed read beat was shown and the read index was cleared on activation, met by 0.788 ns with its
+five worst paths from partition B's soft reset input (about 270 loads) into the write address
+register (``aw_addr_q``, ``aw_slot_q``). The runs before that missed, by 1.116 ns at two endpoints
 (queue ready outputs behind a word pointer of about 260 loads) and, after the first copies, by
 2.410 ns with the repair stopped after 40 minutes. In that netlist the capture engine's word load
 was decoded from the ring's response input (``snap_rsp_i``) and the band owner across about 1,050
@@ -269,7 +274,7 @@ drive more than 250 loads, and all of them meet timing: partition B's soft reset
 input bits, two of each partition, of about 258 loads each.
 
 ``sn_cs`` at full size (four code engines, two code SRAMs of three 2048x64 macros each) meets the
-slow corner by 0.736 ns, and without buffers it holds 161,347 cells against its budget of 240,000.
+slow corner by 0.736 ns, and without buffers it holds 160,038 cells against its budget of 240,000.
 The lane's start bit reaches each group of flops through its own gate with a kept flop copy, and
 the advance, restore beats, memory-code window and fetch selects have a copy per group, so no net
 other than the clock and the reset drives more than about 90 loads.
