@@ -503,6 +503,7 @@ module tb_sn_top
   // Tests
   // ===========================================================================
 `include "sn_top_tests.svh"
+`include "sn_top_ring_tests.svh"
 
   // ===========================================================================
   // Sequence
@@ -556,6 +557,9 @@ module tb_sn_top
       "reset":        test_reset();
       "soft_reset":   test_soft_reset();
       "isolation":    test_isolation();
+      "ring_enable":  test_ring_enable();
+      "ring_window":  test_ring_window();
+      "peek_hold":    test_peek_hold();
       default:        $fatal(1, "unknown test %s", test_name);
     endcase
 
