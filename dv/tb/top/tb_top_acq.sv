@@ -733,6 +733,8 @@ module tb_top_acq
     u_host_b.read_check(REG_ACQ_JOBS_DONE, 32'd1);
   endtask
 
+`include "tb_top_acq_sweep.svh"
+
   // ===========================================================================
   // Test
   // ===========================================================================
@@ -760,6 +762,8 @@ module tb_top_acq
       run_share();
     end else if (scenario == "reset") begin
       run_reset();
+    end else if (scenario == "sweep") begin
+      run_sweep();
     end else begin
       phase = "setup";
       setup();
