@@ -218,8 +218,9 @@
     peaks = sweep_peak_aw[victim];
 
     // The start of the soft reset, sweep_lead clocks after the call of the write.
-    // A start before burst k is timed from burst k - 1 (or the submission) and
-    // the calibration run's gap, because burst k may then never come.
+    // A start before burst k, or within a clock of the earliest one after it, is
+    // timed from burst k - 1 (or the submission) and the calibration run's gap,
+    // because burst k may then never come, and it is seen a clock late.
     @(posedge clk);
     case (how)
       PLACE_AFTER_READS: begin
@@ -236,7 +237,7 @@
         longint unsigned due;
         int unsigned     ahead;
         since  = tick;
-        ahead = (offset < longint'(sweep_lead) && burst < sweep_cal.size()) ? 1 : 0;
+        ahead = (offset <= longint'(sweep_lead) + 1 && burst < sweep_cal.size()) ? 1 : 0;
         while (sweep_ar[victim].size() + ahead <= burst && tick < since + 4000) @(posedge clk);
         if (sweep_ar[victim].size() + ahead <= burst) begin
           due = tick;
