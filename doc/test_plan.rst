@@ -312,6 +312,59 @@ The scenarios are listed in the following table.
        first tracking record are compared bit-exact with the model, which is started from the
        same words. The run with the first three tracking records is
        ``top_acq_start_records_small`` under ``make rated``.
+   * - ``top_acq_sweep_a_small``, ``top_acq_sweep_b_small``
+     - The memory gives every AR its first R beat 4 clocks later and then one beat per clock, and
+       takes every write at once. The partition under test submits two jobs of 2^10 points,
+       C = 1, M = 1 and 6 bins with resample and code rates of 2^31 and a carrier rate of
+       0x01000000, and the other partition submits one job of 1 bin on its own page just after
+       the first. A first run resets the partition 3,000 clocks after its last snapshot burst and
+       records the AR clock of every burst. The start of the soft reset is then placed on every
+       clock of four ranges, counted from the AR of a burst as it came, or before that AR from the
+       burst ahead and the first run's gap. The ranges are the first two bursts, which come 15 and
+       17 clocks after the submission, from the earliest start that the page allows to 16 clocks
+       after the second, the first burst after the replica transform from 4 clocks before to 12
+       after, one whole burst period from the middle burst to the next, which holds the clock in
+       which the reader presents its next request, and the last burst from 4 clocks before to 20
+       after. The burst period is 128 clocks. The rest of the reads is not swept, to keep the run
+       short. Placements at the first two bursts run without the second job, whose submission
+       would still be under way, and they come last, because a soft reset in the replica
+       transform can stop the run on an assertion. For each placement the whole soft reset must
+       last at most T + D clocks (DMA engine section, Soft reset), with T computed from the memory
+       delays of the run and D = M x 2^n + 2^(n+1) + 64 = 3,136 clocks, the drain bound of the
+       acquisition section. A read of ``SOFT_RESET`` held at the page must be taken in its first
+       clock out of the reset and read ``done``, ``soft_reset_done`` must be set, the partition
+       must write no peak record, and the other partition's record must arrive and match the job
+       model. After the sweep the partition under test runs one job, whose record must match the
+       job model.
+   * - ``top_acq_sweep_random_small``
+     - The same with A under test and the memory model's random backpressure and delays (ready in
+       70% of clocks, first R beat 2 to 40 clocks after the AR, B response 1 to 40 clocks after
+       the last W beat), with 16 placements at a random delay of up to 160 clocks after the AR of
+       a random burst.
+   * - ``top_ring_enable_small``, ``top_ring_window_small``
+     - Time-mark records in the dump rings of both partitions, 14 slots for A and 11 for B inside
+       their memory windows, with ``TM_CTRL`` set on both pages and edges 300 to 400 clocks apart.
+       After nine records each page writes its ``DUMP_WIDX`` (9) to ``DUMP_RIDX``. Each ring is
+       then made inactive and active again, by clearing and setting ``DUMP_CTRL``
+       (``top_ring_enable_small``) or by the lock page shrinking the window below the ring and
+       restoring it (``top_ring_window_small``, which also checks the window error bit), and
+       ``DUMP_STATUS.active`` is read until it follows. ``DUMP_WIDX`` and ``DUMP_RIDX`` must then
+       read 0. Of 13 more edges A's ring must take all 13 in slots 0 to 12 with ``DUMP_DROPS`` at 0
+       and ``dma_ring_full`` clear, and B's ring the first 10 in slots 0 to 9, with the last 3
+       dropped and counted. Every record must equal the one built from the time-mark and
+       sample-path models (edge, sequence, tick and the sample index of each band), in order and
+       within 2.0 ms.
+   * - ``top_peek_hold_small``
+     - Both bands run. 32 peeks, one for each of the 8 frame positions of the ``PEEK_CTRL`` write
+       with 0 to 3 extra clocks before the index write. A page writes ``PEEK_WORD_LO`` = w0,
+       ``PEEK_WORD_HI`` = 0 and ``PEEK_CTRL``, and then ``PEEK_WORD_LO`` = w1 after the
+       ``PEEK_CTRL`` response, where w0 and w1 are two different completed words of the band.
+       ``PEEK_STATUS`` must read valid only, ``PEEK_DATA`` must equal the sample-path model's word
+       w0 and ``PEEK_BLANK`` 0, ``PEEK_WORD_LO`` must read w1, and no assertion may fire. A read
+       of ``PEEK_STATUS`` right after the index write must show busy in at least one peek, which
+       shows that the index moved while the peek was under way. The index writes go straight to
+       the host BFM, and the run prints the clocks from each ``PEEK_CTRL`` response to the take of
+       the index write.
 
 The long rated-mix runs (``rated_long_large``, ``rated_long_small``) are the same scenario with
 45 ms of traffic, 12 slews and the same churn. Their manifests are in ``dv/tests/rated/`` with those
@@ -2356,6 +2409,54 @@ The guard before a burst is at most 7 samples, so pulse edges below the threshol
 notches. The convergence flag is also set on noise alone. Blanked samples weigh the requantizer
 window at its target, so bursts hold the threshold (``im_burst_train``, section
 `Interference Results`_).
+
+Soft Reset in the Snapshot Reads, Ring Activation and Peek Index
+----------------------------------------------------------------
+
+The tests of this section fail on the present RTL and are listed in the ``KNOWN_ISSUE`` field of
+their manifests. Their outcomes with ``make test-NAME`` are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - Outcome
+   * - ``top_ring_enable_small``, ``top_ring_window_small``
+     - After the ring is active again, ``DUMP_WIDX`` reads 0 but ``DUMP_RIDX`` still reads 9 on
+       both pages. Of the 13 later records each ring takes 8 (slots 0 to 7) and drops 5, against
+       13 and none on A and 10 and 3 on B. The 34 records that landed equal the model's, and the
+       run ends when A's ninth record of the second run never arrives.
+   * - ``top_peek_hold_small``
+     - The first index write during a peek fires ``SnapshotRequestHeld`` in the register unit's
+       peek arbiter, which stops the run, so the data were not compared.
+   * - ``top_acq_sweep_a_small``
+     - The first run and 198 placements, which reach every clock of the four ranges. 72 soft
+       resets did not end. These are the starts from 4 clocks before to 11 clocks after the AR of
+       bursts 2, 9 and 17, from 124 to 128 clocks after the AR of burst 9 (up to the AR of burst
+       10), and from 4 clocks before the first burst to 18 clocks after it, which covers the
+       second burst 2 clocks later. In each the page took no transfer and the other partition's
+       job was not served until the bench's core reset. The other 127 ended within 2,025 clocks
+       against a bound of 4,397, and the other partition's record matched the model. The run took
+       226 s of simulation.
+   * - ``top_acq_sweep_b_small``
+     - Run only before the change that places a start of lead and lead + 1 clocks after an AR on
+       its clock, so the clock 3 clocks after each range's AR was not reached. Its outcome, with
+       the roles of A and B exchanged, was that of A's run before the change: 72 of 199 soft
+       resets did not end, on the same clocks, and the other 127 ended within 2,025 clocks.
+   * - ``top_acq_sweep_random_small``
+     - 9 of 16 soft resets did not end, among them one 121 clocks after a burst's AR, where the
+       reader presents its next request. The other 7 ended within 2,043 clocks against a bound of
+       at least 10,130, each with the other partition's record exact.
+   * - ``top_acq_sweep_a_small`` (earlier form)
+     - In a run with a job of 4 bins for B and the first two bursts swept first, the soft reset of
+       A that started 10 clocks after A's submission, while the replica's code words were read,
+       fired ``AcqHeld`` in ``sn_cs_code_ram`` (an acquisition slot request dropped or changed
+       before ``ready``) and stopped the run. The same start did not fire it in the runs above,
+       which came to it after other placements, so the case is not reproduced by the suite.
+
+Each sweep places the start of the soft reset on every clock of its four ranges only, not
+across the whole of a job's reads.
 
 Time Marks Closer than 18 Clocks
 --------------------------------
