@@ -2430,30 +2430,30 @@ their manifests. Their outcomes with ``make test-NAME`` are listed in the follow
    * - ``top_peek_hold_small``
      - The first index write during a peek fires ``SnapshotRequestHeld`` in the register unit's
        peek arbiter, which stops the run, so the data were not compared.
-   * - ``top_acq_sweep_a_small``
-     - The first run and 198 placements, which reach every clock of the four ranges. 72 soft
-       resets did not end. These are the starts from 4 clocks before to 11 clocks after the AR of
-       bursts 2, 9 and 17, from 124 to 128 clocks after the AR of burst 9 (up to the AR of burst
-       10), and from 4 clocks before the first burst to 18 clocks after it, which covers the
-       second burst 2 clocks later. In each the page took no transfer and the other partition's
-       job was not served until the bench's core reset. The other 127 ended within 2,025 clocks
-       against a bound of 4,397, and the other partition's record matched the model. The run took
-       226 s of simulation.
-   * - ``top_acq_sweep_b_small``
-     - Run only before the change that places a start of lead and lead + 1 clocks after an AR on
-       its clock, so the clock 3 clocks after each range's AR was not reached. Its outcome, with
-       the roles of A and B exchanged, was that of A's run before the change: 72 of 199 soft
-       resets did not end, on the same clocks, and the other 127 ended within 2,025 clocks.
+   * - ``top_acq_sweep_a_small``, ``top_acq_sweep_b_small``
+     - Both give the same outcome, with the roles of A and B exchanged: the first run and 198
+       placements, which reach every clock of the four ranges. 72 soft resets did not end. These
+       are the starts from 4 clocks before to 11 clocks after the AR of bursts 2, 9 and 17, from
+       124 to 128 clocks after the AR of burst 9 (up to the AR of burst 10), and from 4 clocks
+       before the first burst to 18 clocks after it, which covers the second burst 2 clocks
+       later. In each the page took no transfer and the other partition's job was not served until
+       the bench's core reset. The other 127 ended within 2,025 clocks against a bound of 4,397,
+       and the other partition's record matched the model. Each run took 226 to 231 s of
+       simulation.
    * - ``top_acq_sweep_random_small``
      - 9 of 16 soft resets did not end, among them one 121 clocks after a burst's AR, where the
        reader presents its next request. The other 7 ended within 2,043 clocks against a bound of
        at least 10,130, each with the other partition's record exact.
-   * - ``top_acq_sweep_a_small`` (earlier form)
-     - In a run with a job of 4 bins for B and the first two bursts swept first, the soft reset of
-       A that started 10 clocks after A's submission, while the replica's code words were read,
-       fired ``AcqHeld`` in ``sn_cs_code_ram`` (an acquisition slot request dropped or changed
-       before ``ready``) and stopped the run. The same start did not fire it in the runs above,
-       which came to it after other placements, so the case is not reproduced by the suite.
+   * - ``top_acq_sweep_a_small``, ``top_acq_sweep_b_small``
+     - A soft reset whose first clock is 10 clocks after the submission, 5 clocks before the
+       first snapshot AR, while the replica's code words are read, fires ``AcqHeld`` in
+       ``sn_cs_code_ram`` (an acquisition slot request dropped or changed before ``ready``) and
+       stops the run. It fired in an earlier form of the A sweep, which swept the first two
+       bursts right after the first run, and it fires on the RTL with the read engine mended,
+       where every placement before it ends and the bench makes no core reset. In the runs above
+       the same start ended in 4 clocks, 13 placements after the bench's last core reset, so the
+       fault depends on the engine's history and was not reduced further. The sweeps place the
+       first two bursts last for this reason.
 
 Each sweep places the start of the soft reset on every clock of its four ranges only, not
 across the whole of a job's reads.
