@@ -796,6 +796,7 @@ module tb_top_acq
     check_records(0);
     u_host_a.read_check(REG_ACQ_JOBS_DONE, 32'd1);
   endtask
+`include "tb_top_acq_sweep.svh"
 
   // ===========================================================================
   // Test
@@ -826,6 +827,8 @@ module tb_top_acq
       run_reset();
     end else if (scenario == "reset_read") begin
       run_reset_read();
+    end else if (scenario == "sweep") begin
+      run_sweep();
     end else begin
       phase = "setup";
       setup();
