@@ -231,11 +231,14 @@ module tb_sn_acq;
   // Code SRAM acquisition slot
   // ---------------------------------------------------------------------------
   // A read errs outside the SRAM or outside the region of its partition, and
-  // then returns zeros.
-  int unsigned slot;
-  logic [1:0]  code_pending;
+  // then returns zeros. The slot comes every code_frame clocks, which a test
+  // can lengthen to widen the wait for ready.
+  int unsigned            slot;
+  int unsigned            code_frame = CODE_FRAME;
+  logic [1:0]             code_pending;
   logic [CODE_ADDR_W-1:0] code_addr_q [2];
-  logic [1:0]  code_error_q;
+  sn_part_e               code_part_q [2];
+  logic [1:0]             code_error_q;
 
   function automatic logic code_read_fails(sn_cs_acq_req_t request);
     logic [CODE_ADDR_W-1:0] split;
@@ -245,18 +248,20 @@ module tb_sn_acq;
   endfunction
 
   always @(posedge clk) begin
-    slot = (slot + 1) % CODE_FRAME;
+    slot = (slot + 1) % code_frame;
   end
 
   always_comb begin
     code_rsp       = '0;
-    code_rsp.ready = rst_n && code_req.valid && (slot == CODE_FRAME - 1);
+    code_rsp.ready = rst_n && code_req.valid && (slot == code_frame - 1);
   end
 
   always @(posedge clk) begin
     code_pending   <= {code_pending[0], code_rsp.ready};
     code_addr_q[0] <= code_req.addr;
     code_addr_q[1] <= code_addr_q[0];
+    code_part_q[0] <= code_req.part;
+    code_part_q[1] <= code_part_q[0];
     code_error_q   <= {code_error_q[0], code_read_fails(code_req)};
   end
 
@@ -265,6 +270,37 @@ module tb_sn_acq;
     code_rsp.error  = code_pending[1] && code_error_q[1];
     code_rsp.rdata  = (code_error_q[1] || !code_words.exists(32'(code_addr_q[1]))) ? '0 :
                       code_words[32'(code_addr_q[1])];
+  end
+
+  // Request held until ready, and no read of p left when p is reported idle
+  logic           code_held_q = 1'b0;
+  sn_cs_acq_req_t code_req_q;
+  int unsigned    code_drops = 0;
+  int unsigned    code_idle_faults = 0;
+
+  function automatic logic code_read_owed(sn_part_e part);
+    return (code_req.valid && code_req.part == part) ||
+           (code_pending[0] && code_part_q[0] == part) ||
+           (code_pending[1] && code_part_q[1] == part);
+  endfunction
+
+  always @(negedge clk) begin
+    if (rst_n && code_held_q && !(code_req.valid && code_req == code_req_q)) begin
+      code_drops++;
+      errors++;
+      $error("cycle %0d: code read of %0d at %0d dropped or changed before ready (now valid %0d part %0d addr %0d)",
+             cycles, code_req_q.part, code_req_q.addr, code_req.valid, code_req.part,
+             code_req.addr);
+    end
+    for (int p = 0; p < 2; p++) begin
+      if (rst_n && soft_reset_idle[p] && code_read_owed(sn_part_e'(p))) begin
+        code_idle_faults++;
+        errors++;
+        $error("cycle %0d: partition %0d reported idle with a code read owed", cycles, p);
+      end
+    end
+    code_held_q = rst_n && code_req.valid && !code_rsp.ready;
+    code_req_q  = code_req;
   end
 
   // ---------------------------------------------------------------------------
@@ -646,6 +682,104 @@ module tb_sn_acq;
         refused_bursts[1] == refused_before[1]) begin
       errors++;
       $error("sweep missed a case: burst open, request held or burst refused");
+    end
+  endtask
+
+  // One partition is soft reset at successive clocks from the first code read
+  // of its job, which waits for a long code slot, while the other partition's
+  // job is submitted behind it. Each pass ends with the first reset placed
+  // after the read was answered. The resets must meet a request presented and
+  // not yet ready and an answer on its way, and the other job's record must be
+  // the model's.
+  int unsigned code_resets_held;
+  int unsigned code_resets_answer;
+  int unsigned code_held_in_abort = 0;
+
+  always @(negedge clk) begin
+    if (rst_n && code_req.valid && u_dut.state_q.name() == "ST_ABORT") code_held_in_abort++;
+  end
+
+  task automatic reset_across_code_reads();
+    bit          done[2];
+    int unsigned trial;
+    code_resets_held   = 0;
+    code_resets_answer = 0;
+    done               = '{1'b0, 1'b0};
+    trial              = 0;
+    while (!(done[0] && done[1]) && trial < reset_trials_max) begin
+      int                  victim;
+      int                  other;
+      int unsigned         offset;
+      int unsigned         records_before;
+      int unsigned         victim_records;
+      logic                answered;
+      logic [RECORD_W-1:0] record;
+      victim = trial % 2;
+      other  = 1 - victim;
+      offset = trial / 2;
+      trial++;
+      if (done[victim]) continue;
+
+      // Victim served first, the other job submitted once it is active
+      while (status[0].active || status[1].active || status[0].queued != 0 ||
+             status[1].queued != 0) @(negedge clk);
+      records_before = records[other].size();
+      victim_records = records[victim].size();
+      fork
+        submit_one(2 * victim);
+        begin
+          while (!status[victim].active) @(negedge clk);
+          submit_one(2 * victim + 1);
+        end
+      join_none
+      while (!(code_req.valid && code_req.part == sn_part_e'(victim))) @(negedge clk);
+      answered = 1'b0;
+      for (int unsigned k = 0; k < offset; k++) begin
+        @(negedge clk);
+        if (code_rsp.rvalid) answered = 1'b1;
+      end
+      done[victim] = answered;
+
+      // Soft reset of the victim
+      if (code_req.valid && !code_rsp.ready && code_req.part == sn_part_e'(victim)) begin
+        code_resets_held++;
+      end else if (code_pending != '0) begin
+        code_resets_answer++;
+      end
+      soft_reset[victim] <= 1'b1;
+      wait_negedges(2);
+      while (!(soft_reset_idle[victim] && !bursts_open(sn_part_e'(victim)))) @(negedge clk);
+      wait_negedges(1);
+      soft_reset[victim] <= 1'b0;
+      wait fork;
+
+      // The other partition's record
+      while (records[other].size() == records_before) begin
+        @(negedge clk);
+        if (cycles > reset_start[victim] + 200000) begin
+          $fatal(1, "trial %0d: no record of %0d", trial, other);
+        end
+      end
+      record = records[other][records_before];
+      check_record(2 * victim + 1, record);
+      if (records[victim].size() != victim_records) begin
+        errors++;
+        $error("trial %0d: the reset job of %0d wrote a record", trial, victim);
+      end
+      if (trial % 16 == 1 || done[victim]) begin
+        $display("trial %0d: reset of %0d at offset %0d, idle after %0d clocks", trial, victim,
+                 offset, reset_idle_clocks[victim]);
+      end
+    end
+    $display("%0d trials: %0d resets with a code read held, %0d with its answer owed, %0d clocks held in abort",
+             trial, code_resets_held, code_resets_answer, code_held_in_abort);
+    if (!(done[0] && done[1])) begin
+      errors++;
+      $error("stopped after %0d trials before the end of the first code reads", trial);
+    end
+    if (code_resets_held == 0 || code_resets_answer == 0 || code_held_in_abort == 0) begin
+      errors++;
+      $error("sweep missed a case: code read held, answer owed or request held in abort");
     end
   endtask
 
@@ -1060,6 +1194,7 @@ module tb_sn_acq;
     if (!$value$plusargs("reset_in=%s", reset_in)) reset_in = "bins";
     if (!$value$plusargs("reset_stride=%d", reset_stride)) reset_stride = 1;
     if (!$value$plusargs("reset_trials=%d", reset_trials_max)) reset_trials_max = 20000;
+    if (!$value$plusargs("code_frame=%d", code_frame)) code_frame = CODE_FRAME;
     if (!$value$plusargs("code_split=%d", code_split)) code_split = CODE_WORDS / 2;
     if (!$value$plusargs("split_job=%d", split_job)) split_job = -1;
     if (!$value$plusargs("split_after=%d", split_after)) split_after = code_split;
@@ -1086,6 +1221,7 @@ module tb_sn_acq;
       else if (scenario == "groups") submit_in_turn();
       else if (scenario == "groups_reset") submit_group_reset();
       else if (scenario == "reset_reads") reset_across_reads();
+      else if (scenario == "reset_code_reads") reset_across_code_reads();
       else submit_all();
       begin
         while (cycles < watchdog) @(posedge clk);
@@ -1096,13 +1232,13 @@ module tb_sn_acq;
     begin
       int unsigned wanted;
       wanted = 0;
-      if (scenario != "reset_reads") begin
+      if (scenario != "reset_reads" && scenario != "reset_code_reads") begin
         foreach (expected_status[j]) wanted += (expected_status[j] < NO_RECORD);
       end
       while (records[0].size() + records[1].size() < wanted) @(posedge clk);
     end
     repeat (20) @(posedge clk);
-    if (scenario != "reset_reads") check_model();
+    if (scenario != "reset_reads" && scenario != "reset_code_reads") check_model();
     for (int p = 0; p < 2; p++) begin
       $display("partition %0d: %0d soft resets timed, longest %0d clocks to idle", p,
                resets_timed[p], reset_worst_clocks[p]);
