@@ -242,12 +242,15 @@ Code Reads
 ----------
 
 The replica reads one code SRAM word through the acquisition slot of ``sn_cs`` whenever its chip
-leaves the word it holds. A request is held until ``ready``, and ``rdata`` is taken when
-``rvalid`` is set. The request carries the job's partition, so ``sn_cs`` answers with ``error``
-for a word outside the SRAM or outside the partition's region at the time of the read. Such a
-word ends the prologue, and the job writes a peak record with status 3. This happens only when
-the split moved after the job was accepted, because the submission check refuses every other
-case.
+leaves the word it holds. A request is held with an unchanged payload until ``ready`` in every
+state of the engine, also when its job is abandoned, and ``rdata`` is taken when ``rvalid`` is
+set. The answer to a read of an abandoned job is taken and dropped. The engine neither reports
+the partition idle nor starts a job while a read is presented or its answer is owed, so a word
+of one job cannot enter the next. The request carries the job's partition, so ``sn_cs``
+answers with ``error`` for a word outside the SRAM or outside the partition's region at the
+time of the read. Such a word ends the prologue, and the job writes a peak record with status
+3. This happens only when the split moved after the job was accepted, because the submission
+check refuses every other case.
 
 Timing
 ------
@@ -309,7 +312,11 @@ drained.
 With n and M those of the job of p in service when the soft reset starts, the drain bound is
 ``D = M x 2^n + 2^(n+1) + 64`` clocks, and D is 64 when no job of p is in service.
 ``soft_reset_idle_o[p]`` rises at most D clocks after the first clock of the soft reset, or in
-the second clock after the last owed beat if that is later. The other partition's jobs are not
-disturbed, apart from the wait for the owed beats and the drain.
+the second clock after the last owed beat if that is later. A code read that is presented or
+owed when the soft reset starts is answered, and no longer holds the engine, at most F + 7
+clocks after the first clock of the soft reset, where F is the frame of the code SRAM slots
+(code unit section, Code SRAM Frame). This wait runs alongside the drain and lies within the
+64 clocks of D for both builds. The other partition's jobs are not disturbed, apart from the
+wait for the owed beats and the drain.
 
 Core reset empties both queues. No port accepts a transfer while ``rst_ni`` is low.

@@ -74,6 +74,7 @@ module sn_acq_datapath
   logic                            power_busy;
   sn_acq_scale_t                   unused_scale;
   logic signed   [           15:0] bin_offset;
+  logic                            code_busy;
 
   assign unused_scale = fft_out_frame.scale;
 
@@ -87,19 +88,20 @@ module sn_acq_datapath
   // Code replica and snapshot
   // ---------------------------------------------------------------------------
   sn_acq_replica u_replica (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .start_i   (launch_i),
-      .abort_i   (abort_i),
-      .part_i    (part_i),
-      .job_i     (job_i),
-      .code_req_o(code_req_o),
-      .code_rsp_i(code_rsp_i),
-      .ready_i   (1'b1),
-      .valid_o   (replica_valid_o),
-      .point_o   (replica_point),
-      .done_o    (replica_done_o),
-      .error_o   (replica_error_o)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .start_i    (launch_i),
+      .abort_i    (abort_i),
+      .part_i     (part_i),
+      .job_i      (job_i),
+      .code_req_o (code_req_o),
+      .code_rsp_i (code_rsp_i),
+      .ready_i    (1'b1),
+      .valid_o    (replica_valid_o),
+      .point_o    (replica_point),
+      .done_o     (replica_done_o),
+      .code_busy_o(code_busy),
+      .error_o    (replica_error_o)
   );
 
   sn_acq_reader u_reader (
@@ -232,7 +234,7 @@ module sn_acq_datapath
       .busy_o       (power_busy)
   );
 
-  assign drained_o = fft_idle_o && !products_busy_o && !power_busy && reader_idle;
+  assign drained_o = fft_idle_o && !products_busy_o && !power_busy && reader_idle && !code_busy;
 
   // ---------------------------------------------------------------------------
   // Assertions

@@ -20,6 +20,7 @@ module sn_acq_replica
     output logic                   valid_o,
     output sn_acq_cplx_t           point_o,
     output logic                   done_o,
+    output logic                   code_busy_o,
     output logic                   error_o
 );
 
@@ -86,9 +87,13 @@ module sn_acq_replica
   // ---------------------------------------------------------------------------
   logic pending_q;
   logic waiting_q;
+  logic held_q;
   logic error_q;
 
-  assign code_req_o.valid = running_q && !have_chip && !pending_q && !waiting_q;
+  // A request left waiting for its slot stays up through an abort. Its
+  // payload holds because the engine starts no job before code_busy_o falls.
+  assign code_req_o.valid = (running_q && !abort_i && !have_chip && !pending_q && !waiting_q) ||
+                            held_q;
   assign code_req_o.pilot = job_i.code_pilot;
   assign code_req_o.part  = part_i;
   assign code_req_o.addr  = job_i.code_addr + CODE_ADDR_W'(chip_q[CHIP_W-1:6]);
@@ -114,11 +119,21 @@ module sn_acq_replica
       end
       if (code_rsp_i.rvalid && pending_q) begin
         pending_q     <= 1'b0;
-        word_loaded_q <= !(start_i || abort_i);
+        word_loaded_q <= running_q && !(start_i || abort_i);
       end
       waiting_q <= code_req_o.valid && code_rsp_i.ready;
     end
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q <= 1'b0;
+    end else begin
+      held_q <= code_req_o.valid && !code_rsp_i.ready;
+    end
+  end
+
+  assign code_busy_o = code_req_o.valid || pending_q;
 
   always_ff @(posedge clk_i) begin
     if (code_rsp_i.rvalid && pending_q) begin
@@ -178,5 +193,7 @@ module sn_acq_replica
 
   `SN_ASSERT(CodeRateInRange, running_q |-> (job_i.code_rate <= 32'h8000_0000))
   `SN_ASSERT(ChipInCode, running_q |-> (chip_q < job_i.code_length))
+  `SN_ASSERT_HANDSHAKE(CodeRequestHeld, code_req_o.valid, code_rsp_i.ready, code_req_o)
+  `SN_ASSERT(NoStartWhileCodeBusy, start_i |-> !code_busy_o)
 
 endmodule
