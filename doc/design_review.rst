@@ -467,3 +467,19 @@ reading the code unit against the timing model of the code SRAM macros.
        are not kept across core reset, so they need no such copy.
      - ``make elab`` (reset cone check of both code SRAMs, both builds. It fails on the design
        before the change), ``cs_reset``, ``e2e_core_reset_small``
+   * - 42
+     - Partition A's soft reset starts about 10 clocks after its ``ACQ_SUBMIT`` is taken, while
+       the replica waits for the acquisition slot with a code read, and B has a job queued. The
+       abort state clears the replica's running flag, so the request is withdrawn before
+       ``ready``, and ``AcqHeld`` fires in the code unit. The code unit could otherwise serve
+       the previous clock's address, and an answer that came after the abort could load a word
+       of A's job into B's.
+     - High
+     - The replica holds a presented request with its payload until ``ready`` in every state,
+       presents no new one in the abort state and drops an answer that comes after its job has
+       ended. The engine leaves the abort state only when no code read is presented or owed,
+       which adds at most F + 7 clocks, within the drain bound D.
+     - ``acq_reset_code_reads`` (soft reset at every clock of each partition's first code read,
+       with the request held and the answer owed, the drain bound and the other partition's
+       record checked. It fails on the design before the change), ``top_acq_sweep_a_small``,
+       ``top_acq_sweep_b_small``

@@ -886,6 +886,38 @@ The last trial of that run placed the reset after the job's record had been take
 failed the bench's check that the reset job writes nothing, which is why the extension is not
 in the suite.
 
+Code Reads in a Soft Reset
+--------------------------
+
+A soft reset that started while the replica waited for the acquisition slot once withdrew the
+code read request in the engine's abort state. ``acq_reset_code_reads`` places the soft reset
+of one partition at successive clocks from the first code read of its job (1,024 points, six
+bins), with the bench's code slot lengthened to 32 clocks (``+code_frame=32``), while a job of
+four bins of the other partition follows it. The bench's code SRAM model checks in every test
+that a request is held with its payload until ``ready`` and that no partition is reported idle
+while a code read of it is presented or answered. The test also checks the drain bound, that
+the reset job writes nothing and that the other job's record matches the job model. The runs
+before and after the change of ``sn_acq_replica.sv`` are listed in the following table.
+
+==============================  ==========================================  ==================================
+Test                            Before the change                           After the change
+==============================  ==========================================  ==================================
+``acq_reset_code_reads``        fail: soft reset of A in the clock of its   pass, 15 trials, 10 with the
+                                first code read, and the request dropped    request held and 3 with the answer
+                                without ``ready`` in cycle 16, in the       owed, longest 2,093 clocks to idle
+                                abort state                                 against D = 3,136
+``top_acq_sweep_a_small``       fail: ``AcqHeld`` in ``sn_cs_code_ram``     pass, 200 placements, longest soft
+                                (section Soft Reset in the Snapshot Reads)  reset 2,095 clocks against 3,136
+``top_acq_sweep_b_small``       as for A                                    pass, 200 placements, longest
+                                                                            2,095 clocks
+``top_acq_sweep_random_small``  not run                                     pass, 17 placements, longest
+                                                                            2,088 clocks
+==============================  ==========================================  ==================================
+
+Before the change means the bench of this test on the former RTL. The sweep outcomes before it
+are given in the section Soft Reset in the Snapshot Reads, Ring Activation and Peek Index.
+``make test-acq_e1`` still measures 16,385 clocks per bin and 426,512 clocks per job.
+
 Detection Rate
 --------------
 
