@@ -2462,6 +2462,51 @@ invariants in ``dv/mutants/invariants/m88.sv``. The rows that came back are list
 group count property of the power stage, the rows on those files (m09, m45, m46, m47, m60 and
 m61) were run again with ``dv/mutants/run.sh ID``, and each was killed by its test.
 
+Soft Reset in the Snapshot Reads, Ring Activation and Peek Index
+----------------------------------------------------------------
+
+These top-level tests of the small build were written from the specification. Their outcomes on
+the RTL before the read engine showed every owed beat, the ring read index was cleared on
+activation and the peek held its word index are listed in the following table. All six pass on
+the present RTL (``.ci/run``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - Outcome before the changes
+   * - ``top_ring_enable_small``, ``top_ring_window_small``
+     - After the ring is active again, ``DUMP_WIDX`` reads 0 but ``DUMP_RIDX`` still reads 9 on
+       both pages. Of the 13 later records each ring takes 8 (slots 0 to 7) and drops 5, against
+       13 and none on A and 10 and 3 on B. The 34 records that landed equal the model's, and the
+       run ends when A's ninth record of the second run never arrives.
+   * - ``top_peek_hold_small``
+     - The first index write during a peek fires ``SnapshotRequestHeld`` in the register unit's
+       peek arbiter, which stops the run, so the data were not compared.
+   * - ``top_acq_sweep_a_small``, ``top_acq_sweep_b_small``
+     - Both give the same outcome, with the roles of A and B exchanged: the first run and 198
+       placements, which reach every clock of the four ranges. 72 soft resets did not end. These
+       are the starts from 4 clocks before to 11 clocks after the AR of bursts 2, 9 and 17, from
+       124 to 128 clocks after the AR of burst 9 (up to the AR of burst 10), and from 4 clocks
+       before the first burst to 18 clocks after it, which covers the second burst 2 clocks
+       later. In each the page took no transfer and the other partition's job was not served until
+       the bench's core reset. The other 127 ended within 2,025 clocks against a bound of 4,397,
+       and the other partition's record matched the model.
+   * - ``top_acq_sweep_random_small``
+     - 9 of 16 soft resets did not end, among them one 121 clocks after a burst's AR, where the
+       reader presents its next request. The other 7 ended within 2,043 clocks against a bound of
+       at least 10,130, each with the other partition's record exact.
+
+With the read beats shown, both deterministic sweeps then stopped on ``AcqHeld`` in
+``sn_cs_code_ram`` at a soft reset whose first clock is 10 clocks after the submission, while the
+replica waits for its code slot. The replica withdrew its request in the abort state. It now
+holds the request until ``ready`` (section `Code Reads in a Soft Reset`_), and on that RTL
+``top_acq_sweep_a_small`` and ``top_acq_sweep_b_small`` run 200 placements each with the longest
+soft reset 2,095 clocks against the bound of 3,136 clocks, and ``top_acq_sweep_random_small`` 17
+placements with the longest 2,088 clocks. Each sweep places the start of the soft reset on every
+clock of its four ranges only, not across the whole of a job's reads.
+
 Requantizer Entry Stage
 -----------------------
 
@@ -2716,54 +2761,6 @@ The guard before a burst is at most 7 samples, so pulse edges below the threshol
 notches. The convergence flag is also set on noise alone. Blanked samples weigh the requantizer
 window at its target, so bursts hold the threshold (``im_burst_train``, section
 `Interference Results`_).
-
-Soft Reset in the Snapshot Reads, Ring Activation and Peek Index
-----------------------------------------------------------------
-
-The tests of this section fail on the present RTL and are listed in the ``KNOWN_ISSUE`` field of
-their manifests. Their outcomes with ``make test-NAME`` are listed in the following table.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 28 72
-
-   * - Test
-     - Outcome
-   * - ``top_ring_enable_small``, ``top_ring_window_small``
-     - After the ring is active again, ``DUMP_WIDX`` reads 0 but ``DUMP_RIDX`` still reads 9 on
-       both pages. Of the 13 later records each ring takes 8 (slots 0 to 7) and drops 5, against
-       13 and none on A and 10 and 3 on B. The 34 records that landed equal the model's, and the
-       run ends when A's ninth record of the second run never arrives.
-   * - ``top_peek_hold_small``
-     - The first index write during a peek fires ``SnapshotRequestHeld`` in the register unit's
-       peek arbiter, which stops the run, so the data were not compared.
-   * - ``top_acq_sweep_a_small``, ``top_acq_sweep_b_small``
-     - Both give the same outcome, with the roles of A and B exchanged: the first run and 198
-       placements, which reach every clock of the four ranges. 72 soft resets did not end. These
-       are the starts from 4 clocks before to 11 clocks after the AR of bursts 2, 9 and 17, from
-       124 to 128 clocks after the AR of burst 9 (up to the AR of burst 10), and from 4 clocks
-       before the first burst to 18 clocks after it, which covers the second burst 2 clocks
-       later. In each the page took no transfer and the other partition's job was not served until
-       the bench's core reset. The other 127 ended within 2,025 clocks against a bound of 4,397,
-       and the other partition's record matched the model. Each run took 226 to 231 s of
-       simulation.
-   * - ``top_acq_sweep_random_small``
-     - 9 of 16 soft resets did not end, among them one 121 clocks after a burst's AR, where the
-       reader presents its next request. The other 7 ended within 2,043 clocks against a bound of
-       at least 10,130, each with the other partition's record exact.
-   * - ``top_acq_sweep_a_small``, ``top_acq_sweep_b_small``
-     - A soft reset whose first clock is 10 clocks after the submission, 5 clocks before the
-       first snapshot AR, while the replica's code words are read, fires ``AcqHeld`` in
-       ``sn_cs_code_ram`` (an acquisition slot request dropped or changed before ``ready``) and
-       stops the run. It fired in an earlier form of the A sweep, which swept the first two
-       bursts right after the first run, and it fires on the RTL with the read engine mended,
-       where every placement before it ends and the bench makes no core reset. In the runs above
-       the same start ended in 4 clocks, 13 placements after the bench's last core reset, so the
-       fault depends on the engine's history and was not reduced further. The sweeps place the
-       first two bursts last for this reason.
-
-Each sweep places the start of the soft reset on every clock of its four ranges only, not
-across the whole of a job's reads.
 
 Time Marks Closer than 18 Clocks
 --------------------------------
