@@ -134,6 +134,10 @@ Proofs) and in `doc/synthesis.rst` (Results).
 | One partition's held record output beside the other on one lane | record after 691 clocks, no lane stall | 0.52 ms | `make test-trk_held_partition` |
 | Gains of the dumps around a dump-interval command, empty and 96-deep queue | old gains to the last old dump, new gains to the first new one | as specified | `make test-trk_settings_queue` |
 | Acquisition soft reset of one partition in every part of a job | other partition bit-exact | as specified | `make test-acq_reset_*` |
+| Acquisition soft reset across the snapshot reads and the code reads, unit | longest 2,093 clocks to idle, other partition bit-exact | drain bound D, 3,136 clocks at n = 10, M = 1 | `make test-acq_reset_reads`, `make test-acq_reset_code_reads` |
+| Soft reset on every clock of four ranges of a job's snapshot reads through `sn_top`, each partition | 200 placements each, longest 2,095 clocks, other partition's record bit-exact | T + D of `doc/interface/dma.rst` | `make test-top_acq_sweep_a_small`, `make test-top_acq_sweep_b_small` |
+| Ring started again by its enable, its window or its partition's last write, every class of both partitions | RIDX reads 0, size - 1 records from slot 0, then one drop | as specified | `make test-dma_restart`, `make test-reg_map_large`, `make test-top_ring_enable_small`, `make test-top_ring_window_small` |
+| Ring peek with its word index rewritten while busy | word and flags of the word asked for, both pages, every band | as specified | `make test-reg_map_large`, `make test-top_peek_hold_small` |
 | Dump order through the tracking mailbox, with the fetch answer two clocks after the request | proved by induction (depth 3) | proof | `make formal` (`trk_mailbox`) |
 | Dump order from fetch to record in the tracking datapath | proved by induction (depth 1) | proof | `make formal` (`trk_core`) |
 | Record words in order on the DMA write channel | proved by induction (depth 1) | proof | `make formal` (`dma_write`) |
@@ -143,10 +147,10 @@ Proofs) and in `doc/synthesis.rst` (Results).
 | Partition isolation at the register pages | proved to depth 24 | proof | `make formal` (`reg_isolation`) |
 | `.ci/run` on a clean clone, eight cores: lint and elaboration, tests with proofs beside them, mutants | 168 s, 1,899 s (198 tests), 581 s, about 44 minutes in all | `make ci` 30 minutes on eight cores, `.ci/run` 100 minutes on two | `.ci/run` |
 | Mutants, 75 rows | 68 killed, 5 proved equivalent, m12 and m28 waived, no other survivor, 581 s | every row killed or proved equivalent, at most two waived | `make mutants` |
-| Worst slack at the slow corner after the floorplan step, all twelve units at full size | +0.312 ns (`sn_reg`) to +1.794 ns (`sn_sched`), `sn_ctx` +0.319 ns, `sn_dma` +0.788 ns | 0 at 10.183 ns | `make synth-<unit>` |
-| Cells without buffers, `sn_lane`, `sn_sched`, `sn_cs` | 143,115, 37,048 and 161,347 | 200,000, 40,000 and 240,000 | `make synth-lane`, `make synth-sched`, `make synth-cs` |
-| Layout of `sn_ring` at full size (E5, nine 2048x64 macros), slow and fast corners | 6.060 mm², 13,510 cells, every net routed, 0 router DRC violations, setup -1.043 ns (slow), hold -0.417 ns (slow) and -0.299 ns (fast), known issue | 0 unrouted, 0 DRC, no negative slack | `make pnr-ring` |
-| Line, branch and cover points, 99 of the 142 tests of `make coverage-small` | 99.7% of lines and 97.8% of branches, every unit at least 94.6%, 47 of 51 cover points hit | 90% per unit, every cover point | `make coverage-small` |
+| Worst slack at the slow corner after the floorplan step, all twelve units at full size | +0.134 ns (`sn_dma`) to +1.794 ns (`sn_sched`), `sn_ctx` +0.319 ns, `sn_reg` +0.396 ns, `sn_im` +0.872 ns | 0 at 10.183 ns | `make synth-<unit>` |
+| Cells without buffers, `sn_lane`, `sn_sched`, `sn_cs` | 143,115, 37,048 and 160,038 | 200,000, 40,000 and 240,000 | `make synth-lane`, `make synth-sched`, `make synth-cs` |
+| Layout of `sn_ring` at full size (E5, nine 2048x64 macros), slow and fast corners | 6.060 mm², 13,527 cells, every net routed, 0 router DRC violations, setup -1.019 ns (slow), hold -0.420 ns (slow) and -0.296 ns (fast), recovery -0.841 ns (slow), removal met, known issue | 0 unrouted, 0 DRC, no negative slack | `make pnr-ring` |
+| Line, branch and cover points, all 144 tests of `make coverage-small` | 99.7% of lines and 98.2% of branches, every unit at least 95.4%, 50 of 51 cover points hit | 90% per unit, every cover point | `make coverage-small` |
 | Gate level, netlists of `sn_sched` and `sn_im` | control outputs known after reset from X, unit tests pass | reset from X, unit tests pass | `make gate-sched`, `make gate-im` |
 | Whole large-build `sn_top`, earlier scripts and older RTL | 2,562,163 cells, 60.626 mm², -71.619 ns on the reset net | 0 at 10.183 ns | earlier `make synth-top` |
 
@@ -157,9 +161,9 @@ the section named explains it.
 
 | Item | Reason | Section |
 |---|---|---|
-| Whole top, layout and gate level | `make synth-top` not run in the stock flow, `sn_ring`'s layout misses setup and hold, its kit DRC and every other layout unfinished, gate level on two units only | `doc/synthesis.rst`, Whole Top, Layout and Gate Level |
+| Whole top, layout and gate level | `make synth-top` not run in the stock flow, `sn_ring`'s layout misses setup, hold and recovery, its kit DRC and every other layout unfinished, gate level on two units only | `doc/synthesis.rst`, Whole Top, Layout and Gate Level |
 | Notch loss over 48 channels | 0.93 dB with a standard error of 0.12 dB is not resolved from the 1 dB bound (`e2e_cw_notch_pooled_small`) | `doc/test_plan.rst`, Notch Loss over 48 Channels |
-| Cold start at 35 dB-Hz | L5 and E6 loops do not lock within the limits and the E5a search misses 0.1/T (`loops_cold_*_35`) | `doc/test_plan.rst`, Cold Start at 35 dB-Hz |
+| Cold start at 35 dB-Hz | L5 and E6 loops do not lock within the limits and the E5a search leaves 7 of 200 trials above 0.1/T (`loops_cold_*_35`), and these three stop in their generator, before the RTL runs | `doc/test_plan.rst`, Cold Start at 35 dB-Hz |
 | C/N0 estimate | One noise value per dump spreads the estimate by about 0.4 dB, so the 1 dB bound does not hold for every seed | `doc/test_plan.rst`, C/N0 Estimate |
 | BOC check tap offset | Works only with the very-early and very-late taps at half a chip, which the specification does not state | `doc/test_plan.rst`, BOC Check Tap Offset |
 | Secondary-code switch | The store cannot see the switch, so a longer dump interval staged before it is accepted | `doc/test_plan.rst`, Secondary-Code Switch Limits |
@@ -173,7 +177,8 @@ the section named explains it.
 | DMA engine limits | Generations modulo 256, one partition's acquisition reads at a time, blank flags counted per capture | `doc/test_plan.rst`, DMA Engine Limits |
 | Admission at exactly 819 and 820 units, and SLOTS | Cannot occur, because every channel costs a multiple of 16 units | `doc/test_plan.rst`, Admission Boundary |
 | Mutants m12 and m28 | Waived by argument, not proved | `doc/test_plan.rst`, Waived Mutants |
-| Coverage | Four of 51 cover points without a hit, 43 of 142 tests and the large `sn_top` tests not merged | `doc/test_plan.rst`, Coverage Below Target |
+| Coverage | `AllocAtLimit` cannot be hit, and the large `sn_top` tests and the loop runs are not run with coverage | `doc/test_plan.rst`, Coverage Below Target |
+| Code SRAM inputs after core reset | Flops ahead of the code SRAMs that sample units on the asynchronous reset can go metastable at the first edge after `rst_ni` falls (reasoning only), and the clocked reset copy is held asserted in simulation from time 0, which silicon is after three clocks of reset | `doc/test_plan.rst`, Code SRAM Inputs after Core Reset |
 | Proofs | Isolation proofs bounded, the DMA record queue and a dump's progress left to simulation, deadline proof below the admission limit | `doc/test_plan.rst`, Proof Limits |
 | Test run time | `make ci` about 44 minutes on eight cores, against 30, and at least 164 minutes of processor time per two cores, against 100 for `.ci/run` | `doc/test_plan.rst`, Test Run Time |
 
@@ -202,9 +207,9 @@ The test command is `make ci`, which runs `lint`, `elab`, `test`, `formal` and `
 | Target | What it does |
 |---|---|
 | `lint` | Verilator `-Wall`, a Verilator reset-style pass with assertions compiled out, and slang `-Wextra -Werror` on both builds, waivers in `lint/` |
-| `elab` | Yosys with `read_slang` on both builds; fails on a latch, initial value, combinational loop, undriven or multiply driven net |
-| `test` | Every manifest in `dv/tests/` under Verilator with assertions on and random initial state |
-| `formal` | SymbiYosys proofs of `dv/formal/` at two lanes and four channels, in parallel (`FORMAL_JOBS`); known proof tasks in `dv/formal/known_issues.txt`, long tasks only with `FORMAL_LONG=1` |
+| `elab` | Yosys with `read_slang` on both builds; fails on a latch, initial value, combinational loop, undriven or multiply driven net, or a flop ahead of a code SRAM that an unsynchronized reset clears (`lint/reset_cones.py`) |
+| `test` | Every manifest in `dv/tests/` under Verilator with assertions on and random initial state; a known-issue mark excuses only the check it names (`doc/test_plan.rst`, Known-Issue Marks) |
+| `formal` | SymbiYosys proofs of `dv/formal/` at two lanes and four channels, in parallel (`FORMAL_JOBS`); known proof failures, each by property, in `dv/formal/known_issues.txt`, long tasks only with `FORMAL_LONG=1` |
 | `mutants` | The planted faults of `dv/mutants/table.csv`, each against its catching test |
 | `gate`, `gate-<unit>` | The netlist of the last `make synth-<unit>`: reset from X in Icarus, then the unit's gate-level tests in Verilator (`dv/gate/units.txt`, not in `ci`) |
 | `coverage` | The suite with line and branch coverage, merged and reported for the RTL against 90% (not in `ci`) |
