@@ -121,6 +121,22 @@ def record_words(job, result, status, part):
     return record + [0] * (7 - len(record))
 
 
+def write_case(out, common, split, beats, code_words, lines):
+    """Job fields, snapshot, code words and submissions for the bench."""
+    with open(os.path.join(out, "job.txt"), "w", encoding="ascii") as handle:
+        for key in ("code_pilot", "code_length", "signal", "log2_points", "coherent",
+                    "noncoherent", "carrier_rate", "resample_rate", "code_rate", "doppler_step",
+                    "threshold", "snapshot_beats"):
+            handle.write(f"{key} {common[key]:x}\n")
+        handle.write(f"code_split {split:x}\n")
+    with open(os.path.join(out, "snapshot.txt"), "w", encoding="ascii") as handle:
+        handle.write("".join(f"{int(w):016x}\n" for w in beats))
+    with open(os.path.join(out, "code.txt"), "w", encoding="ascii") as handle:
+        handle.write("".join(f"{w:016x}\n" for w in code_words))
+    with open(os.path.join(out, "jobs.txt"), "w", encoding="ascii") as handle:
+        handle.write("".join(line + "\n" for line in lines))
+
+
 def plan_jobs(out, scenario, build):
     """Noise snapshot, one code and the submissions of the share or reset run."""
     rng = acq_cases.seeded(f"top_acq_{scenario}_{build}")
@@ -161,18 +177,7 @@ def plan_jobs(out, scenario, build):
         lines.append(" ".join(f"{v:x}" for v in (part, tag, addr, first & 0x3fff, bins, refusal,
                                                   *record)))
 
-    with open(os.path.join(out, "job.txt"), "w", encoding="ascii") as handle:
-        for key in ("code_pilot", "code_length", "signal", "log2_points", "coherent",
-                    "noncoherent", "carrier_rate", "resample_rate", "code_rate", "doppler_step",
-                    "threshold", "snapshot_beats"):
-            handle.write(f"{key} {common[key]:x}\n")
-        handle.write(f"code_split {split:x}\n")
-    with open(os.path.join(out, "snapshot.txt"), "w", encoding="ascii") as handle:
-        handle.write("".join(f"{int(w):016x}\n" for w in beats))
-    with open(os.path.join(out, "code.txt"), "w", encoding="ascii") as handle:
-        handle.write("".join(f"{w:016x}\n" for w in code_words))
-    with open(os.path.join(out, "jobs.txt"), "w", encoding="ascii") as handle:
-        handle.write("".join(line + "\n" for line in lines))
+    write_case(out, common, split, beats, code_words, lines)
     print(f"top_acq_case: {scenario}, {len(plan)} submissions of 2^{JOBS_LOG2_POINTS} points")
 
 

@@ -56,18 +56,7 @@ def plan(out, build, seed_name, victim):
         lines.append(" ".join(f"{v:x}" for v in (part, tag, addr, first & 0x3fff, bins, 0,
                                                   *record)))
 
-    with open(os.path.join(out, "job.txt"), "w", encoding="ascii") as handle:
-        for key in ("code_pilot", "code_length", "signal", "log2_points", "coherent",
-                    "noncoherent", "carrier_rate", "resample_rate", "code_rate", "doppler_step",
-                    "threshold", "snapshot_beats"):
-            handle.write(f"{key} {common[key]:x}\n")
-        handle.write(f"code_split {split:x}\n")
-    with open(os.path.join(out, "snapshot.txt"), "w", encoding="ascii") as handle:
-        handle.write("".join(f"{int(w):016x}\n" for w in beats))
-    with open(os.path.join(out, "code.txt"), "w", encoding="ascii") as handle:
-        handle.write("".join(f"{w:016x}\n" for w in code_words))
-    with open(os.path.join(out, "jobs.txt"), "w", encoding="ascii") as handle:
-        handle.write("".join(line + "\n" for line in lines))
+    top_acq_case.write_case(out, common, split, beats, code_words, lines)
     print(f"top_acq_sweep: {len(jobs)} jobs of 2^{LOG2_POINTS} points, seed {seed_name}")
 
 
