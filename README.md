@@ -145,8 +145,8 @@ Proofs) and in `doc/synthesis.rst` (Results).
 | Partition isolation at the channel state store | proved to depth 24 | proof | `make formal` (`ctx_isolation`) |
 | Memory windows and ring isolation in the DMA engine | proved to depth 16, dump writes to depth 24 | proof | `make formal`, `FORMAL_LONG=1 make formal` (`dma_isolation`) |
 | Partition isolation at the register pages | proved to depth 24 | proof | `make formal` (`reg_isolation`) |
-| `.ci/run` on a clean clone, eight cores: lint and elaboration, tests with proofs beside them, mutants | 168 s, 1,899 s (198 tests), 581 s, about 44 minutes in all | `make ci` 30 minutes on eight cores, `.ci/run` 100 minutes on two | `.ci/run` |
-| Mutants, 75 rows | 68 killed, 5 proved equivalent, m12 and m28 waived, no other survivor, 581 s | every row killed or proved equivalent, at most two waived | `make mutants` |
+| `.ci/run` on a clean clone, eight cores: lint and elaboration, tests with proofs beside them, mutants | 214 tests passed with every proof task, 68 mutants killed, 5 proved equivalent, m12 and m28 waived, 507 s for the mutants, 2,580 s (43 minutes) in all | `make ci` 30 minutes on eight cores, `.ci/run` 100 minutes on two | `.ci/run` |
+| Mutants, 75 rows | 68 killed, 5 proved equivalent, m12 and m28 waived, no other survivor, 507 s | every row killed or proved equivalent, at most two waived | `make mutants` |
 | Worst slack at the slow corner after the floorplan step, all twelve units at full size | +0.134 ns (`sn_dma`) to +1.794 ns (`sn_sched`), `sn_ctx` +0.319 ns, `sn_reg` +0.396 ns, `sn_im` +0.872 ns | 0 at 10.183 ns | `make synth-<unit>` |
 | Cells without buffers, `sn_lane`, `sn_sched`, `sn_cs` | 143,115, 37,048 and 160,038 | 200,000, 40,000 and 240,000 | `make synth-lane`, `make synth-sched`, `make synth-cs` |
 | Layout of `sn_ring` at full size (E5, nine 2048x64 macros), slow and fast corners | 6.060 mm², 13,527 cells, every net routed, 0 router DRC violations, setup -1.019 ns (slow), hold -0.420 ns (slow) and -0.296 ns (fast), recovery -0.841 ns (slow), removal met, known issue | 0 unrouted, 0 DRC, no negative slack | `make pnr-ring` |
