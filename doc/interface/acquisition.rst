@@ -241,16 +241,25 @@ are seen in the same clock, the status is 1.
 Code Reads
 ----------
 
-The replica reads one code SRAM word through the acquisition slot of ``sn_cs`` whenever its chip
-leaves the word it holds. A request is held with an unchanged payload until ``ready`` in every
-state of the engine, also when its job is abandoned, and ``rdata`` is taken when ``rvalid`` is
-set. The answer to a read of an abandoned job is taken and dropped. The engine neither reports
-the partition idle nor starts a job while a read is presented or its answer is owed, so a word
-of one job cannot enter the next. The request carries the job's partition, so ``sn_cs``
-answers with ``error`` for a word outside the SRAM or outside the partition's region at the
-time of the read. Such a word ends the prologue, and the job writes a peak record with status
-3. This happens only when the split moved after the job was accepted, because the submission
-check refuses every other case.
+The replica reads the code SRAM through the acquisition slot of ``sn_cs``, whose reads are accepted
+as the code section states (Code SRAM Frame), at most one in a frame of ``F = NUM_LANES + 2``
+clocks. It holds two words: the word of its chip and the word that follows it in the code. Word
+``(code_length - 1) / 64`` is followed by word 0, and a code of one word is read once. The replica
+requests the first word when the job starts and then the following word whenever it holds fewer
+than two and no read is presented or owed. A word lasts at least 128 points, because ``code_rate``
+is at most 2^31, and a read is answered at most F + 2 clocks after it is presented, so only the
+first word of a job holds up a point. The replica may read one word that the job does not reach.
+
+A request is held with an unchanged payload until ``ready`` in every state of the engine, also
+when its job is abandoned, and ``rdata`` is taken when ``rvalid`` is set. The answer to a read of
+an abandoned or finished job is taken and dropped. The engine neither reports the partition idle
+nor starts a job while a read is presented or its answer is owed, so a word of one job cannot
+enter the next. The request carries the job's partition, so ``sn_cs`` answers with ``error`` for
+a word outside the SRAM or outside the partition's region at the time of the read. Such a word
+ends the prologue when the replica's chip reaches it, and the job then writes a peak record with
+status 3. An error answer for a word that the chip does not reach is dropped. An error arises
+only when the split moved after the job was accepted, because the submission check refuses every
+other case.
 
 Timing
 ------
