@@ -246,9 +246,11 @@ as the code section states (Code SRAM Frame), at most one in a frame of ``F = NU
 clocks. It holds two words: the word of its chip and the word that follows it in the code. Word
 ``(code_length - 1) / 64`` is followed by word 0, and a code of one word is read once. The replica
 requests the first word when the job starts and then the following word whenever it holds fewer
-than two and no read is presented or owed. A word lasts at least 128 points, because ``code_rate``
-is at most 2^31, and a read is answered at most F + 2 clocks after it is presented, so only the
-first word of a job holds up a point. The replica may read one word that the job does not reach.
+than two and no read is presented or owed. Every word but the last word of the code lasts at least
+128 points, because ``code_rate`` is at most 2^31, and a read is answered at most F + 2 clocks
+after it is presented. So after the first word of a job, a point can wait for a word only at the
+wrap of the code, for word 0, when the last word of the code holds only a few chips. The replica
+may read one word that the job does not reach.
 
 A request is held with an unchanged payload until ``ready`` in every state of the engine, also
 when its job is abandoned, and ``rdata`` is taken when ``rvalid`` is set. The answer to a read of
