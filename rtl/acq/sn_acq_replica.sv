@@ -25,6 +25,7 @@ module sn_acq_replica
 );
 
   localparam int unsigned CHIP_W = 14;
+  localparam int unsigned WORD_W = CHIP_W - 6;
 
   sn_acq_job_t unused_job;
   assign unused_job = job_i;
@@ -38,19 +39,22 @@ module sn_acq_replica
   logic [31:0]            fraction_q;
   logic [32:0]            fraction_next;
   logic [CHIP_W-1:0]      chip_next;
-  logic [CHIP_W-7:0]      word_q;
-  logic                   word_loaded_q;
-  logic [63:0]            bits_q;
+  logic [CHIP_W-1:0]      chip_end;
+  logic [WORD_W-1:0]      last_word;
+  logic                   chip_last;
+  logic                   leave_word;
   logic                   have_chip;
   logic                   emit;
 
-  assign have_chip     = word_loaded_q && (word_q == chip_q[CHIP_W-1:6]);
+  assign chip_end      = job_i.code_length - CHIP_W'(1);
+  assign last_word     = chip_end[CHIP_W-1:6];
   assign emit          = running_q && have_chip && ready_i;
   assign fraction_next = {1'b0, fraction_q} + {1'b0, job_i.code_rate};
-  // The wrap test does not wait for the carry
-  logic chip_last;
 
-  assign chip_last = (chip_q == job_i.code_length - CHIP_W'(1));
+  // The wrap and word tests do not wait for the carry
+  assign chip_last  = (chip_q == chip_end);
+  assign leave_word = fraction_next[32] &&
+                      (chip_last ? (last_word != '0) : (chip_q[5:0] == 6'h3f));
 
   always_comb begin
     chip_next = chip_q;
@@ -85,59 +89,116 @@ module sn_acq_replica
   // ---------------------------------------------------------------------------
   // Code words
   // ---------------------------------------------------------------------------
-  logic pending_q;
-  logic waiting_q;
-  logic held_q;
-  logic error_q;
+  // Two slots hold the word of the chip and the word after it. A code of two
+  // words keeps both to the end of the job, and a code of one word reads it
+  // once.
+  sn_cs_acq_req_t            request_q;
+  logic                      owed_q;
+  logic [WORD_W-1:0]         fetch_word_q;
+  logic                      fill_q;
+  logic                      current_q;
+  logic [1:0]                words_q;
+  logic [1:0]                slot_held_q;
+  logic [1:0]                slot_error_q;
+  logic [1:0][CS_WORD_W-1:0] slot_bits_q;
+  logic                      error_q;
+  logic                      single_word;
+  logic                      two_words;
+  logic                      room;
+  logic                      fetch;
+  logic [WORD_W-1:0]         fetch_word;
+  logic [WORD_W-1:0]         following_word;
+  logic                      fill_slot;
+  logic                      release_word;
+  logic                      answer;
+  logic                      store;
 
-  // A request left waiting for its slot stays up through an abort. Its
-  // payload holds because the engine starts no job before code_busy_o falls.
-  assign code_req_o.valid = (running_q && !abort_i && !have_chip && !pending_q && !waiting_q) ||
-                            held_q;
-  assign code_req_o.pilot = job_i.code_pilot;
-  assign code_req_o.part  = part_i;
-  assign code_req_o.addr  = job_i.code_addr + CODE_ADDR_W'(chip_q[CHIP_W-1:6]);
+  assign single_word    = (last_word == '0);
+  assign two_words      = (last_word == WORD_W'(1));
+  assign room           = (words_q == 2'd0) || ((words_q == 2'd1) && !single_word);
+  assign fetch          = !request_q.valid && !owed_q && !abort_i &&
+                          (start_i || (running_q && room));
+  assign fetch_word     = start_i ? '0 : fetch_word_q;
+  assign following_word = (fetch_word == last_word) ? '0 : fetch_word + WORD_W'(1);
+  assign fill_slot      = !start_i && (current_q ^ (words_q != 2'd0));
+  assign release_word   = emit && leave_word && !two_words;
+  assign answer         = code_rsp_i.rvalid && owed_q;
+  assign store          = answer && running_q && !abort_i;
+  assign have_chip      = slot_held_q[current_q];
 
+  // Read request from flops, held until ready through abort and job end
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pending_q     <= 1'b0;
-      waiting_q     <= 1'b0;
-      word_loaded_q <= 1'b0;
-      word_q        <= '0;
-      error_q       <= 1'b0;
+      request_q <= '0;
+    end else if (fetch) begin
+      request_q.valid <= 1'b1;
+      request_q.pilot <= job_i.code_pilot;
+      request_q.part  <= part_i;
+      request_q.addr  <= job_i.code_addr + CODE_ADDR_W'(fetch_word);
+    end else if (request_q.valid && code_rsp_i.ready) begin
+      request_q.valid <= 1'b0;
+    end
+  end
+
+  assign code_req_o  = request_q;
+  assign code_busy_o = request_q.valid || owed_q;
+
+  // Slots
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owed_q       <= 1'b0;
+      fetch_word_q <= '0;
+      fill_q       <= 1'b0;
+      current_q    <= 1'b0;
+      words_q      <= '0;
+      slot_held_q  <= '0;
+      slot_error_q <= '0;
     end else begin
+      if (request_q.valid && code_rsp_i.ready) begin
+        owed_q <= 1'b1;
+      end else if (answer) begin
+        owed_q <= 1'b0;
+      end
+
+      if (fetch) begin
+        fetch_word_q <= following_word;
+        fill_q       <= fill_slot;
+      end
+
       if (start_i || abort_i) begin
-        word_loaded_q <= 1'b0;
-        error_q       <= 1'b0;
-      end else if (code_rsp_i.rvalid && pending_q && code_rsp_i.error) begin
-        error_q <= 1'b1;
+        current_q   <= 1'b0;
+        words_q     <= {1'b0, fetch};
+        slot_held_q <= '0;
+      end else begin
+        words_q <= words_q + {1'b0, fetch} - {1'b0, release_word};
+        if (emit && leave_word) begin
+          current_q <= !current_q;
+        end
+        if (release_word) begin
+          slot_held_q[current_q] <= 1'b0;
+        end
+        if (store) begin
+          slot_held_q[fill_q]  <= 1'b1;
+          slot_error_q[fill_q] <= code_rsp_i.error;
+        end
       end
-      if (code_req_o.valid && code_rsp_i.ready) begin
-        pending_q     <= 1'b1;
-        word_loaded_q <= 1'b0;
-        word_q        <= chip_q[CHIP_W-1:6];
-      end
-      if (code_rsp_i.rvalid && pending_q) begin
-        pending_q     <= 1'b0;
-        word_loaded_q <= running_q && !(start_i || abort_i);
-      end
-      waiting_q <= code_req_o.valid && code_rsp_i.ready;
     end
   end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      held_q <= 1'b0;
-    end else begin
-      held_q <= code_req_o.valid && !code_rsp_i.ready;
-    end
-  end
-
-  assign code_busy_o = code_req_o.valid || pending_q;
 
   always_ff @(posedge clk_i) begin
-    if (code_rsp_i.rvalid && pending_q) begin
-      bits_q <= code_rsp_i.rdata;
+    if (store) begin
+      slot_bits_q[fill_q] <= code_rsp_i.rdata;
+    end
+  end
+
+  // An error answer counts once the chip reaches its word
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      error_q <= 1'b0;
+    end else if (start_i || abort_i) begin
+      error_q <= 1'b0;
+    end else if (running_q && have_chip && slot_error_q[current_q]) begin
+      error_q <= 1'b1;
     end
   end
 
@@ -155,7 +216,7 @@ module sn_acq_replica
   logic signed [5:0]       boc6;
   logic signed [5:0]       weight;
 
-  assign chip_negative   = bits_q[chip_q[5:0]];
+  assign chip_negative   = slot_bits_q[current_q][chip_q[5:0]];
   assign boc1_negative   = fraction_q[31];
   assign twelve_fraction = {fraction_q, 3'b000} + {1'b0, fraction_q, 2'b00};
   assign boc6_negative   = twelve_fraction[32];
@@ -191,9 +252,42 @@ module sn_acq_replica
   assign done_o  = !running_q;
   assign error_o = error_q;
 
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifdef SN_ASSERTIONS_ON
+  logic                   first_word_q;
+  logic [1:0][WORD_W-1:0] slot_word_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      first_word_q <= 1'b0;
+      slot_word_q  <= '0;
+    end else begin
+      if (start_i || abort_i) begin
+        first_word_q <= 1'b0;
+      end else if (store) begin
+        first_word_q <= 1'b1;
+      end
+      if (fetch) begin
+        slot_word_q[fill_slot] <= fetch_word;
+      end
+    end
+  end
+
+  `SN_ASSERT(NoWaitAfterFirstWord, running_q && first_word_q |-> have_chip)
+  `SN_ASSERT(SlotHoldsChipWord,
+             running_q && have_chip |-> (slot_word_q[current_q] == chip_q[CHIP_W-1:6]))
+`endif
+
   `SN_ASSERT(CodeRateInRange, running_q |-> (job_i.code_rate <= 32'h8000_0000))
   `SN_ASSERT(ChipInCode, running_q |-> (chip_q < job_i.code_length))
   `SN_ASSERT_HANDSHAKE(CodeRequestHeld, code_req_o.valid, code_rsp_i.ready, code_req_o)
   `SN_ASSERT(NoStartWhileCodeBusy, start_i |-> !code_busy_o)
+  `SN_ASSERT(OneReadAtATime, !(request_q.valid && owed_q))
+  `SN_ASSERT(AnswerOnlyWhenOwed, code_rsp_i.rvalid |-> owed_q)
+  `SN_ASSERT(WordsBounded, running_q |-> (words_q <= (single_word ? 2'd1 : 2'd2)))
+  `SN_ASSERT(NextWordRequested, emit && leave_word |-> (words_q == 2'd2))
+  `SN_COVER(AnswerAfterJob, answer && !running_q)
 
 endmodule
