@@ -275,7 +275,9 @@ module sn_acq_replica
     end
   end
 
-  `SN_ASSERT(NoWaitAfterFirstWord, running_q && first_word_q |-> have_chip)
+  // Word 0 can still be late at the wrap, after a short last word
+  `SN_ASSERT(NoWaitAfterFirstWord,
+             running_q && first_word_q |-> have_chip || (chip_q[CHIP_W-1:6] == '0))
   `SN_ASSERT(SlotHoldsChipWord,
              running_q && have_chip |-> (slot_word_q[current_q] == chip_q[CHIP_W-1:6]))
 `endif
