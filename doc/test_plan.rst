@@ -754,8 +754,11 @@ floating-point FFT. Stimulus is generated at test time into the test's build fol
 bench's memory model decides each burst in the clock after it is taken and, as the DMA read
 engine does, answers a burst decided while its partition is in soft reset with error beats. In
 every soft-reset test the bench checks that the engine reports the partition idle within the
-drain bound of the specification and never while a burst of the partition is open. The tests
-are listed in the following table.
+drain bound of the specification and never while a burst of the partition is open. The bench's
+code SRAM model accepts a read as ``sn_cs`` does, in the first acquisition slot after the
+request has been present for one clock, with the slot counter at 0 in the first clock after
+reset and the frame of the build (``+code_frame`` lengthens it), and it checks the region
+against the split of the clock before that slot. The tests are listed in the following table.
 
 ========================  ==========================================================================
 Test                      Case and check

@@ -230,11 +230,16 @@ module tb_sn_acq;
   // ---------------------------------------------------------------------------
   // Code SRAM acquisition slot
   // ---------------------------------------------------------------------------
-  // A read errs outside the SRAM or outside the region of its partition, and
-  // then returns zeros. The slot comes every code_frame clocks, which a test
-  // can lengthen to widen the wait for ready.
+  // The slot counter is 0 in the first clock after reset, and the acquisition
+  // slot is the last of the frame. A request is accepted in the first
+  // acquisition slot after it has been present for one clock, and its region
+  // is checked against the split of the clock before that slot. A read errs
+  // outside the SRAM or outside the region of its partition, and then returns
+  // zeros. A test can lengthen the frame with code_frame to widen the wait.
   int unsigned            slot;
   int unsigned            code_frame = CODE_FRAME;
+  logic                   code_present_q;
+  logic                   code_fails_q;
   logic [1:0]             code_pending;
   logic [CODE_ADDR_W-1:0] code_addr_q [2];
   sn_part_e               code_part_q [2];
@@ -248,12 +253,9 @@ module tb_sn_acq;
   endfunction
 
   always @(posedge clk) begin
-    slot = (slot + 1) % code_frame;
-  end
-
-  always_comb begin
-    code_rsp       = '0;
-    code_rsp.ready = rst_n && code_req.valid && (slot == code_frame - 1);
+    slot           <= rst_n ? (slot + 1) % code_frame : 0;
+    code_present_q <= rst_n && code_req.valid && !code_rsp.ready;
+    code_fails_q   <= code_read_fails(code_req);
   end
 
   always @(posedge clk) begin
@@ -262,10 +264,13 @@ module tb_sn_acq;
     code_addr_q[1] <= code_addr_q[0];
     code_part_q[0] <= code_req.part;
     code_part_q[1] <= code_part_q[0];
-    code_error_q   <= {code_error_q[0], code_read_fails(code_req)};
+    code_error_q   <= {code_error_q[0], code_fails_q};
   end
 
+  // One process drives every field, so no field is cleared by another's update
   always_comb begin
+    code_rsp        = '0;
+    code_rsp.ready  = rst_n && code_req.valid && code_present_q && (slot == code_frame - 1);
     code_rsp.rvalid = code_pending[1];
     code_rsp.error  = code_pending[1] && code_error_q[1];
     code_rsp.rdata  = (code_error_q[1] || !code_words.exists(32'(code_addr_q[1]))) ? '0 :
