@@ -822,6 +822,34 @@ Test                      Case and check
                           below its code, so its reads fail and its record must carry status 3 with
                           no peaks, while B's job on the same words runs. The code SRAM model
                           answers with ``error`` as ``sn_cs`` does.
+``acq_code_slot``         One job of 16,384 points, one block, one group and one bin, BPSK,
+                          ``resample_rate`` 0xFFFFFFFF and ``code_rate`` 0x7F01FC08 on a 4,092-chip
+                          code, so a 64-chip word lasts 129 points. The record is compared with the
+                          job model, and the clocks from the submission to the record must meet the
+                          job limit of the specification, which the bench computes with R rounded
+                          up. The reads must follow the code from word 0, one per word entry of the
+                          chip and at most one more, and from the third read on each must be
+                          requested exactly as the chip enters a word, so that no point is held up
+                          after the first word.
+``acq_code_rates``        Sixteen jobs of A and B, checked as in ``acq_code_slot``, with the frame of
+                          the large build (6 clocks): words of exactly 128 to 134 points and the
+                          rate of ``acq_code_slot`` at 4,096 points, words of 128.5 to 133.6 points
+                          on codes of 5, 16 and 64 words that wrap within the job, and slower rates
+                          down to a job that stays in word 0, at 1,024 points. Requests must be
+                          first presented in every slot of the frame.
+``acq_code_rates_small``  The same in the small build (frame of 3 clocks), with words of exactly 128
+                          to 131 points at 4,096 points.
+``acq_code_reached``      A's data split is moved after the acceptance of its job below words that
+                          the chip reaches, and for a second job onto the last word it reaches. Both
+                          records must carry status 3 with no peaks. A job of A and a job of B on
+                          the words that A lost must then match the job model.
+``acq_code_ahead``        The pilot split, and for a second job the data split, is moved after the
+                          acceptance of A's job onto the word after the last one its chip reaches.
+                          Both records must match the job model with status 0, and the error answers
+                          of exactly those two words read ahead must be seen and dropped.
+``acq_code_one_word``     Codes of 1, 37 and 64 chips must be read exactly once per job. Codes of 100
+                          and 128 chips must be read word after word as the chip wraps, with the
+                          checks of ``acq_code_slot``. Every record must match the job model.
 ``top_acq_large``,        Through ``sn_top``: a GPS L1 C/A signal at 48 or 50 dB-Hz is played into
 ``top_acq_small``         the L1/E1 port, 193 ring words are captured into a buffer in partition
                           A's window, and the capture record is checked against the request, with

@@ -150,6 +150,17 @@ module tb_sn_acq;
       for (int i = 0; i < ACQ_PEAKS; i++) expected_peaks.push_back(peak_words[i]);
     end
     $fclose(file);
+    file = $fopen({folder, "/splits.txt"}, "r");
+    if (file != 0) begin
+      int          j;
+      int unsigned data;
+      int unsigned pilot;
+      while ($fscanf(file, "%d %d %d\n", j, data, pilot) == 3) begin
+        moved_data[j]  = data;
+        moved_pilot[j] = pilot;
+      end
+      $fclose(file);
+    end
     file = $fopen({folder, "/truth.txt"}, "r");
     if (file == 0 || $fscanf(file, "%f %f\n", truth_delay, truth_doppler) != 2) begin
       $fatal(1, "no truth.txt in %s", folder);
@@ -308,6 +319,36 @@ module tb_sn_acq;
     code_req_q  = code_req;
   end
 
+  // Every accepted read with the clock in which its request was first
+  // presented, and its answer's error flag. Answers come in order.
+  typedef struct {
+    longint unsigned presented;
+    sn_part_e        part;
+    logic            pilot;
+    int unsigned     addr;
+    logic            error;
+  } code_read_t;
+
+  code_read_t      code_reads[$];
+  int unsigned     code_answers = 0;
+  longint unsigned code_presented;
+  int unsigned     presented_phase[];
+
+  always @(posedge clk) begin
+    if (rst_n && code_req.valid && !code_present_q) begin
+      code_presented = cycles;
+      if (slot < presented_phase.size()) presented_phase[slot]++;
+    end
+    if (rst_n && code_rsp.ready) begin
+      code_reads.push_back('{presented: code_presented, part: code_req.part, pilot: code_req.pilot,
+                             addr: 32'(code_req.addr), error: 1'b0});
+    end
+    if (rst_n && code_rsp.rvalid) begin
+      if (code_answers < code_reads.size()) code_reads[code_answers].error = code_rsp.error;
+      code_answers++;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Records and bins
   // ---------------------------------------------------------------------------
@@ -320,6 +361,9 @@ module tb_sn_acq;
   // B's records can be held back, so that a record of B waits
   logic hold_records_b = 1'b0;
 
+  // Clock of the last submission of each partition
+  longint unsigned valid_cycle[2];
+
   always @(posedge clk) begin
     peak_ready <= {2{rst_n}} & {($urandom_range(999) < record_permille) && !hold_records_b,
                                 ($urandom_range(999) < record_permille)};
@@ -327,6 +371,7 @@ module tb_sn_acq;
 
   always @(posedge clk) begin
     for (int p = 0; p < 2; p++) begin
+      if (rst_n && job_valid[p]) valid_cycle[p] = cycles;
       if (rst_n && peak[p].valid && peak_ready[p]) begin
         if (peak[p].cls != CLASS_PEAK || peak[p].part != sn_part_e'(p)) begin
           $error("record of partition %0d has class %0d part %0d", p, peak[p].cls, peak[p].part);
@@ -355,9 +400,13 @@ module tb_sn_acq;
   endtask
 
   // Expected status REFUSED + c is a refusal with code c. After job
-  // split_job is accepted, the data code split moves to split_after.
+  // split_job is accepted, the data code split moves to split_after, and
+  // after each job named in splits.txt both splits move to its values.
   int          split_job;
   int unsigned split_after;
+  int unsigned moved_data[int];
+  int unsigned moved_pilot[int];
+  longint unsigned job_submit_cycle[int];
 
   // Reason of the last refusal of each partition, which an acceptance keeps
   sn_acq_refuse_e last_refusal[2] = '{REFUSE_NONE, REFUSE_NONE};
@@ -401,9 +450,16 @@ module tb_sn_acq;
         continue;
       end
       submit_cycle[p].push_back(cycles);
+      job_submit_cycle[j] = valid_cycle[p];
       if (j == split_job) begin
         lock.code_split_data <= CODE_ADDR_W'(split_after);
         $display("data code split moved to %0d after job %0d", split_after, j);
+      end
+      if (moved_data.exists(j)) begin
+        lock.code_split_data  <= CODE_ADDR_W'(moved_data[j]);
+        lock.code_split_pilot <= CODE_ADDR_W'(moved_pilot[j]);
+        $display("code splits moved to %0d (data) and %0d (pilot) after job %0d", moved_data[j],
+                 moved_pilot[j], j);
       end
     end
   endtask
@@ -797,6 +853,17 @@ module tb_sn_acq;
     return record[64*w+:64];
   endfunction
 
+  // Job from submission to record, with R the samples read, rounded up
+  function automatic longint unsigned job_limit(sn_acq_job_t item);
+    longint unsigned points;
+    longint unsigned samples;
+    points  = 64'd1 << item.log2_points;
+    samples = ((64'(item.coherent) * item.noncoherent * points << 32) + item.resample_rate - 1) /
+              item.resample_rate;
+    return points + 8 * ((points * item.code_rate >> 38) + 2) + samples + 64 +
+           64'(item.doppler_bins) * (item.noncoherent * points + 4) + 2 * (points + 64) + 32;
+  endfunction
+
   task automatic check_e1();
     logic [63:0]        header;
     logic [63:0]        peak_word;
@@ -807,7 +874,6 @@ module tb_sn_acq;
     int                 doppler;
     longint unsigned    job_clocks;
     longint unsigned    bound;
-    longint unsigned    samples;
     sn_acq_job_t        item;
     item   = jobs[0];
     points = 1 << item.log2_points;
@@ -885,10 +951,7 @@ module tb_sn_acq;
                            item.noncoherent * points + 4);
     end
     job_clocks = record_cycle[0][0] - submit_cycle[0][0];
-    samples    = ((longint'(item.coherent) * item.noncoherent * points) << 32) /
-                 item.resample_rate + 1;
-    bound = points + 8 * ((longint'(points) * item.code_rate >> 38) + 2) + samples + 64 +
-            longint'(bin_count) * (item.noncoherent * points + 4) + 2 * (points + 64) + 32;
+    bound      = job_limit(item);
     $display("clocks per job: %0d (limit %0d)", job_clocks, bound);
     if (job_clocks > bound) begin
       errors++;
@@ -981,6 +1044,167 @@ module tb_sn_acq;
     if (worst > ACQ_QUANTUM * weight[0] * weight[1] + weight[0] + weight[1] || a == 0 || b == 0) begin
       errors++;
       $error("bin shares do not follow the weights");
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Code reads and job clocks
+  // ---------------------------------------------------------------------------
+  // Jobs are served one at a time, and a job's clocks run from the clock of
+  // its submission to the clock in which its record is taken. A read belongs
+  // to the job submitted last before its request was first presented. The
+  // reads of a job follow its code from word 0, each the word after the one
+  // before. A job that ends normally reads every word its chip enters and at
+  // most one more, and a code of one word once. An error answer is then
+  // allowed only for the word after the last one the chip reaches.
+  //
+  // Only the first word may hold up a point, so the replica streams one point
+  // per clock from then on. Read r from the third on is requested as the chip
+  // enters word entry r - 1, and its request must be first presented exactly
+  // as many clocks after that of read 2 as there are points between entries 1
+  // and r - 1. The difference is the hold.
+  int          dropped_errors_wanted;
+  logic        cover_phases;
+
+  // Points at which the chip enters a word, a return to a word counted again
+  function automatic void word_entries(sn_acq_job_t item, ref longint unsigned points[$]);
+    longint unsigned last;
+    points = {};
+    last   = '1;
+    for (longint unsigned i = 0; i < (64'd1 << item.log2_points); i++) begin
+      longint unsigned word;
+      word = ((i * item.code_rate) >> 32) % item.code_length / 64;
+      if (word != last) points.push_back(i);
+      last = word;
+    end
+  endfunction
+
+  task automatic check_code_jobs();
+    int unsigned taken[2];
+    int unsigned dropped;
+    int unsigned late;
+    int unsigned holds;
+    taken   = '{0, 0};
+    dropped = 0;
+    late    = 0;
+    holds   = 0;
+    foreach (jobs[j]) begin
+      int              p;
+      int unsigned     k;
+      sn_acq_job_t     item;
+      longint unsigned clocks;
+      longint unsigned limit;
+      longint unsigned first;
+      longint unsigned next;
+      int unsigned     words;
+      int unsigned     entries;
+      int unsigned     reads;
+      logic            normal;
+      longint unsigned entry_points[$];
+      longint unsigned presented[$];
+      longint          hold;
+      p    = int'(job_parts[j]);
+      item = jobs[j];
+      if (expected_status[j] >= NO_RECORD) continue;
+      k = taken[p];
+      taken[p]++;
+      if (k >= record_cycle[p].size() || !job_submit_cycle.exists(j)) continue;
+
+      // Clocks from submission to record
+      clocks = record_cycle[p][k] - job_submit_cycle[j];
+      limit  = job_limit(item);
+      if (clocks > limit) begin
+        errors++;
+        late++;
+        $error("job %0d took %0d clocks, limit %0d", j, clocks, limit);
+      end
+
+      // Reads of the job in code order
+      first         = job_submit_cycle[j];
+      next          = job_submit_cycle.exists(j + 1) ? job_submit_cycle[j+1] : '1;
+      words         = (32'(item.code_length) + 63) / 64;
+      word_entries(item, entry_points);
+      entries       = entry_points.size();
+      normal        = expected_status[j] == 0;
+      reads         = 0;
+      presented     = {};
+      foreach (code_reads[r]) begin
+        int unsigned address;
+        if (code_reads[r].presented < first || code_reads[r].presented >= next) continue;
+        presented.push_back(code_reads[r].presented);
+        address = 32'(item.code_addr) + reads % words;
+        if (code_reads[r].addr != address || code_reads[r].pilot != item.code_pilot ||
+            code_reads[r].part != sn_part_e'(p)) begin
+          errors++;
+          $error("job %0d read %0d: word %0d pilot %0d part %0d, expected word %0d pilot %0d part %0d",
+                 j, reads, code_reads[r].addr, code_reads[r].pilot, code_reads[r].part, address,
+                 item.code_pilot, p);
+        end
+        if (code_reads[r].error && normal) begin
+          if (reads < entries) begin
+            errors++;
+            $error("job %0d read %0d of word %0d, which the chip reaches, was answered with error",
+                   j, reads, code_reads[r].addr);
+          end else begin
+            dropped++;
+          end
+        end
+        reads++;
+      end
+      if (normal && words == 1 && reads != 1) begin
+        errors++;
+        $error("job %0d read its code of one word %0d times", j, reads);
+      end else if (normal && words > 1 && (reads < entries || reads > entries + 1)) begin
+        errors++;
+        $error("job %0d made %0d reads for %0d word entries", j, reads, entries);
+      end else if (!normal && reads > entries + 1) begin
+        errors++;
+        $error("job %0d made %0d reads for %0d word entries", j, reads, entries);
+      end
+
+      // Hold after the first word, the largest over the job's reads
+      hold = 0;
+      if (normal && words > 1) begin
+        for (int r = 3; r < presented.size() && r - 1 < entries; r++) begin
+          longint late_by;
+          late_by = longint'(presented[r] - presented[2]) -
+                    longint'(entry_points[r-1] - entry_points[1]);
+          if (late_by > hold || late_by < -hold) hold = late_by;
+        end
+        if (hold != 0) begin
+          errors++;
+          holds++;
+          $error("job %0d: a code read after the first word was requested %0d clocks off the chip's word entries",
+                 j, hold);
+        end
+      end
+      $display("job %0d: n %0d code_rate %h (%0.2f points per word) status %0d, %0d reads for %0d word entries of %0d words, hold %0d, clocks per job: %0d (limit %0d)",
+               j, item.log2_points, item.code_rate, 2.0 ** 38 / real'(item.code_rate),
+               expected_status[j], reads, entries, words, hold, clocks, limit);
+    end
+    $display("%0d jobs over the job limit, %0d with a hold after the first word, %0d error answers dropped",
+             late, holds, dropped);
+    if (dropped_errors_wanted >= 0 && dropped != dropped_errors_wanted) begin
+      errors++;
+      $error("%0d error answers for words that no chip reaches, %0d expected", dropped,
+             dropped_errors_wanted);
+    end
+
+    // Slot phases in which requests were first presented
+    begin
+      string line;
+      line = "";
+      foreach (presented_phase[i]) line = $sformatf("%s %0d", line, presented_phase[i]);
+      $display("requests first presented per slot, 0 to %0d:%s (slot %0d is the acquisition slot)",
+               code_frame - 1, line, code_frame - 1);
+      if (cover_phases) begin
+        foreach (presented_phase[i]) begin
+          if (presented_phase[i] == 0) begin
+            errors++;
+            $error("sweep missed a case: no request first presented in slot %0d", i);
+          end
+        end
+      end
     end
   endtask
 
@@ -1200,6 +1424,9 @@ module tb_sn_acq;
     if (!$value$plusargs("reset_stride=%d", reset_stride)) reset_stride = 1;
     if (!$value$plusargs("reset_trials=%d", reset_trials_max)) reset_trials_max = 20000;
     if (!$value$plusargs("code_frame=%d", code_frame)) code_frame = CODE_FRAME;
+    if (!$value$plusargs("dropped_errors=%d", dropped_errors_wanted)) dropped_errors_wanted = -1;
+    cover_phases    = $test$plusargs("cover_phases");
+    presented_phase = new[code_frame];
     if (!$value$plusargs("code_split=%d", code_split)) code_split = CODE_WORDS / 2;
     if (!$value$plusargs("split_job=%d", split_job)) split_job = -1;
     if (!$value$plusargs("split_after=%d", split_after)) split_after = code_split;
@@ -1223,7 +1450,7 @@ module tb_sn_acq;
     @(posedge clk);
     fork
       if (scenario == "reset") submit_reset();
-      else if (scenario == "groups") submit_in_turn();
+      else if (scenario == "groups" || scenario == "code") submit_in_turn();
       else if (scenario == "groups_reset") submit_group_reset();
       else if (scenario == "reset_reads") reset_across_reads();
       else if (scenario == "reset_code_reads") reset_across_code_reads();
@@ -1252,6 +1479,7 @@ module tb_sn_acq;
     else if (scenario == "share") check_share();
     else if (scenario == "rate") check_rate();
     else if (scenario == "false_alarm") check_false_alarm();
+    else if (scenario == "code") check_code_jobs();
     $display("%0d cycles, %0d errors", cycles, errors);
     if (errors != 0) $fatal(1, "TEST FAILED");
     $display("TEST PASSED");
