@@ -827,10 +827,10 @@ Test                      Case and check
                           code, so a 64-chip word lasts 129 points. The record is compared with the
                           job model, and the clocks from the submission to the record must meet the
                           job limit of the specification, which the bench computes with R rounded
-                          up. The reads must follow the code from word 0, one per word entry of the
-                          chip and at most one more, and from the third read on each must be
-                          requested exactly as the chip enters a word, so that no point is held up
-                          after the first word.
+                          up. The reads must follow the code from word 0, one at the first word
+                          entry of the chip and one at every entry, the last of which may be left
+                          out. From the third read on each must be requested exactly as the chip
+                          enters a word, so that no point is held up after the first word.
 ``acq_code_rates``        Sixteen jobs of A and B, checked as in ``acq_code_slot``, with the frame of
                           the large build (6 clocks): words of exactly 128 to 134 points and the
                           rate of ``acq_code_slot`` at 4,096 points, words of 128.5 to 133.6 points
@@ -847,9 +847,10 @@ Test                      Case and check
                           acceptance of A's job onto the word after the last one its chip reaches.
                           Both records must match the job model with status 0, and the error answers
                           of exactly those two words read ahead must be seen and dropped.
-``acq_code_one_word``     Codes of 1, 37 and 64 chips must be read exactly once per job. Codes of 100
-                          and 128 chips must be read word after word as the chip wraps, with the
-                          checks of ``acq_code_slot``. Every record must match the job model.
+``acq_code_one_word``     Codes of 1, 37 and 64 chips must be read exactly once per job, and codes of
+                          100 and 128 chips, whose two words the replica holds together, exactly
+                          twice, while the chip wraps through them. Every record must match the job
+                          model.
 ``top_acq_large``,        Through ``sn_top``: a GPS L1 C/A signal at 48 or 50 dB-Hz is played into
 ``top_acq_small``         the L1/E1 port, 193 ring words are captured into a buffer in partition
                           A's window, and the capture record is checked against the request, with

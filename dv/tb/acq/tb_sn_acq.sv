@@ -1054,15 +1054,17 @@ module tb_sn_acq;
   // its submission to the clock in which its record is taken. A read belongs
   // to the job submitted last before its request was first presented. The
   // reads of a job follow its code from word 0, each the word after the one
-  // before. A job that ends normally reads every word its chip enters and at
-  // most one more, and a code of one word once. An error answer is then
-  // allowed only for the word after the last one the chip reaches.
+  // before. The replica holds the chip's word and the word after it, so a code
+  // of one word is read once and a code of two words twice. A longer code is
+  // read at the first word entry of a job and again at every word entry, and
+  // the last of those reads may be left out because the chip never reaches its
+  // word. An error answer is allowed only for a word the chip does not reach.
   //
   // Only the first word may hold up a point, so the replica streams one point
-  // per clock from then on. Read r from the third on is requested as the chip
-  // enters word entry r - 1, and its request must be first presented exactly
-  // as many clocks after that of read 2 as there are points between entries 1
-  // and r - 1. The difference is the hold.
+  // per clock from then on. With three words or more, read r from the third
+  // on is requested as the chip enters word entry r - 1, and its request must
+  // be first presented exactly as many clocks after that of read 2 as there
+  // are points between entries 1 and r - 1. The difference is the hold.
   int          dropped_errors_wanted;
   logic        cover_phases;
 
@@ -1151,10 +1153,12 @@ module tb_sn_acq;
         end
         reads++;
       end
-      if (normal && words == 1 && reads != 1) begin
-        errors++;
-        $error("job %0d read its code of one word %0d times", j, reads);
-      end else if (normal && words > 1 && (reads < entries || reads > entries + 1)) begin
+      if (normal && words <= 2) begin
+        if (reads != words && !(words == 2 && entries == 1 && reads == 1)) begin
+          errors++;
+          $error("job %0d read its code of %0d words %0d times", j, words, reads);
+        end
+      end else if (normal && (reads < entries || reads > entries + 1)) begin
         errors++;
         $error("job %0d made %0d reads for %0d word entries", j, reads, entries);
       end else if (!normal && reads > entries + 1) begin
@@ -1164,7 +1168,7 @@ module tb_sn_acq;
 
       // Hold after the first word, the largest over the job's reads
       hold = 0;
-      if (normal && words > 1) begin
+      if (normal && words > 2) begin
         for (int r = 3; r < presented.size() && r - 1 < entries; r++) begin
           longint late_by;
           late_by = longint'(presented[r] - presented[2]) -
