@@ -827,10 +827,11 @@ Test                      Case and check
                           code, so a 64-chip word lasts 129 points. The record is compared with the
                           job model, and the clocks from the submission to the record must meet the
                           job limit of the specification, which the bench computes with R rounded
-                          up. The reads must follow the code from word 0, one at the first word
-                          entry of the chip and one at every entry, the last of which may be left
-                          out. From the third read on each must be requested exactly as the chip
-                          enters a word, so that no point is held up after the first word.
+                          up. The reads must follow the code from word 0: the first word and the
+                          word after it, then one at every later word entry of the chip, the last of
+                          which may be left out. From the third read on each must be requested
+                          exactly as the chip enters a word, so that no point is held up after the
+                          first word.
 ``acq_code_rates``        Sixteen jobs of A and B, checked as in ``acq_code_slot``, with the frame of
                           the large build (6 clocks): words of exactly 128 to 134 points and the
                           rate of ``acq_code_slot`` at 4,096 points, words of 128.5 to 133.6 points

@@ -1055,10 +1055,11 @@ module tb_sn_acq;
   // to the job submitted last before its request was first presented. The
   // reads of a job follow its code from word 0, each the word after the one
   // before. The replica holds the chip's word and the word after it, so a code
-  // of one word is read once and a code of two words twice. A longer code is
-  // read at the first word entry of a job and again at every word entry, and
-  // the last of those reads may be left out because the chip never reaches its
-  // word. An error answer is allowed only for a word the chip does not reach.
+  // of one word is read once and a code of two words twice. Of a longer code
+  // the first two words are read, then one at every later word entry of the
+  // chip, and the last of those reads may be left out because the chip never
+  // reaches its word. An error answer is allowed only for a word the chip does
+  // not reach.
   //
   // Only the first word may hold up a point, so the replica streams one point
   // per clock from then on. With three words or more, read r from the third
