@@ -181,8 +181,8 @@ im     ``make synth-im``       floorplan   41,426   11,882   42,403  0.495      
 reg    ``make synth-reg``      floorplan   48,540   17,298   48,603  0.726        0    0.396          0      2.2
 dma    ``make synth-dma``      floorplan  161,973   91,214  171,969  3.442       12    0.134          0      5.6
 trk    ``make synth-trk``      floorplan  129,285   53,175  147,654  3.158       11    0.614          0     16.0
-cs     ``make synth-cs``       floorplan  172,289   26,481  185,631  5.738        6    0.736          0      9.5
-acq    ``make synth-acq``      floorplan  184,178   32,779  202,436  10.689      21    0.443          0      7.9
+cs     ``make synth-cs``       floorplan  172,289   26,481  185,631  5.738        6    0.736          0      6.2
+acq    ``make synth-acq``      floorplan  183,882   32,408  202,198  10.689      21    0.443          0      8.3
 =====  ======================  =========  =======  =======  =======  ======  ======  =======  =========  =======
 
 Units without a row have not been run in the stock flow. Their figures from the earlier scripts
@@ -192,7 +192,8 @@ The im, reg, dma, cs and acq rows were measured with the reset input delay of se
 `Constraints`_, on the RTL with the requantizer's entry stage, the ring read index cleared on
 activation, the ring peek's held word index, every owed read beat shown in a soft reset and the
 clocked reset of the code unit, and the acq row also with the replica's code read held through a
-soft reset. The other rows were measured while every unit's ``rst_ni`` was a
+soft reset and its read-ahead of the next code word. The cs and acq rows were measured last, on the
+RTL with the read-ahead, which changes no file of the code unit. The other rows were measured while every unit's ``rst_ni`` was a
 false path. Their ``rst_ni`` reaches only
 asynchronous clear pins, which the floorplan step does not time, so the delay leaves these rows
 unchanged. The floorplan step of ``make pnr-ring`` with the reset input delay gave the ring's

@@ -949,7 +949,7 @@ Test                            Before the change                           Afte
 
 Before the change means the bench of this test on the former RTL. The sweep outcomes before it
 are given in the section Soft Reset in the Snapshot Reads, Ring Activation and Peek Index.
-``make test-acq_e1`` still measures 16,385 clocks per bin and 426,512 clocks per job.
+``make test-acq_e1`` measured 16,385 clocks per bin and 426,512 clocks per job on that RTL.
 
 Detection Rate
 --------------
@@ -2274,7 +2274,7 @@ The figures of the unit and cluster benches are listed in the following table.
      - The release of a freed channel under a halted ring took 1 clock.
      - at most 2 clocks
    * - ``acq_e1``
-     - 16,385 clocks per Doppler bin and 426,512 clocks per job, at 16,384 points and 17 bins.
+     - 16,385 clocks per Doppler bin and 426,023 clocks per job, at 16,384 points and 17 bins.
      - 16,388 and 426,700
    * - ``acq_share``, ``top_acq_share``
      - The worst imbalance at weights 3:1 was 48 bins in the unit and 48 bins through

@@ -249,8 +249,8 @@ requests the first word when the job starts and then the following word whenever
 than two and no read is presented or owed. Every word but the last word of the code lasts at least
 128 points, because ``code_rate`` is at most 2^31, and a read is answered at most F + 2 clocks
 after it is presented. So after the first word of a job, a point can wait for a word only at the
-wrap of the code, for word 0, when the last word of the code holds only a few chips. The replica
-may read one word that the job does not reach.
+wrap of the code, for word 0, when the last word of the code lasts fewer than F + 4 points, and
+then for at most F + 2 clocks. The replica may read one word that the job does not reach.
 
 A request is held with an unchanged payload until ``ready`` in every state of the engine, also
 when its job is abandoned, and ``rdata`` is taken when ``rvalid`` is set. The answer to a read of
@@ -278,7 +278,7 @@ Job from submission to record       ``2^n + 8 (2^n x code_rate / 2^38 + 2) + R +
                                     + 4) + 2 (2^n + 64) + 32``
 ==================================  ===============================================================
 
-``make test-acq_e1`` measured 16,385 clocks per bin (limit 16,388) and 426,512 clocks for a job
+``make test-acq_e1`` measured 16,385 clocks per bin (limit 16,388) and 426,023 clocks for a job
 of 16,384 points and 17 bins (limit 426,700). ``make test-acq_share`` measured a largest
 imbalance of 48 against the sharing limit of 52 for weights 3 and 1 and a bin cost of 1.
 

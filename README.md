@@ -103,7 +103,7 @@ Proofs) and in `doc/synthesis.rst` (Results).
 | Cold start to phase lock at 35 dB-Hz, E1 pilot, E1 data, E5 AltBOC | dump 131, 97, 216 | 200, 200, 250 | `make loops-long` (`loops_cold_*_35`) |
 | C/N0 estimate at 35 dB-Hz, mean of 100 dumps, E1 and E5 | 35.57 and 34.70 dB-Hz | within 1 dB | `make test-loops_cn0_e1_35`, `make test-loops_cn0_e5_35` |
 | C/N0 estimate at 45 dB-Hz, mean of 100 dumps, E1 and E5 | 44.51 and 45.33 dB-Hz | within 1 dB | `make test-loops_cn0_e1_45`, `make test-loops_cn0_e5_45` |
-| Acquisition clocks per Doppler bin and per job, 16,384 points, 17 bins | 16,385 and 426,512 | 16,388 and 426,700 | `make test-acq_e1` |
+| Acquisition clocks per Doppler bin and per job, 16,384 points, 17 bins | 16,385 and 426,023 | 16,388 and 426,700 | `make test-acq_e1` |
 | Acquisition share at weights 3:1, worst imbalance | 48 bins (unit and `sn_top`) | at most 52 | `make test-acq_share`, `make test-top_acq_share` |
 | Acquisition detection rate, 50 E1 CBOC trials at 48 dB-Hz | RTL 60.0%, float model 60.0% | within 5 points | `make test-acq_rate` |
 | Acquisition false alarms, 20 noise-only trials | RTL 0, float model 0, mean ratio 0.69% below the model | ratio within 1% | `make test-acq_false_alarm` |
