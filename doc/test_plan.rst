@@ -846,6 +846,22 @@ Test                      Case and check
                           that holds its first R beat for 40 clocks at least, so a burst of A is
                           open when the reset starts. The reset must end, B's record must match the
                           job model, and so must A's job submitted after the reset.
+top_acq_code_slot_large   Through ``sn_top`` (large build): an E1 signal is played into the L1/E1
+                          port, 129 ring words are captured into A's window and a 4,092-chip code
+                          is loaded through A's code window. The memory takes every transfer at
+                          once and answers a read 3 clocks and a write burst 4 clocks after it. A
+                          submits the only job in the engine: 16,384 points, C and M of 1, one bin,
+                          BPSK, ``resample_rate`` 0xFFFFFFFF, ``code_rate`` 0x7F01FC08 (a code word
+                          lasts 129 points) and threshold 0. The job time runs from the clock in
+                          which the page performs the ``ACQ_SUBMIT`` write, the clock after the
+                          port takes it, to the clock in which the memory takes the AW of the peak
+                          record's burst. The record's arrival at the DMA engine is not seen at the
+                          ports, so the DMA engine's own delay is counted as well. The time must
+                          not exceed the job limit of the specification, which the bench computes
+                          from the job's fields (83,181 clocks). The record must go to slot 0 of
+                          the peak ring with the AW ID of A's peak class, carry type 3, partition
+                          A, the job's tag, status 0, four peaks, 2^14 points, one bin and 16,384
+                          cells, and match the job model word for word.
 ========================  ==========================================================================
 
 Read Beats in a Soft Reset
@@ -2582,6 +2598,9 @@ Test                               Excused check                               R
                                    epoch 500, and secondary sync missed        to 602
 ``loops_cold_e5a_35``              E5 search trials above 0.1/T                1 to 10 of    7
                                                                                200
+``top_acq_code_slot_large``        Clocks from the ``ACQ_SUBMIT`` write to     83,182 to     83,200
+                                   the AW of the peak record above the job     83,210
+                                   limit of 83,181 clocks
 =================================  ==========================================  ============  =======
 
 Epoch 602 means that the loops did not hold phase lock at the end of the 602 model epochs.
@@ -2605,6 +2624,11 @@ Run                                    Change on the copy                       
 ``loops_cold_e6_35``                   none                                        KNOWN, lock from epoch 599, 13 s
 ``loops_cold_l5_35``                   none                                        KNOWN, lock from epoch 602, 26 s
 ``loops_cold_e5a_35``                  none                                        KNOWN, 7 of 200 trials, 2 s
+``top_acq_code_slot_large``            none                                        KNOWN, 83,200 clocks against
+                                                                                   83,181, 55 s
+Code slot manifest copy                ``KNOWN_VALUE`` range 83,182 to 83,190      FAIL, value 83,200 out of range
+Code slot manifest copy                Job tag 0x5108 in the job file, the model   FAIL, record word 0 against the
+                                       kept at 0x5107                              model beside the marked check
 Notch manifest copy                    ``TIMEOUT`` of 60 s                         FAIL, wall-clock time-out
 Notch manifest copy                    ``KNOWN_VALUE`` range 0.0 to 0.5 dB         FAIL, value 0.93 out of range
 Notch manifest copy                    Jammer word 0x8320d for the notch check     FAIL, 48 notch distance errors
@@ -2646,6 +2670,9 @@ which accepted any below-goal exit while ``known_issue.txt`` was not empty, and 
 ``dv/formal/run.sh``, which matched its list per task, and it read KNOWN. The earlier
 ``dv/run_test.sh`` wrote KNOWN for any failure of a marked test, which follows from the script
 and was not run for the test rows.
+
+The rows of ``top_acq_code_slot_large`` and its manifest copies were run later, on the large
+``tb_top`` build of this bench at a load average of about 6.
 
 Notch Loss over 48 Channels
 ---------------------------
@@ -2753,6 +2780,10 @@ bound the ratio bias but cannot resolve a 1% false-alarm rate, and single-trial 
 the float model by up to 8% (section `Detection Rate`_). The sharing bound at 3:1 is reached in
 the start-up transient. Top-level acquisition tests run with no channel tracked during the job,
 and ``top_acq_start_small`` tracks channels only after it.
+
+A job of 16,384 points whose code word lasts 129 points took 83,200 clocks from its submission
+to the AW of its peak record in ``top_acq_code_slot_large``, against the job limit of 83,181
+clocks, so that test is marked.
 
 Blanker and Notch Limits
 ------------------------

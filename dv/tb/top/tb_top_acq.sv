@@ -799,6 +799,141 @@ module tb_top_acq
 `include "tb_top_acq_sweep.svh"
 
   // ===========================================================================
+  // Job time with a code word of 129 points
+  // ===========================================================================
+  // The submission is the clock in which the page performs the ACQ_SUBMIT
+  // write, the clock after the port takes it. The record reaches the DMA
+  // engine out of sight of the ports, so it is timed by the AW of its burst,
+  // which the memory takes at once, and the count includes the DMA engine's
+  // own delay.
+  bit              slot_timing;
+  int unsigned     slot_submits;
+  longint unsigned slot_submit;
+  int unsigned     slot_peak_aws;
+  longint unsigned slot_record;
+  logic [3:0]      slot_record_id;
+
+  always @(posedge clk) begin
+    if (active && slot_timing) begin
+      if (host_req[0].awvalid && host_rsp[0].awready && host_req[0].wvalid &&
+          host_rsp[0].wready && host_req[0].awaddr == REG_ACQ_SUBMIT && host_req[0].wdata[0]) begin
+        slot_submits++;
+        slot_submit = tick + 1;
+      end
+      if (mem_req.awvalid && mem_rsp.awready && mem_req.awaddr >= PEAK_BASE &&
+          mem_req.awaddr < PEAK_BASE + AXI_ADDR_W'(REC_BYTES * PEAK_SLOTS)) begin
+        if (slot_peak_aws == 0) begin
+          slot_record    = tick;
+          slot_record_id = mem_req.awid;
+        end
+        slot_peak_aws++;
+      end
+    end
+  end
+
+  task automatic run_code_slot();
+    logic [31:0]     status;
+    logic [63:0]     record[REC_WORDS];
+    logic [63:0]     want[PEAK_WORDS];
+    logic [63:0]     header;
+    longint unsigned points;
+    longint unsigned limit;
+    longint unsigned seen;
+    int              fd;
+
+    u_mem.aw_ready_pct  = 100;
+    u_mem.w_ready_pct   = 100;
+    u_mem.ar_ready_pct  = 100;
+    u_mem.r_beat_pct    = 100;
+    u_mem.r_latency_min = 3;
+    u_mem.r_latency_max = 3;
+    u_mem.b_latency_min = 4;
+    u_mem.b_latency_max = 4;
+
+    phase = "setup";
+    setup();
+    fe_go = 1'b1;
+    load_code();
+    capture();
+    program_job();
+
+    // Nothing in the engine from either partition
+    u_host_a.read_check(REG_ACQ_STATUS, 32'd0, 32'h0000_0017);
+    u_host_b.read_check(REG_ACQ_STATUS, 32'd0, 32'h0000_0017);
+    u_host_a.read_check(REG_ACQ_ACCEPTED, 32'd0);
+    u_host_b.read_check(REG_ACQ_ACCEPTED, 32'd0);
+
+    phase = "submission";
+    slot_timing = 1'b1;
+    u_host_a.write_ok(REG_ACQ_SUBMIT, 32'd1);
+    u_host_a.read_ok(REG_ACQ_STATUS, status);
+    check(status[10:8] == 3'b010, $sformatf("ACQ_STATUS 0x%08x after submission", status));
+    u_host_a.read_check(REG_ACQ_ACCEPTED, 32'd1);
+
+    phase = "acquisition";
+    forever begin
+      u_host_a.read_ok(REG_PEAK_WIDX, status);
+      if (status != 0) break;
+      repeat (1024) @(posedge clk);
+    end
+    slot_timing = 1'b0;
+
+    // Submission to record against the limit of the specification
+    limit = job_limit(field("doppler_bins"));
+    check(slot_submits == 1, $sformatf("%0d ACQ_SUBMIT writes taken, expected 1", slot_submits));
+    check(slot_peak_aws == 1, $sformatf("%0d peak record bursts, expected 1", slot_peak_aws));
+    if (slot_submits == 1 && slot_peak_aws == 1) begin
+      seen = slot_record - slot_submit;
+      $display("job time %0d clocks from the ACQ_SUBMIT write to the AW of the peak record, limit %0d",
+               seen, limit);
+      check(seen <= limit, $sformatf("job time seen %0d clocks, limit %0d", seen, limit));
+    end
+    check(slot_record_id == {1'b0, 2'(CLASS_PEAK), 1'b0},
+          $sformatf("peak record burst with awid 0x%0x", slot_record_id));
+
+    // The first record of the ring, in slot 0, and the job's counters
+    check(status == 32'd1, $sformatf("PEAK_WIDX %0d, expected one record", status));
+    u_host_a.read_check(REG_PEAK_DROPS, 32'd0);
+    u_host_a.read_check(REG_IRQ_STATUS, 32'd1 << IRQ_ACQ, 32'd1 << IRQ_ACQ);
+    u_host_a.read_check(REG_ACQ_JOBS_DONE, 32'd1);
+    u_host_a.read_check(REG_ACQ_BINS_SERVED, 32'(field("doppler_bins")));
+    u_host_a.read_check(REG_ACQ_STATUS, 32'd0, 32'h0000_0017);
+    u_host_b.read_check(REG_PEAK_WIDX, 32'd0);
+    for (int w = 0; w < REC_WORDS; w++) begin
+      record[w] = u_mem.peek(PEAK_BASE + AXI_ADDR_W'(8 * w));
+    end
+
+    // Fields that the job fixes. A threshold of 0 reports all four peaks.
+    points = longint'(1) << field("log2_points");
+    header = {20'd0, 4'(field("log2_points")), 1'b0, 3'd4, 1'b0, 3'd0, 16'(field("tag")),
+              1'b0, 11'd0, TYPE_PEAK};
+    check((record[0] & 64'hFFFF_FF77_FFFF_FFFF) == header,
+          $sformatf("peak record word 0 = 0x%016x, expected type, partition A, tag, status 0, 4 peaks and 2^%0d points (0x%016x)",
+                    record[0], field("log2_points"), header));
+    check(record[2][41:0] == {10'(field("doppler_bins")), 32'(field("doppler_bins") * points)},
+          $sformatf("peak record word 2 = 0x%016x, expected %0d bin and %0d cells", record[2],
+                    field("doppler_bins"), field("doppler_bins") * points));
+
+    // Whole record against the model on the captured samples
+    phase = "model";
+    if ($system("sh model.sh") != 0) $fatal(1, "acquisition model failed");
+    fd = $fopen("expect.txt", "r");
+    if (fd == 0) $fatal(1, "cannot open expect.txt");
+    for (int w = 0; w < PEAK_WORDS; w++) begin
+      if ($fscanf(fd, "%h", want[w]) != 1) $fatal(1, "expect.txt: record word %0d", w);
+    end
+    $fclose(fd);
+    for (int w = 0; w < REC_WORDS; w++) begin
+      logic [63:0] expected;
+      expected = (w < PEAK_WORDS) ? want[w] : '0;
+      check(record[w] === expected, $sformatf("peak record word %0d = 0x%016x, model 0x%016x",
+                                              w, record[w], expected));
+    end
+    $display("peak: value %0d, delay %0d, bin %0d, noise %0d", record[3][31:0], record[3][45:32],
+             $signed(record[3][63:48]), record[1]);
+  endtask
+
+  // ===========================================================================
   // Test
   // ===========================================================================
   initial begin
@@ -811,7 +946,7 @@ module tb_top_acq
     if (!$value$plusargs("scenario=%s", scenario)) scenario = "capture";
     read_job("job.txt");
     read_code("code.txt");
-    if (scenario != "capture") read_submissions("jobs.txt");
+    if (scenario != "capture" && scenario != "code_slot") read_submissions("jobs.txt");
     $display("seed %s, scenario %s", seed, scenario);
 
     rst_n = 1'b1;
@@ -829,6 +964,8 @@ module tb_top_acq
       run_reset_read();
     end else if (scenario == "sweep") begin
       run_sweep();
+    end else if (scenario == "code_slot") begin
+      run_code_slot();
     end else begin
       phase = "setup";
       setup();

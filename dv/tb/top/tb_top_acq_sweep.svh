@@ -93,13 +93,16 @@
     return field("noncoherent") * points + 2 * points + 64;
   endfunction
 
+  // Job from submission to record. The code term is kept to its fraction
+  // before the whole sum is rounded down, so a count of clocks compares with
+  // it as with the exact limit.
   function automatic longint unsigned job_limit(int unsigned bin_count);
     longint unsigned points;
     longint unsigned samples;
     points  = longint'(1) << field("log2_points");
     samples = (field("coherent") * field("noncoherent") * points * (longint'(1) << 32)
                + field("resample_rate") - 1) / field("resample_rate");
-    return points + 8 * (points * field("code_rate") / (longint'(1) << 38) + 2) + samples + 64
+    return points + ((8 * points * field("code_rate")) >> 38) + 16 + samples + 64
            + bin_count * (field("noncoherent") * points + 4) + 2 * (points + 64) + 32;
   endfunction
 

@@ -11,6 +11,11 @@ samples as the bench read them from the capture buffer, and writes expect.txt:
 the seven record words that the model predicts, then the true delay in points
 and Doppler in bins at the snapshot start.
 
+With --case code_slot both steps serve the job-time run instead: a 4,092-chip
+memory code of the played E1 signal, 2^14 points at one point per sample and a
+code rate at which one code word lasts 129 points. Its expect.txt holds the
+record words only, because the code rate does not follow the signal.
+
 "jobs" plans the runs with both partitions (--scenario share or reset). The
 noise snapshot is written by the bench into both memory windows, so the model
 runs at generation time. It writes job.txt (fields common to every job),
@@ -55,6 +60,18 @@ LENGTH_WORDS = 193
 
 RECORD_TYPE_PEAK = 3
 
+# Job-time case, a code word of 129 points
+SLOT_CODE_NAME = "e1b"
+SLOT_CODE_LENGTH = 4092
+SLOT_LOG2_POINTS = 14
+SLOT_RESAMPLE_RATE = 0xFFFFFFFF
+SLOT_CODE_RATE = 0x7F01FC08
+SLOT_TAG = 0x5107
+SLOT_LENGTH_WORDS = 129
+
+# Signal kind and code of each case
+CASES = {"track": ("gps_ca", CODE_NAME), "code_slot": ("gal_e1", SLOT_CODE_NAME)}
+
 # Runs with both partitions
 CODE_WORDS = {"large": 6144, "small": 3072}
 JOBS_LOG2_POINTS = 10
@@ -62,40 +79,51 @@ JOBS_SAMPLES = 8000
 JOBS_FFT_RATE = 4.096e6
 
 
-def signal_of(out):
+def signal_of(out, case):
+    kind = CASES[case][0]
     with open(os.path.join(out, "siggen.json"), encoding="ascii") as handle:
         plan = json.load(handle)
-    if len(plan["signals"]) != 1 or plan["signals"][0]["kind"] != "gps_ca":
-        raise SystemExit("top_acq_case: siggen must carry exactly one gps_ca signal")
+    if len(plan["signals"]) != 1 or plan["signals"][0]["kind"] != kind:
+        raise SystemExit(f"top_acq_case: siggen must carry exactly one {kind} signal")
     return plan["signals"][0]
 
 
-def job_of(signal):
+def job_of(signal, case):
+    if case == "code_slot":
+        return dict(tag=SLOT_TAG, code_pilot=0, code_addr=CODE_ADDR,
+                    code_length=SLOT_CODE_LENGTH, signal=SIGNAL_BPSK,
+                    log2_points=SLOT_LOG2_POINTS, coherent=1, noncoherent=1, carrier_rate=0,
+                    resample_rate=SLOT_RESAMPLE_RATE, code_rate=SLOT_CODE_RATE,
+                    doppler_first=0, doppler_step=1, doppler_bins=1, threshold=THRESHOLD,
+                    snapshot_beats=SLOT_LENGTH_WORDS * 8, length_words=SLOT_LENGTH_WORDS,
+                    prn=signal["prn"])
     return dict(tag=TAG, code_pilot=0, code_addr=CODE_ADDR, code_length=CODE_LENGTH,
                 signal=SIGNAL_BPSK, log2_points=LOG2_POINTS, coherent=1, noncoherent=1,
                 carrier_rate=0, resample_rate=acq_cases.rate_word(FFT_RATE / INPUT_RATE),
                 code_rate=acq_cases.rate_word(CHIP_RATE / FFT_RATE),
                 doppler_first=DOPPLER_FIRST, doppler_step=DOPPLER_STEP,
                 doppler_bins=DOPPLER_BINS, threshold=THRESHOLD,
-                snapshot_beats=LENGTH_WORDS * 8, prn=signal["prn"])
+                snapshot_beats=LENGTH_WORDS * 8, length_words=LENGTH_WORDS, prn=signal["prn"])
 
 
-def plan(out):
-    signal = signal_of(out)
-    job = job_of(signal)
+def plan(out, case):
+    signal = signal_of(out, case)
+    job = job_of(signal, case)
+    code_name = CASES[case][1]
     with open(os.path.join(out, "job.txt"), "w", encoding="ascii") as handle:
         for key in ("tag", "code_pilot", "code_addr", "code_length", "signal", "log2_points",
                     "coherent", "noncoherent", "carrier_rate", "resample_rate", "code_rate",
                     "doppler_step", "doppler_bins", "threshold", "snapshot_beats"):
             handle.write(f"{key} {job[key]:x}\n")
         handle.write(f"doppler_first {job['doppler_first'] & 0x3fff:x}\n")
-        handle.write(f"start_word {START_WORD:x}\nlength_words {LENGTH_WORDS:x}\n")
+        handle.write(f"start_word {START_WORD:x}\nlength_words {job['length_words']:x}\n")
     with open(os.path.join(out, "code.txt"), "w", encoding="ascii") as handle:
-        for word in codes.memory_words(CODE_NAME, signal["prn"]):
+        for word in codes.memory_words(code_name, signal["prn"]):
             handle.write(f"{word:016x}\n")
     with open(os.path.join(out, "model.sh"), "w", encoding="ascii") as handle:
-        handle.write(f'exec python3 "{os.path.abspath(__file__)}" expect --out .\n')
-    print(f"top_acq_case: PRN {signal['prn']}, {DOPPLER_BINS} bins of 2^{LOG2_POINTS} points")
+        handle.write(f'exec python3 "{os.path.abspath(__file__)}" expect --case {case} --out .\n')
+    print(f"top_acq_case: PRN {signal['prn']}, {job['doppler_bins']} bins of "
+          f"2^{job['log2_points']} points")
 
 
 def frame_exponent(n, scale):
@@ -181,14 +209,23 @@ def plan_jobs(out, scenario, build):
     print(f"top_acq_case: {scenario}, {len(plan)} submissions of 2^{JOBS_LOG2_POINTS} points")
 
 
-def expect(out):
-    signal = signal_of(out)
-    job = job_of(signal)
+def expect(out, case):
+    signal = signal_of(out, case)
+    job = job_of(signal, case)
     with open(os.path.join(out, "snapshot.txt"), encoding="ascii") as handle:
         beats = np.array([int(line, 16) for line in handle if line.strip()], dtype=np.uint64)
-    words = codes.memory_words(CODE_NAME, signal["prn"])
-    bits = acq_cases.code_bits_of(words, CODE_LENGTH)
+    words = codes.memory_words(CASES[case][1], signal["prn"])
+    bits = acq_cases.code_bits_of(words, job["code_length"])
     result = acq_model.run(job, beats, bits)
+
+    if case == "code_slot":
+        if not result["complete"]:
+            raise SystemExit("top_acq_case: snapshot too short for the job")
+        record = record_words(job, result, 0, 0)
+        with open(os.path.join(out, "expect.txt"), "w", encoding="ascii") as handle:
+            handle.write(" ".join(f"{word:x}" for word in record) + "\n")
+        print(f"top_acq_case: model peak {result['peaks'][0]}, noise {result['noise']}")
+        return
 
     n = job["log2_points"]
     points = 1 << n
@@ -219,13 +256,14 @@ def main(argv):
     parser.add_argument("--out", required=True)
     parser.add_argument("--scenario", choices=("share", "reset"), default="share")
     parser.add_argument("--build", choices=tuple(CODE_WORDS), default="large")
+    parser.add_argument("--case", choices=tuple(CASES), default="track")
     args = parser.parse_args(argv)
     if args.step == "plan":
-        plan(args.out)
+        plan(args.out, args.case)
     elif args.step == "jobs":
         plan_jobs(args.out, args.scenario, args.build)
     else:
-        expect(args.out)
+        expect(args.out, args.case)
 
 
 if __name__ == "__main__":
