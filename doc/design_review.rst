@@ -483,3 +483,24 @@ reading the code unit against the timing model of the code SRAM macros.
        with the request held and the answer owed, the drain bound and the other partition's
        record checked. It fails on the design before the change), ``top_acq_sweep_a_small``,
        ``top_acq_sweep_b_small``
+   * - 43
+     - Large build, one acquisition job of 16,384 points, one bin, ``code_rate`` 0x7F01FC08, so
+       a code word lasts 129 points. The code unit accepts an acquisition read only once the
+       request has been present for a clock, which keeps the asynchronous reset assertion off
+       the code SRAM pins. The replica raised its request in the clock after its chip left a
+       word, which for this rate is the acquisition slot's own clock, so each word waited a
+       whole frame and stalled the points F + 3 clocks where the job limit allows 8. The
+       record came about 16 clocks after the limit through ``sn_top``.
+     - Medium
+     - The replica holds the chip's word and the word after it and reads the next word while
+       the current one is in use, from a request register. After the first word a point waits
+       only at the wrap of a code whose last word lasts fewer than F + 4 points, for at most
+       F + 2 clocks. An error answer counts when the chip reaches its word. The code unit's
+       acceptance rule is unchanged.
+     - ``acq_code_slot`` (this job at the unit, with the bench's code slot following the code
+       section's rule), ``acq_code_rates``, ``acq_code_rates_small`` (words of 128 to 128 + F
+       points and crossings in every slot of the frame), ``acq_code_reached``,
+       ``acq_code_ahead``, ``acq_code_one_word``, ``acq_code_short_word``,
+       ``top_acq_code_slot_large`` (the job through ``sn_top``, submission to the record's
+       burst). All but ``acq_code_short_word`` fail on the design before the change.
+       ``make synth-cs``, ``make synth-acq``

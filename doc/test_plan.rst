@@ -760,142 +760,142 @@ request has been present for one clock, with the slot counter at 0 in the first 
 reset and the frame of the build (``+code_frame`` lengthens it), and it checks the region
 against the split of the clock before that slot. The tests are listed in the following table.
 
-========================  ==========================================================================
-Test                      Case and check
-========================  ==========================================================================
-``acq_fft_model``         The FFT model against the double-precision DFT at every size and three
-                          scales, both directions, within a stated rounding bound.
-``acq_fft``               85 frames, 17 at each size from 1,024 to 16,384 points, in random
-                          direction: full scale, zero, tiny, impulse, tone and one random frame at
-                          every scale from 2 to 13, so every stage is seen scaled and unscaled. Input
-                          stalls and flush gaps are random. Every output point, index, exponent and
-                          frame tag is compared with the model.
-``acq_e1``                One E1 CBOC pilot snapshot at 48 dB-Hz, 16,384 points, 17 bins. The record
-                          is compared word for word with the job model, the largest peak must lie
-                          within half a point of the generated delay and within one bin of the
-                          generated Doppler, and the clocks per bin and per job must meet the limits
-                          of the specification. The memory model applies random backpressure and gaps.
-``acq_share``             Partitions A and B with weights 3 and 1 and two queued jobs each. Every
-                          record is compared with the job model, and the bins served while both have
-                          work must meet the sharing bound of the specification.
-``acq_reset``             B is soft reset while its first job is in its Doppler bins and a second
-                          waits, then gets a new job. A has a job running, a job whose reads are
-                          answered with errors and a job whose snapshot is too short. The abandoned
-                          jobs must write nothing, the others must match the job model, and the error
-                          records must carry status 1 and 2 with no peaks.
-``acq_reset_prologue``    The same with the soft reset of B in the signal part of its first
-                          prologue, while snapshot bursts are outstanding.
-``acq_reset_replica``,    The same with the soft reset of B while the code replica of its first
-``acq_reset_flush``,      job is transformed, in the flush that follows its first prologue, in the
-``acq_reset_turn_end``,   flush at the end of a turn of bins after at least five bins, and while the
-``acq_reset_record``      record of its first job is offered and held back by B's peak ring for
-                          eight clocks.
-``acq_reset_reads``       One partition's job of 1,024 points, one block and six bins is served
-                          while a job of four bins of the other partition waits. The first
-                          partition is soft reset at every fourth clock from its first read request
-                          until its snapshot reads have ended, and then in the clock in which it
-                          presents each of its read requests, alternating between A and B. The
-                          reset is held as the register unit holds it. The reset job must write
-                          nothing, the waiting job's record must match the job model, and the
-                          trials must include resets with a burst open, with a request held and
-                          with bursts refused.
-``acq_rate``              50 seeded E1 CBOC pilot trials at 48 dB-Hz. Every record is compared with
-                          the job model, and the detection rate must lie within five points of the
-                          float model's rate (section 3.1).
-``acq_false_alarm``       20 trials of noise alone with the job of ``acq_rate``. Every record is
-                          compared with the job model, the false alarms at the threshold must agree
-                          with the float model's within one trial, and the mean peak-to-mean ratio
-                          must lie within 1% of the float model's (section 3.1).
-``acq_groups``            A and B each get a job of 1,024 points, one coherent block, two groups and
-                          one bin, and after its record a job of one group. Every record is
-                          compared with the job model, with the assertions on.
-``acq_groups_reset``      B's job of two groups and 40 bins is soft reset while the power stage
-                          is in the second group of a bin, then A and B get a job of one group
-                          each. B's first job must write nothing and the others must match the
-                          job model, with the assertions on.
-``acq_region``            Nine submissions of A and B against the code regions: inside, one word
-                          past the split, below B's split, past the end of the SRAM, exactly up to
-                          the split and in the pilot SRAM with its own split. Refusal codes come
-                          from the job model's submission check, and every accepted job, in this
-                          and the other engine tests, must leave the code of its partition's last
-                          refusal in place. After a job of A is accepted, the data split is moved
-                          below its code, so its reads fail and its record must carry status 3 with
-                          no peaks, while B's job on the same words runs. The code SRAM model
-                          answers with ``error`` as ``sn_cs`` does.
-``acq_code_slot``         One job of 16,384 points, one block, one group and one bin, BPSK,
-                          ``resample_rate`` 0xFFFFFFFF and ``code_rate`` 0x7F01FC08 on a 4,092-chip
-                          code, so a 64-chip word lasts 129 points. The record is compared with the
-                          job model, and the clocks from the submission to the record must meet the
-                          job limit of the specification, which the bench computes with R rounded
-                          up. The reads must follow the code from word 0: the first word and the
-                          word after it, then one at every later word entry of the chip, the last of
-                          which may be left out. From the third read on each must be requested
-                          exactly as the chip enters a word, so that no point is held up after the
-                          first word.
-``acq_code_rates``        Sixteen jobs of A and B, checked as in ``acq_code_slot``, with the frame of
-                          the large build (6 clocks): words of exactly 128 to 134 points and the
-                          rate of ``acq_code_slot`` at 4,096 points, words of 128.5 to 133.6 points
-                          on codes of 5, 16 and 64 words that wrap within the job, and slower rates
-                          down to a job that stays in word 0, at 1,024 points. Requests must be
-                          first presented in every slot of the frame.
-``acq_code_rates_small``  The same in the small build (frame of 3 clocks), with words of exactly 128
-                          to 131 points at 4,096 points.
-``acq_code_reached``      A's data split is moved after the acceptance of its job below words that
-                          the chip reaches, and for a second job onto the last word it reaches. Both
-                          records must carry status 3 with no peaks. A job of A and a job of B on
-                          the words that A lost must then match the job model.
-``acq_code_ahead``        The pilot split, and for a second job the data split, is moved after the
-                          acceptance of A's job onto the word after the last one its chip reaches.
-                          Both records must match the job model with status 0, and the error answers
-                          of exactly those two words read ahead must be seen and dropped.
-``acq_code_one_word``     Codes of 1, 37 and 64 chips must be read exactly once per job, and codes of
-                          100 and 128 chips, whose two words the replica holds together, exactly
-                          twice, while the chip wraps through them. Every record must match the job
-                          model.
-``top_acq_large``,        Through ``sn_top``: a GPS L1 C/A signal at 48 or 50 dB-Hz is played into
-``top_acq_small``         the L1/E1 port, 193 ring words are captured into a buffer in partition
-                          A's window, and the capture record is checked against the request, with
-                          zeros after the odd last word and nothing written past the last block.
-                          A job of 2,048 points and 7 bins that names the buffer in place is
-                          submitted through the ``ACQ_*`` registers after a refused job of 512
-                          points, and the peak record is compared word for word with the job model
-                          run on the captured samples. The largest peak must lie within half a point
-                          of the generated delay and within one bin of the generated Doppler.
-                          Counters, ``ACQ_STATUS``, the ``acq_done`` and ``snapshot_done`` interrupts
-                          and the absence of any record or interrupt on partition B are checked.
-``top_acq_share``         Through ``sn_top`` (small build): weights 3 and 1 on the lock page, a
-                          noise snapshot in both memory windows and one code in both code regions.
-                          B's job on A's code words is refused with REGION, A fills its queue with
-                          four jobs of 16 bins and a fifth is refused with FULL, then B queues four
-                          jobs of 8 bins. The host polls ``ACQ_BINS_SERVED`` of both pages, and from
-                          B's first job until one partition is done the bins must meet the sharing
-                          bound of the specification. All eight records must match the job model.
-``top_acq_reset``         Through ``sn_top`` (large build): B's first job is in its bins and its
-                          second waits when B's page writes ``SOFT_RESET``. B must end with no
-                          queued job and no record, A's job in service must write the record of the
-                          job model, and a job of B submitted after the reset must do so too.
-``top_acq_reset_read``    Through ``sn_top`` (small build): A's page writes ``SOFT_RESET`` just after
-                          an AR of A's snapshot reads is accepted, with B's job queued and a memory
-                          that holds its first R beat for 40 clocks at least, so a burst of A is
-                          open when the reset starts. The reset must end, B's record must match the
-                          job model, and so must A's job submitted after the reset.
-top_acq_code_slot_large   Through ``sn_top`` (large build): an E1 signal is played into the L1/E1
-                          port, 129 ring words are captured into A's window and a 4,092-chip code
-                          is loaded through A's code window. The memory takes every transfer at
-                          once and answers a read 3 clocks and a write burst 4 clocks after it. A
-                          submits the only job in the engine: 16,384 points, C and M of 1, one bin,
-                          BPSK, ``resample_rate`` 0xFFFFFFFF, ``code_rate`` 0x7F01FC08 (a code word
-                          lasts 129 points) and threshold 0. The job time runs from the clock in
-                          which the page performs the ``ACQ_SUBMIT`` write, the clock after the
-                          port takes it, to the clock in which the memory takes the AW of the peak
-                          record's burst. The record's arrival at the DMA engine is not seen at the
-                          ports, so the DMA engine's own delay is counted as well. The time must
-                          not exceed the job limit of the specification, which the bench computes
-                          from the job's fields (83,181 clocks). The record must go to slot 0 of
-                          the peak ring with the AW ID of A's peak class, carry type 3, partition
-                          A, the job's tag, status 0, four peaks, 2^14 points, one bin and 16,384
-                          cells, and match the job model word for word.
-========================  ==========================================================================
+==============================  ==========================================================================
+Test                            Case and check
+==============================  ==========================================================================
+``acq_fft_model``               The FFT model against the double-precision DFT at every size and three
+                                scales, both directions, within a stated rounding bound.
+``acq_fft``                     85 frames, 17 at each size from 1,024 to 16,384 points, in random
+                                direction: full scale, zero, tiny, impulse, tone and one random frame at
+                                every scale from 2 to 13, so every stage is seen scaled and unscaled. Input
+                                stalls and flush gaps are random. Every output point, index, exponent and
+                                frame tag is compared with the model.
+``acq_e1``                      One E1 CBOC pilot snapshot at 48 dB-Hz, 16,384 points, 17 bins. The record
+                                is compared word for word with the job model, the largest peak must lie
+                                within half a point of the generated delay and within one bin of the
+                                generated Doppler, and the clocks per bin and per job must meet the limits
+                                of the specification. The memory model applies random backpressure and gaps.
+``acq_share``                   Partitions A and B with weights 3 and 1 and two queued jobs each. Every
+                                record is compared with the job model, and the bins served while both have
+                                work must meet the sharing bound of the specification.
+``acq_reset``                   B is soft reset while its first job is in its Doppler bins and a second
+                                waits, then gets a new job. A has a job running, a job whose reads are
+                                answered with errors and a job whose snapshot is too short. The abandoned
+                                jobs must write nothing, the others must match the job model, and the error
+                                records must carry status 1 and 2 with no peaks.
+``acq_reset_prologue``          The same with the soft reset of B in the signal part of its first
+                                prologue, while snapshot bursts are outstanding.
+``acq_reset_replica``,          The same with the soft reset of B while the code replica of its first
+``acq_reset_flush``,            job is transformed, in the flush that follows its first prologue, in the
+``acq_reset_turn_end``,         flush at the end of a turn of bins after at least five bins, and while the
+``acq_reset_record``            record of its first job is offered and held back by B's peak ring for
+                                eight clocks.
+``acq_reset_reads``             One partition's job of 1,024 points, one block and six bins is served
+                                while a job of four bins of the other partition waits. The first
+                                partition is soft reset at every fourth clock from its first read request
+                                until its snapshot reads have ended, and then in the clock in which it
+                                presents each of its read requests, alternating between A and B. The
+                                reset is held as the register unit holds it. The reset job must write
+                                nothing, the waiting job's record must match the job model, and the
+                                trials must include resets with a burst open, with a request held and
+                                with bursts refused.
+``acq_rate``                    50 seeded E1 CBOC pilot trials at 48 dB-Hz. Every record is compared with
+                                the job model, and the detection rate must lie within five points of the
+                                float model's rate (section 3.1).
+``acq_false_alarm``             20 trials of noise alone with the job of ``acq_rate``. Every record is
+                                compared with the job model, the false alarms at the threshold must agree
+                                with the float model's within one trial, and the mean peak-to-mean ratio
+                                must lie within 1% of the float model's (section 3.1).
+``acq_groups``                  A and B each get a job of 1,024 points, one coherent block, two groups and
+                                one bin, and after its record a job of one group. Every record is
+                                compared with the job model, with the assertions on.
+``acq_groups_reset``            B's job of two groups and 40 bins is soft reset while the power stage
+                                is in the second group of a bin, then A and B get a job of one group
+                                each. B's first job must write nothing and the others must match the
+                                job model, with the assertions on.
+``acq_region``                  Nine submissions of A and B against the code regions: inside, one word
+                                past the split, below B's split, past the end of the SRAM, exactly up to
+                                the split and in the pilot SRAM with its own split. Refusal codes come
+                                from the job model's submission check, and every accepted job, in this
+                                and the other engine tests, must leave the code of its partition's last
+                                refusal in place. After a job of A is accepted, the data split is moved
+                                below its code, so its reads fail and its record must carry status 3 with
+                                no peaks, while B's job on the same words runs. The code SRAM model
+                                answers with ``error`` as ``sn_cs`` does.
+``acq_code_slot``               One job of 16,384 points, one block, one group and one bin, BPSK,
+                                ``resample_rate`` 0xFFFFFFFF and ``code_rate`` 0x7F01FC08 on a 4,092-chip
+                                code, so a 64-chip word lasts 129 points. The record is compared with the
+                                job model, and the clocks from the submission to the record must meet the
+                                job limit of the specification, which the bench computes with R rounded
+                                up. The reads must follow the code from word 0: the first word and the
+                                word after it, then one at every later word entry of the chip, the last of
+                                which may be left out. From the third read on each must be requested
+                                exactly as the chip enters a word, so that no point is held up after the
+                                first word.
+``acq_code_rates``              Sixteen jobs of A and B, checked as in ``acq_code_slot``, with the frame of
+                                the large build (6 clocks): words of exactly 128 to 134 points and the
+                                rate of ``acq_code_slot`` at 4,096 points, words of 128.5 to 133.6 points
+                                on codes of 5, 16 and 64 words that wrap within the job, and slower rates
+                                down to a job that stays in word 0, at 1,024 points. Requests must be
+                                first presented in every slot of the frame.
+``acq_code_rates_small``        The same in the small build (frame of 3 clocks), with words of exactly 128
+                                to 131 points at 4,096 points.
+``acq_code_reached``            A's data split is moved after the acceptance of its job below words that
+                                the chip reaches, and for a second job onto the last word it reaches. Both
+                                records must carry status 3 with no peaks. A job of A and a job of B on
+                                the words that A lost must then match the job model.
+``acq_code_ahead``              The pilot split, and for a second job the data split, is moved after the
+                                acceptance of A's job onto the word after the last one its chip reaches.
+                                Both records must match the job model with status 0, and the error answers
+                                of exactly those two words read ahead must be seen and dropped.
+``acq_code_one_word``           Codes of 1, 37 and 64 chips must be read exactly once per job, and codes of
+                                100 and 128 chips, whose two words the replica holds together, exactly
+                                twice, while the chip wraps through them. Every record must match the job
+                                model.
+``top_acq_large``,              Through ``sn_top``: a GPS L1 C/A signal at 48 or 50 dB-Hz is played into
+``top_acq_small``               the L1/E1 port, 193 ring words are captured into a buffer in partition
+                                A's window, and the capture record is checked against the request, with
+                                zeros after the odd last word and nothing written past the last block.
+                                A job of 2,048 points and 7 bins that names the buffer in place is
+                                submitted through the ``ACQ_*`` registers after a refused job of 512
+                                points, and the peak record is compared word for word with the job model
+                                run on the captured samples. The largest peak must lie within half a point
+                                of the generated delay and within one bin of the generated Doppler.
+                                Counters, ``ACQ_STATUS``, the ``acq_done`` and ``snapshot_done`` interrupts
+                                and the absence of any record or interrupt on partition B are checked.
+``top_acq_share``               Through ``sn_top`` (small build): weights 3 and 1 on the lock page, a
+                                noise snapshot in both memory windows and one code in both code regions.
+                                B's job on A's code words is refused with REGION, A fills its queue with
+                                four jobs of 16 bins and a fifth is refused with FULL, then B queues four
+                                jobs of 8 bins. The host polls ``ACQ_BINS_SERVED`` of both pages, and from
+                                B's first job until one partition is done the bins must meet the sharing
+                                bound of the specification. All eight records must match the job model.
+``top_acq_reset``               Through ``sn_top`` (large build): B's first job is in its bins and its
+                                second waits when B's page writes ``SOFT_RESET``. B must end with no
+                                queued job and no record, A's job in service must write the record of the
+                                job model, and a job of B submitted after the reset must do so too.
+``top_acq_reset_read``          Through ``sn_top`` (small build): A's page writes ``SOFT_RESET`` just after
+                                an AR of A's snapshot reads is accepted, with B's job queued and a memory
+                                that holds its first R beat for 40 clocks at least, so a burst of A is
+                                open when the reset starts. The reset must end, B's record must match the
+                                job model, and so must A's job submitted after the reset.
+``top_acq_code_slot_large``     Through ``sn_top`` (large build): an E1 signal is played into the L1/E1
+                                port, 129 ring words are captured into A's window and a 4,092-chip code
+                                is loaded through A's code window. The memory takes every transfer at
+                                once and answers a read 3 clocks and a write burst 4 clocks after it. A
+                                submits the only job in the engine: 16,384 points, C and M of 1, one bin,
+                                BPSK, ``resample_rate`` 0xFFFFFFFF, ``code_rate`` 0x7F01FC08 (a code word
+                                lasts 129 points) and threshold 0. The job time runs from the clock in
+                                which the page performs the ``ACQ_SUBMIT`` write, the clock after the
+                                port takes it, to the clock in which the memory takes the AW of the peak
+                                record's burst. The record's arrival at the DMA engine is not seen at the
+                                ports, so the DMA engine's own delay is counted as well. The time must
+                                not exceed the job limit of the specification, which the bench computes
+                                from the job's fields (83,181 clocks). The record must go to slot 0 of
+                                the peak ring with the AW ID of A's peak class, carry type 3, partition
+                                A, the job's tag, status 0, four peaks, 2^14 points, one bin and 16,384
+                                cells, and match the job model word for word.
+==============================  ==========================================================================
 
 Read Beats in a Soft Reset
 --------------------------
@@ -2631,9 +2631,6 @@ Test                               Excused check                               R
                                    epoch 500, and secondary sync missed        to 602
 ``loops_cold_e5a_35``              E5 search trials above 0.1/T                1 to 10 of    7
                                                                                200
-``top_acq_code_slot_large``        Clocks from the ``ACQ_SUBMIT`` write to     83,182 to     83,200
-                                   the AW of the peak record above the job     83,210
-                                   limit of 83,181 clocks
 =================================  ==========================================  ============  =======
 
 Epoch 602 means that the loops did not hold phase lock at the end of the 602 model epochs.
@@ -2657,11 +2654,6 @@ Run                                    Change on the copy                       
 ``loops_cold_e6_35``                   none                                        KNOWN, lock from epoch 599, 13 s
 ``loops_cold_l5_35``                   none                                        KNOWN, lock from epoch 602, 26 s
 ``loops_cold_e5a_35``                  none                                        KNOWN, 7 of 200 trials, 2 s
-``top_acq_code_slot_large``            none                                        KNOWN, 83,200 clocks against
-                                                                                   83,181, 55 s
-Code slot manifest copy                ``KNOWN_VALUE`` range 83,182 to 83,190      FAIL, value 83,200 out of range
-Code slot manifest copy                Job tag 0x5108 in the job file, the model   FAIL, record word 0 against the
-                                       kept at 0x5107                              model beside the marked check
 Notch manifest copy                    ``TIMEOUT`` of 60 s                         FAIL, wall-clock time-out
 Notch manifest copy                    ``KNOWN_VALUE`` range 0.0 to 0.5 dB         FAIL, value 0.93 out of range
 Notch manifest copy                    Jammer word 0x8320d for the notch check     FAIL, 48 notch distance errors
@@ -2703,9 +2695,6 @@ which accepted any below-goal exit while ``known_issue.txt`` was not empty, and 
 ``dv/formal/run.sh``, which matched its list per task, and it read KNOWN. The earlier
 ``dv/run_test.sh`` wrote KNOWN for any failure of a marked test, which follows from the script
 and was not run for the test rows.
-
-The rows of ``top_acq_code_slot_large`` and its manifest copies were run later, on the large
-``tb_top`` build of this bench at a load average of about 6.
 
 Notch Loss over 48 Channels
 ---------------------------
@@ -2813,10 +2802,6 @@ bound the ratio bias but cannot resolve a 1% false-alarm rate, and single-trial 
 the float model by up to 8% (section `Detection Rate`_). The sharing bound at 3:1 is reached in
 the start-up transient. Top-level acquisition tests run with no channel tracked during the job,
 and ``top_acq_start_small`` tracks channels only after it.
-
-A job of 16,384 points whose code word lasts 129 points took 83,200 clocks from its submission
-to the AW of its peak record in ``top_acq_code_slot_large``, against the job limit of 83,181
-clocks, so that test is marked.
 
 Blanker and Notch Limits
 ------------------------

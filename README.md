@@ -171,7 +171,7 @@ the section named explains it.
 | Tracking wait at the processor's own ports | A second waiting dump of one partition on one lane stalls the lane, which the scheduler's hold excludes in `sn_top` | `doc/test_plan.rst`, Tracking Wait at the Processor's Own Ports |
 | Dump before the next job | Checked in every `sn_top` test, but the fault it is meant for was not run and by reasoning is not caught | `doc/test_plan.rst`, Dump Before the Next Job |
 | Top-level runs not in the suite | The large-build isolation run, the staged rated-mix cases and the 45 ms runs are under `make rated` only | `doc/test_plan.rst`, Top-Level Runs Not in the Suite |
-| Acquisition | Code read errors are tested at unit level only, 20 noise trials cannot resolve a 1% false-alarm rate, and a job whose code word lasts 129 points ends 19 clocks past the job limit (`top_acq_code_slot_large`) | `doc/test_plan.rst`, Acquisition |
+| Acquisition | Code read errors are tested at unit level only, 20 noise trials cannot resolve a 1% false-alarm rate | `doc/test_plan.rst`, Acquisition |
 | Blanker and notch limits | The guard before a burst is at most 7 samples, and the convergence flag is also set on noise alone | `doc/test_plan.rst`, Blanker and Notch Limits |
 | Time marks closer than 18 clocks | No loss in the DMA engine is argued, not tested at the top level | `doc/test_plan.rst`, Time Marks Closer than 18 Clocks |
 | DMA engine limits | Generations modulo 256, one partition's acquisition reads at a time, blank flags counted per capture | `doc/test_plan.rst`, DMA Engine Limits |
