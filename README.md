@@ -104,6 +104,7 @@ Proofs) and in `doc/synthesis.rst` (Results).
 | C/N0 estimate at 35 dB-Hz, mean of 100 dumps, E1 and E5 | 35.57 and 34.70 dB-Hz | within 1 dB | `make test-loops_cn0_e1_35`, `make test-loops_cn0_e5_35` |
 | C/N0 estimate at 45 dB-Hz, mean of 100 dumps, E1 and E5 | 44.51 and 45.33 dB-Hz | within 1 dB | `make test-loops_cn0_e1_45`, `make test-loops_cn0_e5_45` |
 | Acquisition clocks per Doppler bin and per job, 16,384 points, 17 bins | 16,385 and 426,023 | 16,388 and 426,700 | `make test-acq_e1` |
+| Acquisition job whose code word lasts 129 points, 16,384 points, one bin, large build | 82,041 clocks at the unit, 82,060 to the AW of the record's burst through `sn_top` | 83,181 | `make test-acq_code_slot`, `make test-top_acq_code_slot_large` |
 | Acquisition share at weights 3:1, worst imbalance | 48 bins (unit and `sn_top`) | at most 52 | `make test-acq_share`, `make test-top_acq_share` |
 | Acquisition detection rate, 50 E1 CBOC trials at 48 dB-Hz | RTL 60.0%, float model 60.0% | within 5 points | `make test-acq_rate` |
 | Acquisition false alarms, 20 noise-only trials | RTL 0, float model 0, mean ratio 0.69% below the model | ratio within 1% | `make test-acq_false_alarm` |
@@ -149,6 +150,7 @@ Proofs) and in `doc/synthesis.rst` (Results).
 | Mutants, 75 rows | 68 killed, 5 proved equivalent, m12 and m28 waived, no other survivor, 507 s | every row killed or proved equivalent, at most two waived | `make mutants` |
 | Worst slack at the slow corner after the floorplan step, all twelve units at full size | +0.134 ns (`sn_dma`) to +1.794 ns (`sn_sched`), `sn_ctx` +0.319 ns, `sn_reg` +0.396 ns, `sn_im` +0.872 ns | 0 at 10.183 ns | `make synth-<unit>` |
 | Cells without buffers, `sn_lane`, `sn_sched`, `sn_cs` | 143,115, 37,048 and 160,038 | 200,000, 40,000 and 240,000 | `make synth-lane`, `make synth-sched`, `make synth-cs` |
+| `sn_cs` and `sn_acq` at full size after the floorplan step, on the RTL with the replica's read-ahead of the next code word | `sn_cs` +0.736 ns, 160,038 cells without buffers, 6.2 minutes; `sn_acq` +0.443 ns, 202,198 cells, 8.3 minutes | 0 at 10.183 ns, `sn_cs` 240,000 cells | `make synth-cs`, `make synth-acq` |
 | Layout of `sn_ring` at full size (E5, nine 2048x64 macros), slow and fast corners | 6.060 mm², 13,527 cells, every net routed, 0 router DRC violations, setup -1.019 ns (slow), hold -0.420 ns (slow) and -0.296 ns (fast), recovery -0.841 ns (slow), removal met, known issue | 0 unrouted, 0 DRC, no negative slack | `make pnr-ring` |
 | Line, branch and cover points, all 144 tests of `make coverage-small` | 99.7% of lines and 98.2% of branches, every unit at least 95.4%, 50 of 51 cover points hit | 90% per unit, every cover point | `make coverage-small` |
 | Gate level, netlists of `sn_sched` and `sn_im` | control outputs known after reset from X, unit tests pass | reset from X, unit tests pass | `make gate-sched`, `make gate-im` |
