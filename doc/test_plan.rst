@@ -840,6 +840,26 @@ Test                      Case and check
                           first presented in every slot of the frame.
 ``acq_code_rates_small``  The same in the small build (frame of 3 clocks), with words of exactly 128
                           to 131 points at 4,096 points.
+``acq_code_short_word``   21 jobs of A and B, one block, one group and one bin, on codes whose last
+                          word holds 1 to 3 chips (129 to 131 chips at 1,024 and 4,096 points, 4,097
+                          to 4,099 chips at 16,384 points) or, at the bound below, 4 and 5 chips,
+                          with ``code_rate`` from 2^31 down to words of 134.3 points. Fourteen jobs
+                          run in the frame of 6 clocks and seven in a frame of 3 clocks, to which
+                          the code SRAM model is switched between jobs while no read is owed, with
+                          the large build's engine in both. Records, job limit and read order are
+                          checked as in ``acq_code_slot``. The clock of a point is not seen at the
+                          ports, so the wait is inferred from the reads. Read r from the third on is
+                          requested as the chip enters word entry r - 1, and the clocks between the
+                          first presentation of reads r - 1 and r, less the points between entries
+                          r - 2 and r - 1, are taken as the wait at entry r - 1. That wait must be
+                          0, except at an entry into word 0 after a last word of fewer than F + 4
+                          points, where it may be up to F + 2 clocks. Last words of exactly F + 4
+                          points (133 chips in the frame of 6, 131 chips at 134.3 points per word in
+                          the frame of 3) and longer must not wait. The read of word 0 after a short
+                          last word must be first presented in every slot of both frames. A wait at
+                          the last word entry of a job, where the read ahead is left out, shows only
+                          in the job clocks. ``make test-acq_code_short_word`` measured a largest
+                          wait of 8 clocks in the frame of 6 and 5 in the frame of 3.
 ``acq_code_reached``      A's data split is moved after the acceptance of its job below words that
                           the chip reaches, and for a second job onto the last word it reaches. Both
                           records must carry status 3 with no peaks. A job of A and a job of B on

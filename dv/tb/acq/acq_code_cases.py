@@ -10,9 +10,11 @@ code rates for the code SRAM frame ACQ_FRAME, with words of 128 to
 128 + ACQ_FRAME points and rates whose word starts drift across the frame.
 Scenario reached moves a split over a word that the chip of an accepted job
 reaches, scenario ahead over the word after the last one it reaches, and
-scenario one_word runs codes of one and two words. splits.txt holds one line
-per split move: the job after whose acceptance the splits move, then the new
-data and pilot splits.
+scenario one_word runs codes of one and two words. Scenario short_word runs
+codes whose last word holds 1 to 5 chips, in frames of 6 and 3 clocks.
+splits.txt holds one line per split move: the job after whose acceptance the
+splits move, then the new data and pilot splits. frames.txt holds the code
+SRAM frame of each job where a scenario sets it.
 """
 import os
 import sys
@@ -71,6 +73,7 @@ class Case:
         self.jobs = []
         self.splits = [CODE_SPLIT, CODE_SPLIT]
         self.moves = []
+        self.frames = {}
 
     def code(self, addr, length):
         count = -(-length // WORD_CHIPS)
@@ -115,6 +118,9 @@ class Case:
                     f.write(f"{status:x} 0 0 0 0 0\n")
         with open(os.path.join(out, "splits.txt"), "w") as f:
             f.write("".join(f"{job} {data} {pilot}\n" for job, data, pilot in self.moves))
+        if self.frames:
+            with open(os.path.join(out, "frames.txt"), "w") as f:
+                f.write("".join(f"{job} {frame}\n" for job, frame in sorted(self.frames.items())))
         with open(os.path.join(out, "truth.txt"), "w") as f:
             f.write("0 0\n")
         for index, (line, _, status) in enumerate(self.jobs):
@@ -191,16 +197,59 @@ def scenario_one_word(case):
     case.add(0, 5, 128, 10, period_rate(131), pilot=1, signal=CBOC_DATA)
 
 
+def short_wraps(code_rate, log2_points, code_length):
+    """Points spent in the last word before each wrap of the chip into word 0."""
+    starts = word_starts(code_rate, log2_points, code_length)
+    chips = (starts.astype(np.uint64) * np.uint64(code_rate)) >> np.uint64(32)
+    words = (chips % np.uint64(code_length)) // np.uint64(WORD_CHIPS)
+    entries = np.concatenate(([0], starts))
+    return [int(entries[e + 1] - entries[e]) for e in range(1, len(starts)) if words[e] == 0]
+
+
+def scenario_short_word(case):
+    # Code lengths of 64 k + 1 to 64 k + 3 chips, with k of 2 (about 15 wraps
+    # at 4,096 points) and 64 (one wrap at 16,384 points), so the last word
+    # lasts 2 to 7 points. A last word of exactly F + 4 points, which must not
+    # wait, comes from 133 chips at 2^31 in the frame of 6 and from 131 chips
+    # at words of 134.3 points in the frame of 3. Rates below 2^31 place the
+    # reads of word 0 in every slot of the frame.
+    jobs = [
+        (6, 129, 1 << 31, 12), (6, 129, 0x7F800000, 12), (6, 130, 0x7FC00000, 12),
+        (6, 131, 0x7FE00000, 12), (6, 131, 0x7F000000, 10), (6, 130, 1 << 31, 10),
+        (6, 4097, 1 << 31, 14), (6, 4098, 0x7FC00000, 14), (6, 4099, 0x7F000000, 14),
+        (6, 133, 1 << 31, 10), (6, 132, 0x7A000000, 12), (6, 129, SLOT_CODE_RATE, 12),
+        (6, 130, int(round(2**38 / 129.5)), 12), (6, 131, int(round(2**38 / 130.5)), 12),
+        (3, 129, 0x7F800000, 12), (3, 130, 0x7FC00000, 12), (3, 131, 0x7F400000, 12),
+        (3, 131, 0x7A000000, 12), (3, 132, 1 << 31, 10), (3, 4097, 0x7FE00000, 14),
+        (3, 4099, 1 << 31, 14),
+    ]
+    free = [0, CODE_SPLIT]
+    for index, (frame, length, rate, log2_points) in enumerate(jobs):
+        part = index % 2
+        case.frames[len(case.jobs)] = frame
+        case.add(part, free[part], length, log2_points, rate, signal=index % 4,
+                 pilot=(index // 2) % 2)
+        free[part] += -(-length // WORD_CHIPS)
+        spent = short_wraps(rate, log2_points, length)
+        if not spent:
+            raise SystemExit(f"job {index} never wraps into word 0")
+        short = [points for points in spent if points < frame + 4]
+        print(f"job {index}: frame {frame}, last word of {length % WORD_CHIPS} chips, "
+              f"{len(spent)} wraps after {min(spent)} to {max(spent)} points, "
+              f"{len(short)} after fewer than F + 4 = {frame + 4}")
+
+
 def main():
     out = os.environ.get("OUT", ".")
     scenario = os.environ.get("ACQ_SCENARIO", "slot")
     frame = os.environ.get("ACQ_FRAME", "6")
     name = {"slot": "acq_code_slot", "rates": f"acq_code_rates_frame_{frame}",
             "reached": "acq_code_reached", "ahead": "acq_code_ahead",
-            "one_word": "acq_code_one_word"}[scenario]
+            "one_word": "acq_code_one_word", "short_word": "acq_code_short_word"}[scenario]
     case = Case(name)
     {"slot": scenario_slot, "rates": scenario_rates, "reached": scenario_reached,
-     "ahead": scenario_ahead, "one_word": scenario_one_word}[scenario](case)
+     "ahead": scenario_ahead, "one_word": scenario_one_word,
+     "short_word": scenario_short_word}[scenario](case)
     case.write(out)
 
 

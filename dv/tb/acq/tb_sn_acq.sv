@@ -161,6 +161,13 @@ module tb_sn_acq;
       end
       $fclose(file);
     end
+    file = $fopen({folder, "/frames.txt"}, "r");
+    if (file != 0) begin
+      int          j;
+      int unsigned frame;
+      while ($fscanf(file, "%d %d\n", j, frame) == 2) job_frame[j] = frame;
+      $fclose(file);
+    end
     file = $fopen({folder, "/truth.txt"}, "r");
     if (file == 0 || $fscanf(file, "%f %f\n", truth_delay, truth_doppler) != 2) begin
       $fatal(1, "no truth.txt in %s", folder);
@@ -319,10 +326,11 @@ module tb_sn_acq;
     code_req_q  = code_req;
   end
 
-  // Every accepted read with the clock in which its request was first
-  // presented, and its answer's error flag. Answers come in order.
+  // Every accepted read with the clock and slot in which its request was
+  // first presented, and its answer's error flag. Answers come in order.
   typedef struct {
     longint unsigned presented;
+    int unsigned     slot;
     sn_part_e        part;
     logic            pilot;
     int unsigned     addr;
@@ -332,15 +340,18 @@ module tb_sn_acq;
   code_read_t      code_reads[$];
   int unsigned     code_answers = 0;
   longint unsigned code_presented;
+  int unsigned     code_presented_slot;
   int unsigned     presented_phase[];
 
   always @(posedge clk) begin
     if (rst_n && code_req.valid && !code_present_q) begin
-      code_presented = cycles;
+      code_presented      = cycles;
+      code_presented_slot = slot;
       if (slot < presented_phase.size()) presented_phase[slot]++;
     end
     if (rst_n && code_rsp.ready) begin
-      code_reads.push_back('{presented: code_presented, part: code_req.part, pilot: code_req.pilot,
+      code_reads.push_back('{presented: code_presented, slot: code_presented_slot,
+                             part: code_req.part, pilot: code_req.pilot,
                              addr: 32'(code_req.addr), error: 1'b0});
     end
     if (rst_n && code_rsp.rvalid) begin
@@ -465,13 +476,24 @@ module tb_sn_acq;
   endtask
 
   // Each job waits for the record of the job before it, so that the next
-  // job is copied while the previous job's counts are still held
+  // job is copied while the previous job's counts are still held. A job named
+  // in frames.txt runs in its own code SRAM frame, which changes only while
+  // no code read is presented or owed.
+  int unsigned job_frame[int];
+  int unsigned job_code_frame[int];
+
   task automatic submit_in_turn();
     foreach (jobs[j]) begin
       int          p;
       int unsigned seen;
       p    = int'(job_parts[j]);
       seen = records[p].size();
+      if (job_frame.exists(j) && job_frame[j] != code_frame) begin
+        while (code_req.valid || code_pending != 0) @(posedge clk);
+        code_frame = job_frame[j];
+        $display("code SRAM frame of %0d clocks from job %0d", code_frame, j);
+      end
+      job_code_frame[j] = code_frame;
       jobs_to_submit = '{j};
       submit_some();
       while (records[p].size() == seen) @(posedge clk);
@@ -1061,13 +1083,30 @@ module tb_sn_acq;
   // reaches its word. An error answer is allowed only for a word the chip does
   // not reach.
   //
-  // Only the first word may hold up a point, so the replica streams one point
-  // per clock from then on. With three words or more, read r from the third
-  // on is requested as the chip enters word entry r - 1, and its request must
-  // be first presented exactly as many clocks after that of read 2 as there
-  // are points between entries 1 and r - 1. The difference is the hold.
+  // After the first word a point may wait only at a wrap of the code into
+  // word 0 when the last word lasted fewer than F + 4 points, and then for at
+  // most F + 2 clocks, with F the frame that the job ran in. The clock of a
+  // point is not seen at the ports. With three words or more, though, read r
+  // from the third on is requested as the chip enters word entry r - 1, so
+  // its request is first presented as many clocks after that of read r - 1 as
+  // there are points between entries r - 2 and r - 1, plus what the points in
+  // between waited. That excess is taken as the wait at entry r - 1. A wait
+  // at the job's last entry is seen only in its clocks when the read made
+  // there is left out.
   int          dropped_errors_wanted;
   logic        cover_phases;
+  logic        cover_wraps;
+
+  // Reads of word 0 after a short last word, counted by frame and slot of
+  // first presentation, which cover_wraps requires in every slot
+  int unsigned wrap_phase[int unsigned];
+  int unsigned wrap_frames[int unsigned];
+  int unsigned wrap_waits[int unsigned];
+  longint      wrap_largest[int unsigned];
+
+  function automatic longint unsigned word_at(sn_acq_job_t item, longint unsigned point);
+    return ((point * item.code_rate) >> 32) % item.code_length / 64;
+  endfunction
 
   // Points at which the chip enters a word, a return to a word counted again
   function automatic void word_entries(sn_acq_job_t item, ref longint unsigned points[$]);
@@ -1076,7 +1115,7 @@ module tb_sn_acq;
     last   = '1;
     for (longint unsigned i = 0; i < (64'd1 << item.log2_points); i++) begin
       longint unsigned word;
-      word = ((i * item.code_rate) >> 32) % item.code_length / 64;
+      word = word_at(item, i);
       if (word != last) points.push_back(i);
       last = word;
     end
@@ -1086,11 +1125,13 @@ module tb_sn_acq;
     int unsigned taken[2];
     int unsigned dropped;
     int unsigned late;
-    int unsigned holds;
-    taken   = '{0, 0};
-    dropped = 0;
-    late    = 0;
-    holds   = 0;
+    int unsigned disallowed;
+    logic        switched;
+    taken      = '{0, 0};
+    dropped    = 0;
+    late       = 0;
+    disallowed = 0;
+    switched   = 1'b0;
     foreach (jobs[j]) begin
       int              p;
       int unsigned     k;
@@ -1102,16 +1143,24 @@ module tb_sn_acq;
       int unsigned     words;
       int unsigned     entries;
       int unsigned     reads;
+      int unsigned     frame;
       logic            normal;
       longint unsigned entry_points[$];
       longint unsigned presented[$];
-      longint          hold;
+      int unsigned     presented_slot[$];
+      int unsigned     wraps;
+      int unsigned     waits;
+      longint          largest;
+      longint          total;
+      logic            faulty;
       p    = int'(job_parts[j]);
       item = jobs[j];
       if (expected_status[j] >= NO_RECORD) continue;
       k = taken[p];
       taken[p]++;
       if (k >= record_cycle[p].size() || !job_submit_cycle.exists(j)) continue;
+      frame    = job_code_frame[j];
+      switched = switched || frame != job_code_frame[0];
 
       // Clocks from submission to record
       clocks = record_cycle[p][k] - job_submit_cycle[j];
@@ -1123,18 +1172,20 @@ module tb_sn_acq;
       end
 
       // Reads of the job in code order
-      first         = job_submit_cycle[j];
-      next          = job_submit_cycle.exists(j + 1) ? job_submit_cycle[j+1] : '1;
-      words         = (32'(item.code_length) + 63) / 64;
+      first          = job_submit_cycle[j];
+      next           = job_submit_cycle.exists(j + 1) ? job_submit_cycle[j+1] : '1;
+      words          = (32'(item.code_length) + 63) / 64;
       word_entries(item, entry_points);
-      entries       = entry_points.size();
-      normal        = expected_status[j] == 0;
-      reads         = 0;
-      presented     = {};
+      entries        = entry_points.size();
+      normal         = expected_status[j] == 0;
+      reads          = 0;
+      presented      = {};
+      presented_slot = {};
       foreach (code_reads[r]) begin
         int unsigned address;
         if (code_reads[r].presented < first || code_reads[r].presented >= next) continue;
         presented.push_back(code_reads[r].presented);
+        presented_slot.push_back(code_reads[r].slot);
         address = 32'(item.code_addr) + reads % words;
         if (code_reads[r].addr != address || code_reads[r].pilot != item.code_pilot ||
             code_reads[r].part != sn_part_e'(p)) begin
@@ -1167,28 +1218,57 @@ module tb_sn_acq;
         $error("job %0d made %0d reads for %0d word entries", j, reads, entries);
       end
 
-      // Hold after the first word, the largest over the job's reads
-      hold = 0;
+      // Waits after the first word
+      wraps   = 0;
+      waits   = 0;
+      largest = 0;
+      total   = 0;
+      faulty  = 1'b0;
       if (normal && words > 2) begin
         for (int r = 3; r < presented.size() && r - 1 < entries; r++) begin
-          longint late_by;
-          late_by = longint'(presented[r] - presented[2]) -
-                    longint'(entry_points[r-1] - entry_points[1]);
-          if (late_by > hold || late_by < -hold) hold = late_by;
-        end
-        if (hold != 0) begin
-          errors++;
-          holds++;
-          $error("job %0d: a code read after the first word was requested %0d clocks off the chip's word entries",
-                 j, hold);
+          longint unsigned spent;
+          longint          excess;
+          logic            wrap;
+          logic            short_word;
+          spent      = entry_points[r-1] - entry_points[r-2];
+          excess     = longint'(presented[r] - presented[r-1]) - longint'(spent);
+          wrap       = word_at(item, entry_points[r-1]) == 0;
+          short_word = wrap && spent < frame + 4;
+          if (short_word) begin
+            int unsigned key;
+            key = frame * 64 + presented_slot[r-1];
+            wraps++;
+            wrap_phase[key]    = wrap_phase.exists(key) ? wrap_phase[key] + 1 : 1;
+            wrap_frames[frame] = wrap_frames.exists(frame) ? wrap_frames[frame] + 1 : 1;
+          end
+          if (excess > 0) begin
+            waits++;
+            total += excess;
+          end
+          if (short_word && excess > largest) largest = excess;
+          if (excess < 0 || (excess > 0 && !short_word) || excess > frame + 2) begin
+            errors++;
+            faulty = 1'b1;
+            $error("job %0d: read %0d of word %0d was first presented %0d clocks off the chip's word entry at point %0d (wrap %0d, last word of %0d points, frame %0d)",
+                   j, r, 32'(item.code_addr) + r % words, excess, entry_points[r-1], wrap,
+                   spent, frame);
+          end
         end
       end
-      $display("job %0d: n %0d code_rate %h (%0.2f points per word) status %0d, %0d reads for %0d word entries of %0d words, hold %0d, clocks per job: %0d (limit %0d)",
+      disallowed += faulty;
+      if (!wrap_waits.exists(frame)) begin
+        wrap_waits[frame]   = 0;
+        wrap_largest[frame] = 0;
+      end
+      wrap_waits[frame] += waits;
+      if (largest > wrap_largest[frame]) wrap_largest[frame] = largest;
+      $display("job %0d: n %0d code_rate %h (%0.2f points per word) code_length %0d status %0d, %0d reads for %0d word entries of %0d words, frame %0d, %0d wraps after a short last word, %0d waits, largest wait at a wrap %0d (bound %0d), total %0d, clocks per job: %0d (limit %0d)",
                j, item.log2_points, item.code_rate, 2.0 ** 38 / real'(item.code_rate),
-               expected_status[j], reads, entries, words, hold, clocks, limit);
+               item.code_length, expected_status[j], reads, entries, words, frame, wraps, waits,
+               largest, frame + 2, total, clocks, limit);
     end
-    $display("%0d jobs over the job limit, %0d with a hold after the first word, %0d error answers dropped",
-             late, holds, dropped);
+    $display("%0d jobs over the job limit, %0d with a wait the specification does not allow, %0d error answers dropped",
+             late, disallowed, dropped);
     if (dropped_errors_wanted >= 0 && dropped != dropped_errors_wanted) begin
       errors++;
       $error("%0d error answers for words that no chip reaches, %0d expected", dropped,
@@ -1196,7 +1276,7 @@ module tb_sn_acq;
     end
 
     // Slot phases in which requests were first presented
-    begin
+    if (!switched) begin
       string line;
       line = "";
       foreach (presented_phase[i]) line = $sformatf("%s %0d", line, presented_phase[i]);
@@ -1207,6 +1287,33 @@ module tb_sn_acq;
           if (presented_phase[i] == 0) begin
             errors++;
             $error("sweep missed a case: no request first presented in slot %0d", i);
+          end
+        end
+      end
+    end else if (cover_phases) begin
+      errors++;
+      $error("slot phases are counted only when every job runs in one frame");
+    end
+
+    // Slot phases of the reads of word 0 after a short last word
+    foreach (wrap_waits[frame]) begin
+      string line;
+      line = "";
+      for (int unsigned s = 0; s < frame; s++) begin
+        line = $sformatf("%s %0d", line,
+                         wrap_phase.exists(frame * 64 + s) ? wrap_phase[frame*64+s] : 0);
+      end
+      $display("frame %0d: %0d wraps after a short last word, first presented per slot:%s, %0d waits, largest %0d (bound %0d)",
+               frame, wrap_frames.exists(frame) ? wrap_frames[frame] : 0, line, wrap_waits[frame],
+               wrap_largest[frame], frame + 2);
+    end
+    if (cover_wraps) begin
+      foreach (wrap_waits[frame]) begin
+        for (int unsigned s = 0; s < frame; s++) begin
+          if (!wrap_phase.exists(frame * 64 + s)) begin
+            errors++;
+            $error("sweep missed a case: frame %0d, no read of word 0 after a short last word first presented in slot %0d",
+                   frame, s);
           end
         end
       end
@@ -1431,6 +1538,7 @@ module tb_sn_acq;
     if (!$value$plusargs("code_frame=%d", code_frame)) code_frame = CODE_FRAME;
     if (!$value$plusargs("dropped_errors=%d", dropped_errors_wanted)) dropped_errors_wanted = -1;
     cover_phases    = $test$plusargs("cover_phases");
+    cover_wraps     = $test$plusargs("cover_wraps");
     presented_phase = new[code_frame];
     if (!$value$plusargs("code_split=%d", code_split)) code_split = CODE_WORDS / 2;
     if (!$value$plusargs("split_job=%d", split_job)) split_job = -1;
