@@ -502,5 +502,6 @@ reading the code unit against the timing model of the code SRAM macros.
        points and crossings in every slot of the frame), ``acq_code_reached``,
        ``acq_code_ahead``, ``acq_code_one_word``, ``acq_code_short_word``,
        ``top_acq_code_slot_large`` (the job through ``sn_top``, submission to the record's
-       burst). All but ``acq_code_short_word`` fail on the design before the change.
+       burst). All but ``acq_code_short_word``, which was not run on it, fail on the design
+       before the change.
        ``make synth-cs``, ``make synth-acq``
