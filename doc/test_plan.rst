@@ -2899,6 +2899,13 @@ about 164 minutes. It was not run held to two cores. The largest shares are the 
 the shared ``sn_top`` builds and the builds of the full-size channel bench and the two shared
 benches (section `Build and Run Times`_).
 
+The latest ``.ci/run`` on a clean clone with an empty ``HOME``, on the same machine with no other
+job, passed in 3,361 s: 222 tests with a wall time of 2,609 s for ``make test`` and every proof
+task beside it, then ``make mutants`` in 628 s. It used 382 minutes of user and 13 of system
+processor time, so ``.ci/run`` held to two cores cannot take less than about 198 minutes. The eight
+tests of the code read-ahead add about 80 processor-seconds and one build of the small acquisition
+bench.
+
 Code SRAM Inputs after Core Reset
 ---------------------------------
 

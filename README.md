@@ -146,13 +146,13 @@ Proofs) and in `doc/synthesis.rst` (Results).
 | Partition isolation at the channel state store | proved to depth 24 | proof | `make formal` (`ctx_isolation`) |
 | Memory windows and ring isolation in the DMA engine | proved to depth 16, dump writes to depth 24 | proof | `make formal`, `FORMAL_LONG=1 make formal` (`dma_isolation`) |
 | Partition isolation at the register pages | proved to depth 24 | proof | `make formal` (`reg_isolation`) |
-| `.ci/run` on a clean clone, eight cores: lint and elaboration, tests with proofs beside them, mutants | 214 tests passed with every proof task, 68 mutants killed, 5 proved equivalent, m12 and m28 waived, 507 s for the mutants, 2,580 s (43 minutes) in all | `make ci` 30 minutes on eight cores, `.ci/run` 100 minutes on two | `.ci/run` |
+| `.ci/run` on a clean clone, eight cores: lint and elaboration, tests with proofs beside them, mutants | 222 tests passed with every proof task, 68 mutants killed, 5 proved equivalent, m12 and m28 waived, 628 s for the mutants, 3,361 s (56 minutes) in all | `make ci` 30 minutes on eight cores, `.ci/run` 100 minutes on two | `.ci/run` |
 | Mutants, 75 rows | 68 killed, 5 proved equivalent, m12 and m28 waived, no other survivor, 507 s | every row killed or proved equivalent, at most two waived | `make mutants` |
 | Worst slack at the slow corner after the floorplan step, all twelve units at full size | +0.134 ns (`sn_dma`) to +1.794 ns (`sn_sched`), `sn_ctx` +0.319 ns, `sn_reg` +0.396 ns, `sn_im` +0.872 ns | 0 at 10.183 ns | `make synth-<unit>` |
 | Cells without buffers, `sn_lane`, `sn_sched`, `sn_cs` | 143,115, 37,048 and 160,038 | 200,000, 40,000 and 240,000 | `make synth-lane`, `make synth-sched`, `make synth-cs` |
 | `sn_cs` and `sn_acq` at full size after the floorplan step, on the RTL with the replica's read-ahead of the next code word | `sn_cs` +0.736 ns, 160,038 cells without buffers, 6.2 minutes; `sn_acq` +0.443 ns, 202,198 cells, 8.3 minutes | 0 at 10.183 ns, `sn_cs` 240,000 cells | `make synth-cs`, `make synth-acq` |
 | Layout of `sn_ring` at full size (E5, nine 2048x64 macros), slow and fast corners | 6.060 mm², 13,527 cells, every net routed, 0 router DRC violations, setup -1.019 ns (slow), hold -0.420 ns (slow) and -0.296 ns (fast), recovery -0.841 ns (slow), removal met, known issue | 0 unrouted, 0 DRC, no negative slack | `make pnr-ring` |
-| Line, branch and cover points, all 144 tests of `make coverage-small` | 99.7% of lines and 98.2% of branches, every unit at least 95.4%, 50 of 51 cover points hit | 90% per unit, every cover point | `make coverage-small` |
+| Line, branch and cover points, all 144 tests of `make coverage-small`, measured before the replica's read-ahead of the next code word (not rerun since) | 99.7% of lines and 98.2% of branches, every unit at least 95.4%, 50 of 51 cover points hit | 90% per unit, every cover point | `make coverage-small` |
 | Gate level, netlists of `sn_sched` and `sn_im` | control outputs known after reset from X, unit tests pass | reset from X, unit tests pass | `make gate-sched`, `make gate-im` |
 | Whole large-build `sn_top`, earlier scripts and older RTL | 2,562,163 cells, 60.626 mm², -71.619 ns on the reset net | 0 at 10.183 ns | earlier `make synth-top` |
 
@@ -182,7 +182,7 @@ the section named explains it.
 | Coverage | `AllocAtLimit` cannot be hit, and the large `sn_top` tests and the loop runs are not run with coverage | `doc/test_plan.rst`, Coverage Below Target |
 | Code SRAM inputs after core reset | Flops ahead of the code SRAMs that sample units on the asynchronous reset can go metastable at the first edge after `rst_ni` falls (reasoning only), and the clocked reset copy is held asserted in simulation from time 0, which silicon is after three clocks of reset | `doc/test_plan.rst`, Code SRAM Inputs after Core Reset |
 | Proofs | Isolation proofs bounded, the DMA record queue and a dump's progress left to simulation, deadline proof below the admission limit | `doc/test_plan.rst`, Proof Limits |
-| Test run time | `make ci` about 44 minutes on eight cores, against 30, and at least 164 minutes of processor time per two cores, against 100 for `.ci/run` | `doc/test_plan.rst`, Test Run Time |
+| Test run time | `.ci/run` took 56 minutes on eight cores, against 30 for `make ci`, and used 395 processor-minutes, so at least 198 minutes on two cores, against 100 | `doc/test_plan.rst`, Test Run Time |
 
 ## Builds
 
