@@ -413,14 +413,12 @@ module tb_top_acq
   // ===========================================================================
   // Record against the model and the generated truth
   // ===========================================================================
-  task automatic check_record(logic [63:0] record[REC_WORDS]);
+  // Every record word against the model. The model writes the truth after
+  // the words where the code rate follows the signal.
+  task automatic check_model_record(logic [63:0] record[REC_WORDS], output logic has_truth,
+                                    output real truth_delay, output real truth_bins);
     int          fd;
     logic [63:0] want[PEAK_WORDS];
-    real         truth_delay;
-    real         truth_bins;
-    real         distance;
-    int unsigned points;
-    int          bin;
 
     phase = "model";
     if ($system("sh model.sh") != 0) $fatal(1, "acquisition model failed");
@@ -429,7 +427,7 @@ module tb_top_acq
     for (int w = 0; w < PEAK_WORDS; w++) begin
       if ($fscanf(fd, "%h", want[w]) != 1) $fatal(1, "expect.txt: record word %0d", w);
     end
-    if ($fscanf(fd, "%f %f", truth_delay, truth_bins) != 2) $fatal(1, "expect.txt: truth");
+    has_truth = $fscanf(fd, "%f %f", truth_delay, truth_bins) == 2;
     $fclose(fd);
 
     for (int w = 0; w < REC_WORDS; w++) begin
@@ -438,6 +436,18 @@ module tb_top_acq
       check(record[w] === expected, $sformatf("peak record word %0d = 0x%016x, model 0x%016x",
                                               w, record[w], expected));
     end
+  endtask
+
+  task automatic check_record(logic [63:0] record[REC_WORDS]);
+    logic        has_truth;
+    real         truth_delay;
+    real         truth_bins;
+    real         distance;
+    int unsigned points;
+    int          bin;
+
+    check_model_record(record, has_truth, truth_delay, truth_bins);
+    if (!has_truth) $fatal(1, "expect.txt: truth");
     check(record[0][3:0] == TYPE_PEAK && record[0][34:32] == 3'd0 && record[0][38:36] != 0,
           $sformatf("peak record header 0x%016x", record[0]));
 
@@ -832,14 +842,14 @@ module tb_top_acq
   end
 
   task automatic run_code_slot();
-    logic [31:0]     status;
     logic [63:0]     record[REC_WORDS];
-    logic [63:0]     want[PEAK_WORDS];
     logic [63:0]     header;
     longint unsigned points;
     longint unsigned limit;
     longint unsigned seen;
-    int              fd;
+    logic            has_truth;
+    real             truth_delay;
+    real             truth_bins;
 
     u_mem.aw_ready_pct  = 100;
     u_mem.w_ready_pct   = 100;
@@ -865,17 +875,7 @@ module tb_top_acq
 
     phase = "submission";
     slot_timing = 1'b1;
-    u_host_a.write_ok(REG_ACQ_SUBMIT, 32'd1);
-    u_host_a.read_ok(REG_ACQ_STATUS, status);
-    check(status[10:8] == 3'b010, $sformatf("ACQ_STATUS 0x%08x after submission", status));
-    u_host_a.read_check(REG_ACQ_ACCEPTED, 32'd1);
-
-    phase = "acquisition";
-    forever begin
-      u_host_a.read_ok(REG_PEAK_WIDX, status);
-      if (status != 0) break;
-      repeat (1024) @(posedge clk);
-    end
+    run_job(record);
     slot_timing = 1'b0;
 
     // Submission to record against the limit of the specification
@@ -891,17 +891,8 @@ module tb_top_acq
     check(slot_record_id == {1'b0, 2'(CLASS_PEAK), 1'b0},
           $sformatf("peak record burst with awid 0x%0x", slot_record_id));
 
-    // The first record of the ring, in slot 0, and the job's counters
-    check(status == 32'd1, $sformatf("PEAK_WIDX %0d, expected one record", status));
+    // The first record of the ring, in slot 0, as run_job checks
     u_host_a.read_check(REG_PEAK_DROPS, 32'd0);
-    u_host_a.read_check(REG_IRQ_STATUS, 32'd1 << IRQ_ACQ, 32'd1 << IRQ_ACQ);
-    u_host_a.read_check(REG_ACQ_JOBS_DONE, 32'd1);
-    u_host_a.read_check(REG_ACQ_BINS_SERVED, 32'(field("doppler_bins")));
-    u_host_a.read_check(REG_ACQ_STATUS, 32'd0, 32'h0000_0017);
-    u_host_b.read_check(REG_PEAK_WIDX, 32'd0);
-    for (int w = 0; w < REC_WORDS; w++) begin
-      record[w] = u_mem.peek(PEAK_BASE + AXI_ADDR_W'(8 * w));
-    end
 
     // Fields that the job fixes. A threshold of 0 reports all four peaks.
     points = longint'(1) << field("log2_points");
@@ -915,20 +906,7 @@ module tb_top_acq
                     field("doppler_bins"), field("doppler_bins") * points));
 
     // Whole record against the model on the captured samples
-    phase = "model";
-    if ($system("sh model.sh") != 0) $fatal(1, "acquisition model failed");
-    fd = $fopen("expect.txt", "r");
-    if (fd == 0) $fatal(1, "cannot open expect.txt");
-    for (int w = 0; w < PEAK_WORDS; w++) begin
-      if ($fscanf(fd, "%h", want[w]) != 1) $fatal(1, "expect.txt: record word %0d", w);
-    end
-    $fclose(fd);
-    for (int w = 0; w < REC_WORDS; w++) begin
-      logic [63:0] expected;
-      expected = (w < PEAK_WORDS) ? want[w] : '0;
-      check(record[w] === expected, $sformatf("peak record word %0d = 0x%016x, model 0x%016x",
-                                              w, record[w], expected));
-    end
+    check_model_record(record, has_truth, truth_delay, truth_bins);
     $display("peak: value %0d, delay %0d, bin %0d, noise %0d", record[3][31:0], record[3][45:32],
              $signed(record[3][63:48]), record[1]);
   endtask
